@@ -1,0 +1,414 @@
+// Shared widths, formats and unit-to-unit transfer types of the decoder.
+package lbv_pkg;
+
+  // ARRAY STRUCTURE (never reduced)
+  localparam int unsigned NumBanks = 128;
+  localparam int unsigned BankW = 7;
+  localparam int unsigned NumCnp = 8;
+  localparam int unsigned CnpLanes = 16;
+  localparam int unsigned SegLanes = 8;
+  localparam int unsigned NumLanes = NumCnp * CnpLanes;
+  localparam int unsigned MaxRowDeg = 32;
+  localparam int unsigned MaxColDeg = 8;
+  localparam int unsigned BenesStages = 2 * BankW - 1;  // 13
+  localparam int unsigned BenesSwitches = NumBanks / 2;  // 64 per stage
+  localparam int unsigned BenesBits = BenesStages * BenesSwitches;  // 832
+  localparam int unsigned PriorLanes = 16;
+  localparam int unsigned MechPerCol = 4;
+
+  // FULL-SIZE CAPACITIES (test builds override the top-level parameters)
+  localparam int unsigned MaxCtx = 8;
+  localparam int unsigned MaxSlotWords = 160;  // words per bank
+  localparam int unsigned MaxRows = 4096;
+  localparam int unsigned MaxDetPerRound = 512;
+  localparam int unsigned MaxRounds = 32;  // W
+  localparam int unsigned MaxTemplates = 16;
+  localparam int unsigned MaxRecords = 768;
+  localparam int unsigned MaxCsWords = 512;  // check-state words per CNP
+  localparam int unsigned MaxSchedules = 256;
+  localparam int unsigned MaxLegs = 5;
+  localparam int unsigned NumObs = 64;
+  localparam int unsigned RingBeats = 128;  // detector ring per context, 64-bit beats
+  localparam int unsigned DetVecBits = 4096;
+  localparam int unsigned MaxMechEntries = 32768;
+  localparam int unsigned MaxObsEntries = 4096;
+  localparam int unsigned MaxBndEntries = 4096;
+  localparam int unsigned NumPositions = 9;
+
+  // FIELD WIDTHS
+  localparam int unsigned CtxW = 3;
+  localparam int unsigned WordW = 8;  // word address inside a bank
+  localparam int unsigned SlotW = WordW + BankW;  // column slot = word * 128 + bank
+  localparam int unsigned RowW = 12;
+  localparam int unsigned DetW = 9;  // detector index inside a round
+  localparam int unsigned WinDetW = 12;  // detector bit inside the window vector
+  localparam int unsigned RoundW = 16;  // experiment round number
+  localparam int unsigned RoundIdxW = 5;  // round position inside a window
+  localparam int unsigned RoundCntW = 6;  // 0..32 rounds
+  localparam int unsigned OffsetW = 2;  // round back-offset of a column block
+  localparam int unsigned SchedW = 8;
+  localparam int unsigned TmplW = 4;
+  localparam int unsigned RecW = 10;
+  localparam int unsigned CsSlotW = 9;
+  localparam int unsigned EdgeW = 5;
+  localparam int unsigned IterW = 8;
+  localparam int unsigned LegW = 3;
+  localparam int unsigned SeqW = 16;
+  localparam int unsigned ExpTagW = 4;
+  localparam int unsigned RingAddrW = 7;
+  localparam int unsigned BprW = 4;  // payload beats per round, 1..8
+  localparam int unsigned DeadlineW = 32;
+  localparam int unsigned WeightW = 24;
+  localparam int unsigned MechIdxW = 15;
+
+  // NUMBER FORMATS
+  localparam int unsigned LlrW = 8;  // messages and priors, 3 fraction bits
+  localparam int unsigned PostW = 10;  // posteriors, 3 fraction bits
+  localparam int unsigned MagW = 7;
+  localparam int unsigned GammaW = 6;  // memory weight, 5 fraction bits
+  localparam int unsigned GammaFrac = 5;
+  localparam int unsigned AlphaW = 5;  // normalization, 4 fraction bits
+  localparam int unsigned AlphaFrac = 4;
+  localparam int unsigned BetaW = 4;  // offset in LSBs
+  localparam int signed LlrMax = 127;
+  localparam int signed PostMax = 511;
+
+  typedef logic signed [LlrW-1:0] llr_t;
+  typedef logic signed [PostW-1:0] post_t;
+  typedef logic [MagW-1:0] mag_t;
+  typedef logic signed [GammaW-1:0] gamma_t;
+
+  // PIPELINE LATENCIES (issue to bank write is their sum)
+  localparam int unsigned LatPostRd = 1;  // bank RAM read
+  localparam int unsigned LatMemTerm = 2;  // gamma x P and P'
+  localparam int unsigned LatBenes = 3;  // each network
+  localparam int unsigned LatCnp = 8;  // lanes in to R_new and Q out
+  localparam int unsigned LatVnuLane = 1;  // P_new and flip
+  localparam int unsigned LatBankWr = 1;  // write register
+  localparam int unsigned LatPipe = LatPostRd + LatMemTerm + LatBenes + LatCnp + LatVnuLane
+                                    + LatBenes + LatBankWr;
+
+  // GRAPH RECORD AS STORED (see the interface specification, graph format)
+  typedef struct packed {
+    logic              valid;
+    logic [OffsetW-1:0] offset;
+    logic [WordW-1:0]  word;
+  } rec_bank_t;
+
+  typedef struct packed {
+    logic               valid;
+    logic               first;
+    logic               last;
+    logic [CsSlotW-1:0] slot;
+    logic [DetW-1:0]    det;
+  } rec_seg_t;
+
+  typedef struct packed {
+    logic          pair;  // two rows of up to 8 edges
+    rec_seg_t [1:0] seg;
+  } rec_cnp_t;
+
+  typedef struct packed {
+    logic                      group_last;
+    rec_cnp_t [NumCnp-1:0]     cnp;
+    logic [BenesBits-1:0]      benes;
+    rec_bank_t [NumBanks-1:0]  bank;
+  } graph_rec_t;
+
+  localparam int unsigned GraphRecBits = $bits(graph_rec_t);
+  localparam int unsigned GraphRecWords = (GraphRecBits + 31) / 32;
+
+  // TEMPLATE DIRECTORY ENTRY
+  typedef struct packed {
+    logic [MechIdxW-1:0] col_base;  // first entry in the mechanism and column-commit pools
+    logic [CsSlotW-1:0]  cs_words;  // check-state words per CNP used by one round
+    logic [RowW-1:0]     rows;
+    logic [WordW-1:0]    words;  // column block size in words
+    logic [RecW-1:0]     rec_count;
+    logic [RecW-1:0]     rec_base;
+  } tmpl_dir_t;
+
+  // ISSUED RECORD (stitched, one per cycle into the pipeline)
+  typedef struct packed {
+    logic             valid;
+    logic [WordW-1:0] word;
+  } bank_addr_t;
+
+  typedef struct packed {
+    logic               valid;
+    logic               first;
+    logic               last;
+    logic [CsSlotW-1:0] slot;
+    logic               syn;  // detector bit, used in the first iteration of a leg
+  } seg_ctl_t;
+
+  typedef struct packed {
+    logic          pair;
+    seg_ctl_t [1:0] seg;
+  } cnp_ctl_t;
+
+  typedef struct packed {
+    logic              first_iter;  // R_old is zero, syndrome from the detector vector
+    logic              iter_parity;
+    logic              group_last;
+    logic [LegW-1:0]   leg;
+  } issue_flags_t;
+
+  typedef struct packed {
+    issue_flags_t               flags;
+    cnp_ctl_t [NumCnp-1:0]      cnp;
+    logic [BenesBits-1:0]       benes;
+    bank_addr_t [NumBanks-1:0]  bank;
+  } issue_rec_t;
+
+  // BANK AND LANE BEATS
+  typedef struct packed {
+    post_t post;
+    logic  tag;
+  } post_word_t;
+
+  typedef struct packed {
+    logic  valid;
+    logic  sign_stored;
+    post_t post;  // P' after the memory term
+  } lane_rd_t;
+
+  typedef struct packed {
+    logic  valid;
+    post_t post;
+  } lane_wr_t;
+
+  typedef struct packed {
+    logic  valid;
+    logic  satisfied;  // parity of stored signs and syndrome was even at read
+    logic  last;  // the row ends in this record
+  } seg_result_t;
+
+  // JOBS
+  typedef struct packed {
+    logic aborted;
+    logic truncated;
+    logic exp_first;  // window starts with the experiment's first round
+    logic exp_last;  // window ends with the experiment's final round
+  } job_flags_t;
+
+  typedef struct packed {
+    logic [CtxW-1:0]      ctx;
+    logic [ExpTagW-1:0]   exp_tag;
+    logic [SeqW-1:0]      win_seq;
+    logic [RoundW-1:0]    first_round;
+    logic [RoundCntW-1:0] rounds;
+    logic [RoundCntW-1:0] commit;
+    logic [RingAddrW-1:0] ring_base;  // ring beat of the window's first round
+    logic [BprW-1:0]      bpr;
+    job_flags_t           flags;
+    logic [DeadlineW-1:0] deadline;
+    logic [MaxRounds-1:0][SchedW-1:0] sched;  // schedule ID of each round
+  } job_t;
+
+  // DECODE SUMMARY (engine to commit, through the scheduler)
+  typedef struct packed {
+    logic                      converged;
+    logic                      graph_error;
+    logic                      parity_error;
+    logic [IterW-1:0]          iterations;
+    logic [LegW-1:0]           legs;
+    logic signed [WeightW-1:0] weight;
+  } dec_sum_t;
+
+  // RING FREE (scheduler to ingest)
+  typedef struct packed {
+    logic [CtxW-1:0]      ctx;
+    logic [ExpTagW-1:0]   exp_tag;
+    logic [RingAddrW-1:0] upto;  // first ring beat still in use
+  } ring_free_t;
+
+  typedef struct packed {
+    logic                 open;
+    logic [2:0]           last_error;
+    logic [RoundW-1:0]    expected_round;
+    logic [SeqW-1:0]      win_seq;
+    logic [ExpTagW-1:0]   exp_tag;
+  } ctx_status_t;
+
+  // CARRY FROM COMMIT TO INGEST
+  typedef struct packed {
+    logic [CtxW-1:0]    ctx;
+    logic [ExpTagW-1:0] exp_tag;
+    logic [RoundW-1:0]  round;  // target round number
+    logic [2:0]         beat;
+    logic [63:0]        bits;
+    logic               done;  // last beat of this window's carry; bits and round unused when only_done
+    logic               only_done;
+  } carry_t;
+
+  // RESULT HEADER (first beat of a result packet)
+  typedef struct packed {
+    logic [SeqW-1:0]      win_seq;
+    logic [RoundW-1:0]    first_round;
+    logic [5:0]           reserved;
+    logic [RoundCntW-1:0] commit;
+    logic                 exp_last;
+    logic [LegW-1:0]      legs;
+    logic [IterW-1:0]     iterations;
+    logic                 parity_error;
+    logic                 graph_error;
+    logic                 aborted;
+    logic                 truncated;
+    logic                 converged;
+    logic [CtxW-1:0]      ctx;
+  } res_hdr_t;
+
+  // SYNDROME HEADER (first beat of a round packet)
+  typedef struct packed {
+    logic [31:0]       reserved;
+    logic [RoundW-1:0] round;
+    logic [SchedW-1:0] sched;
+    logic [2:0]        reserved_flags;
+    logic              final_round;
+    logic              first_round;
+    logic [CtxW-1:0]   ctx;
+  } syn_hdr_t;
+
+  // TABLE BUS
+  typedef enum logic [4:0] {
+    TblGraph   = 5'd0,
+    TblTmplDir = 5'd1,
+    TblMech    = 5'd2,
+    TblColCmt  = 5'd3,
+    TblObs     = 5'd4,
+    TblBnd     = 5'd5,
+    TblLeg     = 5'd6,
+    TblSched   = 5'd7,
+    TblSchedDir = 5'd8,
+    TblPwl     = 5'd9,
+    TblHeat    = 5'd10
+  } tbl_id_e;
+
+  typedef struct packed {
+    tbl_id_e      table_id;
+    logic [15:0]  entry;
+    logic [6:0]   word;  // 32-bit word inside the entry
+    logic         last;  // last word of the entry: the entry is written
+    logic [31:0]  data;
+    logic         parity;  // even parity over data
+  } tbl_wr_t;
+
+  // STATUS EVENTS (units to registers, one cycle each)
+  typedef struct packed {
+    logic       result;
+    logic       bad_packet;
+    logic       decode_cycle;
+    logic       record;
+    logic [7:0] edges;
+    logic       stall;
+    logic       idle_prior;
+    logic       idle_ingest;
+    logic       idle_carry;
+    logic       first_prior_done;
+    logic       window;
+    logic       iteration;
+    logic       graph_error;
+    logic       parity_error;
+    tbl_id_e    parity_table;
+    logic [15:0] parity_entry;
+  } events_t;
+
+  // MECHANISMS
+  typedef enum logic [1:0] {
+    MechNone      = 2'd0,
+    MechStatic    = 2'd1,
+    MechIdle      = 2'd2,
+    MechTransport = 2'd3
+  } mech_kind_e;
+
+  typedef struct packed {
+    mech_kind_e  kind;
+    logic [7:0]  arg;  // static LLR or ion slot
+  } mech_t;
+
+  typedef struct packed {
+    mech_t [MechPerCol-1:0] mech;  // mech[0] is merged first
+  } mech_entry_t;
+
+  // COLUMN COMMIT ENTRY
+  typedef struct packed {
+    logic [3:0]  bnd_count;
+    logic [11:0] bnd_start;
+    logic [3:0]  obs_count;
+    logic [11:0] obs_start;
+  } col_cmt_t;
+
+  typedef struct packed {
+    logic [1:0]      delta;  // target round minus the column's round, 1..3
+    logic [DetW-1:0] det;
+  } bnd_entry_t;
+
+  // PER-CONTEXT CONFIGURATION
+  typedef struct packed {
+    logic                         enable;
+    logic [RoundCntW-1:0]         rounds;  // W
+    logic [RoundCntW-1:0]         commit;  // C
+    logic [9:0]                   dets;  // M
+    logic [1:0]                   phases;  // P, 2 or 3
+    logic [IterW-1:0]             max_iter;
+    logic [DeadlineW-1:0]         budget;
+    logic [NumPositions*TmplW-1:0] pos_map;
+  } ctx_cfg_t;
+
+  // ERROR CAUSES
+  typedef enum logic [2:0] {
+    ErrNone         = 3'd0,
+    ErrCtxDisabled  = 3'd1,
+    ErrSequence     = 3'd2,
+    ErrLength       = 3'd3,
+    ErrFirstMid     = 3'd4,
+    ErrRingOverflow = 3'd5
+  } ingest_err_e;
+
+  // ROUND POSITIONS
+  typedef enum logic [1:0] {
+    StartInterior = 2'd0,
+    StartWindow   = 2'd1,
+    StartExp      = 2'd2
+  } start_kind_e;
+
+  typedef enum logic [1:0] {
+    EndNotLast = 2'd0,
+    EndWindow  = 2'd1,
+    EndExp     = 2'd2
+  } end_kind_e;
+
+  function automatic logic [3:0] round_position(input logic [RoundIdxW-1:0] index,
+                                                input logic [RoundCntW-1:0] rounds,
+                                                input logic exp_first, input logic exp_last);
+    logic [1:0] start_kind;
+    logic [1:0] end_kind;
+    start_kind = (index != '0) ? StartInterior : (exp_first ? StartExp : StartWindow);
+    end_kind = ({1'b0, index} != rounds - 1'b1) ? EndNotLast : (exp_last ? EndExp : EndWindow);
+    return 4'(start_kind) * 4'd3 + 4'(end_kind);
+  endfunction
+
+  function automatic logic [TmplW-1:0] pos_template(input logic [NumPositions*TmplW-1:0] pos_map,
+                                                    input logic [3:0] position);
+    return pos_map[position*TmplW+:TmplW];
+  endfunction
+
+  // ARITHMETIC
+  function automatic llr_t sat_llr(input logic signed [15:0] value);
+    if (value > 16'sd127) return llr_t'(8'sd127);
+    if (value < -16'sd127) return llr_t'(-8'sd127);
+    return llr_t'(value);
+  endfunction
+
+  function automatic post_t sat_post(input logic signed [15:0] value);
+    if (value > 16'sd511) return post_t'(10'sd511);
+    if (value < -16'sd511) return post_t'(-10'sd511);
+    return post_t'(value);
+  endfunction
+
+  function automatic logic even_parity(input logic [31:0] data);
+    return ^data;
+  endfunction
+
+endpackage
