@@ -1,0 +1,422 @@
+Libreville-BPD microarchitecture
+================================
+
+The block is one clock domain at 450 MHz with one synchronized reset. Windows
+of up to eight contexts share one BP engine, and three windows are normally in
+flight: one in prior generation, one in decode and one in commit. The
+interface specification fixes the formats and the arithmetic; this note fixes
+the units, the transfers between them and the pipeline timing. Every
+structure named here is in ``lbv_pkg``.
+
+.. code-block:: text
+
+   s_axis_syn -> lbv_ingest --job--> lbv_sched --start--> lbv_prior_gen (prior halves A/B)
+                    |  ring, carries        |                       |
+                    |<----- ring reads -----+--load/start--> lbv_bp_engine <---+
+                    |<----- carry -- lbv_commit <--start--      |  graph store, scoreboard,
+                                        |                       |  banks, Benes, 8 CNPs,
+                    m_axis_res <--------+<--- lbv_sol_store <---+  VNU, convergence
+   s_axil -> lbv_regs --table bus, configuration--> every unit
+
+Conventions
+-----------
+
+- Valid/ready transfers move on a cycle with both high; valid never waits for
+  ready and its payload holds until taken.
+- Pulses are one cycle wide.
+- Ports are named ``source_destination_meaning`` with the unit short names
+  ``ing``, ``sch``, ``pg``, ``eng``, ``gs``, ``sb``, ``cnp``, ``vnu``, ``conv``,
+  ``pm``, ``sol``, ``cmt``, ``regs``, ``top``.
+- Every unit takes ``clk`` and the synchronized ``rst_n``.
+- Table owners watch ``regs_all_tbl_valid`` with ``regs_all_tbl`` (``tbl_wr_t``)
+  and take the writes whose ``table_id`` is theirs. Each stores the parity
+  bit beside each 32-bit word and checks it on every read.
+
+Window life
+-----------
+
+The ingest forms a job once its rounds are in the ring and the previous
+window's carry is applied, and passes it to the scheduler. The scheduler picks
+the next job, starts its prior generation into the free prior half and its
+detector load into the free detector buffer, both during the current decode.
+When the engine is free and both are done, the scheduler starts the decode
+with a free solution buffer. The engine's sweep exports the previous window's
+hard decisions and loads the new window's priors in one pass, runs the legs,
+and reports a decode summary. The scheduler then hands the job, the summary
+and the solution buffer to the commit unit, which sends the carry to the
+ingest and the result packet out, then releases the buffer. After a window's
+detectors are loaded the scheduler tells the ingest up to which ring beat
+the context's rounds can be freed.
+
+A job flagged ``aborted`` passes every stage as a no-op, so a context's results
+stay in order. The scheduler flags a job aborted when the context was aborted
+after the job was formed and before its decode started.
+
+Pipeline timing
+---------------
+
+Issue to bank write is ``LatPipe`` = 19 cycles, fixed. A record issued in
+cycle t moves as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+     - Unit
+   * - t
+     - record and row control leave issue; pending bits set; check-state read starts
+     - ``lbv_graph_store``, ``lbv_hazard_sb``, ``lbv_cnp``
+   * - t+1
+     - posterior, tag and memory value read from the banks (write forwarded)
+     - ``lbv_post_mem``, ``lbv_vnu``
+   * - t+3
+     - memory term applied, P' and stored sign per bank
+     - ``lbv_vnu``
+   * - t+6
+     - P' and stored sign on the lanes
+     - ``lbv_benes`` (read)
+   * - t+14
+     - Q and R_new per lane, satisfied bit per row half
+     - ``lbv_cnp``
+   * - t+15
+     - P_new and flip per lane; convergence decides, later records killed
+     - ``lbv_vnu``, ``lbv_conv``
+   * - t+18
+     - P_new on the banks
+     - ``lbv_benes`` (write)
+   * - t+19
+     - bank write; pending bits clear; a read of the same word in this cycle
+       gets the new value
+     - ``lbv_post_mem``, ``lbv_hazard_sb``
+
+Only issue ever waits. A group whose reads meet a pending slot is held, and is
+released in the cycle of the last such write. The bank addresses, the kill
+bit and the iteration tag of each record travel in the engine's delay line to
+the write stage, so the graph RAM is read once per record.
+
+Units and their ports
+---------------------
+
+lbv_ingest
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``s_axis_syn_*``
+     - in
+     -
+     - round packets
+   * - ``regs_ing_cfg``
+     - in
+     - ``ctx_cfg_t [NumCtx]``
+     - context configuration
+   * - ``regs_ing_abort``
+     - in
+     - ``[NumCtx]`` pulse
+     - host abort
+   * - ``ing_sch_job_valid/ready``, ``ing_sch_job``
+     - out
+     - ``job_t``
+     - formed windows
+   * - ``eng_ing_rd_valid/ready``, ``eng_ing_rd_ctx``, ``eng_ing_rd_addr``
+     - in
+     - ``CtxW``, ``RingAddrW``
+     - ring beat reads
+   * - ``ing_eng_rd_valid``, ``ing_eng_rd_data``
+     - out
+     - 64
+     - read data, in request order
+   * - ``sch_ing_free_valid``, ``sch_ing_free``
+     - in
+     - ``ring_free_t``
+     - ring beats freed up to ``upto``; ignored when the tag is stale
+   * - ``cmt_ing_carry_valid/ready``, ``cmt_ing_carry``
+     - in
+     - ``carry_t``
+     - carries
+   * - ``ing_regs_status``
+     - out
+     - ``ctx_status_t [NumCtx]``
+     - context status
+   * - ``ing_regs_bad_packet``
+     - out
+     - pulse
+     - a packet was dropped
+
+lbv_sched
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``ing_sch_job_*``
+     - in
+     - ``job_t``
+     - formed windows
+   * - ``regs_sch_abort``
+     - in
+     - ``[NumCtx]`` pulse
+     - host abort
+   * - ``sch_pg_start_valid/ready``, ``sch_pg_start_job``, ``sch_pg_start_half``
+     - out
+     - ``job_t``, 1
+     - start prior generation into a half
+   * - ``pg_sch_done``
+     - in
+     - pulse
+     - priors of the started job are complete
+   * - ``sch_eng_load_valid/ready``, ``sch_eng_load_job``, ``sch_eng_load_buf``
+     - out
+     - ``job_t``, 1
+     - load the detector vector into a buffer
+   * - ``eng_sch_loaded``
+     - in
+     - pulse
+     - detector load complete
+   * - ``sch_eng_start_valid/ready``, ``sch_eng_start_job``, ``sch_eng_start_half``, ``sch_eng_start_buf``, ``sch_eng_start_sol``
+     - out
+     - ``job_t``, 1, 1, 2
+     - start a decode
+   * - ``eng_sch_done_valid``, ``eng_sch_done_sum``
+     - in
+     - ``dec_sum_t``
+     - decode finished and exported
+   * - ``sch_cmt_start_valid/ready``, ``sch_cmt_start_job``, ``sch_cmt_start_sum``, ``sch_cmt_start_sol``
+     - out
+     - ``job_t``, ``dec_sum_t``, 2
+     - commit a window
+   * - ``cmt_sch_done``
+     - in
+     - pulse
+     - commit finished, solution buffer free
+   * - ``sch_ing_free_valid``, ``sch_ing_free``
+     - out
+     - ``ring_free_t``
+     - ring beats freed
+   * - ``sch_regs_events``
+     - out
+     - idle and first-prior events
+     -
+
+The engine takes the next start when it begins the sweep that exports the
+window it has just decoded, so one sweep exports the old window and loads the
+new one. When no start is offered at that moment it exports alone, and a later
+start runs a load-only sweep. ``eng_sch_done_valid`` follows the export, so the
+scheduler must offer the next start without waiting for the previous done.
+
+lbv_prior_gen
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``sch_pg_start_*``, ``pg_sch_done``
+     - in/out
+     -
+     - as above
+   * - ``regs_pg_cfg``, ``regs_pg_tmpl``
+     - in
+     - ``ctx_cfg_t [NumCtx]``, ``tmpl_dir_t [MaxTemplates]``
+     - configuration and template directory
+   * - ``regs_all_tbl_*``
+     - in
+     - ``tbl_wr_t``
+     - mechanism lists (later also schedule, PWL, heating tables)
+   * - ``eng_pg_rd_en``, ``eng_pg_rd_half``, ``eng_pg_rd_word``
+     - in
+     - 1, 1, ``WordW``
+     - prior read for the load sweep
+   * - ``pg_eng_rd_prior``
+     - out
+     - ``llr_t [NumBanks]``
+     - priors of that word, one cycle later
+   * - ``pg_regs_parity``
+     - out
+     - pulse and entry
+     - mechanism parity error
+
+The prior buffer has two physically separate halves of ``SlotWords`` words of
+128 priors. A decode reads the half its start names.
+
+lbv_bp_engine
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``sch_eng_load_*``, ``eng_sch_loaded``
+     - in/out
+     -
+     - detector load
+   * - ``sch_eng_start_*``, ``eng_sch_done_*``
+     - in/out
+     -
+     - decode
+   * - ``eng_ing_rd_*``, ``ing_eng_rd_*``
+     - out/in
+     -
+     - ring reads
+   * - ``eng_pg_rd_*``, ``pg_eng_rd_prior``
+     - out/in
+     -
+     - prior reads
+   * - ``eng_sol_wr_en``, ``eng_sol_wr_buf``, ``eng_sol_wr_word``, ``eng_sol_wr_bits``
+     - out
+     - 1, 2, ``WordW``, 128
+     - hard-decision export
+   * - ``regs_eng_cfg``, ``regs_eng_tmpl``, ``regs_eng_alpha``, ``regs_eng_beta``
+     - in
+     -
+     - configuration
+   * - ``regs_all_tbl_*``
+     - in
+     - ``tbl_wr_t``
+     - graph records and the leg table
+   * - ``eng_regs_events``
+     - out
+     - ``events_t``
+     - record, edge, stall, iteration, window, decode-cycle, graph and parity events
+
+Inside the engine:
+
+- ``lbv_graph_store`` holds the record pool, the two detector buffers and the
+  loader. At a leg start it walks the window's rounds, issues groups in phase
+  order with the stitched addresses and resolved syndrome bits
+  (``issue_rec_t``), asks the scoreboard before each group, and stops on the
+  iteration limit, a graph error or ``conv_gs_stop``. It reports
+  ``gs_eng_leg_done`` with the iterations run and the graph error, and
+  ``gs_eng_words`` (the window's total block words) for the sweep.
+- ``lbv_hazard_sb`` holds a pending bit per slot. ``gs_sb_check`` gives the
+  next group's bank addresses (two records); ``sb_gs_clear`` says that none is
+  pending or that every pending one is written in this cycle. Issue sets bits,
+  and ``eng_sb_wr`` (the write stage's bank addresses) clears them.
+- ``lbv_post_mem`` has 128 banks of ``post_word_t``, one read and one write per
+  bank per cycle, with same-word forwarding from write to read.
+- ``lbv_benes`` is one network, instantiated for reads (banks to lanes) and
+  writes (``Reverse = 1``, lanes to banks), ``LatBenes`` cycles each.
+- ``lbv_cnp`` takes ``cnp_ctl_t`` and ``first_iter`` at t and 16 ``lane_rd_t`` at
+  t+6, holds its 512-word check-state RAM, and gives ``Q``, ``R_new`` and two
+  ``seg_result_t`` at t+14.
+- ``lbv_vnu`` applies the memory term on the bank side (with the memory-value
+  banks and the gamma of the running leg), forms P_new and the flips on the
+  lane side, and runs the sweep: it loads priors, exports signs to the
+  solution store and, with the relay built in, forms the weight and the
+  restart values.
+- ``lbv_conv`` takes the flips, the row results and the delayed row controls
+  at t+15, credits rows, raises ``conv_gs_stop`` at a converging group end and
+  kills the write-back of every later record of the leg.
+
+lbv_sol_store
+~~~~~~~~~~~~~
+
+Four buffers of ``SlotWords`` words of 128 bits. One write port
+(``eng_sol_wr_*``) and one read port (``cmt_sol_rd_en``, ``cmt_sol_rd_buf``,
+``cmt_sol_rd_word``, then ``sol_cmt_rd_bits`` one cycle later). The scheduler
+owns the buffer states.
+
+lbv_commit
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``sch_cmt_start_*``, ``cmt_sch_done``
+     - in/out
+     -
+     - commit a window
+   * - ``regs_cmt_cfg``, ``regs_cmt_tmpl``, ``regs_cmt_corr_out``
+     - in
+     -
+     - configuration
+   * - ``regs_all_tbl_*``
+     - in
+     - ``tbl_wr_t``
+     - column commit entries, observable and boundary lists
+   * - ``cmt_sol_rd_*``, ``sol_cmt_rd_bits``
+     - out/in
+     -
+     - solution reads
+   * - ``cmt_ing_carry_*``
+     - out
+     - ``carry_t``
+     - carries: zero or more beats with ``done`` clear, then one with ``done`` set
+   * - ``m_axis_res_*``
+     - out
+     -
+     - result packets
+   * - ``cmt_regs_events``
+     - out
+     -
+     - result sent, parity error
+
+The commit unit sends the carry before the result packet, and only for a
+window that does not end its experiment and was not aborted.
+
+lbv_regs
+~~~~~~~~
+
+AXI4-Lite subordinate with the register map of the interface specification.
+It drives ``regs_all_tbl_valid`` and ``regs_all_tbl`` (one word per cycle at
+most), holds the template directory as flops (``tmpl_dir_t [MaxTemplates]``),
+the per-context configuration (``ctx_cfg_t``), ``alpha``, ``beta``,
+``corr_out``, the relay settings and ``PWL_SHIFT``, and the counters, and
+drives ``irq``.
+
+Memories
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Full size
+     - Wrapper
+   * - posterior and tag
+     - 128 x 160 x 11
+     - ``lbv_ram_1r1w`` per bank
+   * - memory value
+     - 128 x 160 x 10
+     - ``lbv_ram_1r1w`` per bank
+   * - check state
+     - 8 x 512 x 52
+     - ``lbv_ram_1r1w`` per processor
+   * - graph records
+     - 768 x (2585 + 81 parity)
+     - ``lbv_ram_1rw`` tiles
+   * - prior halves
+     - 2 x 160 x 1024
+     - ``lbv_ram_1r1w``, eight 128-bit tiles per half
+   * - solution store
+     - 4 x 160 x 128
+     - ``lbv_ram_1r1w``
+   * - detector rings
+     - 8 x 128 x 64
+     - ``lbv_ram_1r1w``
+   * - mechanism lists
+     - 32,768 x (40 + 2 parity)
+     - ``lbv_ram_1r1w``, 16 entries per word
+   * - column commit, observable, boundary
+     - 32,768 x 33, 4,096 x 7, 4,096 x 12
+     - ``lbv_ram_1r1w``

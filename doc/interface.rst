@@ -1,0 +1,832 @@
+Libreville-BPD interface specification
+======================================
+
+Libreville-BPD decodes sliding windows of syndrome rounds with layered
+normalized-offset min-sum belief propagation. Measurement rounds enter on an
+AXI4-Stream port, the block forms windows per context, decodes them on one
+engine of 128 edges per cycle and sends one result packet per window. This
+document fixes everything that can be seen at the ports and registers, and the
+arithmetic that makes the reference model bit-exact. Names in ``code`` match
+``lbv_pkg``.
+
+Ports and reset
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Use
+   * - ``clk``
+     - in
+     - 1
+     - core clock, 450 MHz
+   * - ``rst_n``
+     - in
+     - 1
+     - asynchronous reset, active low
+   * - ``s_axis_syn_tvalid/tready/tdata/tlast``
+     - sub
+     - 64
+     - measurement rounds
+   * - ``m_axis_res_tvalid/tready/tdata/tlast``
+     - man
+     - 64
+     - result packets
+   * - ``s_axil_*``
+     - sub
+     - 32
+     - AXI4-Lite registers, 16-bit byte address
+   * - ``m_axi_ar*``, ``m_axi_r*``
+     - man
+     - 128
+     - AXI4 table loads (read channels only)
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt
+
+There is one clock and one reset domain. ``rst_n`` is released inside the
+block through a two-flop synchronizer, so the block leaves reset on the second
+rising edge of ``clk`` after ``rst_n`` rises. While the block is in reset every
+``tvalid``, ``tready``, ``awready``, ``wready``, ``arready``, ``bvalid``,
+``rvalid``, ``arvalid`` and ``irq`` output is low. The first cycle after the
+synchronized release accepts transfers on every port. Reset clears every
+context, queued window, carry, counter and register. Table contents are not
+cleared, so tables must be loaded again after a reset before a context is
+enabled.
+
+Measurement rounds
+------------------
+
+A round packet is one header beat followed by ``bpr = ceil(M/64)`` payload
+beats, where M is the context's number of detectors per round. ``tlast`` is set
+on the last payload beat and on no other beat.
+
+.. list-table:: Header beat
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 2:0
+     - ``ctx``
+     - context
+   * - 3
+     - ``first_round``
+     - first round of an experiment
+   * - 4
+     - ``final_round``
+     - last round of an experiment
+   * - 7:5
+     - reserved
+     - ignored
+   * - 15:8
+     - ``sched``
+     - schedule ID the trap controller ran for this round
+   * - 31:16
+     - ``round``
+     - round number
+   * - 63:32
+     - reserved
+     - ignored
+
+Payload beat k carries measurement bits 64k to 64k+63, bit i of the round in
+bit i mod 64. Bits at or above M in the last beat are ignored.
+
+A context is closed after reset, after an error and after its final round. A
+closed context accepts only a header with ``first_round`` set and round number
+0. An open context accepts only the next round number (previous plus one,
+modulo 2^16) without ``first_round``. A header with both flags set is a
+one-round experiment.
+
+The detector vector of round r is ``D[r] = m[r] xor m[r-1]``, with ``m[-1]``
+taken as zero at the first round. A round is staged whole and only a clean
+``tlast`` commits it to the context's detector ring, which holds 128 beats per
+context. When a round does not fit in the ring, ``tready`` stays low until the
+decode of an earlier window frees room. This blocks every context, because the
+stream is shared.
+
+Bad packets
+~~~~~~~~~~~
+
+A bad packet is dropped up to and including its ``tlast`` beat. It increments
+``BAD_PACKETS``, sets ``IRQ_STATUS.ingest_error`` and records the cause in the
+context's ``STATUS.last_error``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - Code
+     - Effect on the context
+   * - context disabled
+     - 1
+     - none
+   * - round out of sequence, or a first round whose number is not 0
+     - 2
+     - an open context is truncated and closed
+   * - wrong length (``tlast`` early, or missing on the last payload beat)
+     - 3
+     - an open context is truncated and closed
+   * - ``first_round`` on an open context
+     - 4
+     - truncated and closed
+   * - header without ``first_round`` on a closed context
+     - 2
+     - none
+
+When ``tlast`` is missing on the last payload beat, the packet is taken to end
+at the next beat that has ``tlast``. Truncation means that the rounds received
+since the last window start form one last window, committing all of them and
+flagged ``truncated``. Where no such round exists, no window is formed. The
+context then waits for a first-round header.
+
+Windows
+~~~~~~~
+
+Each context has W rounds per window, C committed rounds per window, M
+detectors per round and P issue phases, all from its registers. Window k of an
+experiment starts at round ``s = k*C``. It is formed once rounds ``s`` to
+``s+W-1`` are in the ring, and commits rounds ``s`` to ``s+C-1``. When round
+``s+W-1`` is the final round, or the final round arrives earlier, the window
+instead ends at the final round and commits every round it holds. At most W
+rounds remain at that point, so there is exactly one last window.
+
+Every window carries a window sequence number, counted per context from reset
+over every window the context forms, and an experiment tag that increments
+with every accepted first-round header. A window of an experiment after the
+first is issued for decode only once the carry of the window before it has been
+applied (see Carries).
+
+Result packets
+--------------
+
+Every formed window yields exactly one result packet, and a context's results
+leave in the order of its windows. The order of results between contexts is
+free.
+
+.. list-table:: Result header (beat 0)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 2:0
+     - ``ctx``
+     - context
+   * - 3
+     - ``converged``
+     - a leg converged and its solution was committed
+   * - 4
+     - ``truncated``
+     - last window of an experiment cut short by an error
+   * - 5
+     - ``aborted``
+     - not decoded because of a host abort
+   * - 6
+     - ``graph_error``
+     - the window's graph broke a rule of the graph format
+   * - 7
+     - ``parity_error``
+     - a table word used by the window failed its parity check
+   * - 15:8
+     - ``iterations``
+     - iterations run, over all legs
+   * - 18:16
+     - ``legs``
+     - legs run
+   * - 19
+     - ``exp_last``
+     - the window ends the experiment
+   * - 25:20
+     - ``commit``
+     - rounds committed
+   * - 31:26
+     - reserved
+     - zero
+   * - 47:32
+     - ``first_round``
+     - round number of the window's first round
+   * - 63:48
+     - ``win_seq``
+     - window sequence number
+
+Beat 1 holds the frame flips, bit o for observable o. When the correction
+vector is built in and enabled (``CTRL.corr_out``), beats 2 onward hold the
+hard decisions of the committed column slots, slot ``64k+i`` in bit i of beat
+``k+2``, over ``128 * committed_words`` slots. ``tlast`` is on the final beat.
+An aborted window has zero flips and no correction beats.
+
+Decoding
+--------
+
+Graph of a window
+~~~~~~~~~~~~~~~~~
+
+Round j of a window (0 to n-1) has a position given by a start kind and an end
+kind. The start kind is *experiment start* when j = 0 and the window holds the
+experiment's first round, *window start* for other windows' round 0, and
+*interior* otherwise. The end kind is *experiment end* when j = n-1 and the
+window ends the experiment, *window end* for other windows' last round, and
+*not last* otherwise. A window of one round has both. The position index is
+``3*start + end`` with start 0, 1, 2 for interior, window start, experiment
+start and end 0, 1, 2 for not last, window end, experiment end. The context's
+position map gives a template ``t[j]`` for each of the nine indices.
+
+A template describes one round: its column block of ``words`` words (each word
+is 128 column slots, one per bank), its rows as cycle records, the check-state
+words it uses per processor, and its column entries. The window places block j
+at base word ``base[j] = words(t[0]) + ... + words(t[j-1])``, so column slot
+``(base[j] + w) * 128 + b`` is word w, bank b of block j. The check-state base
+of round j is the sum of ``cs_words`` over the earlier rounds in the same way.
+
+A record entry for bank b holds a valid bit, a round back-offset o (0 to 3)
+and a word w. In a record of round j it names slot ``(base[j-o] + w) * 128 + b``.
+
+Issue order
+~~~~~~~~~~~
+
+A template's records are grouped: a group is one record, or two records when
+the first has ``group_last`` clear. One iteration runs P phases in order. Phase
+p takes the rounds j with ``j mod P = p`` in ascending order and issues one
+group from each in turn, skipping rounds whose groups have run out, until all
+of them have run out. Every group of every round is therefore issued once per
+iteration. The result of a decode equals processing the groups one after
+another in this order, each group's rows as one step, because the hardware
+delays any read of a column with an earlier write still in flight.
+
+Graph errors
+~~~~~~~~~~~~
+
+The window is flagged ``graph_error`` and decode stops before the offending
+group issues when a group:
+
+- names a block before the window (``j - o < 0``) or a word outside its block;
+- names the same slot in both of its records;
+- uses a check-state word at or beyond the processor's capacity.
+
+When the blocks of all rounds need more words than the build holds, the window
+is flagged before decode and not decoded. A stopped or undecoded window still
+yields its result, with ``converged`` clear and the hard decisions as they
+stand (all zero for an undecoded one).
+
+Numbers
+~~~~~~~
+
+LLRs, priors and check messages are signed 8-bit values with 3 fraction bits,
+saturated to [-127, 127]. Posteriors are signed 10-bit values with 3 fraction
+bits, saturated to [-511, 511]. ``sat8`` and ``sat10`` below clamp to those
+ranges. A table LLR of -128 is read as -127. A positive LLR favours "no
+error", and the hard decision of a posterior P is 1 when P < 0.
+
+Row update
+~~~~~~~~~~
+
+A row has edges e = 0 to d-1 in lane order: for a row of up to 16 edges the
+lanes of its processor in its record, for a row of up to 32 edges lanes 0 to
+15 of the first record then lanes 0 to 15 of the second, and for a short row
+the eight lanes of its half (lanes 8h to 8h+7 become edges 0 to 7). A lane
+whose bank entry is invalid is not an edge of the row and takes no part in the
+rules below.
+
+The check state of a row holds ``n1``, ``n2`` (normalized magnitudes, 0 to
+127), ``idx``, a sign bit per edge and the syndrome bit ``syn``. For edge e:
+
+- ``R_old = 0`` in the first iteration of a leg; otherwise its magnitude is
+  ``n2`` when ``e = idx`` and ``n1`` otherwise, and it is negative when
+  ``syn xor S_old xor sign_old[e]`` is 1, where ``S_old`` is the parity of all
+  stored edge signs.
+- ``Q[e] = sat10(P'[e] - R_old[e])`` and ``q[e] = sat8(Q[e])``.
+- ``sign[e]`` is 1 when ``q[e] < 0``, and ``a[e] = |q[e]|``.
+
+Then ``min1`` is the smallest ``a[e]``, ``idx`` the lowest e that holds it, and
+``min2`` the smallest ``a[e]`` over the other edges (127 for a row of one
+edge). With ``alpha`` (5 bits, 4 fraction bits) and ``beta`` (4 bits, LSBs)
+from ``ALPHA_BETA``, ``norm(m) = min(127, max(0, floor(alpha*m/16) - beta))``,
+``n1 = norm(min1)`` and ``n2 = norm(min2)``. The syndrome bit comes from the
+window's detector vector in the first iteration of a leg and from the check
+state afterwards. With ``S`` the parity of ``syn`` and all ``sign[e]``, the new
+message ``R_new[e]`` has magnitude ``n2`` when ``e = idx`` and ``n1`` otherwise,
+and is negative when ``S xor sign[e]`` is 1. Each edge's posterior becomes
+``P_new[e] = sat10(Q[e] + R_new[e])``, and the new check state is ``n1``,
+``n2``, ``idx``, ``sign[]``, ``syn``.
+
+The row is *satisfied* when the parity of ``syn`` and the hard decisions of its
+columns as stored (before the memory term) is even, and it *flips* when any of
+its columns' new hard decision differs from the stored one.
+
+Memory term
+~~~~~~~~~~~
+
+Every slot holds P, a memory value M and an iteration tag. With ``gamma``
+(signed 6-bit, 5 fraction bits) taken from the running leg's table entry for
+the slot's bank, the first read of a slot in an iteration other than a leg's
+first forms ``g = floor(gamma * P / 32)``, sets ``P' = sat10(P - M + g)`` and
+``M = g``. Other reads use ``P' = P``. At a window start every slot is loaded
+with ``P = prior``, ``M = 0``. When the relay controller is built in, a
+restart loads ``P = sat10(prior + g)`` and ``M = g`` with g formed from the new
+leg's gamma and the P that the previous leg ended with.
+
+Convergence
+~~~~~~~~~~~
+
+Rows are credited in issue order: within a record processors 0 to 7, and
+within a processor half 0 before half 1. A row of two records is credited with
+the second record. A count starts at 0 with each leg. A credited row that was
+satisfied and did not flip adds one (the count saturates at the window's row
+count); any other row resets it to 0. At the end of each group, when the count
+equals the window's row count, the leg has converged: no later group's result
+is kept, and the hard decisions at that point are the leg's solution. Every
+row has then been checked against exactly those decisions, so H e equals the
+window's syndrome. A leg that has not converged by the end of its iteration
+limit ends there. ``iterations`` counts each iteration that issued at least one
+group.
+
+Legs and the committed solution
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Without the relay controller a window runs one leg with gamma from leg table
+entry 0 and the context's iteration limit. Its hard decisions are committed
+whether or not it converged, and ``converged`` reports which.
+
+When the relay controller is built in, legs 1 to ``RELAY.legs`` run after an
+unconverged leg 0 with their own gamma and iteration limits from the leg table,
+each restarting from the previous leg's posteriors. The weight of a converged
+leg's solution is the sum of the priors of the slots whose decision is 1 (a
+signed sum). The lightest converged solution is committed, the earliest on a
+tie. Decoding stops once ``RELAY.solutions`` converged legs have been found or
+the legs run out. If no leg converged, the last leg's decisions are committed
+and ``converged`` is clear.
+
+Priors
+------
+
+A template lists for each of its column slots up to four mechanisms, merged in
+list order with box-plus. A slot with no mechanism gets the prior +127.
+
+.. list-table:: Mechanisms
+   :header-rows: 1
+
+   * - Kind
+     - Code
+     - LLR
+   * - none
+     - 0
+     - skipped
+   * - static
+     - 1
+     - ``arg`` as a signed LLR
+   * - idle
+     - 2
+     - PWL table at the idle ticks of ion slot ``arg``
+   * - transport
+     - 3
+     - heating table at the transport count of ion slot ``arg``
+
+``boxplus(a, b)``: with ``s`` the product of the signs (zero counts as
+positive), ``m = min(|a|, |b|)`` and ``t = m + corr(|a+b|) - corr(|a-b|)``, the
+result is ``sat8(s * max(0, t))``. ``corr(x) = CORR[min(floor(x/4), 7)]`` with
+``CORR = {5, 3, 2, 1, 1, 0, 0, 0}``, which is ``8 ln(1 + exp(-x/8))`` sampled at
+the middle of each step of four LSBs and rounded.
+
+The idle LLR of an ion slot uses the round's schedule entry (idle ticks
+``T``, transport count ``K``). With ``S = PWL_SHIFT`` and ``k = T >> S``: when
+``k > 63`` the LLR is ``sat8(llr[63] + slope[63])``; otherwise it is
+``sat8(llr[k] + floor(slope[k] * (T mod 2^S) / 2^S))``. The transport LLR is
+``heat[min(K, 255)]``. When the heating term is left out of the build,
+transport mechanisms are skipped.
+
+Each round of a window takes its schedule from its own header's ``sched``, so
+the schedule ID may change inside a window.
+
+Carries
+-------
+
+A window that does not end its experiment returns a carry. For each committed
+round j (j < c) and each column slot of block j whose committed decision is 1,
+every entry (delta, det) of the slot's boundary list with ``j + delta >= c``
+toggles detector det of round ``s + j + delta``. The toggles are applied to
+those rounds' detector vectors before any window that contains them is decoded,
+whether the round arrives before or after the carry. Carries of a window are
+tagged with its experiment. A carry whose experiment has ended (by truncation,
+abort or a new first round) is discarded.
+
+Host abort
+----------
+
+Writing 1 to a context's ``CMD.abort`` closes the context at once. Buffered
+rounds that do not yet form a window are discarded. Each formed window that has
+not yet sent its result still sends exactly one: its normal result when its
+decode had started before the abort, otherwise a result flagged ``aborted``.
+The order of a context's results is kept, so once one window is reported
+aborted every later window of that context is too.
+
+Tables
+------
+
+Tables are written one 32-bit word at a time through the indirect window or by
+the DMA. Every table entry is a fixed number of words, written in order from
+word 0; the entry is stored when its last word arrives, and a write to word 0
+restarts the entry. Each stored word keeps an even-parity bit made on the
+write. A read that finds bad parity reports the table and entry in
+``TBL_ERR``, sets ``IRQ_STATUS.parity_error`` and flags the window that used the
+word with ``parity_error``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Id
+     - Table
+     - Entries (full size)
+     - Words per entry
+   * - 0
+     - graph records
+     - 768
+     - 81
+   * - 1
+     - template directory
+     - 16
+     - 2
+   * - 2
+     - mechanism lists
+     - 32,768 column slots
+     - 2
+   * - 3
+     - column commit entries
+     - 32,768 column slots
+     - 1
+   * - 4
+     - observable list
+     - 4,096
+     - 1
+   * - 5
+     - boundary list
+     - 4,096
+     - 1
+   * - 6
+     - leg table
+     - 5
+     - 33
+   * - 7
+     - schedule table
+     - 65,536
+     - 1
+   * - 8
+     - schedule directory
+     - 256
+     - 1
+   * - 9
+     - PWL table
+     - 64
+     - 1
+   * - 10
+     - heating table
+     - 256
+     - 1
+
+An entry's bits are numbered from bit 0 of word 0 upward, bit i in word
+``i / 32``, bit ``i mod 32``. Unused high bits of the last word are written as
+zero.
+
+Graph record (table 0)
+~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 11b+7 : 11b
+     - bank b word (b = 0 to 127)
+   * - 11b+9 : 11b+8
+     - bank b round back-offset
+   * - 11b+10
+     - bank b valid
+   * - 1408 + 64s + i
+     - Benes switch i of stage s (s = 0 to 12, i = 0 to 63), 1 = crossed
+   * - 2240 + 43k + 21h + 8 : 2240 + 43k + 21h
+     - processor k, half h: detector index inside the round
+   * - 2240 + 43k + 21h + 17 : 2240 + 43k + 21h + 9
+     - processor k, half h: check-state word inside the template
+   * - 2240 + 43k + 21h + 18
+     - processor k, half h: last record of the row
+   * - 2240 + 43k + 21h + 19
+     - processor k, half h: first record of the row
+   * - 2240 + 43k + 21h + 20
+     - processor k, half h: valid
+   * - 2240 + 43k + 42
+     - processor k carries two short rows
+   * - 2584
+     - ``group_last``
+
+Processor k receives lanes 16k to 16k+15. When its pair bit is clear it
+carries one row described by half 0, and half 1 must be invalid. When the pair
+bit is set, half h is a row of up to 8 edges on lanes 16k+8h to 16k+8h+7, both
+halves use the same check-state word, and both have first and last set. A row
+of 17 to 32 edges occupies processor k in both records of a group, with first
+set in the first and last set in the second, and the same check-state word.
+
+The Benes network routes bank b to a lane. It is defined recursively on N
+ports (N = 128, 64, ..., 2). The first stage has switches i = 0 to N/2-1 on
+ports 2i and 2i+1. A switch that is not crossed sends port 2i to its upper
+output and 2i+1 to its lower output; a crossed one swaps them. Upper output i
+feeds port i of the upper sub-network and lower output i feeds port i of the
+lower one. The last stage has switch i taking output i of the upper
+sub-network (to port 2i when not crossed) and output i of the lower one (to
+port 2i+1). A two-port network is one switch. Stage s of the whole network
+holds the switches of recursion depth s for s < 6, of depth 12 - s for s > 6,
+and the two-port networks for s = 6. Within a stage, switch number i is
+``u * (64 >> depth) + local``, where ``u`` is the sub-network's number (its
+upper/lower choices from the top, the first choice as the most significant
+bit, upper = 0) and ``local`` the switch inside it. The write path uses the
+same network in reverse, lanes to banks, with the same control.
+
+Template directory (table 1)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 9:0
+     - ``rec_base``
+     - first record
+   * - 19:10
+     - ``rec_count``
+     - records
+   * - 27:20
+     - ``words``
+     - column block size in words
+   * - 39:28
+     - ``rows``
+     - rows
+   * - 48:40
+     - ``cs_words``
+     - check-state words per processor
+   * - 63:49
+     - ``col_base``
+     - first column entry in tables 2 and 3, a multiple of 128
+
+Mechanism lists and column commit entries (tables 2 and 3)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Column slot (w, b) of template t uses entry ``col_base(t) + 128 w + b`` of
+both tables. A mechanism entry holds four mechanisms of 10 bits, mechanism i
+in bits ``10i+9 : 10i`` as kind (bits 9:8) and ``arg`` (bits 7:0); mechanism 0
+is merged first. A column commit entry holds ``obs_start`` (11:0),
+``obs_count`` (15:12), ``bnd_start`` (27:16) and ``bnd_count`` (31:28): the
+column's observables are entries ``obs_start`` onward of table 4, and its
+boundary entries are entries ``bnd_start`` onward of table 5. An observable
+entry holds the observable index in bits 5:0. A boundary entry holds a
+detector index inside its round in bits 8:0 and delta (1 to 3) in bits 10:9.
+
+Leg table (table 6)
+~~~~~~~~~~~~~~~~~~~
+
+Entry l describes leg l. Word k (0 to 31) holds gamma for banks 4k to 4k+3,
+bank 4k+i in bits ``8i+5 : 8i``. Word 32 holds the leg's iteration limit in bits
+7:0, used for legs 1 and above.
+
+Schedule tables (tables 7 to 10)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A schedule table entry holds idle ticks (15:0) and transport count (23:16) of
+one ion slot. Directory entry s holds the schedule's first entry (15:0) and
+its number of ion slots (24:16); ion slot i of schedule s is entry
+``first + i``, and a slot at or beyond the count reads as zero ticks and zero
+transports. A PWL entry holds ``llr`` (7:0) and ``slope`` (15:8), both signed.
+A heating entry holds its LLR in bits 7:0.
+
+Registers
+---------
+
+All registers are 32 bits. Unlisted addresses read as zero and ignore writes.
+Reserved bits read as zero.
+
+.. list-table:: Global registers
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x4C425044
+     -
+   * - 0x004
+     - ``BUILD``
+     - RO
+     - build
+     - 0 relay, 1 heating, 2 correction vector, 7:4 contexts - 1, 23:8 column slot words
+   * - 0x008
+     - ``CTRL``
+     - RW
+     - 0
+     - 0 ``corr_out``
+   * - 0x00C
+     - ``ALPHA_BETA``
+     - RW
+     - 0x0000000C
+     - 4:0 alpha, 11:8 beta
+   * - 0x010
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - 0 ingest_error, 1 parity_error, 2 graph_error, 3 table_refused, 4 config_refused, 5 dma_error
+   * - 0x014
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - same bits
+   * - 0x018
+     - ``RELAY``
+     - RW
+     - 0x00000114
+     - 2:0 legs after leg 0 (0 to 4), 6:4 solutions wanted (1 to 5), 8 enable
+   * - 0x01C
+     - ``PWL_SHIFT``
+     - RW
+     - 0
+     - 3:0 S
+   * - 0x020
+     - ``TBL_SEL``
+     - RW
+     - 0
+     - 4:0 table id
+   * - 0x024
+     - ``TBL_ENTRY``
+     - RW
+     - 0
+     - 15:0 entry
+   * - 0x028
+     - ``TBL_WORD``
+     - RW
+     - 0
+     - 6:0 word inside the entry
+   * - 0x02C
+     - ``TBL_DATA``
+     - WO
+     -
+     - writes the word; then ``TBL_WORD`` increments, and after the last word of an entry it returns to 0 and ``TBL_ENTRY`` increments
+   * - 0x030
+     - ``TBL_ERR``
+     - RO
+     - 0
+     - 4:0 table, 15:8 count (saturating), 31:16 entry of the first error since the count was cleared; a write clears it
+   * - 0x040
+     - ``RESULTS``
+     - RO
+     - 0
+     - result packets sent
+   * - 0x044
+     - ``BAD_PACKETS``
+     - RO
+     - 0
+     - bad packets dropped
+   * - 0x048
+     - ``DECODE_CYCLES``
+     - RO
+     - 0
+     - cycles the engine spent on windows (sweeps and issue)
+   * - 0x04C
+     - ``RECORDS``
+     - RO
+     - 0
+     - records issued
+   * - 0x050
+     - ``EDGES``
+     - RO
+     - 0
+     - valid bank entries issued
+   * - 0x054
+     - ``STALLS``
+     - RO
+     - 0
+     - issue cycles lost to the hazard check
+   * - 0x058
+     - ``IDLE_PRIOR``
+     - RO
+     - 0
+     - engine idle while a window waits for priors, from the first decode
+   * - 0x05C
+     - ``IDLE_INGEST``
+     - RO
+     - 0
+     - engine idle while a window waits for its detectors
+   * - 0x060
+     - ``IDLE_CARRY``
+     - RO
+     - 0
+     - engine idle while a context's window waits for its carry
+   * - 0x064
+     - ``FIRST_PRIOR``
+     - RO
+     - 0
+     - cycles from the first job to the end of its prior generation
+   * - 0x068
+     - ``WINDOWS``
+     - RO
+     - 0
+     - windows decoded
+   * - 0x06C
+     - ``ITERATIONS``
+     - RO
+     - 0
+     - iterations run
+
+Counters wrap at 2^32 and are cleared by reset only.
+
+.. list-table:: Context registers (base 0x100 + 0x20 * ctx)
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x00
+     - ``CFG0``
+     - RW
+     - 0
+     - 0 enable, 13:8 W, 21:16 C, 25:24 P
+   * - 0x04
+     - ``CFG1``
+     - RW
+     - 0
+     - 9:0 M, 23:16 iteration limit
+   * - 0x08
+     - ``BUDGET``
+     - RW
+     - 0
+     - deadline budget in cycles
+   * - 0x0C
+     - ``POSMAP0``
+     - RW
+     - 0
+     - template of position i in bits 4i+3 : 4i, i = 0 to 7
+   * - 0x10
+     - ``POSMAP1``
+     - RW
+     - 0
+     - 3:0 template of position 8
+   * - 0x14
+     - ``CMD``
+     - WO
+     -
+     - 0 abort
+   * - 0x18
+     - ``STATUS``
+     - RO
+     - 0
+     - 0 open, 1 config error, 4:2 last error code, 31:16 next expected round
+   * - 0x1C
+     - ``SEQ``
+     - RO
+     - 0
+     - 15:0 next window sequence number, 19:16 experiment tag
+
+Writes to ``CFG0`` (other than the enable bit), ``CFG1``, ``BUDGET`` and the
+position maps are ignored while the context is enabled. Setting the enable bit
+is refused (the bit stays clear, ``STATUS.config_error`` and
+``IRQ_STATUS.config_refused`` are set) unless 1 <= W <= 32, 1 <= C <= W,
+1 <= M <= 512, ``W * ceil(M/64) <= 64``, P is 2 or 3 and the iteration limit is
+at least 1. Clearing enable closes the context as an abort does. ``ALPHA_BETA``
+and ``RELAY`` are sampled at the start of each window's decode.
+
+Interrupt
+~~~~~~~~~
+
+``irq`` is high while any bit of ``IRQ_STATUS`` and ``IRQ_ENABLE`` are both set.
+
+Concurrent requests
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests that meet
+     - Outcome
+   * - two rows of one group on one column
+     - graph error on the window
+   * - two rows of different groups on one column
+     - the later row reads the earlier row's result
+   * - a table write and a window that uses the table
+     - undefined until the structural update and shadow-bank rules are built; tests load tables only while no window is in flight
+   * - a carry and the arrival of its target round
+     - the carry is applied either way, before the round is decoded
+   * - an abort and a window in decode
+     - the window finishes normally
+   * - an abort and a window queued for decode
+     - the window yields an aborted result
+   * - a bad packet and a window in decode on the same context
+     - the window finishes; the truncated window follows it
+   * - a register write and a window start
+     - ``ALPHA_BETA`` and ``RELAY`` apply from the next decode start
