@@ -232,9 +232,15 @@ experiment's first round, *window start* for other windows' round 0, and
 *interior* otherwise. The end kind is *experiment end* when j = n-1 and the
 window ends the experiment, *window end* for other windows' last round, and
 *not last* otherwise. A window of one round has both. The position index is
-``3*start + end`` with start 0, 1, 2 for interior, window start, experiment
-start and end 0, 1, 2 for not last, window end, experiment end. The context's
-position map gives a template ``t[j]`` for each of the nine indices.
+``3*start + end + 9*(j mod 2)`` with start 0, 1, 2 for interior, window start,
+experiment start and end 0, 1, 2 for not last, window end, experiment end. The
+context's position map gives a template ``t[j]`` for each of the 18 indices.
+
+The round parity is part of the index because a row of round j often touches
+the same column of its own block and of block j-1 (a measurement error seen by
+two rounds). With one template for both rounds the two columns would sit on
+the same bank, which a record cannot hold. Separate templates for even and odd
+rounds place them on different banks.
 
 A template describes one round: its column block of ``words`` words (each word
 is 128 column slots, one per bank), its rows as cycle records, the check-state
@@ -744,7 +750,7 @@ Reserved bits read as zero.
 
 Counters wrap at 2^32 and are cleared by reset only.
 
-.. list-table:: Context registers (base 0x100 + 0x20 * ctx)
+.. list-table:: Context registers (base 0x100 + 0x40 * ctx)
    :header-rows: 1
 
    * - Offset
@@ -776,18 +782,23 @@ Counters wrap at 2^32 and are cleared by reset only.
      - ``POSMAP1``
      - RW
      - 0
-     - 3:0 template of position 8
+     - template of position 8+i in bits 4i+3 : 4i, i = 0 to 7
    * - 0x14
+     - ``POSMAP2``
+     - RW
+     - 0
+     - template of position 16+i in bits 4i+3 : 4i, i = 0 to 1
+   * - 0x18
      - ``CMD``
      - WO
      -
      - 0 abort
-   * - 0x18
+   * - 0x1C
      - ``STATUS``
      - RO
      - 0
      - 0 open, 1 config error, 4:2 last error code, 31:16 next expected round
-   * - 0x1C
+   * - 0x20
      - ``SEQ``
      - RO
      - 0

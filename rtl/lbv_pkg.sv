@@ -33,7 +33,7 @@ package lbv_pkg;
   localparam int unsigned MaxMechEntries = 32768;
   localparam int unsigned MaxObsEntries = 4096;
   localparam int unsigned MaxBndEntries = 4096;
-  localparam int unsigned NumPositions = 9;
+  localparam int unsigned NumPositions = 18;  // 9 positions x round parity
 
   // FIELD WIDTHS
   localparam int unsigned CtxW = 3;
@@ -379,18 +379,18 @@ package lbv_pkg;
     EndExp     = 2'd2
   } end_kind_e;
 
-  function automatic logic [3:0] round_position(input logic [RoundIdxW-1:0] index,
+  function automatic logic [4:0] round_position(input logic [RoundIdxW-1:0] index,
                                                 input logic [RoundCntW-1:0] rounds,
                                                 input logic exp_first, input logic exp_last);
     logic [1:0] start_kind;
     logic [1:0] end_kind;
     start_kind = (index != '0) ? StartInterior : (exp_first ? StartExp : StartWindow);
     end_kind = ({1'b0, index} != rounds - 1'b1) ? EndNotLast : (exp_last ? EndExp : EndWindow);
-    return 4'(start_kind) * 4'd3 + 4'(end_kind);
+    return 5'(start_kind) * 5'd3 + 5'(end_kind) + (index[0] ? 5'd9 : 5'd0);
   endfunction
 
   function automatic logic [TmplW-1:0] pos_template(input logic [NumPositions*TmplW-1:0] pos_map,
-                                                    input logic [3:0] position);
+                                                    input logic [4:0] position);
     return pos_map[position*TmplW+:TmplW];
   endfunction
 
