@@ -1,0 +1,100 @@
+# Libreville-BPD build and test targets. Tool-specific commands live in tools/.
+
+BUILD ?= build
+JOBS ?= 4
+SEED ?= 1
+PYTHON ?= python3
+
+include tools/tools.mk
+
+RTL_F := rtl/lbv.f
+CHK_F := rtl/lbv_chk.f
+
+# Build options: relay, heating, correction vector
+OPTIONS := 111 110 101 100 011 010 001 000
+split3 = $(shell echo $(1) | sed 's/./& /g')
+opt_gparams = -GHasRelay=$(word 1,$(call split3,$(1))) -GHasHeat=$(word 2,$(call split3,$(1))) -GHasCorr=$(word 3,$(call split3,$(1)))
+
+VERILATOR ?= verilator
+VFLAGS_SIM := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) -O2 \
+              --x-assign unique --x-initial unique
+CFLAGS_MODEL := -std=c99 -O2 -Wall -Wextra
+
+UNIT_TESTS := $(sort $(notdir $(patsubst %/tb.f,%,$(wildcard dv/unit/*/tb.f))))
+TOP_TESTS := $(shell test -f dv/tests/top_tests.txt && grep -v '^\#' dv/tests/top_tests.txt | grep -v '^ *$$' | tr ' ' '%')
+
+.PHONY: all lint test elab unit top model-selftest gen-selftest cases model clean help
+
+all: lint test elab
+
+help:
+	@echo "lint test elab: the CI targets; cases: regenerate test cases; model: Murphi models"
+
+# LINT
+lint: $(addprefix $(BUILD)/lint/ok.,$(OPTIONS))
+
+$(BUILD)/lint/ok.%: $(RTL_F) FORCE
+	@mkdir -p $(dir $@)
+	$(VERILATOR) --lint-only -Wall -Wno-DECLFILENAME $(call opt_gparams,$*) -f $(RTL_F) --top-module lbv_top
+	slang --top lbv_top $(call opt_gparams,$*) -f $(RTL_F)
+	@touch $@
+
+# ELABORATION IN SYNTHESIS
+elab: $(addprefix $(BUILD)/elab/ok.,$(OPTIONS))
+
+$(BUILD)/elab/ok.%: $(RTL_F) FORCE
+	@mkdir -p $(dir $@)
+	$(call SYN_ELAB,$(call opt_gparams,$*),$(BUILD)/elab/$*.log)
+	@touch $@
+
+# TESTS
+test: unit model-selftest gen-selftest top
+
+unit: $(addprefix $(BUILD)/unit/pass.,$(UNIT_TESTS))
+
+$(BUILD)/unit/pass.%: FORCE
+	@mkdir -p $(BUILD)/unit/$*
+	$(VERILATOR) $(VFLAGS_SIM) -f dv/unit/$*/tb.f --top-module tb_$* -Mdir $(BUILD)/unit/$* > $(BUILD)/unit/$*/build.log 2>&1 \
+	  || { tail -30 $(BUILD)/unit/$*/build.log; exit 1; }
+	$(BUILD)/unit/$*/Vtb_$* +verilator+seed+$(SEED) > $(BUILD)/unit/$*/run.log 2>&1 || { tail -30 $(BUILD)/unit/$*/run.log; exit 1; }
+	@grep -q "^PASS tb_$*" $(BUILD)/unit/$*/run.log || { echo "no PASS line in tb_$*"; tail -30 $(BUILD)/unit/$*/run.log; exit 1; }
+	@echo "PASS unit $*"
+	@touch $@
+
+model-selftest:
+	@mkdir -p $(BUILD)/model
+	gcc $(CFLAGS_MODEL) -o $(BUILD)/model/selftest dv/model/selftest.c $(filter-out dv/model/selftest.c dv/model/lbvm_run.c dv/model/bp_double.c,$(wildcard dv/model/*.c)) -lm
+	$(BUILD)/model/selftest
+
+gen-selftest:
+	$(PYTHON) dv/gen/selftest.py
+
+# Top-level tests: one line of dv/tests/top_tests.txt per run: name, build options, plusargs
+TB_BUILDS := $(sort $(foreach t,$(TOP_TESTS),$(word 2,$(subst %, ,$(t)))))
+
+top: $(foreach t,$(TOP_TESTS),$(BUILD)/top/pass.$(word 1,$(subst %, ,$(t))))
+
+$(BUILD)/tb/%/Vtb_top: FORCE
+	@mkdir -p $(BUILD)/tb/$*
+	$(VERILATOR) $(VFLAGS_SIM) $(call opt_gparams,$*) -f dv/tb/tb.f dv/model/lbv_model_all.c \
+	  -CFLAGS "-std=gnu99 -O2" --top-module tb_top -Mdir $(BUILD)/tb/$* > $(BUILD)/tb/$*/build.log 2>&1 \
+	  || { tail -30 $(BUILD)/tb/$*/build.log; exit 1; }
+
+define top_rule
+$(BUILD)/top/pass.$(word 1,$(subst %, ,$(1))): $(BUILD)/tb/$(word 2,$(subst %, ,$(1)))/Vtb_top
+	@mkdir -p $(BUILD)/top
+	$(BUILD)/tb/$(word 2,$(subst %, ,$(1)))/Vtb_top $(wordlist 3,99,$(subst %, ,$(1))) > $(BUILD)/top/$(word 1,$(subst %, ,$(1))).log 2>&1 \
+	  || { tail -30 $(BUILD)/top/$(word 1,$(subst %, ,$(1))).log; exit 1; }
+	@grep -q "^PASS" $(BUILD)/top/$(word 1,$(subst %, ,$(1))).log || { echo "no PASS line"; exit 1; }
+	@echo "PASS top $(word 1,$(subst %, ,$(1)))"
+	@touch $$@
+endef
+$(foreach t,$(TOP_TESTS),$(eval $(call top_rule,$(t))))
+
+cases:
+	$(PYTHON) dv/gen/make_cases.py
+
+clean:
+	rm -rf $(BUILD)
+
+FORCE:
