@@ -608,6 +608,29 @@ its number of ion slots (24:16); ion slot i of schedule s is entry
 transports. A PWL entry holds ``llr`` (7:0) and ``slope`` (15:8), both signed.
 A heating entry holds its LLR in bits 7:0.
 
+Table banks
+~~~~~~~~~~~
+
+The schedule table, its directory, the PWL and heating tables and the leg
+table have two banks each. Each context selects one bank, and each window
+latches its context's selection when it is formed and keeps it for its whole
+life. A swap request names a context and a bank and travels through the
+descriptor queue behind the loads pushed before it. It takes effect at the
+context's next window start, or at once when the context has no window queued
+or in flight. A swap pushed after a load that ended in error is refused.
+
+A bank is in use while any enabled context selects it, any pending swap names
+it, or any window in flight holds it. A load into a bank in use is refused
+whole before any of its words is written, and raises
+``IRQ_STATUS.table_refused``. A context therefore keeps its complete old tables
+until its own swap.
+
+The graph records, template directory, mechanism lists and commit tables are
+structural and have one bank. They are written only while the host holds a
+structural update: admission of new windows stops, and the grant follows once
+every window in flight has drained. A structural write outside the grant is
+refused whole.
+
 Registers
 ---------
 
@@ -830,7 +853,7 @@ Concurrent requests
    * - two rows of different groups on one column
      - the later row reads the earlier row's result
    * - a table write and a window that uses the table
-     - undefined until the structural update and shadow-bank rules are built; tests load tables only while no window is in flight
+     - refused whole while the bank is in use (see Table banks); until banks and the structural grant are built, tests load tables only while no window is in flight
    * - a carry and the arrival of its target round
      - the carry is applied either way, before the round is decoded
    * - an abort and a window in decode
