@@ -1,0 +1,140 @@
+Design review
+=============
+
+Reviewers who had no part in the plan worked concrete cases through it and
+reported the faults they could show. The table keeps each finding, the fix
+taken into the plan and specification, and the test or run that covers it.
+A test named here is one that exists in the repository and passes, unless the
+known-issues list says otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR1
+     - Convergence counted at read. The last counted row's own write-back
+       flips a column after issue stops, and the window is reported converged
+       with H e different from the syndrome.
+     - critical
+     - Rows are credited at write-back when satisfied and flip-free. Any flip
+       or unsatisfied row resets the count, and the write-backs of later
+       groups are cancelled once the count completes.
+     - pending
+   * - DR2
+     - The memory term changes the sign of P at the first read of an
+       iteration. Comparing P_new with P' misses the flip, so convergence is
+       declared wrongly.
+     - high
+     - The stored sign travels beside P' through the read network, and a
+       flip compares P_new with the stored sign.
+     - pending
+   * - DR3
+     - With C = W the carry for round W returns before that round arrives and
+       is overwritten when the round is written.
+     - high
+     - A per-context carry buffer tagged with target rounds, applied when the
+       round is in the ring or as it is written. The next window waits for
+       its carry.
+     - pending
+   * - DR4
+     - An idle context never reaches a window start and pins the old bank.
+       A swap pushed after a load can take effect mid-load.
+     - high
+     - A swap takes effect at once for a context with nothing queued or in
+       flight, only latched windows hold a bank, and swaps travel through the
+       descriptor queue and are refused after a load error.
+     - not built yet (known issues)
+   * - DR5
+     - A structural table load meets a window start, and the window decodes
+       a half-written template whose words all pass parity.
+     - high
+     - A host-requested structural update stops admission, drains the windows
+       in flight, then accepts the writes; other structural writes are
+       refused whole.
+     - not built yet (known issues)
+   * - DR6
+     - A short round packet is half written to the ring and the previous
+       vector, and the context hangs or decodes a corrupted syndrome.
+     - high
+     - Rounds are staged and committed only at a clean tlast. A dropped
+       round truncates the experiment with a flagged last window, and the
+       context then accepts only a first-round header. A host abort flushes
+       with flagged results.
+     - pending
+   * - DR7
+     - Passes in ascending round order read each column several times within
+       the pipeline latency, so an iteration takes about 1,984 cycles.
+     - critical
+     - Rounds are interleaved group by group within P phases, and the graph
+       compiler keeps a reuse distance of L and reports the stalls left.
+     - pending
+   * - DR8
+     - Rows of 8 edges take a whole 16-lane processor cycle, and utilization
+       falls to about 25%.
+     - high
+     - Each processor carries two rows of up to 8 edges as two 8-lane halves
+       sharing one check-state word.
+     - pending
+   * - DR9
+     - Serial prior generation is slower than a one-iteration decode on the
+       2,048-column graph, so the BP array waits.
+     - high
+     - Slot fill 32 per cycle, double-buffered and overlapped with the merge,
+       skipped when the schedule repeats. Idle counting starts at the first
+       decode.
+     - not built yet (known issues)
+   * - DR10
+     - At M = 1,024 five templates need 1,280 records against a pool of 512.
+     - high
+     - M is capped at 512 and the pool holds 768 records.
+     - pending
+   * - DR11
+     - 24 rounds of 680 columns fit 16,384 columns but need 18,432 aligned
+       slots.
+     - medium
+     - 160 words per bank (20,480 slots).
+     - pending
+   * - DR12
+     - 256 schedules of 256 slots need 65,536 entries per bank.
+     - medium
+     - 65,536 schedule entries per bank.
+     - not built yet (known issues)
+   * - R1
+     - Two contexts select bank A. Context 0 swaps to B and the host loads A
+       while context 1 is between windows. Context 1's next window latches A
+       halfway through the load and decodes a mixture of old and new tables.
+     - high
+     - A bank is in use while any enabled context selects it, any pending
+       swap names it or any window holds it, and a load into a bank in use is
+       refused whole.
+     - not built yet (known issues)
+   * - R2
+     - A bad packet ends an experiment while a window is in decode. The new
+       experiment's round 4 receives the old window's carry and decodes a
+       false syndrome.
+     - high
+     - Windows and carries carry an experiment tag, and a carry whose
+       experiment has ended is discarded.
+     - pending
+   * - R3
+     - A group of two records completes the count at its first record, and
+       the second record of the same group then flips a column of a 32-edge
+       row. The window is reported converged with H e different from the
+       syndrome.
+     - high
+     - Completion is decided only at the end of a group, after its last
+       record.
+     - pending
+   * - R4
+     - A window of one round is both window start and experiment end, but the
+       position table offers only one of them, so the decoder uses a graph
+       with impossible faults.
+     - medium
+     - The position of a round has a start kind and an end kind, so a
+       one-round window has its own entry.
+     - pending
