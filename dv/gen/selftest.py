@@ -4,7 +4,7 @@ import sys
 import numpy as np
 
 import benes
-import cases
+import make_cases
 import codes
 import compiler
 import dem
@@ -131,7 +131,7 @@ def test_compiler():
                   f"{bad} windows differ")
 
     # eight identical rows: each group waits for the one before it
-    graph = cases.all_ones_graph()
+    graph = make_cases.all_ones_graph()
     model = dem.PhenomenologicalDem(graph, meas_errors=False)
     tset = compiler.compile_set(model, 1, 2, latency)
     positions = dem.window_positions(1, False, False)
@@ -147,7 +147,7 @@ def test_compiler():
     hx = np.zeros((8, 64), dtype=np.uint8)
     for i in range(8):
         hx[i, 8 * i:8 * i + 8] = 1
-    model = dem.PhenomenologicalDem(cases.Graph("disjoint", hx, np.zeros((1, 64), dtype=np.uint8)),
+    model = dem.PhenomenologicalDem(make_cases.Graph("disjoint", hx, np.zeros((1, 64), dtype=np.uint8)),
                                     meas_errors=False)
     tset = compiler.compile_set(model, 4, 2, latency)
     positions = dem.window_positions(4, False, False)

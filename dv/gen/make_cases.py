@@ -12,7 +12,7 @@ import dem
 import noise
 import tables
 
-SCRIPT = "dv/gen/cases.py"
+SCRIPT = "dv/gen/make_cases.py"
 OUT = Path(__file__).resolve().parents[1] / "tests" / "cases"
 
 # REGISTER DEFAULTS
