@@ -274,8 +274,12 @@ class Compiled:
             start += size
 
 
-def compile_template(template, own, prev, reuse_records=0, tries=16, seed=1):
-    """Pack a round's rows into groups, spacing readers of one column by reuse_records records."""
+def compile_template(template, own, prev, interleave=1, latency=0, tries=16, seed=1):
+    """Pack a round's rows into groups so that readers of one column sit about a latency apart.
+
+    Two packings are tried, a reuse-aware greedy fill and a colouring of the row
+    conflict graph, and the one that issues faster at this interleave is kept.
+    """
     rows = []
     for i, edges in enumerate(template.rows):
         placed = []
@@ -284,6 +288,26 @@ def compile_template(template, own, prev, reuse_records=0, tries=16, seed=1):
             placed.append((offset, column, placement.word(column), placement.bank(column)))
         rows.append(Row(i, placed))
 
+    reuse_records = math.ceil(latency / interleave) if latency else 0
+    candidates = [greedy_groups(rows, reuse_records, tries, seed)]
+    if all(row.shape != DOUBLE for row in rows):
+        coloured = coloured_groups(rows, reuse_records, seed)
+        if coloured is not None:
+            candidates.append(coloured)
+    groups = min(candidates, key=lambda g: template_cost(g, interleave, latency))
+
+    cs_load = [0] * NUM_CNP
+    for group in groups:
+        assign_check_state(group, cs_load)
+        group.records[-1].group_last = True
+    records = [record for group in groups for record in group.records]
+    for record in records:
+        record.control = route_record(record)
+    words = own.words(template.block_size)
+    return Compiled(template, own, records, [len(g.records) for g in groups], max(cs_load), words)
+
+
+def greedy_groups(rows, reuse_records, tries, seed):
     rng = np.random.default_rng(seed)
     remaining = list(rows)
     last_use = {}
@@ -311,21 +335,107 @@ def compile_template(template, own, prev, reuse_records=0, tries=16, seed=1):
         if best is None:
             raise RuntimeError(f"row {remaining[0].index} fits no empty group")
         group = best[1]
-        for row, k in group.rows:
-            remaining.remove(row)
-        assign_check_state(group, cs_load)
         for row, _ in group.rows:
+            remaining.remove(row)
             for column in row.columns:
                 last_use[column] = position
+        processor_load(group, cs_load)
         position += len(group.records)
-        group.records[-1].group_last = True
         groups.append(group)
+    return groups
 
-    records = [record for group in groups for record in group.records]
-    for record in records:
-        record.control = route_record(record)
-    words = own.words(template.block_size)
-    return Compiled(template, own, records, [len(g.records) for g in groups], max(cs_load), words)
+
+def processor_load(group, cs_load):
+    """Rough check-state balance used while filling: one word per occupied processor."""
+    for k in range(NUM_CNP):
+        if group.state[0][k] is not None:
+            cs_load[k] += 1
+
+
+def coloured_groups(rows, reuse_records, seed, rounds=60):
+    """One-record groups from an iterated greedy colouring of the row conflict graph."""
+    index = {}
+    column_mask, bank_mask, halves = [], [], []
+    for row in rows:
+        mask = 0
+        for column in row.columns:
+            mask |= 1 << index.setdefault(column, len(index))
+        column_mask.append(mask)
+        bank_mask.append(sum(1 << e[3] for e in row.edges))
+        halves.append(1 if row.shape == SHORT else 2)
+
+    def colour(order):
+        classes = []
+        for r in order:
+            for members in classes:
+                if members["columns"] & column_mask[r] or members["banks"] & bank_mask[r]:
+                    continue
+                full = members["full"] + (halves[r] == 2)
+                short = members["short"] + (halves[r] == 1)
+                if full + (short + 1) // 2 > NUM_CNP:
+                    continue
+                members["rows"].append(r)
+                members["columns"] |= column_mask[r]
+                members["banks"] |= bank_mask[r]
+                members["full"], members["short"] = full, short
+                break
+            else:
+                classes.append({"rows": [r], "columns": column_mask[r], "banks": bank_mask[r],
+                                "full": int(halves[r] == 2), "short": int(halves[r] == 1)})
+        return classes
+
+    rng = np.random.default_rng(seed)
+    degree = [sum(1 for b in range(len(rows)) if b != a and (column_mask[a] & column_mask[b] or
+                                                                bank_mask[a] & bank_mask[b]))
+              for a in range(len(rows))]
+    best = colour(sorted(range(len(rows)), key=lambda r: (-degree[r], r)))
+    for _ in range(rounds):
+        classes = list(best)
+        rng.shuffle(classes)
+        classes.sort(key=lambda c: -len(c["rows"]))
+        trial = colour([r for c in classes for r in c["rows"]])
+        if len(trial) <= len(best):
+            best = trial
+
+    # order records so that records sharing a column are far apart
+    pending = list(range(len(best)))
+    placed = []
+    while pending:
+        def nearest_conflict(c):
+            for back, other in enumerate(reversed(placed)):
+                if best[c]["columns"] & best[other]["columns"]:
+                    return back
+            return len(placed) + reuse_records
+
+        pick = max(pending, key=lambda c: (min(nearest_conflict(c), reuse_records),
+                                           sum(len(rows[r].edges) for r in best[c]["rows"]), -c))
+        placed.append(pick)
+        pending.remove(pick)
+
+    groups = []
+    cs_load = [0] * NUM_CNP
+    for c in placed:
+        group = Group()
+        members = sorted(best[c]["rows"], key=lambda r: (halves[r] == 1, r))
+        for r in members:
+            if not group.try_add(rows[r], cs_load):
+                return None
+        processor_load(group, cs_load)
+        groups.append(group)
+    return groups
+
+
+def template_cost(groups, interleave, latency):
+    """Issue cycles of one round's groups when interleave rounds share the phase."""
+    write_at = {}
+    cycle = 0
+    for group in groups:
+        columns = set().union(*(row.columns for row, _ in group.rows))
+        cycle = max([cycle] + [write_at.get(c, 0) for c in columns])
+        for column in columns:
+            write_at[column] = cycle + latency
+        cycle += interleave * len(group.records)
+    return cycle
 
 
 def assign_check_state(group, cs_load):
@@ -388,7 +498,6 @@ def compile_set(model, rounds, phases, latency, parity_split=True, positions=Non
     even = place(full)
     odd = place_odd(full, even, measurement_start) if parity_split else even
     interleave = max(1, math.ceil(rounds / phases))
-    reuse = math.ceil(latency / interleave)
 
     if positions is None:
         positions = range(dem.NUM_POSITIONS)
@@ -403,7 +512,7 @@ def compile_set(model, rounds, phases, latency, parity_split=True, positions=Non
             key = signature(template, own, prev)
             if key not in index_of:
                 index_of[key] = len(compiled)
-                compiled.append(compile_template(template, own, prev, reuse))
+                compiled.append(compile_template(template, own, prev, interleave, latency))
             position_map[pos + parity * dem.NUM_POSITIONS] = index_of[key]
     for pos in range(dem.NUM_POSITIONS * (2 if parity_split else 1)):
         position_map.setdefault(pos, 0)
