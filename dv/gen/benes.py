@@ -1,10 +1,3 @@
-import numpy as np
-
-
-def stages_for(ports):
-    return 2 * (ports.bit_length() - 1) - 1
-
-
 def route(dest):
     """Looping algorithm. dest[i] is the output that input i must reach.
 
@@ -114,13 +107,3 @@ def pack(control):
             if bit:
                 bits |= 1 << (s * switches + w)
     return bits
-
-
-def random_check(trials, ports, seed):
-    rng = np.random.default_rng(seed)
-    failures = 0
-    for _ in range(trials):
-        dest = [int(v) for v in rng.permutation(ports)]
-        if not check(route(dest), dest):
-            failures += 1
-    return failures

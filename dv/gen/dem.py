@@ -15,10 +15,6 @@ def position(start, end):
     return start * 3 + end
 
 
-def position_name(pos):
-    return f"{START_NAMES[pos // 3]}/{END_NAMES[pos % 3]}"
-
-
 def window_positions(rounds, exp_first, exp_last):
     positions = []
     for index in range(rounds):
@@ -39,10 +35,6 @@ class Template:
         self.boundary = boundary  # per own column, list of (round delta, detector)
         self.mechanisms = mechanisms  # per own column, list of (kind, argument)
         self.kinds = kinds  # per own column, "data" or "meas"
-
-    @property
-    def max_offset(self):
-        return max((offset for row in self.rows for offset, _ in row), default=0)
 
 
 class PhenomenologicalDem:

@@ -1,5 +1,3 @@
-import numpy as np
-
 import benes
 import compiler
 import dem
@@ -297,13 +295,3 @@ def expected_window_graph(model, tset, positions):
                 slots.append(bases[j - offset] * compiler.NUM_BANKS + placement.slots[column])
             rows[(j, i)] = sorted(slots)
     return rows, bases
-
-
-# FILES
-
-def write_hex(path, images, table, header):
-    with open(path, "w") as handle:
-        handle.write(f"// {header}\n")
-        for entry in images.entries[table]:
-            for word in entry:
-                handle.write(f"{word:08x}\n")
