@@ -210,6 +210,8 @@ def generate(case, root):
                 prior_lines.append(f"{ctx} {number} {r} " + "".join(f"{v & 0xFF:02x}" for v in priors))
                 detector_lines.append(f"{ctx} {number} {r} {as_hex(shot.detectors[r], physical.checks)}")
 
+            replay_windows(case["name"], images, tset, shot, rounds, width, commit, physical.checks)
+
             total = np.zeros(physical.obs.shape[0], dtype=np.uint8)
             for start, count, committed, last in windows_of(rounds, width, commit):
                 window_lines.append(f"{ctx} {sequence} {number} {start} {count} {committed} {int(last)}")
@@ -269,6 +271,42 @@ def generate(case, root):
               for key, value in summary.items()]
     write_plain(folder / "case.txt", lines)
     return summary
+
+
+def replay_windows(name, images, tset, shot, rounds, width, commit, checks):
+    """Decode every window with the true errors and check syndromes, carries and flips from the images.
+
+    Each window's syndrome (detectors plus the carries of earlier windows) must equal
+    H e over the window's columns, and the observable lists must add up to the
+    logical flips that the sampler recorded.
+    """
+    carry = np.zeros((rounds, checks), dtype=np.uint8)
+    frame = 0
+    for start, count, committed, last in windows_of(rounds, width, commit):
+        positions = dem.window_positions(count, start == 0, last)
+        ids = [tset.template_of(j, pos) for j, pos in enumerate(positions)]
+        rows, bases = tables.window_graph(images, tset.position_map, positions, tset.parity_split)
+        set_slots = set()
+        for j in range(count):
+            compiled = tset.compiled[ids[j]]
+            for column in np.flatnonzero(shot.flips[start + j]):
+                set_slots.add(bases[j] * compiler.NUM_BANKS + compiled.placement.slots[column])
+        for (j, det), slots in rows.items():
+            parity = sum(s in set_slots for s in slots) % 2
+            if parity != (shot.detectors[start + j][det] ^ carry[start + j][det]):
+                raise RuntimeError(f"{name}: window at round {start} fails H e = s at round {j}, detector {det}")
+        for slot in sorted(set_slots):
+            j = next(j for j in range(count) if bases[j] * compiler.NUM_BANKS <= slot < bases[j + 1] * compiler.NUM_BANKS)
+            if j >= committed:
+                continue
+            observables, boundary = tables.column_lists(images, ids[j], slot - bases[j] * compiler.NUM_BANKS)
+            for o in observables:
+                frame ^= 1 << o
+            for delta, det in boundary:
+                if j + delta >= committed and start + j + delta < rounds:
+                    carry[start + j + delta][det] ^= 1
+    if frame != sum(int(b) << o for o, b in enumerate(shot.observables)):
+        raise RuntimeError(f"{name}: committed observable lists do not give the logical flips")
 
 
 def as_hex(bits, width):

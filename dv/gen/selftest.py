@@ -165,9 +165,44 @@ def test_compiler():
     check("reuse report and stall count agree (bb144, 12 rounds)", consistent, f"{report}")
 
 
+def test_windows():
+    latency = compiler.pipeline_latency()
+    rng = np.random.default_rng(SAMPLE_SEED + 1)
+    model = dem.PhenomenologicalDem(codes.build("bb72"))
+    rounds = 12
+    for width, commit in ((4, 3), (3, 3), (5, 2)):
+        tset = compiler.compile_set(model, width, 2, latency)
+        images = tables.template_images(tset, tables.Images())
+        probs = [np.full(model.block_size(pos % 3), 0.03) for pos in dem.window_positions(rounds, True, True)]
+        shots = [noise.sample(model, probs, rng) for _ in range(20)]
+        failures = 0
+        for shot in shots:
+            try:
+                make_cases.replay_windows("bb72", images, tset, shot, rounds, width, commit, model.checks)
+            except RuntimeError:
+                failures += 1
+        check(f"windows replay with true errors and carries (W = {width}, C = {commit})", failures == 0,
+              f"{failures} of {len(shots)} shots")
+
+        # without boundary lists the carries go missing and the replay must notice
+        original = tables.column_lists
+        tables.column_lists = lambda images, t, slot: (original(images, t, slot)[0], [])
+        caught = 0
+        try:
+            for shot in shots:
+                try:
+                    make_cases.replay_windows("bb72", images, tset, shot, rounds, width, commit, model.checks)
+                except RuntimeError:
+                    caught += 1
+        finally:
+            tables.column_lists = original
+        check(f"replay notices missing carries (W = {width}, C = {commit})", caught > 0, "never caught")
+
+
 def main():
     for name, function in (("codes", test_codes), ("Benes", test_benes), ("sampler", test_sampler),
-                           ("priors", test_priors), ("compiler", test_compiler)):
+                           ("priors", test_priors), ("compiler", test_compiler),
+                           ("windows", test_windows)):
         run(name, function)
     passed = sum(results)
     failed = len(results) - passed

@@ -295,3 +295,16 @@ def expected_window_graph(model, tset, positions):
                 slots.append(bases[j - offset] * compiler.NUM_BANKS + placement.slots[column])
             rows[(j, i)] = sorted(slots)
     return rows, bases
+
+
+def column_lists(images, template, slot):
+    """Observables and boundary entries of column slot (w * 128 + b) of a template, from the images."""
+    directory = from_words(images.entries[TMPL_DIR][template])
+    entry = get_field(directory, 49, 15) + slot
+    value = images.entries[COL_CMT][entry][0]
+    obs_start, obs_count = get_field(value, 0, 12), get_field(value, 12, 4)
+    bnd_start, bnd_count = get_field(value, 16, 12), get_field(value, 28, 4)
+    observables = [images.entries[OBS][obs_start + i][0] & 0x3F for i in range(obs_count)]
+    boundary = [(get_field(images.entries[BND][bnd_start + i][0], 9, 2),
+                 get_field(images.entries[BND][bnd_start + i][0], 0, 9)) for i in range(bnd_count)]
+    return observables, boundary
