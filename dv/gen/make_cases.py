@@ -52,6 +52,10 @@ CASES = [
     {"name": "row_shapes", "code": "mixed_rows", "W": 3, "C": 2, "P": 2, "experiments": [6],
      "priors": "static", "seed": 707, "meas_errors": False, "corr": True,
      "about": "Rows of 4 to 32 edges: paired short rows, 16-edge rows and two-record rows."},
+    {"name": "bb72_logical", "code": "bb72", "W": 6, "C": 3, "P": 2, "experiments": [33] * 1000,
+     "priors": "schedule", "seed": 909, "large": True,
+     "about": "Logical-failure statistics: 1,000 experiments of 33 rounds, 10,000 windows. "
+              "Not committed; written with --large."},
     {"name": "bb72_four_contexts", "code": "bb72", "W": 4, "C": 2, "P": 2, "experiments": [17],
      "priors": "schedule", "seed": 808, "contexts": 4,
      "about": "Four contexts on one table set, 8 windows each (32 in all), rounds interleaved."},
@@ -273,6 +277,9 @@ def generate(case, root):
     return summary
 
 
+WINDOW_GRAPHS = {}
+
+
 def replay_windows(name, images, tset, shot, rounds, width, commit, checks):
     """Decode every window with the true errors and check syndromes, carries and flips from the images.
 
@@ -285,7 +292,10 @@ def replay_windows(name, images, tset, shot, rounds, width, commit, checks):
     for start, count, committed, last in windows_of(rounds, width, commit):
         positions = dem.window_positions(count, start == 0, last)
         ids = [tset.template_of(j, pos) for j, pos in enumerate(positions)]
-        rows, bases = tables.window_graph(images, tset.position_map, positions, tset.parity_split)
+        key = (id(images), count, start == 0, last)
+        if key not in WINDOW_GRAPHS:
+            WINDOW_GRAPHS[key] = tables.window_graph(images, tset.position_map, positions, tset.parity_split)
+        rows, bases = WINDOW_GRAPHS[key]
         set_slots = set()
         for j in range(count):
             compiled = tset.compiled[ids[j]]
@@ -363,9 +373,15 @@ def main():
     parser = argparse.ArgumentParser(description="Regenerate the test cases from fixed seeds.")
     parser.add_argument("--out", type=Path, default=OUT)
     parser.add_argument("--only", nargs="*", help="case names")
+    parser.add_argument("--large", action="store_true",
+                        help="write the large statistics cases instead (to a folder outside the repository)")
     args = parser.parse_args()
+    if args.large and args.out == OUT:
+        parser.error("large cases are not committed: give --out")
     for case in CASES:
         if args.only and case["name"] not in args.only:
+            continue
+        if case.get("large", False) != args.large:
             continue
         summary = generate(case, args.out)
         print(f"{case['name']}: {summary['records_per_iteration']} records, "
