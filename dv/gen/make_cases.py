@@ -31,9 +31,10 @@ TEST_BUILD = {"contexts": 4, "slot_words": 24, "cs_words": 64, "records": 128, "
               "mech_entries": 4096, "obs_entries": 1024, "bnd_entries": 1024, "rows": 512}
 
 CASES = [
-    {"name": "hp_small", "code": "hp_hamming7", "W": 4, "C": 2, "P": 2, "experiments": [9, 5],
+    {"name": "hp_small", "code": "hp_hamming7", "W": 4, "C": 2, "P": 2, "experiments": [9, 5, 1, 2],
      "priors": "static", "seed": 101,
-     "about": "Hypergraph product of two [7,4] Hamming codes with static priors, C = W - 2."},
+     "about": "Hypergraph product of two [7,4] Hamming codes with static priors, C = W - 2, "
+              "and experiments of one and two rounds."},
     {"name": "bb72_c_eq_w", "code": "bb72", "W": 3, "C": 3, "P": 2, "experiments": [8, 3],
      "priors": "schedule", "seed": 202,
      "about": "[[72,12,6]] bivariate-bicycle code with C = W, so every carry targets the next window's first round."},
