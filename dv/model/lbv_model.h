@@ -1,0 +1,36 @@
+#ifndef LBV_MODEL_H
+#define LBV_MODEL_H
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* BUILD AND RESET */
+void lbvm_init(int num_ctx, int slot_words, int cs_words, int num_records,
+               int has_relay, int has_heat, int has_corr);
+void lbvm_reset(void);
+
+/* HOST PORT */
+void lbvm_reg_write(unsigned addr, unsigned data);
+int lbvm_reg_predict(unsigned addr, unsigned *data);
+
+/* SYNDROME STREAM */
+void lbvm_beat(unsigned long long data, int last);
+
+/* RESULT CHECKING
+   msg_out_256 is written with up to 256 bytes, so the import must pass a
+   writable buffer (output byte msg[256]), never a string. NULL is allowed. */
+void lbvm_res_beat(unsigned long long data, int last);
+int lbvm_res_check(char *msg_out_256);
+int lbvm_outstanding(int ctx);
+int lbvm_violations(char *msg_out_256);
+
+/* The last message of lbvm_res_check or lbvm_violations, for an import that
+   returns string */
+const char *lbvm_message(void);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

@@ -1,0 +1,411 @@
+#ifndef LBVM_INTERNAL_H
+#define LBVM_INTERNAL_H
+
+#include <stdint.h>
+#include "lbv_model.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* ARRAY STRUCTURE */
+#define NUM_BANKS 128
+#define NUM_CNPS 8
+#define CNP_LANES 16
+#define SEG_LANES 8
+#define BANK_BITS 7
+#define BENES_STAGES 13
+#define BENES_SWITCHES 64
+#define MAX_ROW_EDGES 32
+
+/* CAPACITIES */
+#define MAX_CTX 8
+#define MAX_ROUNDS 32
+#define MAX_DETS 512
+#define DET_WORDS 8 /* 64-bit words of one round's detectors */
+#define NUM_POSITIONS 18
+#define MAX_TEMPLATES 16
+#define MAX_LEGS 5
+#define RING_ROUNDS 64 /* rounds kept per context, indexed by round mod 64 */
+#define MAX_RESULT_BEATS 16400 /* header, flips and 2 x 32 rounds x 255 words */
+#define GRAPH_REC_WORDS 81
+
+/* TABLE IDS */
+enum {
+  TBL_GRAPH,
+  TBL_TMPL_DIR,
+  TBL_MECH,
+  TBL_COL_CMT,
+  TBL_OBS,
+  TBL_BND,
+  TBL_LEG,
+  TBL_SCHED,
+  TBL_SCHED_DIR,
+  TBL_PWL,
+  TBL_HEAT,
+  NUM_TABLES
+};
+
+/* REGISTER OFFSETS */
+#define REG_ID 0x000
+#define REG_BUILD 0x004
+#define REG_CTRL 0x008
+#define REG_ALPHA_BETA 0x00C
+#define REG_IRQ_STATUS 0x010
+#define REG_IRQ_ENABLE 0x014
+#define REG_RELAY 0x018
+#define REG_PWL_SHIFT 0x01C
+#define REG_TBL_SEL 0x020
+#define REG_TBL_ENTRY 0x024
+#define REG_TBL_WORD 0x028
+#define REG_TBL_DATA 0x02C
+#define REG_TBL_ERR 0x030
+#define REG_RESULTS 0x040
+#define REG_BAD_PACKETS 0x044
+#define REG_DECODE_CYCLES 0x048
+#define REG_RECORDS 0x04C
+#define REG_EDGES 0x050
+#define REG_STALLS 0x054
+#define REG_IDLE_PRIOR 0x058
+#define REG_IDLE_INGEST 0x05C
+#define REG_IDLE_CARRY 0x060
+#define REG_FIRST_PRIOR 0x064
+#define REG_WINDOWS 0x068
+#define REG_ITERATIONS 0x06C
+#define REG_CTX_BASE 0x100
+#define REG_CTX_STRIDE 0x40
+#define CTX_CFG0 0x00
+#define CTX_CFG1 0x04
+#define CTX_BUDGET 0x08
+#define CTX_POSMAP0 0x0C
+#define CTX_POSMAP1 0x10
+#define CTX_POSMAP2 0x14
+#define CTX_CMD 0x18
+#define CTX_STATUS 0x1C
+#define CTX_SEQ 0x20
+
+#define ID_VALUE 0x4C425044u
+
+/* IRQ BITS */
+#define IRQ_INGEST_ERROR 0x01u
+#define IRQ_PARITY_ERROR 0x02u
+#define IRQ_GRAPH_ERROR 0x04u
+#define IRQ_TABLE_REFUSED 0x08u
+#define IRQ_CONFIG_REFUSED 0x10u
+#define IRQ_DMA_ERROR 0x20u
+#define IRQ_ALL 0x3Fu
+
+/* BAD PACKET CAUSES */
+#define ERR_CTX_DISABLED 1
+#define ERR_SEQUENCE 2
+#define ERR_LENGTH 3
+#define ERR_FIRST_MID 4
+
+/* TABLES */
+struct lbvm_table {
+  int entries;
+  int words;
+  uint32_t *data;
+  uint8_t *parity;
+  uint32_t stage[GRAPH_REC_WORDS];
+};
+
+struct lbvm_seg {
+  int valid;
+  int first;
+  int last;
+  int slot;
+  int det;
+};
+
+struct lbvm_record {
+  uint8_t bank_valid[NUM_BANKS];
+  uint8_t bank_offset[NUM_BANKS];
+  uint8_t bank_word[NUM_BANKS];
+  uint8_t lane_bank[NUM_BANKS]; /* bank routed to each lane */
+  int pair[NUM_CNPS];
+  struct lbvm_seg seg[NUM_CNPS][2];
+  int group_last;
+  int parity_error;
+};
+
+struct lbvm_tmpl {
+  int rec_base;
+  int rec_count;
+  int words;
+  int rows;
+  int cs_words;
+  int col_base;
+  int parity_error;
+};
+
+/* WINDOW GRAPH */
+struct lbvm_row {
+  int round;
+  int det;
+  int key; /* (processor * capacity + check-state word) * 2 + half */
+  int syn;
+  int edges;
+  int first_edge; /* index into the graph's edge pool */
+};
+
+struct lbvm_group {
+  int first_row;
+  int rows;
+};
+
+struct lbvm_graph {
+  int rounds;
+  int commit;
+  int phases;
+  int tmpl[MAX_ROUNDS];
+  int col_base[MAX_ROUNDS];
+  int words[MAX_ROUNDS];
+  int base[MAX_ROUNDS + 1];
+  int cs_base[MAX_ROUNDS + 1];
+  int total_words;
+  long row_count;
+  int overflow; /* blocks need more words than the build holds */
+  int error;    /* a graph error stops issue after the listed groups */
+  int parity_error;
+  int num_groups;
+  struct lbvm_group *group;
+  int num_rows;
+  struct lbvm_row *row;
+  int num_edges;
+  int *edge_slot;
+};
+
+/* DECODE SETTINGS AND OUTCOME */
+struct lbvm_legs {
+  int count;     /* legs available, 1 without relay */
+  int solutions; /* converged legs wanted */
+  int limit[MAX_LEGS];
+  int gamma[MAX_LEGS][NUM_BANKS];
+  int alpha;
+  int beta;
+};
+
+struct lbvm_decode {
+  int decoded;
+  int converged;
+  int graph_error;
+  int parity_error;
+  int iterations;
+  int legs;
+  double weight;
+  uint8_t *decision; /* one byte per column slot of the window */
+};
+
+/* WINDOW AWAITING ITS RESULT */
+struct lbvm_window {
+  int ctx;
+  unsigned seq;
+  unsigned long serial;
+  unsigned long exp_serial;
+  long start; /* experiment round index of round 0 */
+  int rounds;
+  int commit;
+  int dets;
+  int exp_first;
+  int exp_last;
+  int truncated;
+  int corr_at_form;
+  uint8_t sched[MAX_ROUNDS];
+  uint64_t raw[MAX_ROUNDS][DET_WORDS];
+  uint64_t syn[MAX_ROUNDS][DET_WORDS];
+  struct lbvm_graph graph;
+  struct lbvm_decode dec;
+  uint64_t flips;
+  int abort_epoch; /* 0 while no abort has met the window */
+  struct lbvm_window *next;
+};
+
+/* CONTEXT */
+struct lbvm_round {
+  long round;
+  uint64_t raw[DET_WORDS];
+  uint64_t det[DET_WORDS];
+  int sched;
+};
+
+struct lbvm_carry {
+  long round;
+  uint64_t bits[DET_WORDS];
+};
+
+struct lbvm_context {
+  uint32_t cfg0;
+  uint32_t cfg1;
+  uint32_t budget;
+  uint32_t posmap[3];
+  int enabled;
+  int open;
+  int config_error;
+  int last_error;
+  unsigned expected_round;
+  unsigned seq;
+  unsigned exp_tag;
+  unsigned long exp_serial;
+  long received; /* rounds of the running experiment */
+  long next_start;
+  uint64_t previous[DET_WORDS];
+  struct lbvm_round ring[RING_ROUNDS];
+  struct lbvm_carry carry[RING_ROUNDS];
+  struct lbvm_window *head;
+  struct lbvm_window *tail;
+  int pending;
+  int abort_epoch;
+  int forced_abort_epoch;
+  /* received side, for the carry invariant */
+  unsigned long rx_exp_serial;
+  int rx_chain;
+  struct lbvm_carry rx_carry[RING_ROUNDS];
+};
+
+/* INGEST */
+struct lbvm_ingest {
+  int active;
+  int ctx;
+  int cause;
+  int beats;
+  int bpr;
+  int first;
+  int final;
+  int sched;
+  unsigned round;
+  int abort_epoch;
+  uint64_t payload[DET_WORDS];
+  int irq_cleared;
+};
+
+/* MODEL STATE */
+struct lbvm_state {
+  int num_ctx;
+  int slot_words;
+  int cs_words;
+  int num_records;
+  int has_relay;
+  int has_heat;
+  int has_corr;
+  int use_double; /* bp_double: the real-valued engine decodes */
+
+  struct lbvm_table table[NUM_TABLES];
+  struct lbvm_record *record;
+  uint8_t *record_stale;
+
+  uint32_t ctrl;
+  uint32_t alpha_beta;
+  uint32_t irq_status;
+  uint32_t irq_enable;
+  int ingest_irq_known;
+  int graph_irq_known;
+  uint32_t relay;
+  uint32_t pwl_shift;
+  uint32_t tbl_sel;
+  uint32_t tbl_entry;
+  uint32_t tbl_word;
+  uint32_t tbl_err;
+  uint32_t results;
+  uint32_t bad_packets;
+  uint32_t windows;
+  uint32_t iterations;
+
+  struct lbvm_context ctx[MAX_CTX];
+  struct lbvm_ingest in;
+  unsigned long window_serial;
+  unsigned long exp_serial;
+
+  uint64_t rx[MAX_RESULT_BEATS];
+  int rx_beats;
+  int rx_complete;
+  int rx_overflow;
+
+  int violations;
+  char violation[200];
+  char message[256];
+
+  /* programs: called with each window as it is formed */
+  void (*on_window)(const struct lbvm_window *window);
+};
+
+extern struct lbvm_state lbvm;
+
+/* ARITHMETIC */
+int lbvm_sat8(int value);
+int lbvm_sat10(int value);
+int lbvm_llr8(uint32_t raw);
+int lbvm_signed(uint32_t raw, int width);
+int lbvm_floor_shift(int value, int shift);
+int lbvm_norm(int magnitude, int alpha, int beta);
+int lbvm_corr(int x);
+int lbvm_boxplus(int a, int b);
+double lbvm_boxplus_exact(double a, double b);
+
+/* TABLES */
+void lbvm_tables_init(void);
+void lbvm_tables_clear(void);
+void lbvm_tables_clear_stage(void);
+int lbvm_table_words(int table_id);
+int lbvm_table_write(int table_id, unsigned entry, unsigned word, uint32_t data);
+uint32_t lbvm_table_read(int table_id, unsigned entry, unsigned word, int *parity_error);
+const struct lbvm_record *lbvm_record(int index);
+void lbvm_tmpl_read(int index, struct lbvm_tmpl *tmpl);
+int lbvm_benes_route(const uint8_t *control, int log2_ports, int port);
+void lbvm_benes_lanes(const uint8_t *control, uint8_t *lane_bank);
+
+/* PRIORS */
+int lbvm_prior_slot(int col_entry, int sched, int *parity_error);
+double lbvm_prior_slot_exact(int col_entry, int sched);
+
+/* GRAPH */
+int lbvm_position(int round, int rounds, int exp_first, int exp_last);
+void lbvm_graph_build(struct lbvm_graph *graph, const struct lbvm_context *context,
+                      const struct lbvm_window *window);
+void lbvm_graph_free(struct lbvm_graph *graph);
+
+/* DECODE */
+struct lbvm_engine {
+  void *state;
+  void (*load)(void *state);
+  void (*restart)(void *state, const int *gamma);
+  void (*use_gamma)(void *state, const int *gamma);
+  void (*row)(void *state, const struct lbvm_row *row, int first_iter, unsigned stamp, int *satisfied,
+              int *flipped);
+  void (*decisions)(void *state, uint8_t *decision);
+  double (*weight)(void *state, const uint8_t *decision);
+  double (*posterior)(void *state, int slot);
+  void (*release)(void *state);
+};
+
+void lbvm_engine_fixed(struct lbvm_engine *engine, const struct lbvm_window *window, const struct lbvm_legs *legs);
+void lbvm_engine_double(struct lbvm_engine *engine, const struct lbvm_window *window, const struct lbvm_legs *legs);
+void lbvm_legs_sample(struct lbvm_legs *legs, const struct lbvm_context *context);
+void lbvm_decode_window(struct lbvm_window *window, const struct lbvm_legs *legs);
+
+/* INGEST AND WINDOWS */
+void lbvm_ingest_reset(void);
+void lbvm_context_abort(int ctx);
+void lbvm_context_enable(int ctx, uint32_t cfg0);
+int lbvm_ctx_rounds(const struct lbvm_context *context);
+int lbvm_ctx_commit(const struct lbvm_context *context);
+int lbvm_ctx_dets(const struct lbvm_context *context);
+int lbvm_ctx_phases(const struct lbvm_context *context);
+int lbvm_ctx_iter_limit(const struct lbvm_context *context);
+void lbvm_window_free(struct lbvm_window *window);
+
+/* COMMIT */
+uint64_t lbvm_commit_flips(const struct lbvm_window *window, const uint8_t *decision);
+void lbvm_commit_carry(const struct lbvm_window *window, const uint8_t *decision, struct lbvm_carry *carry);
+
+/* RESULTS */
+int lbvm_result_beats(const struct lbvm_window *window, int aborted, int corr, uint64_t *beats);
+void lbvm_results_reset(void);
+int lbvm_pending_graph_errors(void);
+void lbvm_violation(const char *format, ...);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

@@ -1,0 +1,688 @@
+/* Built only as a program, because the testbench compiles every C file here. */
+#ifdef LBVM_MAIN
+#include <math.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+#include "lbvm_internal.h"
+
+static int passed;
+static int failed;
+
+static void check(int condition, const char *name)
+{
+  if (condition) {
+    passed++;
+  } else {
+    failed++;
+    printf("FAIL %s\n", name);
+  }
+}
+
+static void check_value(long got, long expected, const char *name)
+{
+  if (got == expected) {
+    passed++;
+  } else {
+    failed++;
+    printf("FAIL %s: got %ld, expected %ld\n", name, got, expected);
+  }
+}
+
+/* ARITHMETIC */
+static void test_numbers(void)
+{
+  check_value(lbvm_sat8(200), 127, "sat8 high");
+  check_value(lbvm_sat8(-128), -127, "sat8 low is symmetric");
+  check_value(lbvm_sat8(-127), -127, "sat8 at bound");
+  check_value(lbvm_sat10(600), 511, "sat10 high");
+  check_value(lbvm_sat10(-512), -511, "sat10 low is symmetric");
+  check_value(lbvm_llr8(0x80), -127, "table LLR -128 reads as -127");
+  check_value(lbvm_llr8(0x81), -127, "table LLR -127");
+  check_value(lbvm_llr8(0x7F), 127, "table LLR 127");
+  check_value(lbvm_signed(0x20, 6), -32, "gamma -32");
+  check_value(lbvm_signed(0x1F, 6), 31, "gamma 31");
+  check_value(lbvm_floor_shift(-5, 5), -1, "floor(-5/32)");
+  check_value(lbvm_floor_shift(-32, 5), -1, "floor(-32/32)");
+  check_value(lbvm_floor_shift(-33, 5), -2, "floor(-33/32)");
+  check_value(lbvm_floor_shift(31, 5), 0, "floor(31/32)");
+}
+
+static void test_norm(void)
+{
+  check_value(lbvm_norm(10, 12, 0), 7, "norm 0.75 x 10");
+  check_value(lbvm_norm(127, 31, 0), 127, "norm clamps at 127");
+  check_value(lbvm_norm(5, 12, 4), 0, "norm offset floors at 0");
+  check_value(lbvm_norm(127, 16, 15), 112, "norm alpha 1, beta 15");
+  check_value(lbvm_norm(127, 0, 0), 0, "norm alpha 0");
+  check_value(lbvm_norm(0, 31, 0), 0, "norm of 0");
+  check_value(lbvm_norm(3, 31, 0), 5, "norm rounds down");
+}
+
+static void test_boxplus(void)
+{
+  check_value(lbvm_corr(0), 5, "corr 0");
+  check_value(lbvm_corr(3), 5, "corr 3");
+  check_value(lbvm_corr(4), 3, "corr 4");
+  check_value(lbvm_corr(8), 2, "corr 8");
+  check_value(lbvm_corr(12), 1, "corr 12");
+  check_value(lbvm_corr(16), 1, "corr 16");
+  check_value(lbvm_corr(20), 0, "corr 20");
+  check_value(lbvm_corr(254), 0, "corr 254");
+  check_value(lbvm_boxplus(40, 40), 35, "boxplus 40 40");
+  check_value(lbvm_boxplus(-40, 40), -45, "boxplus -40 40 as specified");
+  check_value(lbvm_boxplus(0, 50), 0, "boxplus 0 50");
+  check_value(lbvm_boxplus(-50, 0), 0, "boxplus -50 0 (zero counts as positive)");
+  check_value(lbvm_boxplus(127, 127), 122, "boxplus 127 127");
+  check_value(lbvm_boxplus(-127, -127), 122, "boxplus -127 -127");
+  check_value(lbvm_boxplus(10, 3), 1, "boxplus 10 3");
+  check_value(lbvm_boxplus(2, 2), 0, "boxplus 2 2");
+  check_value(lbvm_boxplus(5, -100), -5, "boxplus 5 -100");
+  check_value(lbvm_boxplus(20, 24), 17, "boxplus 20 24");
+  check(fabs(lbvm_boxplus_exact(40, 40) - 34.4553) < 0.01, "exact boxplus 40 40");
+  check(fabs(lbvm_boxplus_exact(-40, 40) + 34.4553) < 0.01, "exact boxplus -40 40");
+}
+
+/* BENES */
+static void set_switch(uint8_t *control, int log2_ports, int stage, int index)
+{
+  control[stage * (1 << (log2_ports - 1)) + index] = 1;
+}
+
+/* Looping router, independent of the emulator: sets the switches that carry
+   input i to output target[i]. */
+static void loop_route(uint8_t *control, int log2_ports, int depth, int network, const int *target)
+{
+  int switches = 1 << (log2_ports - 1);
+  int size = 1 << (log2_ports - depth);
+  int per_network = switches >> depth;
+  int first = depth;
+  int last = 2 * log2_ports - 2 - depth;
+  int *inverse = (int *)malloc(sizeof(int) * (size_t)size);
+  int *in_set = (int *)calloc((size_t)size / 2, sizeof(int));
+  int *in_cross = (int *)calloc((size_t)size / 2, sizeof(int));
+  int *out_cross = (int *)calloc((size_t)size / 2, sizeof(int));
+  int *upper = (int *)malloc(sizeof(int) * (size_t)size / 2);
+  int *lower = (int *)malloc(sizeof(int) * (size_t)size / 2);
+  int start;
+  int index;
+
+  if (size == 2) {
+    control[(log2_ports - 1) * switches + network] = (uint8_t)(target[0] != 0);
+    free(inverse);
+    free(in_set);
+    free(in_cross);
+    free(out_cross);
+    free(upper);
+    free(lower);
+    return;
+  }
+  for (index = 0; index < size; index++) inverse[target[index]] = index;
+
+  for (start = 0; start < size / 2; start++) {
+    int input;
+    if (in_set[start]) continue;
+    in_set[start] = 1;
+    in_cross[start] = 0;
+    input = 2 * start;
+    for (;;) {
+      int output = target[input];
+      int partner_output = output ^ 1;
+      int partner_input;
+      out_cross[output / 2] = output & 1;
+      partner_input = inverse[partner_output];
+      if (in_set[partner_input / 2]) break;
+      in_set[partner_input / 2] = 1;
+      in_cross[partner_input / 2] = (partner_input & 1) ^ 1;
+      input = partner_input ^ 1;
+    }
+  }
+
+  for (index = 0; index < size / 2; index++) {
+    int to_upper = 2 * index + in_cross[index];
+    int to_lower = 2 * index + 1 - in_cross[index];
+    upper[index] = target[to_upper] / 2;
+    lower[index] = target[to_lower] / 2;
+    control[first * switches + network * per_network + index] = (uint8_t)in_cross[index];
+    control[last * switches + network * per_network + index] = (uint8_t)out_cross[index];
+  }
+  loop_route(control, log2_ports, depth + 1, 2 * network, upper);
+  loop_route(control, log2_ports, depth + 1, 2 * network + 1, lower);
+
+  free(inverse);
+  free(in_set);
+  free(in_cross);
+  free(out_cross);
+  free(upper);
+  free(lower);
+}
+
+static unsigned long random_state = 12345;
+
+static int random_below(int bound)
+{
+  random_state = random_state * 6364136223846793005UL + 1442695040888963407UL;
+  return (int)((random_state >> 33) % (unsigned long)bound);
+}
+
+static void test_benes(void)
+{
+  uint8_t control[BENES_STAGES * BENES_SWITCHES];
+  uint8_t lane_bank[NUM_BANKS];
+  int target[NUM_BANKS];
+  int trial;
+  int port;
+  int ok;
+
+  memset(control, 0, sizeof(control));
+  lbvm_benes_lanes(control, lane_bank);
+  for (ok = 1, port = 0; port < NUM_BANKS; port++) ok &= lane_bank[port] == port;
+  check(ok, "benes straight is the identity");
+
+  set_switch(control, 7, 0, 0);
+  lbvm_benes_lanes(control, lane_bank);
+  check(lane_bank[0] == 1 && lane_bank[1] == 0 && lane_bank[2] == 2, "benes first stage switch 0 swaps banks 0 and 1");
+
+  memset(control, 0, sizeof(control));
+  set_switch(control, 7, 6, 0);
+  lbvm_benes_lanes(control, lane_bank);
+  check(lane_bank[0] == 64 && lane_bank[64] == 0 && lane_bank[1] == 1, "benes middle switch 0 swaps banks 0 and 64");
+
+  memset(control, 0, sizeof(control));
+  set_switch(control, 7, 12, 5);
+  lbvm_benes_lanes(control, lane_bank);
+  check(lane_bank[10] == 11 && lane_bank[11] == 10, "benes last stage switch 5 swaps lanes 10 and 11");
+
+  for (trial = 0; trial < 200; trial++) {
+    for (port = 0; port < NUM_BANKS; port++) target[port] = port;
+    if (trial == 1) {
+      for (port = 0; port < NUM_BANKS; port++) target[port] = NUM_BANKS - 1 - port;
+    } else if (trial > 1) {
+      for (port = NUM_BANKS - 1; port > 0; port--) {
+        int other = random_below(port + 1);
+        int swap = target[port];
+        target[port] = target[other];
+        target[other] = swap;
+      }
+    }
+    memset(control, 0, sizeof(control));
+    loop_route(control, 7, 0, 0, target);
+    lbvm_benes_lanes(control, lane_bank);
+    for (ok = 1, port = 0; port < NUM_BANKS; port++) ok &= lane_bank[target[port]] == port;
+    if (!ok) break;
+  }
+  check(trial == 200, "benes emulation matches 200 routed permutations");
+
+  {
+    /* Every setting of the 8-port network (5 stages of 4 switches) */
+    static uint8_t seen[40320];
+    uint8_t small[5 * 4];
+    long setting;
+    int distinct = 0;
+    memset(seen, 0, sizeof(seen));
+    for (setting = 0; setting < (1L << 20); setting++) {
+      int output[8];
+      int code = 0;
+      int used = 0;
+      int bit;
+      for (bit = 0; bit < 20; bit++) small[bit] = (uint8_t)((setting >> bit) & 1);
+      for (port = 0; port < 8; port++) output[port] = lbvm_benes_route(small, 3, port);
+      for (port = 0; port < 8; port++) {
+        int smaller = 0;
+        int later;
+        used |= 1 << output[port];
+        for (later = port + 1; later < 8; later++) smaller += output[later] < output[port];
+        code = code * (8 - port) + smaller;
+      }
+      if (used != 0xFF) break;
+      if (!seen[code]) distinct++;
+      seen[code] = 1;
+    }
+    check(setting == (1L << 20) && distinct == 40320, "8-port network reaches all 40320 permutations");
+  }
+}
+
+/* HOST HELPERS */
+static void table_entry(int table_id, int entry, const uint32_t *words, int count)
+{
+  int word;
+  lbvm_reg_write(REG_TBL_SEL, (unsigned)table_id);
+  lbvm_reg_write(REG_TBL_ENTRY, (unsigned)entry);
+  lbvm_reg_write(REG_TBL_WORD, 0);
+  for (word = 0; word < count; word++) lbvm_reg_write(REG_TBL_DATA, words[word]);
+}
+
+static void set_bits(uint32_t *words, int low, int width, uint32_t value)
+{
+  int bit;
+  for (bit = 0; bit < width; bit++) {
+    int at = low + bit;
+    if ((value >> bit) & 1u)
+      words[at >> 5] |= 1u << (at & 31);
+    else
+      words[at >> 5] &= ~(1u << (at & 31));
+  }
+}
+
+static unsigned ctx_reg(int ctx, unsigned offset)
+{
+  return REG_CTX_BASE + REG_CTX_STRIDE * (unsigned)ctx + offset;
+}
+
+static unsigned predict(unsigned addr, int *known)
+{
+  unsigned data = 0xDEADBEEFu;
+  *known = lbvm_reg_predict(addr, &data);
+  return data;
+}
+
+static void send_round(int ctx, int first, int final, unsigned round, uint64_t measurement)
+{
+  lbvm_beat((unsigned long long)ctx | ((unsigned long long)first << 3) | ((unsigned long long)final << 4) |
+                ((unsigned long long)round << 16),
+            0);
+  lbvm_beat(measurement, 1);
+}
+
+static int receive(const uint64_t *beats, int count, char *message)
+{
+  int beat;
+  for (beat = 0; beat < count; beat++) lbvm_res_beat(beats[beat], beat == count - 1);
+  return lbvm_res_check(message);
+}
+
+static uint64_t header(int ctx, int converged, int truncated, int aborted, int iterations, int legs, int exp_last,
+                       int commit, unsigned first_round, unsigned seq)
+{
+  return (uint64_t)ctx | ((uint64_t)converged << 3) | ((uint64_t)truncated << 4) | ((uint64_t)aborted << 5) |
+         ((uint64_t)iterations << 8) | ((uint64_t)legs << 16) | ((uint64_t)exp_last << 19) |
+         ((uint64_t)commit << 20) | ((uint64_t)first_round << 32) | ((uint64_t)seq << 48);
+}
+
+/* TINY GRAPH
+   Three columns (banks 0 to 2 of one word) and two rows: row 0 on columns 0
+   and 1 (detector 0), row 1 on columns 1 and 2 (detector 1). Each row is a
+   one-record group on processor 0. Priors are +20, +10 and +20. Column 1
+   flips observable 5 and, through its boundary list, detector 0 of the next
+   round and detector 1 of the round after. */
+static void load_tiny_graph(int gamma)
+{
+  uint32_t record[GRAPH_REC_WORDS];
+  uint32_t words[33];
+  int row;
+  int bank;
+
+  for (row = 0; row < 2; row++) {
+    memset(record, 0, sizeof(record));
+    for (bank = row; bank < row + 2; bank++) set_bits(record, 11 * bank + 10, 1, 1);
+    set_bits(record, 2240 + 0, 9, (uint32_t)row);
+    set_bits(record, 2240 + 9, 9, (uint32_t)row);
+    set_bits(record, 2240 + 18, 1, 1);
+    set_bits(record, 2240 + 19, 1, 1);
+    set_bits(record, 2240 + 20, 1, 1);
+    set_bits(record, 2584, 1, 1);
+    table_entry(TBL_GRAPH, row, record, GRAPH_REC_WORDS);
+  }
+
+  words[0] = 0u | (2u << 10) | (1u << 20) | (2u << 28);
+  words[1] = 2u << 8;
+  table_entry(TBL_TMPL_DIR, 0, words, 2);
+
+  words[1] = 0;
+  words[0] = (1u << 8) | 20u;
+  table_entry(TBL_MECH, 0, words, 2);
+  words[0] = (1u << 8) | 10u;
+  table_entry(TBL_MECH, 1, words, 2);
+  words[0] = (1u << 8) | 20u;
+  table_entry(TBL_MECH, 2, words, 2);
+
+  words[0] = 0u | (1u << 12) | (0u << 16) | (2u << 28);
+  table_entry(TBL_COL_CMT, 1, words, 1);
+  words[0] = 5;
+  table_entry(TBL_OBS, 0, words, 1);
+  words[0] = 0u | (1u << 9);
+  table_entry(TBL_BND, 0, words, 1);
+  words[0] = 1u | (2u << 9);
+  table_entry(TBL_BND, 1, words, 1);
+
+  for (bank = 0; bank < 32; bank++) {
+    uint32_t g = (uint32_t)gamma & 0x3Fu;
+    words[bank] = g | (g << 8) | (g << 16) | (g << 24);
+  }
+  words[32] = 5;
+  table_entry(TBL_LEG, 0, words, 33);
+}
+
+static void enable_ctx(int ctx, int rounds, int commit, int dets, int limit)
+{
+  lbvm_reg_write(ctx_reg(ctx, CTX_CFG1), (unsigned)dets | ((unsigned)limit << 16));
+  lbvm_reg_write(ctx_reg(ctx, CTX_CFG0),
+                 1u | ((unsigned)rounds << 8) | ((unsigned)commit << 16) | (2u << 24));
+}
+
+static void test_tiny_decode(void)
+{
+  char message[256];
+  uint64_t expected[4];
+  int known;
+  unsigned value;
+
+  lbvm_init(4, 24, 64, 128, 1, 1, 1);
+  load_tiny_graph(0);
+  lbvm_reg_write(REG_CTRL, 1);
+  enable_ctx(0, 1, 1, 2, 5);
+  send_round(0, 1, 1, 0, 0x3);
+  check_value(lbvm_outstanding(0), 1, "tiny: one window formed");
+
+  expected[0] = header(0, 1, 0, 0, 2, 1, 1, 1, 0, 0);
+  expected[1] = (uint64_t)1 << 5;
+  expected[2] = 0x2;
+  expected[3] = 0;
+  check_value(receive(expected, 4, message), 0, "tiny: converged in two iterations on column 1");
+  if (message[0]) printf("  %s\n", message);
+  check_value(lbvm_outstanding(-1), 0, "tiny: nothing outstanding");
+  check_value(lbvm_violations(message), 0, "tiny: no invariant violation");
+
+  value = predict(REG_WINDOWS, &known);
+  check(known && value == 1, "tiny: WINDOWS");
+  value = predict(REG_ITERATIONS, &known);
+  check(known && value == 2, "tiny: ITERATIONS");
+  value = predict(REG_RESULTS, &known);
+  check(known && value == 1, "tiny: RESULTS");
+  value = predict(ctx_reg(0, CTX_SEQ), &known);
+  check(known && value == (1u | (1u << 16)), "tiny: SEQ after one window of experiment 1");
+  value = predict(ctx_reg(0, CTX_STATUS), &known);
+  check(known && value == 0, "tiny: STATUS closed after the final round");
+
+  /* the block's reset keeps the tables */
+  lbvm_reset();
+  lbvm_reg_write(REG_CTRL, 1);
+  enable_ctx(0, 1, 1, 2, 5);
+  send_round(0, 1, 1, 0, 0x3);
+  check_value(receive(expected, 4, message), 0, "tiny: same result after reset");
+
+  /* a wrong correction vector is a mismatch and breaks H e = s */
+  send_round(0, 1, 1, 0, 0x3);
+  expected[0] = header(0, 1, 0, 0, 2, 1, 1, 1, 0, 1);
+  expected[2] = 0x4;
+  check_value(receive(expected, 4, message), 1, "tiny: wrong correction vector is a mismatch");
+  check(lbvm_violations(message) > 0, "tiny: wrong correction vector violates H e = s");
+}
+
+static void test_memory_term(void)
+{
+  struct lbvm_window *window = (struct lbvm_window *)calloc(1, sizeof(struct lbvm_window));
+  struct lbvm_context *context = &lbvm.ctx[0];
+  struct lbvm_legs legs;
+  struct lbvm_engine engine;
+  int satisfied;
+  int flipped;
+
+  lbvm_init(4, 24, 64, 128, 1, 1, 1);
+  load_tiny_graph(16);
+  context->cfg0 = (1u << 8) | (1u << 16) | (2u << 24);
+  context->cfg1 = 2u | (5u << 16);
+  window->rounds = 1;
+  window->commit = 1;
+  window->dets = 2;
+  window->exp_first = 1;
+  window->exp_last = 1;
+  window->syn[0][0] = 3;
+  lbvm_graph_build(&window->graph, context, window);
+  check_value(window->graph.num_groups, 2, "memory term: two groups");
+  lbvm_legs_sample(&legs, context);
+  lbvm_engine_fixed(&engine, window, &legs);
+  engine.load(engine.state);
+  engine.use_gamma(engine.state, legs.gamma[0]);
+
+  engine.row(engine.state, &window->graph.row[0], 1, 1, &satisfied, &flipped);
+  check(!satisfied && flipped, "memory term: iteration 1 row 0");
+  engine.row(engine.state, &window->graph.row[1], 1, 1, &satisfied, &flipped);
+  check(satisfied && !flipped, "memory term: iteration 1 row 1");
+  check(engine.posterior(engine.state, 0) == 13 && engine.posterior(engine.state, 1) == -20 &&
+            engine.posterior(engine.state, 2) == 23,
+        "memory term: posteriors after iteration 1");
+
+  engine.row(engine.state, &window->graph.row[0], 0, 2, &satisfied, &flipped);
+  check(engine.posterior(engine.state, 0) == 37 && engine.posterior(engine.state, 1) == -34,
+        "memory term: gamma 0.5 at the first reads of iteration 2");
+  engine.row(engine.state, &window->graph.row[1], 0, 2, &satisfied, &flipped);
+  check(engine.posterior(engine.state, 1) == -42 && engine.posterior(engine.state, 2) == 45,
+        "memory term: second read of column 1 in iteration 2 uses P");
+
+  engine.release(engine.state);
+  lbvm_window_free(window);
+}
+
+/* INGEST, WINDOWS AND CARRIES */
+static void test_carry(void)
+{
+  char message[256];
+  uint64_t expected[4];
+
+  lbvm_init(4, 24, 64, 128, 1, 1, 1);
+  load_tiny_graph(0);
+  lbvm_reg_write(REG_CTRL, 1);
+  enable_ctx(0, 1, 1, 2, 5);
+
+  send_round(0, 1, 0, 0, 0x3);
+  expected[0] = header(0, 1, 0, 0, 2, 1, 0, 1, 0, 0);
+  expected[1] = (uint64_t)1 << 5;
+  expected[2] = 0x2;
+  expected[3] = 0;
+  check_value(receive(expected, 4, message), 0, "carry: first window corrects column 1");
+
+  /* round 1 has raw detector 1 only; the carry adds detector 0 */
+  send_round(0, 0, 1, 1, 0x1);
+  check_value(lbvm.ctx[0].head ? (long)lbvm.ctx[0].head->raw[0][0] : -1, 2, "carry: raw detectors of round 1");
+  check_value(lbvm.ctx[0].head ? (long)lbvm.ctx[0].head->syn[0][0] : -1, 3, "carry: toggles detector 0 of round 1");
+  expected[0] = header(0, 1, 0, 0, 2, 1, 1, 1, 1, 1);
+  expected[1] = (uint64_t)1 << 5;
+  expected[2] = 0x2;
+  check_value(receive(expected, 4, message), 0, "carry: second window corrects column 1 again");
+  if (message[0]) printf("  %s\n", message);
+  check_value(lbvm_violations(message), 0, "carry: invariant holds with received corrections");
+
+  /* carry that arrives before its round: W = C = 1 with a two-round window
+     needs the carry applied as the round is written */
+  lbvm_init(4, 24, 64, 128, 1, 1, 0);
+  load_tiny_graph(0);
+  enable_ctx(0, 2, 1, 2, 5);
+  send_round(0, 1, 0, 0, 0x3);
+  send_round(0, 0, 0, 1, 0x3);
+  check_value(lbvm_outstanding(0), 1, "carry: window of rounds 0 and 1 formed");
+  send_round(0, 0, 1, 2, 0x3);
+  check_value(lbvm_outstanding(0), 2, "carry: last window of rounds 1 and 2 formed");
+  check(lbvm.ctx[0].tail->start == 1 && lbvm.ctx[0].tail->rounds == 2 && lbvm.ctx[0].tail->commit == 2,
+        "carry: last window commits both of its rounds");
+  check(lbvm.ctx[0].tail->syn[0][0] == 1 && lbvm.ctx[0].tail->syn[1][0] == 2,
+        "carry: toggles applied to a present round and to a round written later");
+}
+
+static void test_bad_packets(void)
+{
+  char message[256];
+  int known;
+  unsigned value;
+  uint64_t expected[2];
+
+  lbvm_init(4, 24, 64, 128, 1, 1, 0);
+  load_tiny_graph(0);
+  lbvm_reg_write(REG_RELAY, 0x014);
+  enable_ctx(0, 2, 1, 2, 5);
+
+  /* disabled context */
+  send_round(1, 1, 0, 0, 0);
+  value = predict(REG_BAD_PACKETS, &known);
+  check(known && value == 1, "bad: disabled context counted");
+  value = predict(ctx_reg(1, CTX_STATUS), &known);
+  check(known && value == (1u << 2), "bad: disabled context cause 1");
+  value = predict(REG_IRQ_STATUS, &known);
+  check(known && value == IRQ_INGEST_ERROR, "bad: ingest_error raised");
+  lbvm_reg_write(REG_IRQ_STATUS, IRQ_INGEST_ERROR);
+  value = predict(REG_IRQ_STATUS, &known);
+  check(known && value == 0, "bad: ingest_error cleared");
+
+  /* closed context without first_round */
+  send_round(0, 0, 0, 0, 0);
+  value = predict(ctx_reg(0, CTX_STATUS), &known);
+  check(known && value == (2u << 2), "bad: closed context cause 2");
+
+  /* first round not 0 */
+  send_round(0, 1, 0, 4, 0);
+  check_value(lbvm.bad_packets, 3, "bad: first round 4 refused");
+
+  /* open, then a round out of sequence truncates one round */
+  send_round(0, 1, 0, 0, 0x1);
+  value = predict(ctx_reg(0, CTX_STATUS), &known);
+  check(known && value == (1u | (2u << 2) | (1u << 16)), "bad: open after round 0");
+  send_round(0, 0, 0, 2, 0x1);
+  check_value(lbvm_outstanding(0), 1, "bad: sequence error truncates");
+  check(lbvm.ctx[0].head->truncated && lbvm.ctx[0].head->exp_last && lbvm.ctx[0].head->rounds == 1,
+        "bad: truncated window of one round");
+  value = predict(ctx_reg(0, CTX_STATUS), &known);
+  check(known && value == (2u << 2), "bad: closed after truncation");
+
+  /* wrong length: tlast early on the header, then missing on the payload */
+  send_round(0, 1, 0, 0, 0x1);
+  lbvm_beat(1u << 16, 1);
+  check_value(lbvm_outstanding(0), 2, "bad: early tlast truncates");
+  value = predict(ctx_reg(0, CTX_STATUS), &known);
+  check(known && value == (3u << 2), "bad: early tlast cause 3");
+  send_round(0, 1, 0, 0, 0x1);
+  lbvm_beat(1u << 16, 0);
+  lbvm_beat(0, 0);
+  value = predict(REG_BAD_PACKETS, &known);
+  check(!known, "bad: counter not predicted mid-packet");
+  lbvm_beat(0, 0);
+  lbvm_beat(0, 1);
+  value = predict(ctx_reg(0, CTX_STATUS), &known);
+  check(known && value == (3u << 2) && lbvm_outstanding(0) == 3, "bad: missing tlast cause 3");
+
+  /* first_round mid-experiment */
+  send_round(0, 1, 0, 0, 0x1);
+  send_round(0, 1, 0, 0, 0x1);
+  value = predict(ctx_reg(0, CTX_STATUS), &known);
+  check(known && value == (4u << 2) && lbvm_outstanding(0) == 4, "bad: first_round on an open context cause 4");
+
+  value = predict(REG_BAD_PACKETS, &known);
+  check(known && value == 7, "bad: seven packets dropped");
+  value = predict(ctx_reg(0, CTX_SEQ), &known);
+  check(!known, "bad: SEQ not predicted while results are outstanding");
+
+  /* the truncated windows come back flagged */
+  expected[0] = header(0, 0, 1, 0, 5, 1, 1, 1, 0, 0);
+  expected[1] = 0;
+  check_value(receive(expected, 2, message), 0, "bad: truncated one-round window result");
+  if (message[0]) printf("  %s\n", message);
+}
+
+static void test_abort(void)
+{
+  char message[256];
+  uint64_t normal[2];
+  uint64_t aborted[2];
+  struct lbvm_window *window;
+  int known;
+
+  lbvm_init(4, 24, 64, 128, 1, 1, 0);
+  load_tiny_graph(0);
+  enable_ctx(0, 1, 1, 2, 5);
+  send_round(0, 1, 0, 0, 0x3);
+  send_round(0, 0, 0, 1, 0x3);
+  send_round(0, 0, 0, 2, 0x3);
+  check_value(lbvm_outstanding(0), 3, "abort: three windows formed");
+  lbvm_reg_write(ctx_reg(0, CTX_CMD), 1);
+  check(!lbvm.ctx[0].open, "abort: context closed");
+
+  window = lbvm.ctx[0].head;
+  lbvm_result_beats(window, 0, 0, normal);
+  check_value(receive(normal, 2, message), 0, "abort: first window may finish normally");
+  window = lbvm.ctx[0].head;
+  lbvm_result_beats(window, 1, 0, aborted);
+  check_value(receive(aborted, 2, message), 0, "abort: second window may be aborted");
+  check_value(lbvm.windows, 1, "abort: WINDOWS counts decoded windows only");
+  window = lbvm.ctx[0].head;
+  lbvm_result_beats(window, 0, 0, normal);
+  check_value(receive(normal, 2, message), 1, "abort: third window must then be aborted");
+  check_value(lbvm_outstanding(-1), 0, "abort: all results taken");
+  predict(REG_WINDOWS, &known);
+  check(known, "abort: WINDOWS predicted with nothing outstanding");
+
+  /* the context takes a new experiment after the abort */
+  send_round(0, 1, 1, 0, 0x3);
+  check_value(lbvm_outstanding(0), 1, "abort: new experiment accepted");
+  check_value(lbvm.ctx[0].head->abort_epoch, 0, "abort: new window is not abortable");
+}
+
+static void test_registers(void)
+{
+  int known;
+  unsigned value;
+
+  lbvm_init(4, 24, 64, 128, 1, 0, 1);
+  value = predict(REG_ID, &known);
+  check(known && value == ID_VALUE, "regs: ID");
+  value = predict(REG_BUILD, &known);
+  check(known && value == (1u | 4u | (3u << 4) | (24u << 8)), "regs: BUILD");
+  value = predict(REG_ALPHA_BETA, &known);
+  check(known && value == 0x0C, "regs: ALPHA_BETA reset");
+  value = predict(REG_RELAY, &known);
+  check(known && value == 0x114, "regs: RELAY reset");
+  value = predict(REG_STALLS, &known);
+  check(!known, "regs: STALLS not predicted");
+  value = predict(0x3F0, &known);
+  check(known && value == 0, "regs: unlisted address reads zero");
+
+  /* refused enable */
+  lbvm_reg_write(ctx_reg(2, CTX_CFG1), 2u | (5u << 16));
+  lbvm_reg_write(ctx_reg(2, CTX_CFG0), 1u | (4u << 8) | (5u << 16) | (2u << 24));
+  value = predict(ctx_reg(2, CTX_CFG0), &known);
+  check(known && value == ((4u << 8) | (5u << 16) | (2u << 24)), "regs: C > W refused, fields kept");
+  value = predict(ctx_reg(2, CTX_STATUS), &known);
+  check(known && value == 2u, "regs: config_error");
+  value = predict(REG_IRQ_STATUS, &known);
+  check(known && value == IRQ_CONFIG_REFUSED, "regs: config_refused");
+  lbvm_reg_write(ctx_reg(2, CTX_CFG0), 1u | (4u << 8) | (4u << 16) | (3u << 24));
+  value = predict(ctx_reg(2, CTX_STATUS), &known);
+  check(known && value == 0, "regs: accepted enable clears config_error");
+  lbvm_reg_write(ctx_reg(2, CTX_CFG1), 7u);
+  value = predict(ctx_reg(2, CTX_CFG1), &known);
+  check(known && value == (2u | (5u << 16)), "regs: CFG1 ignored while enabled");
+  lbvm_reg_write(ctx_reg(2, CTX_CFG0), 0);
+  value = predict(ctx_reg(2, CTX_CFG0), &known);
+  check(known && value == ((4u << 8) | (4u << 16) | (3u << 24)), "regs: disable keeps fields");
+
+  /* table window pointers */
+  lbvm_reg_write(REG_TBL_SEL, TBL_TMPL_DIR);
+  lbvm_reg_write(REG_TBL_ENTRY, 3);
+  lbvm_reg_write(REG_TBL_WORD, 0);
+  lbvm_reg_write(REG_TBL_DATA, 0x11);
+  value = predict(REG_TBL_WORD, &known);
+  check(known && value == 1, "regs: TBL_WORD increments");
+  lbvm_reg_write(REG_TBL_DATA, 0x22);
+  value = predict(REG_TBL_WORD, &known);
+  check(known && value == 0 && predict(REG_TBL_ENTRY, &known) == 4, "regs: entry done, TBL_ENTRY increments");
+  {
+    struct lbvm_tmpl tmpl;
+    lbvm_tmpl_read(3, &tmpl);
+    check(tmpl.rec_base == 0x11 && tmpl.cs_words == 0 && tmpl.col_base == 0, "regs: template entry stored");
+  }
+}
+
+int main(void)
+{
+  test_numbers();
+  test_norm();
+  test_boxplus();
+  test_benes();
+  test_tiny_decode();
+  test_memory_term();
+  test_carry();
+  test_bad_packets();
+  test_abort();
+  test_registers();
+  printf("%d passed, %d failed\n", passed, failed);
+  return failed ? 1 : 0;
+}
+#endif
