@@ -94,6 +94,20 @@ $(foreach t,$(TOP_TESTS),$(eval $(call top_rule,$(t))))
 cases:
 	$(PYTHON) dv/gen/make_cases.py
 
+# Murphi models, outside CI (Debian package rumur)
+MURPHI_MODELS := pipeline window
+
+model: $(addprefix $(BUILD)/murphi/ok.,$(MURPHI_MODELS))
+
+$(BUILD)/murphi/ok.%: dv/murphi/%.m
+	@mkdir -p $(BUILD)/murphi
+	rumur --deadlock-detection stuck $< --output $(BUILD)/murphi/$*.c
+	gcc -O2 -mcx16 -o $(BUILD)/murphi/$* $(BUILD)/murphi/$*.c -lpthread
+	timeout 300 $(BUILD)/murphi/$* --threads 2 > $(BUILD)/murphi/$*.log 2>&1 || { tail -40 $(BUILD)/murphi/$*.log; exit 1; }
+	@grep -q "No error found" $(BUILD)/murphi/$*.log || { tail -40 $(BUILD)/murphi/$*.log; exit 1; }
+	@grep "states," $(BUILD)/murphi/$*.log
+	@touch $@
+
 clean:
 	rm -rf $(BUILD)
 
