@@ -38,11 +38,16 @@ Ports and reset
    * - ``s_axil_*``
      - sub
      - 32
-     - AXI4-Lite registers, 16-bit byte address
-   * - ``m_axi_ar*``, ``m_axi_r*``
+     - AXI4-Lite registers: ``awaddr[15:0]``, ``awvalid``, ``awready``,
+       ``wdata[31:0]``, ``wstrb[3:0]``, ``wvalid``, ``wready``, ``bresp[1:0]``,
+       ``bvalid``, ``bready``, ``araddr[15:0]``, ``arvalid``, ``arready``,
+       ``rdata[31:0]``, ``rresp[1:0]``, ``rvalid``, ``rready``
+   * - ``m_axi_*``
      - man
      - 128
-     - AXI4 table loads (read channels only)
+     - AXI4 table loads, read channels only: ``araddr[31:0]``, ``arlen[7:0]``,
+       ``arsize[2:0]``, ``arburst[1:0]``, ``arvalid``, ``arready``,
+       ``rdata[127:0]``, ``rresp[1:0]``, ``rlast``, ``rvalid``, ``rready``
    * - ``irq``
      - out
      - 1
@@ -54,9 +59,9 @@ rising edge of ``clk`` after ``rst_n`` rises. While the block is in reset every
 ``tvalid``, ``tready``, ``awready``, ``wready``, ``arready``, ``bvalid``,
 ``rvalid``, ``arvalid`` and ``irq`` output is low. The first cycle after the
 synchronized release accepts transfers on every port. Reset clears every
-context, queued window, carry, counter and register. Table contents are not
-cleared, so tables must be loaded again after a reset before a context is
-enabled.
+context, queued window, carry, counter and register. Table contents are
+undefined after a reset, so every table must be loaded again before a context
+is enabled.
 
 Measurement rounds
 ------------------
@@ -122,7 +127,7 @@ context's ``STATUS.last_error``.
    * - Cause
      - Code
      - Effect on the context
-   * - context disabled
+   * - context disabled, or beyond the build's contexts
      - 1
      - none
    * - round out of sequence, or a first round whose number is not 0
@@ -157,7 +162,7 @@ rounds remain at that point, so there is exactly one last window.
 
 Every window carries a window sequence number, counted per context from reset
 over every window the context forms, and an experiment tag that increments
-with every accepted first-round header. A window of an experiment after the
+when a first-round packet commits. A window of an experiment after the
 first is issued for decode only once the carry of the window before it has been
 applied (see Carries).
 
@@ -277,7 +282,11 @@ group issues when a group:
 When the blocks of all rounds need more words than the build holds, the window
 is flagged before decode and not decoded. A stopped or undecoded window still
 yields its result, with ``converged`` clear and the hard decisions as they
-stand (all zero for an undecoded one).
+stand (all zero for an undecoded one, which also reports zero iterations and
+legs). A graph that breaks a compiler rule other than these (a row half whose
+``first`` and ``last`` do not pair up, a valid bank entry on a lane no row
+covers, a detector index at or above M) has no defined decoding result, but
+still yields exactly one result packet.
 
 Numbers
 ~~~~~~~
@@ -327,7 +336,9 @@ its columns' new hard decision differs from the stored one.
 Memory term
 ~~~~~~~~~~~
 
-Every slot holds P, a memory value M and an iteration tag. With ``gamma``
+Every slot holds P, a memory value M and an iteration tag. In a build
+without the relay controller there is no memory term and ``P' = P`` on every
+read. Otherwise, with ``gamma``
 (signed 6-bit, 5 fraction bits) taken from the running leg's table entry for
 the slot's bank, the first read of a slot in an iteration other than a leg's
 first forms ``g = floor(gamma * P / 32)``, sets ``P' = sat10(P - M + g)`` and
@@ -354,18 +365,22 @@ group.
 Legs and the committed solution
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Without the relay controller a window runs one leg with gamma from leg table
-entry 0 and the context's iteration limit. Its hard decisions are committed
+Without the relay controller, or with ``RELAY.enable`` clear, a window runs one
+leg with the context's iteration limit (and, with the relay built, gamma from
+leg table entry 0). Its hard decisions are committed
 whether or not it converged, and ``converged`` reports which.
 
-When the relay controller is built in, legs 1 to ``RELAY.legs`` run after an
-unconverged leg 0 with their own gamma and iteration limits from the leg table,
-each restarting from the previous leg's posteriors. The weight of a converged
+When the relay controller is built in and enabled, legs 1 to ``RELAY.legs``
+run in turn after leg 0, with their own gamma and iteration limits from the
+leg table, each restarting from the previous leg's posteriors, until
+``RELAY.solutions`` converged legs have been found (leg 0 counts) or the legs
+run out. ``RELAY.legs`` above 4 is taken as 4 and ``RELAY.solutions`` of 0 as 1. The weight of a converged
 leg's solution is the sum of the priors of the slots whose decision is 1 (a
 signed sum). The lightest converged solution is committed, the earliest on a
 tie. Decoding stops once ``RELAY.solutions`` converged legs have been found or
 the legs run out. If no leg converged, the last leg's decisions are committed
-and ``converged`` is clear.
+and ``converged`` is clear. A leg with an iteration limit of 0 runs no
+iteration but counts in ``legs``.
 
 Priors
 ------
@@ -393,7 +408,8 @@ list order with box-plus. A slot with no mechanism gets the prior +127.
      - heating table at the transport count of ion slot ``arg``
 
 ``boxplus(a, b)``: with ``s`` the product of the signs (zero counts as
-positive), ``m = min(|a|, |b|)`` and ``t = m + corr(|a+b|) - corr(|a-b|)``, the
+positive), ``m = min(|a|, |b|)`` and
+``t = m + corr(|a| + |b|) - corr(||a| - |b||)``, the
 result is ``sat8(s * max(0, t))``. ``corr(x) = CORR[min(floor(x/4), 7)]`` with
 ``CORR = {5, 3, 2, 1, 1, 0, 0, 0}``, which is ``8 ln(1 + exp(-x/8))`` sampled at
 the middle of each step of four LSBs and rounded.
@@ -417,18 +433,26 @@ every entry (delta, det) of the slot's boundary list with ``j + delta >= c``
 toggles detector det of round ``s + j + delta``. The toggles are applied to
 those rounds' detector vectors before any window that contains them is decoded,
 whether the round arrives before or after the carry. Carries of a window are
-tagged with its experiment. A carry whose experiment has ended (by truncation,
-abort or a new first round) is discarded.
+tagged with its experiment and applied only to that experiment's rounds. A
+carry that arrives after its experiment was aborted, or after a newer
+experiment started, is discarded, and so are toggles aimed at rounds that no
+window will hold. A truncated last window receives the carry of the window
+before it like any other window.
 
 Host abort
 ----------
 
 Writing 1 to a context's ``CMD.abort`` closes the context at once. Buffered
-rounds that do not yet form a window are discarded. Each formed window that has
+rounds that do not yet form a window are discarded, and so is a round of the
+context still being received, at its ``tlast`` and without counting as a bad
+packet. Each formed window that has
 not yet sent its result still sends exactly one: its normal result when its
 decode had started before the abort, otherwise a result flagged ``aborted``.
 The order of a context's results is kept, so once one window is reported
-aborted every later window of that context is too.
+aborted every later window of that context is too. An aborted result keeps the
+window's ``ctx``, ``truncated``, ``exp_last``, ``commit``, ``first_round`` and
+``win_seq``. Its other header fields and its flips are zero, and it has no
+correction beats.
 
 Tables
 ------
@@ -436,8 +460,9 @@ Tables
 Tables are written one 32-bit word at a time through the indirect window or by
 the DMA. Every table entry is a fixed number of words, written in order from
 word 0; the entry is stored when its last word arrives, and a write to word 0
-restarts the entry. Each stored word keeps an even-parity bit made on the
-write. A read that finds bad parity reports the table and entry in
+restarts the entry. A write with an unknown table id or a word index beyond
+the entry is ignored, and ``TBL_WORD`` and ``TBL_ENTRY`` do not move. Each
+stored word keeps an even-parity bit made on the write. A read that finds bad parity reports the table and entry in
 ``TBL_ERR``, sets ``IRQ_STATUS.parity_error`` and flags the window that used the
 word with ``parity_error``.
 
@@ -635,7 +660,9 @@ Registers
 ---------
 
 All registers are 32 bits. Unlisted addresses read as zero and ignore writes.
-Reserved bits read as zero.
+Reserved bits read as zero, write-only registers read as zero, and the low two
+address bits and ``wstrb`` are ignored. Every response is OKAY. The context
+registers of contexts the build does not have read as zero and ignore writes.
 
 .. list-table:: Global registers
    :header-rows: 1
@@ -764,7 +791,7 @@ Reserved bits read as zero.
      - ``WINDOWS``
      - RO
      - 0
-     - windows decoded
+     - windows decoded (not counting aborted and undecoded ones)
    * - 0x06C
      - ``ITERATIONS``
      - RO
@@ -820,7 +847,8 @@ Counters wrap at 2^32 and are cleared by reset only.
      - ``STATUS``
      - RO
      - 0
-     - 0 open, 1 config error, 4:2 last error code, 31:16 next expected round
+     - 0 open, 1 config error (cleared by the next accepted enable), 4:2 last
+       error code (kept until reset), 31:16 next expected round (0 while closed)
    * - 0x20
      - ``SEQ``
      - RO
