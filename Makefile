@@ -61,10 +61,20 @@ $(BUILD)/unit/pass.%: FORCE
 	@echo "PASS unit $*"
 	@touch $@
 
-model-selftest:
-	@mkdir -p $(BUILD)/model
-	gcc $(CFLAGS_MODEL) -o $(BUILD)/model/selftest dv/model/selftest.c $(filter-out dv/model/selftest.c dv/model/lbvm_run.c dv/model/bp_double.c,$(wildcard dv/model/*.c)) -lm
+MODEL_SRC := $(filter-out dv/model/lbvm_run.c,$(wildcard dv/model/lbvm_*.c))
+MODEL_LIB := $(BUILD)/model/liblbvm.a
+
+$(MODEL_LIB): $(MODEL_SRC) $(wildcard dv/model/*.h)
+	@mkdir -p $(BUILD)/model/obj
+	cd $(BUILD)/model/obj && rm -f *.o && gcc $(CFLAGS_MODEL) -fPIC -c $(addprefix $(CURDIR)/,$(MODEL_SRC))
+	ar rcs $@ $(BUILD)/model/obj/*.o
+
+model-selftest: $(MODEL_LIB)
+	gcc $(CFLAGS_MODEL) -DLBVM_MAIN -o $(BUILD)/model/selftest dv/model/selftest.c $(MODEL_LIB) -lm
 	$(BUILD)/model/selftest
+
+$(BUILD)/model/lbvm_run: dv/model/lbvm_run.c $(MODEL_LIB)
+	gcc $(CFLAGS_MODEL) -DLBVM_MAIN -o $@ $< $(MODEL_LIB) -lm
 
 gen-selftest:
 	$(PYTHON) dv/gen/selftest.py
@@ -74,10 +84,10 @@ TB_BUILDS := $(sort $(foreach t,$(TOP_TESTS),$(word 2,$(subst %, ,$(t)))))
 
 top: $(foreach t,$(TOP_TESTS),$(BUILD)/top/pass.$(word 1,$(subst %, ,$(t))))
 
-$(BUILD)/tb/%/Vtb_top: FORCE
+$(BUILD)/tb/%/Vtb_top: $(MODEL_LIB) FORCE
 	@mkdir -p $(BUILD)/tb/$*
-	$(VERILATOR) $(VFLAGS_SIM) $(call opt_gparams,$*) -f dv/tb/tb.f dv/model/lbv_model_all.c \
-	  -CFLAGS "-std=gnu99 -O2" --top-module tb_top -Mdir $(BUILD)/tb/$* > $(BUILD)/tb/$*/build.log 2>&1 \
+	$(VERILATOR) $(VFLAGS_SIM) $(call opt_gparams,$*) -f dv/tb/tb.f $(CURDIR)/$(MODEL_LIB) \
+	  --top-module tb_top -Mdir $(BUILD)/tb/$* > $(BUILD)/tb/$*/build.log 2>&1 \
 	  || { tail -30 $(BUILD)/tb/$*/build.log; exit 1; }
 
 define top_rule
