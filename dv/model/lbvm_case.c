@@ -226,9 +226,10 @@ static int compare_truth(struct runner *run, const char *dir)
 static void usage(const char *program)
 {
   fprintf(stderr,
-          "usage: %s [-b contexts,slot_words,cs_words,records] [-o relay,heat,corr] [-q] [-t] casedir\n"
+          "usage: %s [-b contexts,slot_words,cs_words,records] [-o relay,heat,corr] [-c] [-q] [-t] casedir\n"
           "  -b  build sizes (default 4,24,64,128)\n"
           "  -o  build options (default 1,1,1)\n"
+          "  -c  turn CTRL.corr_out on after the case's configuration\n"
           "  -q  print the summary only\n"
           "  -t  count logical failures against truth.txt\n",
           program);
@@ -264,6 +265,8 @@ int lbvm_case_main(int argc, char **argv, int use_double)
         usage(argv[0]);
         return 2;
       }
+    } else if (!strcmp(argv[index], "-c")) {
+      options.force_corr = 1;
     } else if (!strcmp(argv[index], "-q")) {
       options.quiet = 1;
     } else if (!strcmp(argv[index], "-t")) {
@@ -288,7 +291,9 @@ int lbvm_case_main(int argc, char **argv, int use_double)
   lbvm_init(options.num_ctx, options.slot_words, options.cs_words, options.num_records, options.relay,
             options.heat, options.corr);
   lbvm.use_double = use_double;
-  if (load_tables(dir) || load_config(dir) || run_stream(&run, dir)) status = 2;
+  if (load_tables(dir) || load_config(dir)) status = 2;
+  if (!status && options.force_corr) lbvm_reg_write(REG_CTRL, lbvm.ctrl | 1u);
+  if (!status && run_stream(&run, dir)) status = 2;
 
   if (!status) {
     fprintf(run.out, "# windows %d converged %d abortable %d\n", run.windows, run.converged,

@@ -13,6 +13,7 @@ struct lbvm_case_options {
   int relay;
   int heat;
   int corr;
+  int force_corr;
   int quiet;
   int truth;
 };

@@ -64,7 +64,7 @@ static int group_has_error(struct builder *build, int round, const struct lbvm_r
   int cnp;
   int half;
 
-  build->mark += 2;
+  build->mark++;
   for (index = 0; index < count; index++) {
     const struct lbvm_record *record = records[index];
     for (bank = 0; bank < NUM_BANKS; bank++) {

@@ -189,6 +189,9 @@ static void end_packet(void)
     }
     return;
   }
+  /* A clear that met this packet took effect, as the packet raised nothing. */
+  if (in->irq_cleared) lbvm.ingest_irq_known = 1;
+
   /* A round whose context was aborted while it was staged is dropped. */
   if (lbvm.ctx[ctx].abort_epoch != in->abort_epoch) return;
   commit_round(ctx);
@@ -287,6 +290,5 @@ void lbvm_ingest_reset(void)
     }
     memset(context, 0, sizeof(*context));
     clear_experiment(context);
-    context->rx_exp_serial = 0;
   }
 }

@@ -483,8 +483,27 @@ static void test_carry(void)
   if (message[0]) printf("  %s\n", message);
   check_value(lbvm_violations(message), 0, "carry: invariant holds with received corrections");
 
-  /* carry that arrives before its round: W = C = 1 with a two-round window
-     needs the carry applied as the round is written */
+  /* a received correction that drops column 1 breaks H e = s in its own
+     window and, through the missing carry, the invariant in the next */
+  lbvm_init(4, 24, 64, 128, 1, 1, 1);
+  load_tiny_graph(0);
+  lbvm_reg_write(REG_CTRL, 1);
+  enable_ctx(0, 1, 1, 2, 5);
+  send_round(0, 1, 0, 0, 0x3);
+  send_round(0, 0, 1, 1, 0x1);
+  expected[0] = header(0, 1, 0, 0, 2, 1, 0, 1, 0, 0);
+  expected[1] = (uint64_t)1 << 5;
+  expected[2] = 0x1;
+  expected[3] = 0;
+  check_value(receive(expected, 4, message), 1, "carry: wrong correction is a mismatch");
+  check_value(lbvm_violations(message), 1, "carry: wrong correction breaks H e = s");
+  expected[0] = header(0, 1, 0, 0, 2, 1, 1, 1, 1, 1);
+  expected[2] = 0x2;
+  check_value(receive(expected, 4, message), 0, "carry: next window matches the model");
+  check_value(lbvm_violations(message), 2, "carry: received carries no longer reproduce the detectors");
+
+  /* carry that arrives before its round: W = 2, C = 1 puts a toggle on a
+     round that is not yet written */
   lbvm_init(4, 24, 64, 128, 1, 1, 0);
   load_tiny_graph(0);
   enable_ctx(0, 2, 1, 2, 5);
