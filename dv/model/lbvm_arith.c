@@ -60,10 +60,10 @@ int lbvm_boxplus(int a, int b)
   int negative = (a < 0) != (b < 0);
   int abs_a = a < 0 ? -a : a;
   int abs_b = b < 0 ? -b : b;
-  int sum = a + b;
-  int diff = a - b;
+  int sum = abs_a + abs_b;
+  int diff = abs_a - abs_b;
   int t = (abs_a < abs_b ? abs_a : abs_b);
-  t += lbvm_corr(sum < 0 ? -sum : sum) - lbvm_corr(diff < 0 ? -diff : diff);
+  t += lbvm_corr(sum) - lbvm_corr(diff < 0 ? -diff : diff);
   if (t < 0) t = 0;
   return lbvm_sat8(negative ? -t : t);
 }

@@ -22,7 +22,8 @@ void lbvm_legs_sample(struct lbvm_legs *legs, const struct lbvm_context *context
     int parity_error = 0;
     for (bank = 0; bank < NUM_BANKS; bank++) {
       uint32_t word = lbvm_table_read(TBL_LEG, (unsigned)leg, (unsigned)(bank / 4), &parity_error);
-      legs->gamma[leg][bank] = lbvm_signed(word >> (8 * (bank % 4)), 6);
+      /* no memory term in a build without the relay controller */
+      legs->gamma[leg][bank] = lbvm.has_relay ? lbvm_signed(word >> (8 * (bank % 4)), 6) : 0;
     }
     legs->limit[leg] = (int)(lbvm_table_read(TBL_LEG, (unsigned)leg, 32, &parity_error) & 0xFFu);
   }
