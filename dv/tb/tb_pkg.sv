@@ -147,11 +147,20 @@ package tb_pkg;
     bit stop;  // drivers leave their transfers
     bit in_reset;  // subordinate models drop their transfers
     longint unsigned cycle;
+    longint unsigned stall_limit = 400_000;  // longest wait for a handshake
 
     function void fail(string message);
       errors++;
       $error("%s", message);
       if (errors >= max_errors) $fatal(1, "too many errors");
+    endfunction
+
+    // Ends the test when a handshake has waited past the limit
+    function void check_wait(longint unsigned since, string what);
+      if (cycle - since > stall_limit) begin
+        fail($sformatf("%s: no handshake for %0d cycles", what, stall_limit));
+        $fatal(1, "hang");
+      end
     endfunction
   endclass
 
@@ -475,6 +484,7 @@ package tb_pkg;
 
     // Returns 0 when a stop request ended the wait
     task automatic send_beat(logic [63:0] data, bit last);
+      longint unsigned since;
       if (gap_percent > 0 && random.chance(gap_percent)) begin
         repeat (random.range(
             1, gap_max
@@ -486,12 +496,14 @@ package tb_pkg;
       vif.tvalid <= 1'b1;
       vif.tdata  <= data;
       vif.tlast  <= last;
+      since = control.cycle;
       do begin
         @(posedge vif.clk);
         if (control.stop) begin
           idle();
           return;
         end
+        control.check_wait(since, "s_axis_syn tready");
       end while (!vif.tready);
       beats_sent++;
       idle();
@@ -574,6 +586,7 @@ package tb_pkg;
       bit w_done = 0;
       int unsigned aw_delay = 0;
       int unsigned w_delay = 0;
+      longint unsigned since;
       if (delay_percent > 0 && random.chance(delay_percent)) aw_delay = random.range(1, delay_max);
       if (delay_percent > 0 && random.chance(delay_percent)) w_delay = random.range(1, delay_max);
       vif.awaddr  <= 16'(addr);
@@ -581,8 +594,10 @@ package tb_pkg;
       vif.wstrb   <= 4'hF;
       vif.awvalid <= aw_delay == 0;
       vif.wvalid  <= w_delay == 0;
+      since = control.cycle;
       while (!(aw_done && w_done)) begin
         @(posedge vif.clk);
+        control.check_wait(since, "s_axil awready and wready");
         if (control.stop) begin
           idle();
           return;
@@ -596,12 +611,14 @@ package tb_pkg;
       end
       delay();
       vif.bready <= 1'b1;
+      since = control.cycle;
       do begin
         @(posedge vif.clk);
         if (control.stop) begin
           idle();
           return;
         end
+        control.check_wait(since, "s_axil bvalid");
       end while (!vif.bvalid);
       if (check_resp && vif.bresp != 2'b00)
         control.fail($sformatf("write of %h to %h: response %0d", data, addr, vif.bresp));
@@ -609,25 +626,30 @@ package tb_pkg;
     endtask
 
     task automatic read(int unsigned addr, output int unsigned data, input bit check_resp = 1);
+      longint unsigned since;
       data = 0;
       vif.araddr  <= 16'(addr);
       vif.arvalid <= 1'b1;
+      since = control.cycle;
       do begin
         @(posedge vif.clk);
         if (control.stop) begin
           idle();
           return;
         end
+        control.check_wait(since, "s_axil arready");
       end while (!vif.arready);
       vif.arvalid <= 1'b0;
       delay();
       vif.rready <= 1'b1;
+      since = control.cycle;
       do begin
         @(posedge vif.clk);
         if (control.stop) begin
           idle();
           return;
         end
+        control.check_wait(since, "s_axil rvalid");
       end while (!vif.rvalid);
       data = vif.rdata;
       if (check_resp && vif.rresp != 2'b00)

@@ -114,7 +114,6 @@ module tb_top #(
   int unsigned seed = 1;
   longint unsigned max_cycles = 20_000_000;
   longint unsigned stall_cycles = 400_000;  // no result for this long with results due
-  bit reload_tables = 1;
 
   initial begin
     syn_if.tvalid = 1'b0;
@@ -156,6 +155,7 @@ module tb_top #(
   int unsigned res_packet_beats;
   logic [63:0] res_header;
   byte message[256];
+  bit violation_seen;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -189,6 +189,12 @@ module tb_top #(
                          ));
           end
           res_packet_beats = 0;
+          if (!violation_seen && lbvm_violations(message) != 0) begin
+            string text;
+            text = model_text(message);
+            violation_seen = 1;
+            control.fail($sformatf("model invariant after result %0d: %s", res_packets, text));
+          end
         end
       end
     end
@@ -351,6 +357,7 @@ module tb_top #(
     bit w_taken;
     bit ar_taken;
     res_sink.always_ready = 1;
+    res_if.tready <= 1'b1;
     syn_if.tvalid <= 1'b1;
     syn_if.tdata <= 64'h0000_0000_0000_0008;  // context 0, first round, round 0
     syn_if.tlast <= 1'b0;
@@ -603,7 +610,7 @@ module tb_top #(
     repeat (settle) @(posedge clk);
     if (lbvm_outstanding(-1) != 0) control.fail("results outstanding at the end");
     check_registers("end of test");
-    if (lbvm_violations(message) != 0)
+    if (!violation_seen && lbvm_violations(message) != 0)
       control.fail($sformatf("model invariant: %s", model_text(message)));
     $display("[%0d] %0d beats in, %0d result packets out", control.cycle, syn_beats, res_packets);
     if (control.errors != 0) $fatal(1, "FAIL %s: %0d errors", test_name, control.errors);
@@ -760,7 +767,7 @@ module tb_top #(
     void'($value$plusargs("seed=%d", seed));
     if ($value$plusargs("max_cycles=%d", plus_value)) max_cycles = plus_value;
     if ($value$plusargs("stall_cycles=%d", plus_value)) stall_cycles = plus_value;
-    if ($test$plusargs("keep_tables")) reload_tables = 0;
+    control.stall_limit = stall_cycles;
     $display("test %s case %s seed %0d build relay %0d heat %0d corr %0d", test_name, case_dir,
              seed, HasRelay, HasHeat, HasCorr);
 
@@ -843,7 +850,7 @@ module tb_top #(
                lbvm_outstanding(-1));
       reset_block(test_random.range(1, 8), 1);
       check_registers("after the reset in traffic");
-      if (reload_tables) load_tables(test_case);
+      load_tables(test_case);
       apply_config(test_case);
     end
 
