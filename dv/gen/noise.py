@@ -162,7 +162,7 @@ def correction(x):
 def boxplus(a, b):
     sign = (1 if a >= 0 else -1) * (1 if b >= 0 else -1)
     smaller = min(abs(a), abs(b))
-    t = smaller + correction(abs(a + b)) - correction(abs(a - b))
+    t = smaller + correction(abs(a) + abs(b)) - correction(abs(abs(a) - abs(b)))
     return sat8(sign * max(0, t))
 
 

@@ -98,7 +98,7 @@ def test_sampler():
 
 
 def test_priors():
-    cases_by_hand = [((40, 50), 38), ((-10, 20), -12), ((0, 5), 0), ((3, 3), 1), ((-127, -127), 122),
+    cases_by_hand = [((40, 50), 38), ((-10, 20), -8), ((0, 5), 0), ((3, 3), 1), ((-127, -127), 122),
                      ((127, -3), -3)]
     bad = [(args, noise.boxplus(*args), want) for args, want in cases_by_hand if noise.boxplus(*args) != want]
     check("box-plus matches worked examples", not bad, str(bad))
