@@ -1,0 +1,96 @@
+#!/usr/bin/env bash
+# Usage: dv/mutants/run.sh ID, from the repository root.
+# Prints and records one verdict: KILLED, SURVIVED, NOBUILD, GONE or ERROR.
+# Exit status: 0 killed, 1 survived, 2 nobuild or gone, 3 error.
+set -u
+
+id=${1:?usage: dv/mutants/run.sh ID}
+table=${MUTANTS_TABLE:-dv/mutants/mutants.tsv}
+out=${MUTANTS_DIR:-build/mutants}
+jobs=${JOBS:-4}
+limit=${MUTANT_TIMEOUT:-3600}
+root=$(pwd)
+copy=$out/$id
+log=$out/$id.log
+result=$out/$id.result
+
+verdict() {
+  printf '%s\t%s\t%s\n' "$id" "$1" "$2" | tee "$result"
+  case $1 in
+    KILLED) exit 0 ;;
+    SURVIVED) exit 1 ;;
+    NOBUILD | GONE) exit 2 ;;
+    *) exit 3 ;;
+  esac
+}
+
+mkdir -p "$out"
+rm -f "$result"
+: >"$log"
+row=$(awk -F'\t' -v id="$id" 'NR > 1 && $1 == id' "$table")
+[ -n "$row" ] || verdict ERROR "no row $id in $table"
+IFS=$'\t' read -r _ file line old new class test <<<"$row"
+
+# COPY OF THE TREE
+rm -rf "$copy"
+mkdir -p "$copy"
+tar -C "$root" --exclude=./.git --exclude=./build --exclude="./$out" -cf - . | tar -C "$copy" -xf - \
+  || verdict ERROR "could not copy the tree"
+[ -f "$copy/$file" ] || verdict GONE "$file no longer exists"
+
+# APPLY
+# The line is found by its text: at its recorded number, else at the nearest line that
+# holds exactly the same text, since edits above it move it.
+found=$(OLD=$old awk -v want="$line" '
+  { text = $0; gsub(/^[ \t]+|[ \t]+$/, "", text) }
+  text == ENVIRON["OLD"] {
+    distance = (NR > want) ? NR - want : want - NR
+    if (best == "" || distance < best_distance) { best = NR; best_distance = distance }
+  }
+  END { print best }' "$copy/$file")
+[ -n "$found" ] || verdict GONE "$file:$line no longer holds the old text"
+OLD=$old NEW=$new awk -v at="$found" '
+  NR == at { match($0, /^[ \t]*/); $0 = substr($0, 1, RLENGTH) ENVIRON["NEW"] }
+  { print }' "$copy/$file" >"$copy/$file.mutant" && mv "$copy/$file.mutant" "$copy/$file"
+cmp -s "$root/$file" "$copy/$file" && verdict ERROR "mutation left $file unchanged"
+where="$file:$found"
+[ "$found" = "$line" ] || where="$where (drawn at $line)"
+
+# TEST
+built_with_error() {
+  # Only an error reported in the mutated file makes the copy NOBUILD.
+  grep -q "%Error.*$file" "$1" 2>/dev/null
+}
+
+if [ "$test" = top ]; then
+  list=$copy/dv/tests/top_tests.txt
+  [ -f "$copy/dv/tb/tb.f" ] || verdict ERROR "no top-level testbench (dv/tb/tb.f)"
+  [ -f "$list" ] && grep -qv '^ *\(#\|$\)' "$list" || verdict ERROR "no top-level test in dv/tests/top_tests.txt"
+  for build in $(grep -v '^ *\(#\|$\)' "$list" | awk '{ print $2 }' | sort -u); do
+    if ! timeout "$limit" make -C "$copy" BUILD=build JOBS="$jobs" "build/tb/$build/Vtb_top" >>"$log" 2>&1; then
+      built_with_error "$copy/build/tb/$build/build.log" && verdict NOBUILD "$where: $(grep -m1 %Error "$copy/build/tb/$build/build.log")"
+      verdict ERROR "top-level build $build failed outside $file (see $log)"
+    fi
+  done
+  target=top
+  [ -n "${TOP_TEST:-}" ] && target=build/top/pass.$TOP_TEST
+  timeout "$limit" make -C "$copy" BUILD=build JOBS="$jobs" "$target" >>"$log" 2>&1
+  status=$?
+  [ $status -eq 0 ] && verdict SURVIVED "$where: top-level tests pass"
+  [ $status -eq 124 ] && verdict KILLED "$where: timed out after ${limit}s"
+  verdict KILLED "$where: $(grep -m1 -h -E '%Error|%Fatal|FAIL|no PASS' "$copy"/build/top/*.log 2>/dev/null)"
+fi
+
+[ -f "$copy/dv/unit/$test/tb.f" ] || verdict ERROR "no unit test dv/unit/$test"
+timeout "$limit" make -C "$copy" BUILD=build JOBS="$jobs" "build/unit/pass.$test" >>"$log" 2>&1
+status=$?
+run_log=$copy/build/unit/$test/run.log
+[ $status -eq 0 ] && verdict SURVIVED "$where: tb_$test passes"
+if [ ! -x "$copy/build/unit/$test/Vtb_$test" ]; then
+  [ $status -eq 124 ] && verdict ERROR "build of tb_$test timed out after ${limit}s"
+  built_with_error "$copy/build/unit/$test/build.log" \
+    && verdict NOBUILD "$where: $(grep -m1 %Error "$copy/build/unit/$test/build.log")"
+  verdict ERROR "tb_$test failed to build outside $file (see $log)"
+fi
+[ $status -eq 124 ] && verdict KILLED "$where: timed out after ${limit}s"
+verdict KILLED "$where: $(grep -m1 -E '%Error|%Fatal|%Warning.*[Aa]ssert|no PASS' "$run_log" 2>/dev/null || echo "tb_$test failed")"
