@@ -463,6 +463,7 @@ module tb_top #(
       end
       if (control.stop) return;
     end
+    $display("[%0d] %0d table words written", control.cycle, test_case.tbl_id.size());
   endtask
 
   task automatic apply_config(tb_case test_case);
@@ -855,6 +856,7 @@ module tb_top #(
     end
 
     run_stream(stream);
+    $display("[%0d] stream sent, %0d results outstanding", control.cycle, lbvm_outstanding(-1));
     finish_test();
   end
 
