@@ -1,0 +1,4 @@
+rtl/lbv_pkg.sv
+rtl/lbv_regs.sv
+rtl/checkers/lbv_regs_chk.sv
+dv/unit/regs/tb_regs.sv

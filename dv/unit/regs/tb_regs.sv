@@ -1,0 +1,844 @@
+// Register file test: reset values, access types, interrupts, refused configurations and the table window.
+module tb_regs;
+  import lbv_pkg::*;
+
+  localparam int unsigned NumCtx = 4;
+  localparam int unsigned SlotWords = 24;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  // DUT SIGNALS
+  logic awvalid = 0, awready, wvalid = 0, wready, bvalid, bready = 0;
+  logic arvalid = 0, arready, rvalid, rready = 0;
+  logic [15:0] awaddr = 0, araddr = 0;
+  logic [31:0] wdata = 0, rdata;
+  logic [3:0] wstrb = 4'hF;
+  logic [1:0] bresp, rresp;
+  logic irq;
+  ctx_cfg_t [NumCtx-1:0] cfg;
+  tmpl_dir_t [MaxTemplates-1:0] tmpl;
+  logic [AlphaW-1:0] alpha;
+  logic [BetaW-1:0] beta;
+  logic corr_out, relay_enable;
+  logic [LegW-1:0] relay_legs, relay_solutions;
+  logic [3:0] pwl_shift;
+  logic tbl_valid;
+  tbl_wr_t tbl;
+  logic [NumCtx-1:0] ing_abort, sch_abort;
+  ctx_status_t [NumCtx-1:0] status = '0;
+  logic bad_packet = 0;
+  events_t eng_events = '0, cmt_events = '0, sch_events = '0;
+  logic pg_parity_valid = 0;
+  logic [15:0] pg_parity_entry = 0;
+
+  lbv_regs #(
+      .NumCtx(NumCtx),
+      .SlotWords(SlotWords)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_axil_awvalid(awvalid),
+      .s_axil_awready(awready),
+      .s_axil_awaddr(awaddr),
+      .s_axil_wvalid(wvalid),
+      .s_axil_wready(wready),
+      .s_axil_wdata(wdata),
+      .s_axil_wstrb(wstrb),
+      .s_axil_bvalid(bvalid),
+      .s_axil_bready(bready),
+      .s_axil_bresp(bresp),
+      .s_axil_arvalid(arvalid),
+      .s_axil_arready(arready),
+      .s_axil_araddr(araddr),
+      .s_axil_rvalid(rvalid),
+      .s_axil_rready(rready),
+      .s_axil_rdata(rdata),
+      .s_axil_rresp(rresp),
+      .irq(irq),
+      .regs_all_cfg(cfg),
+      .regs_all_tmpl(tmpl),
+      .regs_eng_alpha(alpha),
+      .regs_eng_beta(beta),
+      .regs_cmt_corr_out(corr_out),
+      .regs_eng_relay_enable(relay_enable),
+      .regs_eng_relay_legs(relay_legs),
+      .regs_eng_relay_solutions(relay_solutions),
+      .regs_pg_pwl_shift(pwl_shift),
+      .regs_all_tbl_valid(tbl_valid),
+      .regs_all_tbl(tbl),
+      .regs_ing_abort(ing_abort),
+      .regs_sch_abort(sch_abort),
+      .ing_regs_status(status),
+      .ing_regs_bad_packet(bad_packet),
+      .eng_regs_events(eng_events),
+      .cmt_regs_events(cmt_events),
+      .sch_regs_events(sch_events),
+      .pg_regs_parity_valid(pg_parity_valid),
+      .pg_regs_parity_entry(pg_parity_entry)
+  );
+
+  int errors = 0;
+  int cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  initial begin
+    #2_000_000;
+    $error("watchdog: test did not finish");
+    $fatal(1, "FAIL tb_regs");
+  end
+
+  int checks = 0;
+  task automatic check(input string what, input logic [31:0] seen, input logic [31:0] expected);
+    checks++;
+    if (seen !== expected) begin
+      $error("%s: seen %h expected %h", what, seen, expected);
+      errors++;
+    end
+  endtask
+
+  // REFERENCE MODEL (from the register tables of the interface specification)
+  typedef struct {
+    bit enable;
+    bit [5:0] w;
+    bit [5:0] c;
+    bit [1:0] p;
+    bit [9:0] m;
+    bit [7:0] iter;
+    bit [31:0] budget;
+    bit [31:0] posmap0;
+    bit [31:0] posmap1;
+    bit [7:0] posmap2;
+    bit config_error;
+  } ctx_model_t;
+
+  bit corr_m;
+  bit [4:0] alpha_m;
+  bit [3:0] beta_m;
+  bit [5:0] irq_status_m, irq_enable_m;
+  bit [2:0] legs_m, sols_m;
+  bit relay_en_m;
+  bit [3:0] pwl_m;
+  bit [4:0] tbl_sel_m;
+  bit [15:0] tbl_entry_m;
+  bit [6:0] tbl_word_m;
+  bit [4:0] err_table_m;
+  bit [7:0] err_count_m;
+  bit [15:0] err_entry_m;
+  bit [31:0] counter_m[12];
+  ctx_model_t ctx_m[NumCtx];
+  int abort_expected[NumCtx];
+  tbl_wr_t tbl_expected[$];
+  bit [63:0] tmpl_m[16];
+  bit tmpl_written[16];
+  bit [31:0] tmpl_low_m;
+
+  function automatic int words_per_entry(input int id);
+    case (id)
+      0: return 81;
+      1: return 2;
+      2: return 2;
+      3: return 1;
+      4: return 1;
+      5: return 1;
+      6: return 33;
+      7: return 1;
+      8: return 1;
+      9: return 1;
+      10: return 1;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic void model_reset();
+    corr_m = 0;
+    alpha_m = 12;
+    beta_m = 0;
+    irq_status_m = 0;
+    irq_enable_m = 0;
+    legs_m = 4;
+    sols_m = 1;
+    relay_en_m = 1;
+    pwl_m = 0;
+    tbl_sel_m = 0;
+    tbl_entry_m = 0;
+    tbl_word_m = 0;
+    err_table_m = 0;
+    err_count_m = 0;
+    err_entry_m = 0;
+    foreach (counter_m[i]) counter_m[i] = 0;
+    foreach (ctx_m[i]) ctx_m[i] = '{default: 0};
+  endfunction
+
+  // Byte strobes are ignored: every write is whole.
+  function automatic bit [31:0] strobed(input bit [31:0] old, input bit [31:0] data,
+                                        input bit [3:0] strb);
+    return data;
+  endfunction
+
+  function automatic bit config_ok(input ctx_model_t x);
+    int beats;
+    beats = (x.m + 63) / 64;
+    return x.w >= 1 && x.w <= 32 && x.c >= 1 && x.c <= x.w && x.m >= 1 && x.m <= 512 &&
+        x.w * beats <= 64 && (x.p == 2 || x.p == 3) && x.iter >= 1;
+  endfunction
+
+  function automatic bit [31:0] model_read(input bit [15:0] addr);
+    bit [13:0] a;
+    a = addr[15:2];
+    if (addr < 16'h100) begin
+      case (addr & 16'hFFFC)
+        16'h000: return 32'h4C425044;
+        16'h004: return {8'd0, 16'(SlotWords), 4'(NumCtx - 1), 4'b0111};
+        16'h008: return {31'd0, corr_m};
+        16'h00C: return {20'd0, beta_m, 3'd0, alpha_m};
+        16'h010: return {26'd0, irq_status_m};
+        16'h014: return {26'd0, irq_enable_m};
+        16'h018: return {23'd0, relay_en_m, 1'b0, sols_m, 1'b0, legs_m};
+        16'h01C: return {28'd0, pwl_m};
+        16'h020: return {27'd0, tbl_sel_m};
+        16'h024: return {16'd0, tbl_entry_m};
+        16'h028: return {25'd0, tbl_word_m};
+        16'h030: return {err_entry_m, err_count_m, 3'd0, err_table_m};
+        default: begin
+          if (addr >= 16'h040 && addr < 16'h070) return counter_m[(addr-16'h040)/4];
+          return 0;
+        end
+      endcase
+    end else if (addr < 16'h100 + 16'h40 * NumCtx) begin
+      int c;
+      int off;
+      c   = (addr - 16'h100) / 16'h40;
+      off = (addr - 16'h100) % 16'h40 & ~3;
+      case (off)
+        'h00: return {6'd0, ctx_m[c].p, 2'd0, ctx_m[c].c, 2'd0, ctx_m[c].w, 7'd0, ctx_m[c].enable};
+        'h04: return {8'd0, ctx_m[c].iter, 6'd0, ctx_m[c].m};
+        'h08: return ctx_m[c].budget;
+        'h0C: return ctx_m[c].posmap0;
+        'h10: return ctx_m[c].posmap1;
+        'h14: return {24'd0, ctx_m[c].posmap2};
+        'h1C:
+        return {
+          status[c].expected_round,
+          11'd0,
+          status[c].last_error,
+          ctx_m[c].config_error,
+          status[c].open
+        };
+        'h20: return {12'd0, status[c].exp_tag, status[c].win_seq};
+        default: return 0;
+      endcase
+    end
+    return 0;
+  endfunction
+
+  function automatic void model_write(input bit [15:0] addr, input bit [31:0] data,
+                                      input bit [3:0] strb);
+    bit [31:0] set;
+    set = data;
+    if (addr < 16'h100) begin
+      case (addr & 16'hFFFC)
+        16'h008: corr_m = strobed({31'd0, corr_m}, data, strb) & 1;
+        16'h00C: begin
+          bit [31:0] v;
+          v = strobed(model_read(16'h00C), data, strb);
+          alpha_m = v[4:0];
+          beta_m = v[11:8];
+        end
+        16'h010: irq_status_m &= ~set[5:0];
+        16'h014: irq_enable_m = strobed({26'd0, irq_enable_m}, data, strb) & 6'h3F;
+        16'h018: begin
+          bit [31:0] v;
+          v = strobed(model_read(16'h018), data, strb);
+          legs_m = v[2:0];
+          sols_m = v[6:4];
+          relay_en_m = v[8];
+        end
+        16'h01C: pwl_m = strobed({28'd0, pwl_m}, data, strb) & 4'hF;
+        16'h020: tbl_sel_m = strobed({27'd0, tbl_sel_m}, data, strb) & 5'h1F;
+        16'h024: tbl_entry_m = strobed({16'd0, tbl_entry_m}, data, strb) & 16'hFFFF;
+        16'h028: tbl_word_m = strobed({25'd0, tbl_word_m}, data, strb) & 7'h7F;
+        16'h02C: begin
+          int wpe;
+          wpe = words_per_entry(tbl_sel_m);
+          if (tbl_word_m < wpe) begin
+            tbl_wr_t t;
+            t.table_id = tbl_id_e'(tbl_sel_m);
+            t.entry = tbl_entry_m;
+            t.word = tbl_word_m;
+            t.last = (tbl_word_m == wpe - 1);
+            t.data = data;
+            t.parity = ^data;
+            tbl_expected.push_back(t);
+            if (tbl_sel_m == 1 && tbl_entry_m < 16) begin
+              if (tbl_word_m == 0) tmpl_low_m = data;
+              if (t.last) begin
+                tmpl_m[tbl_entry_m] = {data, tmpl_low_m};
+                tmpl_written[tbl_entry_m] = 1;
+              end
+            end
+            if (t.last) begin
+              tbl_word_m = 0;
+              tbl_entry_m++;
+            end else begin
+              tbl_word_m++;
+            end
+          end
+        end
+        16'h030: begin
+          err_table_m = 0;
+          err_count_m = 0;
+          err_entry_m = 0;
+        end
+        default: ;
+      endcase
+    end else if (addr < 16'h100 + 16'h40 * NumCtx) begin
+      int c;
+      int off;
+      c   = (addr - 16'h100) / 16'h40;
+      off = (addr - 16'h100) % 16'h40 & ~3;
+      if (off == 'h18) begin
+        if (set[0]) abort_expected[c]++;
+      end else if (ctx_m[c].enable) begin
+        if (off == 'h00) begin
+          bit [31:0] v;
+          v = strobed(model_read(addr), data, strb);
+          if (!v[0]) begin
+            ctx_m[c].enable = 0;
+            abort_expected[c]++;
+          end
+        end
+      end else begin
+        case (off)
+          'h00: begin
+            bit [31:0] v;
+            v = strobed(model_read(addr), data, strb);
+            ctx_m[c].w = v[13:8];
+            ctx_m[c].c = v[21:16];
+            ctx_m[c].p = v[25:24];
+            if (v[0]) begin
+              if (config_ok(ctx_m[c])) begin
+                ctx_m[c].enable = 1;
+                ctx_m[c].config_error = 0;
+              end else begin
+                ctx_m[c].config_error = 1;
+                irq_status_m[4] = 1;
+              end
+            end
+          end
+          'h04: begin
+            bit [31:0] v;
+            v = strobed(model_read(addr), data, strb);
+            ctx_m[c].m = v[9:0];
+            ctx_m[c].iter = v[23:16];
+          end
+          'h08: ctx_m[c].budget = strobed(ctx_m[c].budget, data, strb);
+          'h0C: ctx_m[c].posmap0 = strobed(ctx_m[c].posmap0, data, strb);
+          'h10: ctx_m[c].posmap1 = strobed(ctx_m[c].posmap1, data, strb);
+          'h14: ctx_m[c].posmap2 = strobed({24'd0, ctx_m[c].posmap2}, data, strb) & 8'hFF;
+          default: ;
+        endcase
+      end
+    end
+  endfunction
+
+  // BUS MONITORS
+  int abort_seen[NumCtx];
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int c = 0; c < NumCtx; c++) begin
+        if (ing_abort[c]) abort_seen[c]++;
+        if (ing_abort[c] !== sch_abort[c]) begin
+          $error("abort pulses differ on context %0d", c);
+          errors++;
+        end
+      end
+      if (tbl_valid) begin
+        if (tbl_expected.size() == 0) begin
+          $error("unexpected table write %p", tbl);
+          errors++;
+        end else begin
+          tbl_wr_t e;
+          e = tbl_expected.pop_front();
+          if (tbl !== e) begin
+            $error("table write %p expected %p", tbl, e);
+            errors++;
+          end
+        end
+      end
+    end
+  end
+
+  // AXI4-LITE MANAGER
+  // order: 0 address first, 1 data first, 2 both together
+  task automatic axi_write(input bit [15:0] addr, input bit [31:0] data,
+                           input bit [3:0] strb = 4'hF, input int order = 2);
+    bit aw_done;
+    bit w_done;
+    int guard;
+    aw_done = 0;
+    w_done  = 0;
+    guard   = 0;
+    @(negedge clk);
+    while (!aw_done || !w_done) begin
+      awvalid = !aw_done && (order != 1 || w_done);
+      awaddr  = awvalid ? addr : 16'hFFFF;
+      wvalid  = !w_done && (order != 0 || aw_done);
+      wdata   = wvalid ? data : ~data;
+      wstrb   = strb;
+      @(posedge clk);
+      if (awvalid && awready) aw_done = 1;
+      if (wvalid && wready) w_done = 1;
+      @(negedge clk);
+      if (++guard > 100) begin
+        $error("write handshake hung");
+        errors++;
+        break;
+      end
+    end
+    awvalid = 0;
+    wvalid  = 0;
+    bready  = 1;
+    do @(posedge clk); while (!bvalid);
+    model_write(addr, data, strb);
+    @(negedge clk);
+    bready = 0;
+  endtask
+
+  task automatic axi_read(input bit [15:0] addr, output bit [31:0] data);
+    @(negedge clk);
+    arvalid = 1;
+    araddr  = addr;
+    do @(posedge clk); while (!arready);
+    @(negedge clk);
+    arvalid = 0;
+    rready  = 1;
+    do @(posedge clk); while (!rvalid);
+    data = rdata;
+    @(negedge clk);
+    rready = 0;
+  endtask
+
+  task automatic read_check(input bit [15:0] addr);
+    bit [31:0] d;
+    axi_read(addr, d);
+    check($sformatf("read %h", addr), d, model_read(addr));
+  endtask
+
+  task automatic check_all();
+    for (int a = 0; a < 16'h100; a += 4) read_check(16'(a));
+    for (int a = 16'h100; a < 16'h100 + 16'h40 * (NumCtx + 1); a += 4) read_check(16'(a));
+    read_check(16'hFFFC);
+    read_check(16'h8000);
+  endtask
+
+  task automatic check_outputs();
+    for (int c = 0; c < NumCtx; c++) begin
+      check($sformatf("cfg %0d enable", c), cfg[c].enable, ctx_m[c].enable);
+      check($sformatf("cfg %0d rounds", c), cfg[c].rounds, ctx_m[c].w);
+      check($sformatf("cfg %0d commit", c), cfg[c].commit, ctx_m[c].c);
+      check($sformatf("cfg %0d phases", c), cfg[c].phases, ctx_m[c].p);
+      check($sformatf("cfg %0d dets", c), cfg[c].dets, ctx_m[c].m);
+      check($sformatf("cfg %0d iter", c), cfg[c].max_iter, ctx_m[c].iter);
+      check($sformatf("cfg %0d budget", c), cfg[c].budget, ctx_m[c].budget);
+      for (int p = 0; p < NumPositions; p++) begin
+        bit [71:0] map;
+        map = {ctx_m[c].posmap2, ctx_m[c].posmap1, ctx_m[c].posmap0};
+        check($sformatf("cfg %0d position %0d", c, p), pos_template(cfg[c].pos_map, 5'(p)),
+              map[4*p+:4]);
+      end
+    end
+    for (int t = 0; t < 16; t++) begin
+      if (tmpl_written[t]) begin
+        check($sformatf("template %0d high", t), 32'(tmpl[t] >> 32), tmpl_m[t][63:32]);
+        check($sformatf("template %0d low", t), tmpl[t][31:0], tmpl_m[t][31:0]);
+      end
+    end
+    check("alpha", alpha, alpha_m);
+    check("beta", beta, beta_m);
+    check("corr_out", corr_out, corr_m);
+    check("relay legs", relay_legs, legs_m > 4 ? 4 : legs_m);
+    check("relay solutions", relay_solutions, sols_m == 0 ? 1 : sols_m);
+    check("relay enable", relay_enable, relay_en_m);
+    check("pwl shift", pwl_shift, pwl_m);
+    check("irq", irq, |(irq_status_m & irq_enable_m));
+    for (int c = 0; c < NumCtx; c++)
+      check($sformatf("aborts %0d", c), abort_seen[c], abort_expected[c]);
+    check("table writes outstanding", tbl_expected.size(), 0);
+  endtask
+
+  // EVENT DRIVERS
+  task automatic pulse_events(input events_t eng, input events_t cmt, input events_t sch,
+                              input bit bad, input bit pg_parity, input bit [15:0] pg_entry);
+    @(negedge clk);
+    eng_events = eng;
+    cmt_events = cmt;
+    sch_events = sch;
+    bad_packet = bad;
+    pg_parity_valid = pg_parity;
+    pg_parity_entry = pg_entry;
+    @(negedge clk);
+    eng_events = '0;
+    cmt_events = '0;
+    sch_events = '0;
+    bad_packet = 0;
+    pg_parity_valid = 0;
+    // model
+    begin
+      events_t all;
+      int parities;
+      all = eng | cmt | sch;
+      counter_m[0] += all.result;
+      counter_m[1] += all.bad_packet | bad;
+      counter_m[2] += all.decode_cycle;
+      counter_m[3] += all.record;
+      counter_m[4] += all.edges;
+      counter_m[5] += all.stall;
+      counter_m[6] += all.idle_prior;
+      counter_m[7] += all.idle_ingest;
+      counter_m[8] += all.idle_carry;
+      counter_m[9] += all.first_prior_done;
+      counter_m[10] += all.window;
+      counter_m[11] += all.iteration;
+      if (all.bad_packet | bad) irq_status_m[0] = 1;
+      if (all.graph_error) irq_status_m[2] = 1;
+      parities = int'(eng.parity_error) + int'(cmt.parity_error) + int'(pg_parity);
+      if (parities > 0) begin
+        irq_status_m[1] = 1;
+        if (err_count_m == 0) begin
+          if (eng.parity_error) begin
+            err_table_m = eng.parity_table;
+            err_entry_m = eng.parity_entry;
+          end else if (cmt.parity_error) begin
+            err_table_m = cmt.parity_table;
+            err_entry_m = cmt.parity_entry;
+          end else begin
+            err_table_m = 2;
+            err_entry_m = pg_entry;
+          end
+        end
+        err_count_m = (err_count_m + parities > 255) ? 255 : err_count_m + parities;
+      end
+    end
+  endtask
+
+  function automatic events_t random_events();
+    events_t e;
+    e = events_t'($bits(events_t)'({$urandom, $urandom}));
+    e.parity_table = tbl_id_e'($urandom_range(0, 10));
+    return e;
+  endfunction
+
+  // TESTS
+  task automatic test_reset_and_first_cycle();
+    // Every ready and valid output is low while in reset.
+    awvalid = 1;
+    awaddr  = 16'h01C;
+    wvalid  = 1;
+    wdata   = 32'h5;
+    arvalid = 1;
+    araddr  = 16'h000;
+    bready  = 1;
+    rready  = 1;
+    repeat (3) begin
+      @(posedge clk);
+      #1;
+      check("awready in reset", awready, 0);
+      check("wready in reset", wready, 0);
+      check("arready in reset", arready, 0);
+      check("bvalid in reset", bvalid, 0);
+      check("rvalid in reset", rvalid, 0);
+      check("irq in reset", irq, 0);
+      check("table valid in reset", tbl_valid, 0);
+    end
+    @(negedge clk);
+    rst_n = 1;
+    @(posedge clk);
+    check("awready first cycle", awready, 1);
+    check("wready first cycle", wready, 1);
+    check("arready first cycle", arready, 1);
+    @(negedge clk);
+    awvalid = 0;
+    wvalid  = 0;
+    arvalid = 0;
+    begin
+      bit got_r;
+      bit got_b;
+      bit [31:0] data;
+      got_r = 0;
+      got_b = 0;
+      repeat (6) begin
+        @(posedge clk);
+        if (rvalid) begin
+          got_r = 1;
+          data  = rdata;
+        end
+        if (bvalid) got_b = 1;
+      end
+      check("read response after the first cycle", got_r, 1);
+      check("write response after the first cycle", got_b, 1);
+      check("ID read in the first cycle", data, 32'h4C425044);
+    end
+    @(negedge clk);
+    rready = 0;
+    bready = 0;
+    model_write(16'h01C, 32'h5, 4'hF);
+    check("PWL_SHIFT written in the first cycle", pwl_shift, 4'h5);
+  endtask
+
+  task automatic test_access_types();
+    bit [15:0] addrs[$];
+    for (int a = 0; a < 16'h100; a += 4) addrs.push_back(16'(a));
+    for (int c = 0; c < NumCtx; c++) begin
+      for (int o = 0; o < 16'h40; o += 4) begin
+        if (o != 'h18 && o != 'h00) addrs.push_back(16'(16'h100 + 16'h40 * c + o));
+      end
+    end
+    addrs.push_back(16'h100 + 16'h40 * NumCtx);
+    // all ones, all zeros, random, then byte strobes, in each handshake order
+    foreach (addrs[i]) begin
+      if (addrs[i] == 16'h02C || addrs[i] == 16'h010) continue;
+      axi_write(addrs[i], 32'hFFFF_FFFF, 4'hF, i % 3);
+      read_check(addrs[i]);
+      axi_write(addrs[i], 32'h0, 4'hF, (i + 1) % 3);
+      read_check(addrs[i]);
+      axi_write(addrs[i], $urandom, 4'($urandom), (i + 2) % 3);
+      read_check(addrs[i]);
+    end
+    check_outputs();
+  endtask
+
+  task automatic test_irq();
+    events_t e;
+    axi_write(16'h014, 32'h3F);
+    e = '0;
+    e.graph_error = 1;
+    pulse_events(e, '0, '0, 0, 0, 0);
+    read_check(16'h010);
+    check_outputs();
+    pulse_events('0, '0, '0, 1, 0, 0);
+    pulse_events('0, '0, '0, 0, 1, 16'h0123);
+    read_check(16'h010);
+    read_check(16'h030);
+    // W1C: a zero bit leaves its flag alone
+    axi_write(16'h010, 32'h4);
+    read_check(16'h010);
+    check_outputs();
+    axi_write(16'h014, 32'h4);
+    check_outputs();
+    axi_write(16'h010, 32'hFFFF_FFFF);
+    read_check(16'h010);
+    check_outputs();
+    // An event in the cycle of the clearing write survives it.
+    fork
+      axi_write(16'h010, 32'h1);
+      begin
+        wait (awvalid);
+        @(posedge clk);
+        @(negedge clk);
+        bad_packet = 1;
+        @(negedge clk);
+        bad_packet = 0;
+      end
+    join
+    counter_m[1]++;
+    irq_status_m[0] = 1;
+    read_check(16'h010);
+    read_check(16'h044);
+    axi_write(16'h010, 32'h3F);
+    axi_write(16'h014, 32'h0);
+    check_outputs();
+  endtask
+
+  typedef struct {
+    int w,  cc, m, p, iter;
+    bit ok;
+  } cfg_case_t;
+
+  task automatic test_config();
+    int c;
+    cfg_case_t cases[$];
+    // Each rule broken once: W, C, M, W * ceil(M/64), P, iteration limit.
+    cases.push_back('{0, 1, 64, 2, 1, 0});
+    cases.push_back('{33, 1, 64, 2, 1, 0});
+    cases.push_back('{4, 0, 64, 2, 1, 0});
+    cases.push_back('{4, 5, 64, 2, 1, 0});
+    cases.push_back('{4, 4, 0, 2, 1, 0});
+    cases.push_back('{4, 4, 513, 2, 1, 0});
+    cases.push_back('{9, 4, 512, 2, 1, 0});
+    cases.push_back('{32, 4, 129, 3, 1, 0});
+    cases.push_back('{32, 4, 65, 3, 1, 1});
+    cases.push_back('{4, 4, 64, 0, 1, 0});
+    cases.push_back('{4, 4, 64, 1, 1, 0});
+    cases.push_back('{4, 4, 64, 2, 0, 0});
+    cases.push_back('{8, 8, 512, 3, 1, 1});
+    cases.push_back('{32, 1, 128, 2, 255, 1});
+    cases.push_back('{32, 32, 64, 2, 1, 1});
+    cases.push_back('{1, 1, 1, 3, 1, 1});
+    foreach (cases[i]) begin
+      c = i % NumCtx;
+      axi_write(16'h104 + 16'h40 * c, {8'd0, 8'(cases[i].iter), 6'd0, 10'(cases[i].m)});
+      axi_write(16'h100 + 16'h40 * c, {
+                6'd0, 2'(cases[i].p), 2'd0, 6'(cases[i].cc), 2'd0, 6'(cases[i].w), 8'd1});
+      check($sformatf("config case %0d accepted", i), cfg[c].enable, cases[i].ok);
+      read_check(16'h100 + 16'h40 * c);
+      read_check(16'h11C + 16'h40 * c);
+      read_check(16'h010);
+      if (cases[i].ok) begin
+        // Locked while enabled: configuration writes are ignored.
+        axi_write(16'h104 + 16'h40 * c, 32'h00FF_01FF);
+        axi_write(16'h108 + 16'h40 * c, 32'h1234_5678);
+        axi_write(16'h10C + 16'h40 * c, 32'h1234_5678);
+        axi_write(16'h110 + 16'h40 * c, 32'h1234_5678);
+        axi_write(16'h114 + 16'h40 * c, 32'h1234_5678);
+        axi_write(16'h100 + 16'h40 * c, 32'h0303_0F01);
+        for (int o = 0; o < 'h24; o += 4) read_check(16'(16'h100 + 16'h40 * c + o));
+        check_outputs();
+        // Clearing enable closes the context like an abort.
+        axi_write(16'h100 + 16'h40 * c, 32'h0);
+        check_outputs();
+      end
+    end
+    // Abort command on every context, and a write of zero that aborts nothing.
+    for (int k = 0; k < NumCtx; k++) axi_write(16'h118 + 16'h40 * k, 32'h1);
+    axi_write(16'h118, 32'h0);
+    repeat (2) @(posedge clk);
+    check_outputs();
+    axi_write(16'h010, 32'h3F);
+  endtask
+
+  task automatic test_status_inputs();
+    for (int c = 0; c < NumCtx; c++) begin
+      status[c].open = 1'($urandom);
+      status[c].last_error = 3'($urandom);
+      status[c].expected_round = 16'($urandom);
+      status[c].win_seq = 16'($urandom);
+      status[c].exp_tag = 4'($urandom);
+    end
+    for (int c = 0; c < NumCtx; c++) begin
+      read_check(16'h11C + 16'h40 * c);
+      read_check(16'h120 + 16'h40 * c);
+    end
+  endtask
+
+  task automatic table_data(input bit [31:0] data);
+    axi_write(16'h02C, data);
+  endtask
+
+  task automatic test_table_window();
+    // Walk a few entries of every table across the entry boundary.
+    for (int id = 0; id < 13; id++) begin
+      int wpe;
+      wpe = words_per_entry(id);
+      axi_write(16'h020, id);
+      axi_write(16'h024, 16'hFFFE - id);
+      axi_write(16'h028, 0);
+      for (int k = 0; k < 2 * wpe + 3; k++) begin
+        table_data($urandom);
+        if (k % 17 == 0) begin
+          read_check(16'h024);
+          read_check(16'h028);
+        end
+      end
+      read_check(16'h024);
+      read_check(16'h028);
+      read_check(16'h010);
+    end
+    // A word index past the entry is ignored.
+    axi_write(16'h020, 3);
+    axi_write(16'h028, 1);
+    table_data(32'h1);
+    read_check(16'h010);
+    read_check(16'h028);
+    axi_write(16'h010, 32'h3F);
+    // Restarting an entry at word 0, and the template directory itself.
+    axi_write(16'h020, 1);
+    for (int t = 0; t < 16; t++) begin
+      axi_write(16'h024, t);
+      axi_write(16'h028, 0);
+      table_data($urandom);
+      if (t % 3 == 0) begin
+        axi_write(16'h028, 0);
+        table_data($urandom);
+      end
+      table_data($urandom);
+    end
+    axi_write(16'h024, 16);
+    table_data(32'hDEAD_BEEF);
+    table_data(32'hFEED_F00D);
+    // Odd parity data patterns on the bus.
+    axi_write(16'h020, 9);
+    for (int k = 0; k < 40; k++) table_data(32'h1 << (k % 32) | (k > 31 ? 32'h8000_0001 : 0));
+    repeat (2) @(posedge clk);
+    check_outputs();
+  endtask
+
+  task automatic test_counters();
+    events_t e;
+    for (int k = 0; k < 300; k++) begin
+      pulse_events(random_events(), random_events(), random_events(), 1'($urandom), 1'($urandom),
+                   16'($urandom));
+      if (k % 50 == 0) begin
+        for (int a = 16'h040; a < 16'h070; a += 4) read_check(16'(a));
+        read_check(16'h030);
+        read_check(16'h010);
+      end
+      if (k == 120) axi_write(16'h030, 0);
+    end
+    for (int a = 16'h040; a < 16'h070; a += 4) read_check(16'(a));
+    read_check(16'h030);
+    axi_write(16'h030, 32'hFFFF_FFFF);
+    read_check(16'h030);
+    e = '0;
+    e.parity_error = 1;
+    e.parity_table = TblObs;
+    e.parity_entry = 16'h0BAD;
+    pulse_events('0, e, '0, 0, 0, 0);
+    read_check(16'h030);
+  endtask
+
+  initial begin
+    model_reset();
+    test_reset_and_first_cycle();
+    check_all();
+    check_outputs();
+    test_access_types();
+    test_status_inputs();
+    test_irq();
+    test_config();
+    test_table_window();
+    test_counters();
+    check_all();
+    check_outputs();
+    // Reset again in the middle of a write and read the block back to its reset values.
+    fork
+      axi_write(16'h01C, 32'h9);
+      begin
+        @(posedge clk);
+        #2 rst_n = 0;
+      end
+    join_any
+    disable fork;
+    awvalid = 0;
+    wvalid  = 0;
+    bready  = 0;
+    repeat (3) @(posedge clk);
+    model_reset();
+    foreach (abort_seen[c]) begin
+      abort_seen[c] = 0;
+      abort_expected[c] = 0;
+    end
+    tbl_expected.delete();
+    status = '0;
+    @(negedge clk);
+    rst_n = 1;
+    check_all();
+    check_outputs();
+    if (errors != 0) $fatal(1, "FAIL tb_regs: %0d errors", errors);
+    $display("%0d checks, %0d cycles", checks, cycle);
+    $display("PASS tb_regs");
+    $finish;
+  end
+
+endmodule

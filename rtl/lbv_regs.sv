@@ -1,0 +1,755 @@
+// AXI4-Lite register file, indirect table window, template directory and status counters.
+module lbv_regs
+  import lbv_pkg::*;
+#(
+    parameter int unsigned NumCtx = 8,
+    parameter int unsigned SlotWords = 160,
+    parameter bit HasRelay = 1'b1,
+    parameter bit HasHeat = 1'b1,
+    parameter bit HasCorr = 1'b1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // AXI4-Lite subordinate
+    input  logic        s_axil_awvalid,
+    output logic        s_axil_awready,
+    /* verilator lint_off UNUSEDSIGNAL */  // byte address bits 1:0 are not decoded
+    input  logic [15:0] s_axil_awaddr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic        s_axil_wvalid,
+    output logic        s_axil_wready,
+    input  logic [31:0] s_axil_wdata,
+    /* verilator lint_off UNUSEDSIGNAL */  // byte strobes are ignored, every write is whole
+    input  logic [ 3:0] s_axil_wstrb,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic        s_axil_bvalid,
+    input  logic        s_axil_bready,
+    output logic [ 1:0] s_axil_bresp,
+    input  logic        s_axil_arvalid,
+    output logic        s_axil_arready,
+    /* verilator lint_off UNUSEDSIGNAL */  // byte address bits 1:0 are not decoded
+    input  logic [15:0] s_axil_araddr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic        s_axil_rvalid,
+    input  logic        s_axil_rready,
+    output logic [31:0] s_axil_rdata,
+    output logic [ 1:0] s_axil_rresp,
+    output logic        irq,
+
+    // configuration out
+    output ctx_cfg_t  [      NumCtx-1:0] regs_all_cfg,
+    output tmpl_dir_t [MaxTemplates-1:0] regs_all_tmpl,
+    output logic      [      AlphaW-1:0] regs_eng_alpha,
+    output logic      [       BetaW-1:0] regs_eng_beta,
+    output logic                         regs_cmt_corr_out,
+    output logic                         regs_eng_relay_enable,
+    output logic      [        LegW-1:0] regs_eng_relay_legs,
+    output logic      [        LegW-1:0] regs_eng_relay_solutions,
+    output logic      [             3:0] regs_pg_pwl_shift,
+    output logic                         regs_all_tbl_valid,
+    output tbl_wr_t                      regs_all_tbl,
+    output logic      [      NumCtx-1:0] regs_ing_abort,
+    output logic      [      NumCtx-1:0] regs_sch_abort,
+
+    // status and events in
+    input ctx_status_t [NumCtx-1:0] ing_regs_status,
+    input logic                     ing_regs_bad_packet,
+    input events_t                  eng_regs_events,
+    input events_t                  cmt_regs_events,
+    input events_t                  sch_regs_events,
+    input logic                     pg_regs_parity_valid,
+    input logic        [      15:0] pg_regs_parity_entry
+);
+
+  // REGISTER MAP
+  localparam logic [13:0] AddrId = 14'h000;
+  localparam logic [13:0] AddrBuild = 14'h001;
+  localparam logic [13:0] AddrCtrl = 14'h002;
+  localparam logic [13:0] AddrAlphaBeta = 14'h003;
+  localparam logic [13:0] AddrIrqStatus = 14'h004;
+  localparam logic [13:0] AddrIrqEnable = 14'h005;
+  localparam logic [13:0] AddrRelay = 14'h006;
+  localparam logic [13:0] AddrPwlShift = 14'h007;
+  localparam logic [13:0] AddrTblSel = 14'h008;
+  localparam logic [13:0] AddrTblEntry = 14'h009;
+  localparam logic [13:0] AddrTblWord = 14'h00A;
+  localparam logic [13:0] AddrTblData = 14'h00B;
+  localparam logic [13:0] AddrTblErr = 14'h00C;
+  localparam logic [13:0] AddrCountBase = 14'h010;  // RESULTS, first of the counters
+  localparam logic [13:0] AddrCtxBase = 14'h040;  // context registers, 16 words each
+
+  localparam logic [3:0] CtxCfg0 = 4'd0;
+  localparam logic [3:0] CtxCfg1 = 4'd1;
+  localparam logic [3:0] CtxBudget = 4'd2;
+  localparam logic [3:0] CtxPosMap0 = 4'd3;
+  localparam logic [3:0] CtxPosMap1 = 4'd4;
+  localparam logic [3:0] CtxPosMap2 = 4'd5;
+  localparam logic [3:0] CtxCmd = 4'd6;
+  localparam logic [3:0] CtxStatus = 4'd7;
+  localparam logic [3:0] CtxSeq = 4'd8;
+  localparam int unsigned PosMap2W = NumPositions * TmplW - 64;
+
+  localparam logic [31:0] IdValue = 32'h4C42_5044;
+  localparam logic [31:0] BuildValue = {
+    8'd0, 16'(SlotWords), 4'(NumCtx - 1), 1'b0, 1'(HasCorr), 1'(HasHeat), 1'(HasRelay)
+  };
+
+  localparam int unsigned IrqW = 6;
+  localparam int unsigned IrqIngest = 0;
+  localparam int unsigned IrqParity = 1;
+  localparam int unsigned IrqGraph = 2;
+  localparam int unsigned IrqConfig = 4;
+
+  localparam int unsigned CtxSelW = (NumCtx > 1) ? $clog2(NumCtx) : 1;
+
+  typedef enum logic [3:0] {
+    CntResults      = 4'd0,
+    CntBadPackets   = 4'd1,
+    CntDecodeCycles = 4'd2,
+    CntRecords      = 4'd3,
+    CntEdges        = 4'd4,
+    CntStalls       = 4'd5,
+    CntIdlePrior    = 4'd6,
+    CntIdleIngest   = 4'd7,
+    CntIdleCarry    = 4'd8,
+    CntFirstPrior   = 4'd9,
+    CntWindows      = 4'd10,
+    CntIterations   = 4'd11
+  } counter_e;
+  localparam int unsigned NumCounters = 12;
+
+  typedef struct packed {
+    logic                 enable;
+    logic [RoundCntW-1:0] rounds;
+    logic [RoundCntW-1:0] commit;
+    logic [1:0]           phases;
+    logic [9:0]           dets;
+    logic [IterW-1:0]     max_iter;
+    logic [31:0]          budget;
+    logic [31:0]          pos_map0;
+    logic [31:0]          pos_map1;
+    logic [PosMap2W-1:0]  pos_map2;
+    logic                 config_error;
+  } ctx_reg_t;
+
+  function automatic logic [6:0] table_words(input logic [4:0] table_id);
+    case (table_id)
+      TblGraph:                                                          return 7'(GraphRecWords);
+      TblTmplDir:                                                        return 7'd2;
+      TblMech:                                                           return 7'd2;
+      TblLeg:                                                            return 7'd33;
+      TblColCmt, TblObs, TblBnd, TblSched, TblSchedDir, TblPwl, TblHeat: return 7'd1;
+      default:                                                           return 7'd0;
+    endcase
+  endfunction
+
+  function automatic logic config_valid(input logic [RoundCntW-1:0] rounds,
+                                        input logic [RoundCntW-1:0] commit, input logic [9:0] dets,
+                                        input logic [1:0] phases, input logic [IterW-1:0] max_iter);
+    logic [10:0] ring_beats;
+    ring_beats = 11'(rounds) * 11'((dets + 10'd63) >> 6);
+    return (rounds != '0) && (rounds <= RoundCntW'(MaxRounds)) && (commit != '0) &&
+        (commit <= rounds) && (dets != '0) && (dets <= 10'(MaxDetPerRound)) &&
+        (ring_beats <= 11'(RingBeats / 2)) && ((phases == 2'd2) || (phases == 2'd3)) &&
+        (max_iter != '0);
+  endfunction
+
+  // WRITE ADDRESS AND DATA HOLDING
+  logic        aw_held_q;
+  logic [13:0] aw_addr_q;
+  logic        w_held_q;
+  logic [31:0] w_data_q;
+  logic        b_valid_q;
+  logic        aw_take;
+  logic        w_take;
+  logic        wr_fire;
+
+  assign s_axil_awready = rst_n && !aw_held_q && !b_valid_q;
+  assign s_axil_wready = rst_n && !w_held_q && !b_valid_q;
+  assign aw_take = s_axil_awvalid && s_axil_awready;
+  assign w_take = s_axil_wvalid && s_axil_wready;
+  assign wr_fire = aw_held_q && w_held_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_held_q <= 1'b0;
+    end else if (aw_take || wr_fire) begin
+      aw_held_q <= aw_take;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_held_q <= 1'b0;
+    end else if (w_take || wr_fire) begin
+      w_held_q <= w_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (aw_take) begin
+      aw_addr_q <= s_axil_awaddr[15:2];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (w_take) begin
+      w_data_q <= s_axil_wdata;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b_valid_q <= 1'b0;
+    end else if (wr_fire || (s_axil_bvalid && s_axil_bready)) begin
+      b_valid_q <= wr_fire;
+    end
+  end
+
+  assign s_axil_bvalid = b_valid_q;
+  assign s_axil_bresp  = 2'b00;
+
+  // WRITE DECODE
+  logic               wr_global;
+  logic               wr_ctx_any;
+  logic [        3:0] wr_ctx_reg;
+  logic [        3:0] wr_ctx_index;
+  logic [CtxSelW-1:0] wr_ctx;
+
+  assign wr_global = wr_fire && (aw_addr_q[13:6] == 8'd0);
+  assign wr_ctx_index = aw_addr_q[7:4] - AddrCtxBase[7:4];
+  assign wr_ctx_any = wr_fire && (aw_addr_q[13:8] == '0) && (aw_addr_q[7:4] >= AddrCtxBase[7:4]) &&
+      (wr_ctx_index < 4'(NumCtx));
+  assign wr_ctx_reg = aw_addr_q[3:0];
+  assign wr_ctx = CtxSelW'(wr_ctx_index);
+
+
+  // GLOBAL CONFIGURATION
+  logic              corr_out_q;
+  logic [AlphaW-1:0] alpha_q;
+  logic [ BetaW-1:0] beta_q;
+  logic [  IrqW-1:0] irq_enable_q;
+  logic [  LegW-1:0] relay_legs_q;
+  logic [  LegW-1:0] relay_solutions_q;
+  logic              relay_enable_q;
+  logic [       3:0] pwl_shift_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      corr_out_q <= 1'b0;
+    end else if (wr_global && (aw_addr_q == AddrCtrl)) begin
+      corr_out_q <= w_data_q[0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alpha_q <= AlphaW'(12);
+      beta_q  <= '0;
+    end else if (wr_global && (aw_addr_q == AddrAlphaBeta)) begin
+      alpha_q <= w_data_q[AlphaW-1:0];
+      beta_q  <= w_data_q[8+:BetaW];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_enable_q <= '0;
+    end else if (wr_global && (aw_addr_q == AddrIrqEnable)) begin
+      irq_enable_q <= w_data_q[IrqW-1:0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      relay_legs_q      <= LegW'(4);
+      relay_solutions_q <= LegW'(1);
+      relay_enable_q    <= 1'b1;
+    end else if (wr_global && (aw_addr_q == AddrRelay)) begin
+      relay_legs_q      <= w_data_q[2:0];
+      relay_solutions_q <= w_data_q[6:4];
+      relay_enable_q    <= w_data_q[8];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pwl_shift_q <= '0;
+    end else if (wr_global && (aw_addr_q == AddrPwlShift)) begin
+      pwl_shift_q <= w_data_q[3:0];
+    end
+  end
+
+  assign regs_cmt_corr_out = corr_out_q;
+  assign regs_eng_alpha = alpha_q;
+  assign regs_eng_beta = beta_q;
+  // Legs above 4 run as 4, and zero solutions wanted as one.
+  assign regs_eng_relay_legs = (relay_legs_q > LegW'(MaxLegs - 1)) ? LegW'(MaxLegs - 1) : relay_legs_q;
+  assign regs_eng_relay_solutions = (relay_solutions_q == '0) ? LegW'(1) : relay_solutions_q;
+  assign regs_eng_relay_enable = relay_enable_q;
+  assign regs_pg_pwl_shift = pwl_shift_q;
+
+  // CONTEXT REGISTERS
+  ctx_reg_t [NumCtx-1:0] ctx_q;
+  logic     [NumCtx-1:0] ctx_refused;
+  logic     [NumCtx-1:0] abort_q;
+
+  for (genvar c = 0; c < NumCtx; c++) begin : g_ctx
+    logic                     sel;
+    logic                     locked;
+    logic                     enable_bit;
+    logic     [RoundCntW-1:0] rounds_new;
+    logic     [RoundCntW-1:0] commit_new;
+    logic     [          1:0] phases_new;
+    logic                     enable_request;
+    logic                     enable_ok;
+    logic                     disable_request;
+    logic                     abort_request;
+    ctx_reg_t                 next;
+
+    assign sel = wr_ctx_any && (wr_ctx == CtxSelW'(c));
+    assign locked = ctx_q[c].enable;
+    assign enable_bit = w_data_q[0];
+    assign rounds_new = w_data_q[8+:RoundCntW];
+    assign commit_new = w_data_q[16+:RoundCntW];
+    assign phases_new = w_data_q[25:24];
+
+    // The enable check uses the fields of this very write, so W, C and P can be set with the enable bit.
+    assign enable_request = sel && (wr_ctx_reg == CtxCfg0) && !locked && enable_bit;
+    assign enable_ok = config_valid(
+        rounds_new, commit_new, ctx_q[c].dets, phases_new, ctx_q[c].max_iter
+    );
+    assign disable_request = sel && (wr_ctx_reg == CtxCfg0) && locked && !enable_bit;
+    assign abort_request = (sel && (wr_ctx_reg == CtxCmd) && w_data_q[0]) || disable_request;
+    assign ctx_refused[c] = enable_request && !enable_ok;
+
+    always_comb begin
+      next = ctx_q[c];
+      if (sel && !locked) begin
+        case (wr_ctx_reg)
+          CtxCfg0: begin
+            next.rounds = rounds_new;
+            next.commit = commit_new;
+            next.phases = phases_new;
+            next.enable = enable_request && enable_ok;
+            if (enable_request) begin
+              next.config_error = !enable_ok;
+            end
+          end
+          CtxCfg1: begin
+            next.dets = w_data_q[9:0];
+            next.max_iter = w_data_q[16+:IterW];
+          end
+          CtxBudget: next.budget = w_data_q;
+          CtxPosMap0: next.pos_map0 = w_data_q;
+          CtxPosMap1: next.pos_map1 = w_data_q;
+          CtxPosMap2: next.pos_map2 = w_data_q[PosMap2W-1:0];
+          default: next = ctx_q[c];
+        endcase
+      end
+      if (disable_request) begin
+        next.enable = 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ctx_q[c] <= '0;
+      end else if (sel) begin
+        ctx_q[c] <= next;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        abort_q[c] <= 1'b0;
+      end else if (abort_request || abort_q[c]) begin
+        abort_q[c] <= abort_request;
+      end
+    end
+
+    assign regs_all_cfg[c].enable = ctx_q[c].enable;
+    assign regs_all_cfg[c].rounds = ctx_q[c].rounds;
+    assign regs_all_cfg[c].commit = ctx_q[c].commit;
+    assign regs_all_cfg[c].dets = ctx_q[c].dets;
+    assign regs_all_cfg[c].phases = ctx_q[c].phases;
+    assign regs_all_cfg[c].max_iter = ctx_q[c].max_iter;
+    assign regs_all_cfg[c].budget = DeadlineW'(ctx_q[c].budget);
+    assign regs_all_cfg[c].pos_map = {ctx_q[c].pos_map2, ctx_q[c].pos_map1, ctx_q[c].pos_map0};
+  end : g_ctx
+
+  assign regs_ing_abort = abort_q;
+  assign regs_sch_abort = abort_q;
+
+  // TABLE WINDOW
+  logic    [ 4:0] tbl_sel_q;
+  logic    [15:0] tbl_entry_q;
+  logic    [ 6:0] tbl_word_q;
+  logic    [ 6:0] tbl_words;
+  logic           tbl_data_write;
+  logic           tbl_accept;
+  logic           tbl_last;
+  logic           tbl_valid_q;
+  tbl_wr_t        tbl_q;
+
+  assign tbl_words = table_words(tbl_sel_q);
+  assign tbl_data_write = wr_global && (aw_addr_q == AddrTblData);
+  // Unknown tables and word indices past the entry are dropped, and the window does not move.
+  assign tbl_accept = tbl_data_write && (tbl_word_q < tbl_words);
+  assign tbl_last = (tbl_word_q == tbl_words - 7'd1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tbl_sel_q <= '0;
+    end else if (wr_global && (aw_addr_q == AddrTblSel)) begin
+      tbl_sel_q <= w_data_q[4:0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tbl_entry_q <= '0;
+    end else if (wr_global && (aw_addr_q == AddrTblEntry)) begin
+      tbl_entry_q <= w_data_q[15:0];
+    end else if (tbl_accept && tbl_last) begin
+      tbl_entry_q <= tbl_entry_q + 16'd1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tbl_word_q <= '0;
+    end else if (wr_global && (aw_addr_q == AddrTblWord)) begin
+      tbl_word_q <= w_data_q[6:0];
+    end else if (tbl_accept) begin
+      tbl_word_q <= tbl_last ? 7'd0 : tbl_word_q + 7'd1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tbl_valid_q <= 1'b0;
+    end else if (tbl_accept || tbl_valid_q) begin
+      tbl_valid_q <= tbl_accept;
+    end
+  end
+
+  // The data word is taken whole: a table word has no partial writes.
+  always_ff @(posedge clk) begin
+    if (tbl_accept) begin
+      tbl_q <= '{
+          table_id: tbl_id_e'(tbl_sel_q),
+          entry: tbl_entry_q,
+          word: tbl_word_q,
+          last: tbl_last,
+          data: w_data_q,
+          parity: even_parity(w_data_q)
+      };
+    end
+  end
+
+  assign regs_all_tbl_valid = tbl_valid_q;
+  assign regs_all_tbl = tbl_q;
+
+  // TEMPLATE DIRECTORY
+  logic      [            31:0] tmpl_low_q;
+  logic                         tmpl_take;
+  tmpl_dir_t [MaxTemplates-1:0] tmpl_q;
+
+  assign tmpl_take = tbl_valid_q && (tbl_q.table_id == TblTmplDir) &&
+      (tbl_q.entry < 16'(MaxTemplates));
+
+  always_ff @(posedge clk) begin
+    if (tmpl_take && (tbl_q.word == 7'd0)) begin
+      tmpl_low_q <= tbl_q.data;
+    end
+  end
+
+  for (genvar t = 0; t < MaxTemplates; t++) begin : g_tmpl
+    logic store;
+    assign store = tmpl_take && tbl_q.last && (tbl_q.entry[TmplW-1:0] == TmplW'(t));
+
+    // Table contents survive a reset, like every other table.
+    always_ff @(posedge clk) begin
+      if (store) begin
+        tmpl_q[t] <= tmpl_dir_t'({tbl_q.data, tmpl_low_q});
+      end
+    end
+  end : g_tmpl
+
+  assign regs_all_tmpl = tmpl_q;
+
+  // EVENTS
+  typedef struct packed {
+    logic       result;
+    logic       bad_packet;
+    logic       decode_cycle;
+    logic       record;
+    logic [7:0] edges;
+    logic       stall;
+    logic       idle_prior;
+    logic       idle_ingest;
+    logic       idle_carry;
+    logic       first_prior;
+    logic       window;
+    logic       iteration;
+    logic       graph_error;
+  } count_events_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */  // parity fields are taken per source below
+  function automatic count_events_t count_events(input events_t events);
+    return
+    '{
+        result: events.result,
+        bad_packet: events.bad_packet,
+        decode_cycle: events.decode_cycle,
+        record: events.record,
+        edges: events.edges,
+        stall: events.stall,
+        idle_prior: events.idle_prior,
+        idle_ingest: events.idle_ingest,
+        idle_carry: events.idle_carry,
+        first_prior: events.first_prior_done,
+        window: events.window,
+        iteration: events.iteration,
+        graph_error: events.graph_error
+    }
+    ;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  count_events_t events_any;
+  logic          bad_packet;
+  logic          parity_eng;
+  logic          parity_cmt;
+  logic          parity_pg;
+
+  assign events_any = count_events(
+      eng_regs_events
+  ) | count_events(
+      cmt_regs_events
+  ) | count_events(
+      sch_regs_events
+  );
+  assign bad_packet = ing_regs_bad_packet || events_any.bad_packet;
+  assign parity_eng = eng_regs_events.parity_error;
+  assign parity_cmt = cmt_regs_events.parity_error;
+  assign parity_pg = pg_regs_parity_valid;
+
+  // COUNTERS
+  logic [NumCounters-1:0][31:0] count_q;
+  logic [NumCounters-1:0][31:0] count_add;
+
+  always_comb begin
+    count_add = '0;
+    count_add[CntResults] = 32'(events_any.result);
+    count_add[CntBadPackets] = 32'(bad_packet);
+    count_add[CntDecodeCycles] = 32'(events_any.decode_cycle);
+    count_add[CntRecords] = 32'(events_any.record);
+    count_add[CntEdges] = 32'(events_any.edges);
+    count_add[CntStalls] = 32'(events_any.stall);
+    count_add[CntIdlePrior] = 32'(events_any.idle_prior);
+    count_add[CntIdleIngest] = 32'(events_any.idle_ingest);
+    count_add[CntIdleCarry] = 32'(events_any.idle_carry);
+    count_add[CntFirstPrior] = 32'(events_any.first_prior);
+    count_add[CntWindows] = 32'(events_any.window);
+    count_add[CntIterations] = 32'(events_any.iteration);
+  end
+
+  for (genvar i = 0; i < NumCounters; i++) begin : g_count
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        count_q[i] <= '0;
+      end else if (count_add[i] != '0) begin
+        count_q[i] <= count_q[i] + count_add[i];
+      end
+    end
+  end : g_count
+
+  // TABLE PARITY ERRORS
+  logic [ 4:0] tbl_err_table_q;
+  logic [ 7:0] tbl_err_count_q;
+  logic [15:0] tbl_err_entry_q;
+  logic [ 1:0] parity_new;
+  logic [ 8:0] tbl_err_sum;
+  logic        tbl_err_clear;
+  logic        tbl_err_first;
+  logic [ 4:0] first_table;
+  logic [15:0] first_entry;
+
+  assign parity_new = 2'(parity_eng) + 2'(parity_cmt) + 2'(parity_pg);
+  assign tbl_err_clear = wr_global && (aw_addr_q == AddrTblErr);
+  assign tbl_err_sum = (tbl_err_clear ? 9'd0 : {1'b0, tbl_err_count_q}) + 9'(parity_new);
+  assign tbl_err_first = (parity_new != '0) && (tbl_err_clear || (tbl_err_count_q == '0));
+
+  always_comb begin
+    if (parity_eng) begin
+      first_table = eng_regs_events.parity_table;
+      first_entry = eng_regs_events.parity_entry;
+    end else if (parity_cmt) begin
+      first_table = cmt_regs_events.parity_table;
+      first_entry = cmt_regs_events.parity_entry;
+    end else begin
+      first_table = TblMech;
+      first_entry = pg_regs_parity_entry;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tbl_err_count_q <= '0;
+    end else if (tbl_err_clear || (parity_new != '0)) begin
+      tbl_err_count_q <= tbl_err_sum[8] ? 8'hFF : tbl_err_sum[7:0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tbl_err_table_q <= '0;
+      tbl_err_entry_q <= '0;
+    end else if (tbl_err_first || tbl_err_clear) begin
+      tbl_err_table_q <= tbl_err_first ? first_table : 5'd0;
+      tbl_err_entry_q <= tbl_err_first ? first_entry : 16'd0;
+    end
+  end
+
+  // INTERRUPTS
+  logic [IrqW-1:0] irq_status_q;
+  logic [IrqW-1:0] irq_set;
+  logic [IrqW-1:0] irq_clear;
+
+  always_comb begin
+    irq_set = '0;
+    irq_set[IrqIngest] = bad_packet;
+    irq_set[IrqParity] = parity_new != '0;
+    irq_set[IrqGraph] = events_any.graph_error;
+    irq_set[IrqConfig] = |ctx_refused;
+  end
+
+  assign irq_clear = (wr_global && (aw_addr_q == AddrIrqStatus)) ? w_data_q[IrqW-1:0] : '0;
+
+  // A new event in the cycle of a clearing write wins, so that no event is lost.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_status_q <= '0;
+    end else if ((irq_set != '0) || (irq_clear != '0)) begin
+      irq_status_q <= (irq_status_q & ~irq_clear) | irq_set;
+    end
+  end
+
+  assign irq = |(irq_status_q & irq_enable_q);
+
+  // READ PATH
+  logic        ar_held_q;
+  logic [13:0] ar_addr_q;
+  logic        r_valid_q;
+  logic [31:0] r_data_q;
+  logic [31:0] rd_value;
+  logic        ar_take;
+
+  assign s_axil_arready = rst_n && !ar_held_q && !r_valid_q;
+  assign ar_take = s_axil_arvalid && s_axil_arready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_held_q <= 1'b0;
+    end else if (ar_take || ar_held_q) begin
+      ar_held_q <= ar_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ar_take) begin
+      ar_addr_q <= s_axil_araddr[15:2];
+    end
+  end
+
+  logic [3:0] rd_ctx_index;
+  logic [CtxSelW-1:0] rd_ctx;
+  logic rd_global;
+  logic rd_context;
+
+  assign rd_ctx_index = ar_addr_q[7:4] - AddrCtxBase[7:4];
+  assign rd_ctx = CtxSelW'(rd_ctx_index);
+  assign rd_global = (ar_addr_q[13:6] == '0);
+  assign rd_context = (ar_addr_q[13:8] == '0) && (ar_addr_q[7:4] >= AddrCtxBase[7:4]) &&
+      (rd_ctx_index < 4'(NumCtx));
+
+  always_comb begin
+    rd_value = '0;
+    if (rd_global) begin
+      case (ar_addr_q)
+        AddrId: rd_value = IdValue;
+        AddrBuild: rd_value = BuildValue;
+        AddrCtrl: rd_value = {31'd0, corr_out_q};
+        AddrAlphaBeta: rd_value = {20'd0, beta_q, 3'd0, alpha_q};
+        AddrIrqStatus: rd_value = {26'd0, irq_status_q};
+        AddrIrqEnable: rd_value = {26'd0, irq_enable_q};
+        AddrRelay: rd_value = {23'd0, relay_enable_q, 1'b0, relay_solutions_q, 1'b0, relay_legs_q};
+        AddrPwlShift: rd_value = {28'd0, pwl_shift_q};
+        AddrTblSel: rd_value = {27'd0, tbl_sel_q};
+        AddrTblEntry: rd_value = {16'd0, tbl_entry_q};
+        AddrTblWord: rd_value = {25'd0, tbl_word_q};
+        AddrTblErr: rd_value = {tbl_err_entry_q, tbl_err_count_q, 3'd0, tbl_err_table_q};
+        default: begin
+          if ((ar_addr_q >= AddrCountBase) && (ar_addr_q < AddrCountBase + 14'(NumCounters))) begin
+            rd_value = count_q[4'(ar_addr_q-AddrCountBase)];
+          end
+        end
+      endcase
+    end else if (rd_context) begin
+      case (ar_addr_q[3:0])
+        CtxCfg0: begin
+          rd_value = {
+            6'd0,
+            ctx_q[rd_ctx].phases,
+            2'd0,
+            ctx_q[rd_ctx].commit,
+            2'd0,
+            ctx_q[rd_ctx].rounds,
+            7'd0,
+            ctx_q[rd_ctx].enable
+          };
+        end
+        CtxCfg1:    rd_value = {8'd0, ctx_q[rd_ctx].max_iter, 6'd0, ctx_q[rd_ctx].dets};
+        CtxBudget:  rd_value = ctx_q[rd_ctx].budget;
+        CtxPosMap0: rd_value = ctx_q[rd_ctx].pos_map0;
+        CtxPosMap1: rd_value = ctx_q[rd_ctx].pos_map1;
+        CtxPosMap2: rd_value = 32'(ctx_q[rd_ctx].pos_map2);
+        CtxStatus: begin
+          rd_value = {
+            ing_regs_status[rd_ctx].expected_round,
+            11'd0,
+            ing_regs_status[rd_ctx].last_error,
+            ctx_q[rd_ctx].config_error,
+            ing_regs_status[rd_ctx].open
+          };
+        end
+        CtxSeq: begin
+          rd_value = {12'd0, ing_regs_status[rd_ctx].exp_tag, ing_regs_status[rd_ctx].win_seq};
+        end
+        default: rd_value = '0;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_valid_q <= 1'b0;
+    end else if (ar_held_q || (s_axil_rvalid && s_axil_rready)) begin
+      r_valid_q <= ar_held_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ar_held_q) begin
+      r_data_q <= rd_value;
+    end
+  end
+
+  assign s_axil_rvalid = r_valid_q;
+  assign s_axil_rdata  = r_data_q;
+  assign s_axil_rresp  = 2'b00;
+
+endmodule
