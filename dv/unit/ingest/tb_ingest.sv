@@ -1,0 +1,912 @@
+// Unit test of the syndrome ingest against the reference model in tb_ingest_pkg.
+module tb_ingest;
+  import lbv_pkg::*;
+  import tb_ingest_pkg::*;
+
+  localparam int NumCtx = 4;
+  localparam longint Watchdog = 400000;
+
+  // CLOCK, RESET AND CYCLE COUNT
+  logic   clk = 1'b0;
+  logic   rst_n = 1'b0;
+  logic   rst_req = 1'b0;  // reset asserts at once and releases on the next rising edge
+  longint cycle = 0;  // same count as the block's deadline clock
+  longint total_cycles = 0;
+
+  always #5 clk = !clk;
+
+  always @(posedge clk) begin
+    total_cycles <= total_cycles + 1;
+    if (total_cycles > Watchdog) begin
+      $error("watchdog: test did not finish");
+      $fatal(1, "FAIL tb_ingest");
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_req) rst_n <= 1'b1;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cycle <= 0;
+    else cycle <= cycle + 1;
+  end
+
+  // DUT
+  logic                        s_axis_syn_tvalid;
+  logic                        s_axis_syn_tready;
+  logic        [         63:0] s_axis_syn_tdata;
+  logic                        s_axis_syn_tlast;
+  ctx_cfg_t    [   NumCtx-1:0] regs_ing_cfg;
+  logic        [   NumCtx-1:0] regs_ing_abort;
+  logic                        ing_sch_job_valid;
+  logic                        ing_sch_job_ready;
+  job_t                        ing_sch_job;
+  logic                        eng_ing_rd_valid;
+  logic                        eng_ing_rd_ready;
+  logic        [     CtxW-1:0] eng_ing_rd_ctx;
+  logic        [RingAddrW-1:0] eng_ing_rd_addr;
+  logic                        ing_eng_rd_valid;
+  logic        [         63:0] ing_eng_rd_data;
+  logic                        sch_ing_free_valid;
+  ring_free_t                  sch_ing_free;
+  logic                        cmt_ing_carry_valid;
+  logic                        cmt_ing_carry_ready;
+  carry_t                      cmt_ing_carry;
+  ctx_status_t [   NumCtx-1:0] ing_regs_status;
+  logic                        ing_regs_bad_packet;
+
+  lbv_ingest #(
+      .NumCtx(NumCtx)
+  ) dut (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .s_axis_syn_tvalid  (s_axis_syn_tvalid),
+      .s_axis_syn_tready  (s_axis_syn_tready),
+      .s_axis_syn_tdata   (s_axis_syn_tdata),
+      .s_axis_syn_tlast   (s_axis_syn_tlast),
+      .regs_ing_cfg       (regs_ing_cfg),
+      .regs_ing_abort     (regs_ing_abort),
+      .ing_sch_job_valid  (ing_sch_job_valid),
+      .ing_sch_job_ready  (ing_sch_job_ready),
+      .ing_sch_job        (ing_sch_job),
+      .eng_ing_rd_valid   (eng_ing_rd_valid),
+      .eng_ing_rd_ready   (eng_ing_rd_ready),
+      .eng_ing_rd_ctx     (eng_ing_rd_ctx),
+      .eng_ing_rd_addr    (eng_ing_rd_addr),
+      .ing_eng_rd_valid   (ing_eng_rd_valid),
+      .ing_eng_rd_data    (ing_eng_rd_data),
+      .sch_ing_free_valid (sch_ing_free_valid),
+      .sch_ing_free       (sch_ing_free),
+      .cmt_ing_carry_valid(cmt_ing_carry_valid),
+      .cmt_ing_carry_ready(cmt_ing_carry_ready),
+      .cmt_ing_carry      (cmt_ing_carry),
+      .ing_regs_status    (ing_regs_status),
+      .ing_regs_bad_packet(ing_regs_bad_packet)
+  );
+
+  IngestModel model = new(NumCtx);
+  int errors = 0;
+
+  function automatic void fail(string msg);
+    errors++;
+    $error("%0t: %s", $time, msg);
+  endfunction
+
+  // CONFIGURATION
+  ctx_cfg_t cfg_reg[NumCtx];
+
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) regs_ing_cfg[c] = cfg_reg[c];
+  end
+
+  // STREAM DRIVER
+  bit [64:0] beat_q                                                  [     $];  // {last, data}
+  int        p_valid = 100;  // percent of cycles with a beat offered
+  int        beats_accepted = 0;
+  int        beats_per_ctx                                           [NumCtx];
+
+  bit        first_accept_pending = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_req) begin
+      s_axis_syn_tvalid <= 1'b0;
+    end else begin
+      bit hold;
+      bit fire;
+      fire = s_axis_syn_tvalid && s_axis_syn_tready;
+      hold = s_axis_syn_tvalid && !s_axis_syn_tready;
+      if (fire) begin
+        if (first_accept_pending && cycle != 0)
+          fail($sformatf("first beat after reset taken %0d cycles late", cycle));
+        first_accept_pending = 1'b0;
+        model.beat(s_axis_syn_tdata, s_axis_syn_tlast, cycle);
+        void'(beat_q.pop_front());
+        beats_accepted++;
+      end
+      if (!hold) begin
+        if (beat_q.size() > 0 && ($urandom_range(99) < p_valid)) begin
+          s_axis_syn_tvalid <= 1'b1;
+          s_axis_syn_tdata  <= beat_q[0][63:0];
+          s_axis_syn_tlast  <= beat_q[0][64];
+        end else begin
+          s_axis_syn_tvalid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // PACKET BUILDERS
+  function automatic bit [63:0] header(int c, bit first, bit fin, int sched, int round);
+    bit [63:0] h = '0;
+    h[2:0] = 3'(c);
+    h[3] = first;
+    h[4] = fin;
+    h[7:5] = 3'($urandom_range(7));  // reserved bits are ignored
+    h[15:8] = 8'(sched);
+    h[31:16] = 16'(round);
+    h[63:32] = $urandom();
+    return h;
+  endfunction
+
+  // kind: 0 clean, 1 early tlast, 2 missing tlast, 3 header only
+  task automatic push_round(int c, int round, bit first, bit fin, int kind = 0, int bpr = -1);
+    int n = (bpr >= 0) ? bpr : model.cfg[c<NumCtx?c : 0].bpr();
+    int sched = $urandom_range(255);
+    if (n < 1) n = 1;
+    if (kind == 3) begin
+      beat_q.push_back({1'b1, header(c, first, fin, sched, round)});
+      return;
+    end
+    beat_q.push_back({1'b0, header(c, first, fin, sched, round)});
+    if (kind == 1 && n == 1) begin
+      // no payload beat can end early: send the header alone
+      beat_q[$][64] = 1'b1;
+      return;
+    end
+    for (int i = 0; i < n; i++) begin
+      bit last = (i == n - 1);
+      bit [63:0] d = {$urandom(), $urandom()};
+      if (kind == 1) begin
+        if (i == n - 2) begin
+          beat_q.push_back({1'b1, d});
+          return;
+        end
+        last = 1'b0;
+      end
+      if (kind == 2) last = 1'b0;
+      beat_q.push_back({last, d});
+    end
+    if (kind == 2) beat_q.push_back({1'b1, {$urandom(), $urandom()}});
+  endtask
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic wait_stream();
+    while (beat_q.size() != 0 || s_axis_syn_tvalid) @(posedge clk);
+  endtask
+
+  // MOCK SCHEDULER AND COMMIT
+  // Jobs are checked against the model when they arrive, their detectors are
+  // read back through the ring port, the ring is freed and a random carry is
+  // returned for every window that does not end its experiment.
+  typedef struct {
+    job_t      job;
+    WinModel   w;
+    bit [63:0] exp_beat[$];
+    bit [63:0] exp_mask[$];
+  } pend_job_t;
+
+  pend_job_t  pend_q              [     $];
+  int         p_job_ready = 100;
+  int         p_rd = 100;
+  int         carry_delay_max = 0;
+  bit         carry_enable = 1'b1;
+  bit         hold_free           [NumCtx];
+  ring_free_t held_free_q         [     $];
+  int         jobs_seen = 0;
+  int         jobs_aborted = 0;
+  int         carries_sent = 0;
+  int         loads_checked = 0;
+
+  typedef enum {
+    MkIdle,
+    MkLoad,
+    MkFree,
+    MkCarryWait,
+    MkCarry
+  } mock_state_e;
+  mock_state_e        mk_state = MkIdle;
+  pend_job_t          mk_job;
+  int                 mk_rd_issued;
+  int                 mk_rd_done;
+  bit          [63:0] mk_rd_data        [$];
+  carry_t             mk_carry_q        [$];
+  carry_t             stale_q           [$];
+  int                 mk_delay;
+
+  function automatic void check_job(job_t j, output pend_job_t p);
+    int c = int'(j.ctx);
+    WinModel w;
+    p.job = j;
+    if (c >= NumCtx || model.ctx[c].wins.size() == 0) begin
+      fail($sformatf("unexpected job ctx %0d seq %0d", c, j.win_seq));
+      p.w = null;
+      return;
+    end
+    w   = model.ctx[c].wins.pop_front();
+    p.w = w;
+    if (j.win_seq != SeqW'(w.seq) || j.first_round != RoundW'(w.start) ||
+        j.rounds != RoundCntW'(w.rounds) || j.commit != RoundCntW'(w.commit) ||
+        j.exp_tag != ExpTagW'(w.e.tag) || j.bpr != BprW'((w.e.dets + 63) / 64) ||
+        j.flags.exp_first != w.exp_first || j.flags.exp_last != w.exp_last ||
+        j.flags.truncated != w.truncated) begin
+      fail($sformatf(
+           "job ctx %0d: got seq %0d start %0d rounds %0d commit %0d tag %0d bpr %0d first %0d last %0d trunc %0d, expected seq %0d start %0d rounds %0d commit %0d tag %0d first %0d last %0d trunc %0d",
+           c,
+           j.win_seq,
+           j.first_round,
+           j.rounds,
+           j.commit,
+           j.exp_tag,
+           j.bpr,
+           j.flags.exp_first,
+           j.flags.exp_last,
+           j.flags.truncated,
+           w.seq,
+           w.start,
+           w.rounds,
+           w.commit,
+           w.e.tag,
+           w.exp_first,
+           w.exp_last,
+           w.truncated
+           ));
+    end
+    if (j.flags.aborted) begin
+      jobs_aborted++;
+      if (!w.may_abort) fail($sformatf("job ctx %0d seq %0d aborted without an abort", c, w.seq));
+      model.ctx[c].abort_seen = 1;
+    end else if (w.may_abort && model.ctx[c].abort_seen) begin
+      fail($sformatf("job ctx %0d seq %0d decoded after an aborted window", c, w.seq));
+    end
+    if (!w.may_abort) model.ctx[c].abort_seen = 0;
+    if (!j.flags.aborted) begin
+      longint stamp = longint'(j.deadline) - model.cfg[c].budget;
+      for (int r = 0; r < w.rounds; r++) begin
+        if (j.sched[r] != SchedW'(w.e.sched[w.start+r]))
+          fail($sformatf("job ctx %0d seq %0d: schedule of round %0d", c, w.seq, r));
+      end
+      for (int r = w.rounds; r < MaxRounds; r++) begin
+        if (j.sched[r] != '0)
+          fail($sformatf("job ctx %0d seq %0d: schedule beyond window", c, w.seq));
+      end
+      if (stamp < w.e.arrive[w.start+w.rounds-1] || stamp > cycle)
+        fail($sformatf(
+             "job ctx %0d seq %0d: deadline %0d outside [%0d, %0d] + budget",
+             c,
+             w.seq,
+             j.deadline,
+             w.e.arrive[w.start+w.rounds-1],
+             cycle
+             ));
+      for (int i = 0; i < w.rounds * int'(j.bpr); i++) begin
+        p.exp_beat.push_back(model.window_beat(w, i));
+        p.exp_mask.push_back(model.window_mask(w, i));
+      end
+    end
+  endfunction
+
+  function automatic void build_carry(WinModel w, job_t j);
+    int n = int'(j.bpr);
+    mk_carry_q.delete();
+    for (int t = 0; t < 3; t++) begin
+      for (int b = 0; b < n; b++) begin
+        if ($urandom_range(99) < 40) begin
+          carry_t cb;
+          bit [63:0] bits = {$urandom(), $urandom()};
+          for (int i = 0; i < 64; i++) if (64 * b + i >= w.e.dets) bits[i] = 1'b0;
+          cb = '0;
+          cb.ctx = j.ctx;
+          cb.exp_tag = j.exp_tag;
+          cb.round = RoundW'(w.start + w.commit + t);
+          cb.beat = 3'(b);
+          cb.bits = bits;
+          mk_carry_q.push_back(cb);
+          model.carry(w, t, b, bits);
+        end
+      end
+    end
+    if (mk_carry_q.size() > 0 && $urandom_range(1)) begin
+      // the done rides on the last data beat
+      mk_carry_q[$].done = 1'b1;
+    end else begin
+      carry_t cd = '0;
+      cd.ctx = j.ctx;
+      cd.exp_tag = j.exp_tag;
+      cd.done = 1'b1;
+      cd.only_done = 1'b1;
+      mk_carry_q.push_back(cd);
+    end
+  endfunction
+
+  // Internal mock state uses blocking updates; the ports use nonblocking ones.
+  always @(posedge clk) begin
+    if (!rst_req) begin
+      mk_state = MkIdle;
+      pend_q.delete();
+      held_free_q.delete();
+      mk_carry_q.delete();
+      ing_sch_job_ready   <= 1'b0;
+      eng_ing_rd_valid    <= 1'b0;
+      sch_ing_free_valid  <= 1'b0;
+      cmt_ing_carry_valid <= 1'b0;
+    end else begin
+      bit rd_fire;
+      bit cy_fire;
+      rd_fire = eng_ing_rd_valid && eng_ing_rd_ready;
+      cy_fire = cmt_ing_carry_valid && cmt_ing_carry_ready;
+
+      // jobs
+      if (ing_sch_job_valid && ing_sch_job_ready) begin
+        pend_job_t p;
+        check_job(ing_sch_job, p);
+        jobs_seen++;
+        if (p.w != null) pend_q.push_back(p);
+      end
+      ing_sch_job_ready  <= ($urandom_range(99) < p_job_ready);
+
+      // frees
+      sch_ing_free_valid <= 1'b0;
+      if (held_free_q.size() > 0 && !hold_free[held_free_q[0].ctx] && mk_state != MkFree) begin
+        sch_ing_free_valid <= 1'b1;
+        sch_ing_free       <= held_free_q.pop_front();
+      end
+
+      // read responses
+      if (ing_eng_rd_valid) begin
+        mk_rd_data.push_back(ing_eng_rd_data);
+        mk_rd_done++;
+      end
+      if (rd_fire) mk_rd_issued++;
+      if (cy_fire) begin
+        void'(mk_carry_q.pop_front());
+        carries_sent++;
+      end
+
+      unique case (mk_state)
+        MkIdle: begin
+          if (pend_q.size() > 0) begin
+            mk_job = pend_q.pop_front();
+            mk_rd_issued = 0;
+            mk_rd_done = 0;
+            mk_rd_data.delete();
+            mk_state = mk_job.job.flags.aborted ? MkFree : MkLoad;
+          end else if (stale_q.size() > 0) begin
+            mk_carry_q = stale_q;
+            stale_q.delete();
+            mk_state = MkCarry;
+          end
+        end
+        MkLoad: begin
+          int total;
+          total = int'(mk_job.job.rounds) * int'(mk_job.job.bpr);
+          if (!(eng_ing_rd_valid && !eng_ing_rd_ready)) begin
+            if (mk_rd_issued < total && ($urandom_range(99) < p_rd)) begin
+              eng_ing_rd_valid <= 1'b1;
+              eng_ing_rd_ctx   <= mk_job.job.ctx;
+              eng_ing_rd_addr  <= RingAddrW'(int'(mk_job.job.ring_base) + mk_rd_issued);
+            end else begin
+              eng_ing_rd_valid <= 1'b0;
+            end
+          end
+          if (mk_rd_done == total) begin
+            if (!mk_job.w.may_abort) begin
+              loads_checked++;
+              for (int i = 0; i < total; i++) begin
+                if ((mk_rd_data[i] & mk_job.exp_mask[i]) !=
+                    (mk_job.exp_beat[i] & mk_job.exp_mask[i]))
+                  fail($sformatf(
+                       "ctx %0d seq %0d beat %0d: detectors %h, expected %h",
+                       mk_job.job.ctx,
+                       mk_job.job.win_seq,
+                       i,
+                       mk_rd_data[i] & mk_job.exp_mask[i],
+                       mk_job.exp_beat[i] & mk_job.exp_mask[i]
+                       ));
+              end
+            end
+            eng_ing_rd_valid <= 1'b0;
+            mk_state = MkFree;
+          end
+        end
+        MkFree: begin
+          ring_free_t f;
+          f.ctx = mk_job.job.ctx;
+          f.exp_tag = mk_job.job.exp_tag;
+          f.upto = RingAddrW'(int'(mk_job.job.ring_base) +
+                              int'(mk_job.job.commit) * int'(mk_job.job.bpr));
+          if (hold_free[f.ctx] || held_free_q.size() > 0) begin
+            held_free_q.push_back(f);
+          end else begin
+            sch_ing_free_valid <= 1'b1;
+            sch_ing_free       <= f;
+          end
+          if (!mk_job.job.flags.aborted && !mk_job.job.flags.exp_last && carry_enable) begin
+            build_carry(mk_job.w, mk_job.job);
+            mk_delay = $urandom_range(carry_delay_max);
+            mk_state = MkCarryWait;
+          end else begin
+            mk_state = MkIdle;
+          end
+        end
+        MkCarryWait: begin
+          if (mk_delay == 0) mk_state = MkCarry;
+          else mk_delay--;
+        end
+        MkCarry: begin
+          if (!(cmt_ing_carry_valid && !cmt_ing_carry_ready)) begin
+            if (mk_carry_q.size() > 0) begin
+              cmt_ing_carry_valid <= 1'b1;
+              cmt_ing_carry       <= mk_carry_q[0];
+            end else begin
+              cmt_ing_carry_valid <= 1'b0;
+              mk_state = MkIdle;
+            end
+          end
+        end
+        default: mk_state = MkIdle;
+      endcase
+    end
+  end
+
+  // BAD PACKET PULSES AND COVERAGE
+  int bad_pulses = 0;
+  int cov_carry_ring = 0;
+  int cov_carry_buf = 0;
+  int cov_carry_acc = 0;
+  int cov_carry_drop = 0;
+  int cov_commit_buf = 0;
+  int cov_ring_full = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (ing_regs_bad_packet) bad_pulses++;
+      if (dut.u_ring.carry_to_ring) cov_carry_ring++;
+      if (dut.u_ring.carry_to_cbuf) cov_carry_buf++;
+      if (dut.u_ring.carry_cbuf_rmw) cov_carry_acc++;
+      if (dut.u_ring.sel_carry && !dut.u_ring.win_ring_qry_live) cov_carry_drop++;
+      if (dut.u_ring.sel_commit && dut.u_ring.commit_use_cbuf) cov_commit_buf++;
+      if (dut.u_ring.parse_ring_evt_valid && !dut.u_ring.parse_ring_evt_trunc &&
+          !dut.u_ring.parse_ring_evt_abort && !dut.u_ring.evt_room)
+        cov_ring_full++;
+    end
+  end
+
+  bit debug = 1'b0;
+  initial debug = $test$plusargs("debug");
+  always @(posedge clk) begin
+    if (debug && rst_n) begin
+      if (s_axis_syn_tvalid && s_axis_syn_tready)
+        $display("%0t beat %h last %0d", $time, s_axis_syn_tdata, s_axis_syn_tlast);
+      if (ing_sch_job_valid && ing_sch_job_ready)
+        $display(
+            "%0t job ctx %0d seq %0d start %0d rounds %0d commit %0d flags %b",
+            $time,
+            ing_sch_job.ctx,
+            ing_sch_job.win_seq,
+            ing_sch_job.first_round,
+            ing_sch_job.rounds,
+            ing_sch_job.commit,
+            ing_sch_job.flags
+        );
+      if (cmt_ing_carry_valid && cmt_ing_carry_ready)
+        $display(
+            "%0t carry ctx %0d tag %0d round %0d beat %0d done %0d",
+            $time,
+            cmt_ing_carry.ctx,
+            cmt_ing_carry.exp_tag,
+            cmt_ing_carry.round,
+            cmt_ing_carry.beat,
+            cmt_ing_carry.done
+        );
+    end
+  end
+
+  // READINESS IN RESET
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if (s_axis_syn_tready || cmt_ing_carry_ready || eng_ing_rd_ready || ing_sch_job_valid ||
+          ing_eng_rd_valid)
+        fail("a port is ready or valid in reset");
+    end
+  end
+
+  // QUIESCENCE AND STATUS CHECKS
+  task automatic drain(int quiet = 60);
+    int calm = 0;
+    while (calm < quiet) begin
+      @(posedge clk);
+      if (beat_q.size() != 0 || s_axis_syn_tvalid || pend_q.size() != 0 || mk_state != MkIdle ||
+          ing_sch_job_valid || held_free_q.size() != 0)
+        calm = 0;
+      else calm++;
+    end
+  endtask
+
+  task automatic check_quiet(string phase);
+    for (int c = 0; c < NumCtx; c++) begin
+      CtxModel cm = model.ctx[c];
+      if (cm.wins.size() != 0)
+        fail($sformatf(
+             "%s: ctx %0d has %0d formed windows that never left", phase, c, cm.wins.size()));
+      if (ing_regs_status[c].open != cm.open ||
+          ing_regs_status[c].expected_round != RoundW'(cm.expected) ||
+          ing_regs_status[c].last_error != 3'(cm.last_error) ||
+          ing_regs_status[c].exp_tag != ExpTagW'(cm.tag) ||
+          ing_regs_status[c].win_seq != SeqW'(cm.seq))
+        fail($sformatf(
+             "%s: ctx %0d status open %0d exp %0d err %0d tag %0d seq %0d, expected %0d %0d %0d %0d %0d",
+             phase,
+             c,
+             ing_regs_status[c].open,
+             ing_regs_status[c].expected_round,
+             ing_regs_status[c].last_error,
+             ing_regs_status[c].exp_tag,
+             ing_regs_status[c].win_seq,
+             cm.open,
+             cm.expected,
+             cm.last_error,
+             cm.tag,
+             cm.seq
+             ));
+    end
+    if (bad_pulses != model.bad_count)
+      fail($sformatf("%s: %0d bad packets counted, expected %0d", phase, bad_pulses, model.bad_count
+           ));
+    $display("%0t: %s done: jobs %0d (aborted %0d), loads %0d, carries %0d, bad %0d", $time, phase,
+             jobs_seen, jobs_aborted, loads_checked, carries_sent, bad_pulses);
+  endtask
+
+  task automatic set_cfg(int c, bit en, int w, int cm, int m, longint budget = 1000);
+    ctx_cfg_t k = '0;
+    model.cfg[c].enable = en;
+    model.cfg[c].rounds = w;
+    model.cfg[c].commit = cm;
+    model.cfg[c].dets = m;
+    model.cfg[c].budget = budget + 100 * c;
+    k.enable = en;
+    k.rounds = RoundCntW'(w);
+    k.commit = RoundCntW'(cm);
+    k.dets = 10'(m);
+    k.phases = 2'd2;
+    k.max_iter = 8'd1;
+    k.budget = DeadlineW'(budget + 100 * c);
+    cfg_reg[c] = k;
+  endtask
+
+  bit pause_stim = 1'b0;
+
+  task automatic do_abort(int c);
+    pause_stim = 1'b1;
+    wait_stream();
+    wait_cycles(3);
+    @(negedge clk);
+    regs_ing_abort[c] = 1'b1;
+    @(posedge clk);
+    model.abort(c);
+    @(negedge clk);
+    regs_ing_abort[c] = 1'b0;
+    pause_stim = 1'b0;
+  endtask
+
+  // Whole experiments on several contexts, rounds interleaved at random.
+  int next_round [NumCtx];
+  int left_rounds[NumCtx];
+
+  task automatic run_experiments(int nctx_mask, int rounds_min, int rounds_max, int p_bad = 0);
+    for (int c = 0; c < NumCtx; c++) begin
+      if (nctx_mask[c]) begin
+        next_round[c]  = 0;
+        left_rounds[c] = $urandom_range(rounds_max, rounds_min);
+      end else begin
+        left_rounds[c] = 0;
+      end
+    end
+    forever begin
+      int c;
+      int live = 0;
+      for (int k = 0; k < NumCtx; k++) if (left_rounds[k] > 0) live++;
+      if (live == 0) break;
+      do c = $urandom_range(NumCtx - 1); while (left_rounds[c] == 0);
+      if (p_bad > 0 && $urandom_range(99) < p_bad && next_round[c] > 0) begin
+        int kind = $urandom_range(4);
+        unique case (kind)
+          0: push_round(c, next_round[c] + 1, 1'b0, 1'b0);  // out of sequence
+          1: push_round(c, next_round[c], 1'b0, 1'b0, 1);  // early tlast
+          2: push_round(c, next_round[c], 1'b0, 1'b0, 2);  // missing tlast
+          3: push_round(c, 0, 1'b1, 1'b0);  // first round mid-experiment
+          default: push_round(c, next_round[c], 1'b0, 1'b0, 3);  // header only
+        endcase
+        if (kind == 3) begin
+          next_round[c]  = 1;  // the bad first round is dropped, the context is closed
+          left_rounds[c] = 0;
+        end else begin
+          left_rounds[c] = 0;
+        end
+      end else begin
+        bit fin = (left_rounds[c] == 1);
+        push_round(c, next_round[c], next_round[c] == 0, fin);
+        next_round[c]++;
+        left_rounds[c]--;
+      end
+      while (beat_q.size() > 40 || pause_stim) @(posedge clk);
+    end
+  endtask
+
+  // TEST SEQUENCE
+  initial begin
+    begin
+      int seed;
+      seed = 20261220;
+      void'($value$plusargs("seed=%d", seed));
+      void'($urandom(seed));
+    end
+    regs_ing_abort = '0;
+    eng_ing_rd_ctx = '0;
+    eng_ing_rd_addr = '0;
+    sch_ing_free = '0;
+    cmt_ing_carry = '0;
+    s_axis_syn_tdata = '0;
+    s_axis_syn_tlast = 1'b0;
+    for (int c = 0; c < NumCtx; c++) begin
+      set_cfg(c, 1'b0, 1, 1, 1);
+      hold_free[c] = 1'b0;
+    end
+    rst_n   = 1'b0;
+    rst_req = 1'b0;
+    wait_cycles(5);
+    @(negedge clk);
+    rst_req = 1'b1;
+    wait_cycles(2);
+
+    // ----------------------------------------------------------------------
+    // C = W and C = W - 1, final round early and on a window boundary
+    set_cfg(0, 1'b1, 4, 4, 100);  // C = W, 2 beats per round
+    set_cfg(1, 1'b1, 4, 3, 64);  // C = W - 1
+    set_cfg(2, 1'b1, 2, 1, 512);  // 8 beats per round, C < W - 1
+    set_cfg(3, 1'b1, 1, 1, 1);
+    // ctx 0: 10 rounds, final round early (window 2 has 2 rounds)
+    // ctx 1: 7 rounds, final round ends the window at s = 3 exactly
+    for (int r = 0; r < 10; r++) push_round(0, r, r == 0, r == 9);
+    for (int r = 0; r < 7; r++) push_round(1, r, r == 0, r == 6);
+    for (int r = 0; r < 6; r++) push_round(2, r, r == 0, r == 5);
+    for (int r = 0; r < 3; r++) push_round(3, r, r == 0, r == 2);
+    drain();
+    check_quiet("formation");
+
+    // C = W with the next round sent only after the carry: carries before their round
+    carry_delay_max = 0;
+    for (int r = 0; r < 12; r++) begin
+      push_round(0, r, r == 0, r == 11);
+      if (r % 4 == 3) begin
+        wait_stream();
+        wait_cycles(120);
+      end
+    end
+    // ctx 1 with rounds all present before the carry: carries after their round
+    for (int r = 0; r < 10; r++) push_round(1, r, r == 0, r == 9);
+    drain();
+    check_quiet("carry timing");
+
+    // final round on a window boundary for C = W and C = W - 1
+    for (int r = 0; r < 8; r++) push_round(0, r, r == 0, r == 7);
+    for (int r = 0; r < 4; r++) push_round(1, r, r == 0, r == 3);
+    push_round(3, 0, 1'b1, 1'b1);  // one-round experiment
+    drain();
+    check_quiet("final on boundary");
+
+    // W = C = 1 with rounds sent one by one: carries of consecutive windows
+    // meet in the early-carry buffer before their round arrives
+    set_cfg(3, 1'b1, 1, 1, 70);
+    carry_delay_max = 0;
+    for (int r = 0; r < 10; r++) begin
+      push_round(3, r, r == 0, r == 9);
+      wait_stream();
+      wait_cycles(80);
+    end
+    drain();
+    check_quiet("early carries");
+
+    // ----------------------------------------------------------------------
+    // every bad packet kind
+    set_cfg(3, 1'b0, 1, 1, 1);
+    push_round(3, 0, 1'b1, 1'b0);  // disabled context
+    push_round(5, 0, 1'b1, 1'b0, 0, 1);  // context beyond the build
+    push_round(1, 4, 1'b1, 1'b0);  // first round not 0 on a closed context
+    push_round(1, 0, 1'b0, 1'b0);  // no first round on a closed context
+    push_round(1, 0, 1'b1, 1'b0, 1);  // first round cut short: stays closed
+    drain();
+    check_quiet("bad on closed");
+    for (int r = 0; r < 6; r++) push_round(0, r, r == 0, 1'b0);
+    push_round(0, 7, 1'b0, 1'b0);  // out of sequence: truncated after 2 rounds
+    for (int r = 0; r < 5; r++) push_round(1, r, r == 0, 1'b0);
+    push_round(1, 5, 1'b0, 1'b0, 1);  // early tlast
+    for (int r = 0; r < 3; r++) push_round(2, r, r == 0, 1'b0);
+    push_round(2, 3, 1'b0, 1'b0, 2);  // missing tlast
+    drain();
+    check_quiet("bad mid-experiment 1");
+    for (int r = 0; r < 4; r++) push_round(0, r, r == 0, 1'b0);  // C = W: no truncated window
+    push_round(0, 0, 1'b1, 1'b0);  // first round mid-experiment
+    for (int r = 0; r < 3; r++) push_round(1, r, r == 0, 1'b0);
+    push_round(1, 3, 1'b0, 1'b0, 3);  // header only
+    push_round(2, 0, 1'b1, 1'b0);
+    push_round(2, 1, 1'b0, 1'b1, 0, 7);  // one payload beat short at tlast
+    drain();
+    check_quiet("bad mid-experiment 2");
+
+    // ----------------------------------------------------------------------
+    // stale carry: an old experiment's carry meets the next experiment
+    set_cfg(3, 1'b1, 3, 3, 64);
+    carry_enable = 1'b0;
+    for (int r = 0; r < 3; r++) push_round(3, r, r == 0, 1'b0);
+    drain();
+    do_abort(3);
+    drain();
+    carry_enable = 1'b1;
+    for (int r = 0; r < 3; r++) push_round(3, r, r == 0, 1'b0);
+    wait_stream();
+    wait_cycles(4);
+    begin
+      carry_t cb;
+      cb = '0;
+      cb.ctx = 3'd3;
+      cb.exp_tag = ExpTagW'(model.ctx[3].tag - 1);
+      cb.round = 16'd3;
+      cb.bits = '1;
+      stale_q.push_back(cb);
+      cb.done = 1'b1;
+      cb.only_done = 1'b1;
+      stale_q.push_back(cb);
+    end
+    for (int r = 3; r < 9; r++) push_round(3, r, 1'b0, r == 8);
+    drain();
+    check_quiet("stale carry");
+
+    // ----------------------------------------------------------------------
+    // abort with windows formed and waiting for carries
+    set_cfg(2, 1'b1, 3, 1, 128);
+    carry_delay_max = 300;
+    for (int r = 0; r < 14; r++) push_round(2, r, r == 0, 1'b0);
+    wait_stream();
+    wait_cycles(200);
+    do_abort(2);
+    drain();
+    check_quiet("abort");
+    carry_delay_max = 20;
+    for (int r = 0; r < 8; r++) push_round(2, r, r == 0, r == 7);
+    drain();
+    check_quiet("after abort");
+    // abort of an ended experiment whose windows still wait
+    carry_delay_max = 400;
+    for (int r = 0; r < 9; r++) push_round(2, r, r == 0, r == 8);
+    wait_stream();
+    wait_cycles(150);
+    do_abort(2);
+    drain();
+    check_quiet("abort after final");
+    carry_delay_max = 20;
+
+    // ----------------------------------------------------------------------
+    // three experiments on one context: the third waits until the windows of
+    // the first have all left
+    set_cfg(0, 1'b1, 2, 2, 64);
+    carry_delay_max = 300;
+    begin
+      int stalled;
+      stalled = 0;
+      for (int r = 0; r < 6; r++) push_round(0, r, r == 0, r == 5);
+      push_round(0, 0, 1'b1, 1'b1);
+      push_round(0, 0, 1'b1, 1'b1);
+      push_round(1, 0, 1'b1, 1'b1);
+      while (beat_q.size() != 0) begin
+        @(posedge clk);
+        if (s_axis_syn_tvalid && !s_axis_syn_tready) stalled++;
+      end
+      if (stalled < 50) fail($sformatf("third experiment held only %0d cycles", stalled));
+    end
+    drain();
+    check_quiet("three experiments");
+    carry_delay_max = 20;
+
+    // ----------------------------------------------------------------------
+    // ring full: frees held, the stream stalls for every context
+    set_cfg(0, 1'b1, 4, 4, 100);
+    hold_free[0] = 1'b1;
+    begin
+      int beats_before;
+      int stalled;
+      beats_before = beats_accepted;
+      stalled = 0;
+      for (int r = 0; r < 80; r++) push_round(0, r, r == 0, r == 79);
+      push_round(1, 0, 1'b1, 1'b1);
+      while (stalled < 400) begin
+        @(posedge clk);
+        if (s_axis_syn_tvalid && !s_axis_syn_tready) stalled++;
+        else stalled = 0;
+      end
+      // 64 rounds of 3 beats fill the ring, and two more wait in staging
+      if (beats_accepted - beats_before < 64 * 3 || beats_accepted - beats_before > 66 * 3 + 1)
+        fail($sformatf("ring full after %0d beats", beats_accepted - beats_before));
+      if (beat_q.size() == 0) fail("ring full: stream was not held");
+      hold_free[0] = 1'b0;
+    end
+    drain();
+    check_quiet("ring full");
+
+    // ----------------------------------------------------------------------
+    // reset in mid-packet, then a transfer in the first cycle after reset
+    push_round(0, 0, 1'b1, 1'b0);
+    push_round(1, 0, 1'b1, 1'b0);
+    while (dut.u_parse.state_q != 2'd1) @(posedge clk);
+    @(negedge clk);
+    rst_req = 1'b0;
+    rst_n   = 1'b0;
+    beat_q.delete();
+    wait_cycles(4);
+    model.reset();
+    bad_pulses = 0;
+    for (int r = 0; r < 5; r++) push_round(1, r, r == 0, r == 4);
+    first_accept_pending = 1'b1;
+    @(negedge clk);
+    rst_req = 1'b1;
+    wait_cycles(3);
+    if (first_accept_pending) fail("first beat after reset not taken");
+    drain();
+    check_quiet("reset");
+
+    // ----------------------------------------------------------------------
+    // random traffic with backpressure, bad packets and aborts
+    p_valid = 70;
+    p_job_ready = 60;
+    p_rd = 70;
+    carry_delay_max = 60;
+    for (int iter = 0; iter < 12; iter++) begin
+      for (int c = 0; c < NumCtx; c++) begin
+        int w;
+        int cm;
+        int m;
+        w  = $urandom_range(6, 1);
+        cm = (iter % 3 == 0) ? w : $urandom_range(w, 1);
+        m  = $urandom_range(512, 1);
+        while (w * ((m + 63) / 64) > 64) m = $urandom_range(512, 1);
+        set_cfg(c, 1'b1, w, cm, m, $urandom_range(5000));
+      end
+      fork
+        run_experiments(4'b1111, 1, 24, (iter % 2) ? 6 : 0);
+        begin
+          if (iter % 4 == 1) begin
+            wait_cycles($urandom_range(1500, 200));
+            do_abort($urandom_range(NumCtx - 1));
+          end
+        end
+      join
+      drain();
+      check_quiet($sformatf("random %0d", iter));
+    end
+
+    $display(
+        "coverage: carry to ring %0d, to buffer %0d, accumulated %0d, discarded %0d, applied at write %0d, ring-full cycles %0d",
+        cov_carry_ring, cov_carry_buf, cov_carry_acc, cov_carry_drop, cov_commit_buf,
+        cov_ring_full);
+    if (cov_carry_ring == 0 || cov_carry_buf == 0 || cov_carry_acc == 0 || cov_carry_drop == 0 ||
+        cov_commit_buf == 0 || cov_ring_full == 0)
+      fail("a carry or ring path was never exercised");
+    if (errors != 0) $fatal(1, "FAIL tb_ingest: %0d errors", errors);
+    $display("PASS tb_ingest");
+    $finish;
+  end
+
+endmodule

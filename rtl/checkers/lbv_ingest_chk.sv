@@ -1,0 +1,153 @@
+// Assertions on the syndrome ingest: handshakes, queues and ring occupancy.
+module lbv_ingest_chk
+  import lbv_pkg::*;
+#(
+    parameter int unsigned NumCtx = 8
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic        s_axis_syn_tvalid,
+    input logic        s_axis_syn_tready,
+    input logic [63:0] s_axis_syn_tdata,
+    input logic        s_axis_syn_tlast,
+
+    input logic ing_sch_job_valid,
+    input logic ing_sch_job_ready,
+    input job_t ing_sch_job,
+
+    input logic eng_ing_rd_valid,
+    input logic eng_ing_rd_ready,
+    input logic ing_eng_rd_valid,
+
+    input logic   cmt_ing_carry_valid,
+    input logic   cmt_ing_carry_ready,
+    input carry_t cmt_ing_carry,
+
+    // internal state
+    input logic [       2:0]              evt_count,
+    input logic                           evt_push,
+    input logic                           evt_pop,
+    input logic [       1:0]              bufs_used,
+    input logic [NumCtx-1:0][        1:0] exps,
+    input logic [NumCtx-1:0][RingAddrW:0] wr_ptr,
+    input logic [NumCtx-1:0][RingAddrW:0] free_ptr,
+    input logic                           commit_sel,
+    input logic                           carry_sel,
+    input logic                           trunc_sel,
+    input logic                           abort_sel
+);
+
+  // Checking starts on the first edge after reset. The ports in reset are
+  // checked by the testbench, because sampling the asynchronous reset on the
+  // clock here would mix its synchronous and asynchronous use.
+  logic live;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live <= 1'b0;
+    end else begin
+      live <= 1'b1;
+    end
+  end
+
+  // HANDSHAKES
+  a_job_hold :
+  assert property (@(posedge clk) disable iff (!live)
+                   ing_sch_job_valid && !ing_sch_job_ready |=>
+                   ing_sch_job_valid && $stable(
+      ing_sch_job
+  ));
+
+  a_job_shape :
+  assert property (@(posedge clk) disable iff (!live)
+                   ing_sch_job_valid |->
+                   (ing_sch_job.rounds != '0) && (ing_sch_job.rounds <= RoundCntW'(MaxRounds)) &&
+                   (ing_sch_job.commit <= ing_sch_job.rounds) && (ing_sch_job.commit != '0) &&
+                   (ing_sch_job.bpr != '0) && (ing_sch_job.bpr <= BprW'(8)));
+
+  a_job_last_commits_all :
+  assert property (@(posedge clk) disable iff (!live)
+                   ing_sch_job_valid && ing_sch_job.flags.exp_last |->
+                   ing_sch_job.commit == ing_sch_job.rounds);
+
+  a_read_response :
+  assert property (@(posedge clk) disable iff (!live) ing_eng_rd_valid == $past(
+      eng_ing_rd_valid && eng_ing_rd_ready
+  ));
+
+  // environment: stream and carry sources hold their transfers
+  a_stream_hold :
+  assert property (@(posedge clk) disable iff (!live)
+                   s_axis_syn_tvalid && !s_axis_syn_tready |=>
+                   s_axis_syn_tvalid && $stable(
+      s_axis_syn_tdata
+  ) && $stable(
+      s_axis_syn_tlast
+  ));
+
+  a_carry_hold :
+  assert property (@(posedge clk) disable iff (!live)
+                   cmt_ing_carry_valid && !cmt_ing_carry_ready |=>
+                   cmt_ing_carry_valid && $stable(
+      cmt_ing_carry
+  ));
+
+  // EVENT QUEUE AND STAGING
+  a_evt_no_overflow :
+  assert property (@(posedge clk) disable iff (!live)
+                   (evt_count <= 3'd4) && !(evt_push && !evt_pop && (evt_count == 3'd4)));
+
+  a_evt_no_underflow :
+  assert property (@(posedge clk) disable iff (!live) evt_pop |-> (evt_count != '0));
+
+  a_staging_bound :
+  assert property (@(posedge clk) disable iff (!live) bufs_used <= 2'd2);
+
+  a_one_ring_op :
+  assert property (@(posedge clk) disable iff (!live) $onehot0(
+      {commit_sel, carry_sel, trunc_sel, abort_sel}
+  ));
+
+  // PER-CONTEXT INVARIANTS
+  for (genvar c = 0; c < NumCtx; c++) begin : g_ctx
+    a_ring_bound :
+    assert property (@(posedge clk) disable iff (!live)
+                     (wr_ptr[c] - free_ptr[c]) <= (RingAddrW + 1)'(1 << RingAddrW));
+
+    a_two_experiments :
+    assert property (@(posedge clk) disable iff (!live) exps[c] <= 2'd2);
+  end
+
+endmodule
+
+bind lbv_ingest lbv_ingest_chk #(
+    .NumCtx(NumCtx)
+) u_ingest_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .s_axis_syn_tvalid  (s_axis_syn_tvalid),
+    .s_axis_syn_tready  (s_axis_syn_tready),
+    .s_axis_syn_tdata   (s_axis_syn_tdata),
+    .s_axis_syn_tlast   (s_axis_syn_tlast),
+    .ing_sch_job_valid  (ing_sch_job_valid),
+    .ing_sch_job_ready  (ing_sch_job_ready),
+    .ing_sch_job        (ing_sch_job),
+    .eng_ing_rd_valid   (eng_ing_rd_valid),
+    .eng_ing_rd_ready   (eng_ing_rd_ready),
+    .ing_eng_rd_valid   (ing_eng_rd_valid),
+    .cmt_ing_carry_valid(cmt_ing_carry_valid),
+    .cmt_ing_carry_ready(cmt_ing_carry_ready),
+    .cmt_ing_carry      (cmt_ing_carry),
+    .evt_count          (u_parse.evt_count_q),
+    .evt_push           (u_parse.evt_push),
+    .evt_pop            (u_parse.ring_parse_evt_pop),
+    .bufs_used          (u_parse.bufs_used_q),
+    .exps               (u_parse.exps_q),
+    .wr_ptr             (u_ring.wr_ptr_q),
+    .free_ptr           (u_ring.free_ptr_q),
+    .commit_sel         (u_ring.sel_commit),
+    .carry_sel          (u_ring.sel_carry),
+    .trunc_sel          (u_ring.sel_trunc),
+    .abort_sel          (u_ring.sel_abort)
+);

@@ -1,0 +1,169 @@
+// Job builder of the syndrome ingest: takes a formed window, gathers its schedule IDs and offers the job.
+module lbv_ingest_issue
+  import lbv_pkg::*;
+#(
+    parameter  int unsigned NumCtx  = 8,
+    localparam int unsigned CtxIdxW = (NumCtx > 1) ? $clog2(NumCtx) : 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic     [DeadlineW-1:0] ing_cycle,
+    input ctx_cfg_t [   NumCtx-1:0] regs_ing_cfg,
+
+    // formed windows
+    input  logic       [   NumCtx-1:0] win_issue_ready,
+    output logic                       issue_win_take_valid,
+    output logic       [  CtxIdxW-1:0] issue_win_take_ctx,
+    input  logic       [  ExpTagW-1:0] win_issue_tag,
+    input  logic       [     SeqW-1:0] win_issue_seq,
+    input  logic       [   RoundW-1:0] win_issue_start,
+    input  logic       [RoundCntW-1:0] win_issue_rounds,
+    input  logic       [RoundCntW-1:0] win_issue_commit,
+    input  logic       [RingAddrW-1:0] win_issue_base,
+    input  logic       [RingAddrW-1:0] win_issue_slot,
+    input  logic       [     BprW-1:0] win_issue_bpr,
+    input  job_flags_t                 win_issue_flags,
+
+    // round info written at each round commit
+    input logic                         ring_issue_info_wr_en,
+    input logic [CtxIdxW+RingAddrW-1:0] ring_issue_info_wr_addr,
+    input logic [ SchedW+DeadlineW-1:0] ring_issue_info_wr_data,
+
+    output logic ing_sch_job_valid,
+    input  logic ing_sch_job_ready,
+    output job_t ing_sch_job
+);
+
+  localparam int unsigned InfoAw = CtxIdxW + RingAddrW;
+
+  typedef enum logic [1:0] {
+    StIdle,
+    StRead,
+    StSum,
+    StOffer
+  } build_state_e;
+
+  build_state_e                 state_q;
+  job_t                         job_q;
+  logic         [RingAddrW-1:0] slot_q;
+  logic         [RoundCntW-1:0] rd_count_q;  // reads issued
+  logic                         rd_pend_q;  // a read returns this cycle
+  logic         [RoundIdxW-1:0] rd_index_q;  // round of the returning read
+  logic         [DeadlineW-1:0] stamp_q;
+  logic         [  CtxIdxW-1:0] rr_q;
+
+  // ROUND-ROBIN PICK
+  logic         [  CtxIdxW-1:0] pick_idx;
+  logic                         pick_any;
+
+  always_comb begin
+    pick_idx = '0;
+    pick_any = 1'b0;
+    for (int k = 0; k < NumCtx; k++) begin
+      logic [  CtxIdxW:0] wrapped;
+      logic [CtxIdxW-1:0] cand;
+      wrapped = {1'b0, rr_q} + (CtxIdxW + 1)'(k);
+      cand = (wrapped >= (CtxIdxW + 1)'(NumCtx)) ? CtxIdxW'(wrapped - (CtxIdxW + 1)'(NumCtx)) :
+                                                     CtxIdxW'(wrapped);
+      if (!pick_any && win_issue_ready[cand]) begin
+        pick_any = 1'b1;
+        pick_idx = cand;
+      end
+    end
+  end
+
+  assign issue_win_take_valid = (state_q == StIdle) && pick_any;
+  assign issue_win_take_ctx   = pick_idx;
+
+  // ROUND INFO
+  logic                        info_rd_en;
+  logic [          InfoAw-1:0] info_rd_addr;
+  logic [SchedW+DeadlineW-1:0] info_rd_data;
+  logic [          SchedW-1:0] info_sched;
+  logic [       DeadlineW-1:0] info_stamp;
+
+  assign info_rd_en = (state_q == StRead) && (rd_count_q != job_q.rounds);
+  assign info_rd_addr = {job_q.ctx[CtxIdxW-1:0], slot_q + RingAddrW'(rd_count_q)};
+  assign {info_stamp, info_sched} = info_rd_data;
+
+  lbv_ram_1r1w #(
+      .Depth(NumCtx * (1 << RingAddrW)),
+      .Width(SchedW + DeadlineW)
+  ) u_info_ram (
+      .clk    (clk),
+      .wr_en  (ring_issue_info_wr_en),
+      .wr_addr(ring_issue_info_wr_addr),
+      .wr_data(ring_issue_info_wr_data),
+      .rd_en  (info_rd_en),
+      .rd_addr(info_rd_addr),
+      .rd_data(info_rd_data)
+  );
+
+  // BUILD
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q    <= StIdle;
+      job_q      <= '0;
+      slot_q     <= '0;
+      rd_count_q <= '0;
+      rd_pend_q  <= 1'b0;
+      rd_index_q <= '0;
+      stamp_q    <= '0;
+      rr_q       <= '0;
+    end else begin
+      rd_pend_q <= info_rd_en;
+      if (info_rd_en) begin
+        rd_count_q <= rd_count_q + 1'b1;
+        rd_index_q <= RoundIdxW'(rd_count_q);
+      end
+      if (rd_pend_q) begin
+        job_q.sched[rd_index_q] <= info_sched;
+        stamp_q <= info_stamp;
+      end
+
+      unique case (state_q)
+        StIdle: begin
+          if (pick_any) begin
+            job_q.ctx         <= CtxW'(pick_idx);
+            job_q.exp_tag     <= win_issue_tag;
+            job_q.win_seq     <= win_issue_seq;
+            job_q.first_round <= win_issue_start;
+            job_q.rounds      <= win_issue_rounds;
+            job_q.commit      <= win_issue_commit;
+            job_q.ring_base   <= win_issue_base;
+            job_q.bpr         <= win_issue_bpr;
+            job_q.flags       <= win_issue_flags;
+            job_q.deadline    <= '0;
+            job_q.sched       <= '0;
+            slot_q            <= win_issue_slot;
+            rd_count_q        <= '0;
+            stamp_q           <= ing_cycle;
+            rr_q              <= (pick_idx == CtxIdxW'(NumCtx - 1)) ? '0 : pick_idx + 1'b1;
+            // an aborted window needs no schedule IDs
+            state_q           <= win_issue_flags.aborted ? StSum : StRead;
+          end
+        end
+        StRead: begin
+          if (rd_pend_q && !info_rd_en) begin
+            state_q <= StSum;
+          end
+        end
+        StSum: begin
+          job_q.deadline <= stamp_q + regs_ing_cfg[job_q.ctx[CtxIdxW-1:0]].budget;
+          state_q        <= StOffer;
+        end
+        StOffer: begin
+          if (ing_sch_job_ready) begin
+            state_q <= StIdle;
+          end
+        end
+        default: state_q <= StIdle;
+      endcase
+    end
+  end
+
+  assign ing_sch_job_valid = (state_q == StOffer);
+  assign ing_sch_job = job_q;
+
+endmodule

@@ -1,0 +1,241 @@
+// Experiment and window bookkeeping of the syndrome ingest, one entry per context.
+module lbv_ingest_window
+  import lbv_pkg::*;
+#(
+    parameter  int unsigned NumCtx  = 8,
+    localparam int unsigned CtxIdxW = (NumCtx > 1) ? $clog2(NumCtx) : 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // updates from the ring writer (round, trunc and abort never meet)
+    input logic                 ring_win_round_valid,
+    input logic                 ring_win_trunc_valid,
+    input logic                 ring_win_abort_valid,
+    input logic [  CtxIdxW-1:0] ring_win_evt_ctx,
+    input logic                 ring_win_round_first,
+    input logic                 ring_win_round_final,
+    input logic [  ExpTagW-1:0] ring_win_round_tag,
+    input logic [RingAddrW-1:0] ring_win_round_base,
+    input logic [RingAddrW-1:0] ring_win_round_slot,
+    input logic [     BprW-1:0] ring_win_round_bpr,
+    input logic [RoundCntW-1:0] ring_win_round_rounds,
+    input logic [RoundCntW-1:0] ring_win_round_commit,
+    input logic                 ring_win_carry_done_valid,
+    input logic [  CtxIdxW-1:0] ring_win_carry_done_ctx,
+
+    // carry lookup
+    input  logic [  CtxIdxW-1:0] ring_win_qry_ctx,
+    input  logic [  ExpTagW-1:0] ring_win_qry_tag,
+    input  logic [   RoundW-1:0] ring_win_qry_round,
+    output logic                 win_ring_qry_live,
+    output logic                 win_ring_qry_in_range,
+    output logic                 win_ring_qry_present,
+    output logic                 win_ring_qry_ended,
+    output logic [          1:0] win_ring_qry_offset,
+    output logic [RingAddrW-1:0] win_ring_qry_base,
+    output logic [     BprW-1:0] win_ring_qry_bpr,
+
+    // windows to the job builder
+    output logic       [   NumCtx-1:0] win_issue_ready,
+    input  logic                       issue_win_take_valid,
+    input  logic       [  CtxIdxW-1:0] issue_win_take_ctx,
+    output logic       [  ExpTagW-1:0] win_issue_tag,
+    output logic       [     SeqW-1:0] win_issue_seq,
+    output logic       [   RoundW-1:0] win_issue_start,
+    output logic       [RoundCntW-1:0] win_issue_rounds,
+    output logic       [RoundCntW-1:0] win_issue_commit,
+    output logic       [RingAddrW-1:0] win_issue_base,
+    output logic       [RingAddrW-1:0] win_issue_slot,
+    output logic       [     BprW-1:0] win_issue_bpr,
+    output job_flags_t                 win_issue_flags,
+
+    output logic [NumCtx-1:0]           win_parse_exp_done,
+    output logic [NumCtx-1:0][SeqW-1:0] win_ing_seq
+);
+
+  // An experiment as far as it has arrived. The window cursor walks the older
+  // of the two entries, so a new experiment can arrive while the previous one
+  // still waits for carries.
+  typedef struct packed {
+    logic                 valid;
+    logic [ExpTagW-1:0]   tag;
+    logic [RoundW-1:0]    arrived;     // rounds in the ring since round 0
+    logic                 final_seen;
+    logic                 trunc;
+    logic                 aborted;
+    logic [RingAddrW-1:0] base;        // ring beat of round 0
+    logic [RingAddrW-1:0] slot;        // round-info slot of round 0
+    logic [BprW-1:0]      bpr;
+    logic [RoundCntW-1:0] rounds;      // W
+    logic [RoundCntW-1:0] commit;      // C
+  } exp_t;
+
+  exp_t [NumCtx-1:0][          1:0] exp_q;
+  logic [NumCtx-1:0]                arr_idx_q;
+  logic [NumCtx-1:0]                cur_idx_q;
+  logic [NumCtx-1:0][   RoundW-1:0] cur_start_q;
+  logic [NumCtx-1:0][RingAddrW-1:0] cur_base_q;
+  logic [NumCtx-1:0][RingAddrW-1:0] cur_slot_q;
+  logic [NumCtx-1:0]                cur_first_q;
+  logic [NumCtx-1:0]                carry_wait_q;
+  logic [NumCtx-1:0][     SeqW-1:0] seq_q;
+
+  // WINDOW FORMATION
+  exp_t [NumCtx-1:0]                cur_exp;
+  logic [NumCtx-1:0]                form_normal;
+  logic [NumCtx-1:0]                form_last;
+  logic [NumCtx-1:0]                exp_finished;
+  logic [NumCtx-1:0]                exp_switch;
+  logic [NumCtx-1:0][   RoundW-1:0] present;
+  logic [NumCtx-1:0][RoundCntW-1:0] win_rounds;
+  logic [NumCtx-1:0][RoundCntW-1:0] win_commit;
+
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      logic ended;
+      logic [RoundW-1:0] width;
+      cur_exp[c] = exp_q[c][cur_idx_q[c]];
+      present[c] = cur_exp[c].arrived - cur_start_q[c];
+      width = RoundW'(cur_exp[c].rounds);
+      ended = cur_exp[c].final_seen || cur_exp[c].trunc || cur_exp[c].aborted;
+
+      // a window of W rounds leaves unless its last round is the final round
+      form_normal[c] = (present[c] > width) || ((present[c] == width) && !cur_exp[c].final_seen);
+      form_last[c] = !form_normal[c] && (cur_exp[c].final_seen || cur_exp[c].trunc) &&
+                     (present[c] != '0);
+      exp_finished[c] = cur_exp[c].valid && ended && !form_normal[c] && !form_last[c];
+      exp_switch[c] = !cur_exp[c].valid && exp_q[c][!cur_idx_q[c]].valid;
+
+      win_rounds[c] = form_normal[c] ? cur_exp[c].rounds : RoundCntW'(present[c]);
+      win_commit[c] = form_normal[c] ? cur_exp[c].commit : RoundCntW'(present[c]);
+      win_issue_ready[c] = cur_exp[c].valid && (form_normal[c] || form_last[c]) &&
+                           (!carry_wait_q[c] || cur_exp[c].aborted);
+    end
+  end
+
+  // SELECTED WINDOW
+  logic [CtxIdxW-1:0] take_idx;
+  assign take_idx = issue_win_take_ctx;
+
+  always_comb begin
+    win_issue_tag             = cur_exp[take_idx].tag;
+    win_issue_seq             = seq_q[take_idx];
+    win_issue_start           = cur_start_q[take_idx];
+    win_issue_rounds          = win_rounds[take_idx];
+    win_issue_commit          = win_commit[take_idx];
+    win_issue_base            = cur_base_q[take_idx];
+    win_issue_slot            = cur_slot_q[take_idx];
+    win_issue_bpr             = cur_exp[take_idx].bpr;
+    win_issue_flags.aborted   = cur_exp[take_idx].aborted;
+    win_issue_flags.truncated = form_last[take_idx] && cur_exp[take_idx].trunc;
+    win_issue_flags.exp_first = cur_first_q[take_idx];
+    win_issue_flags.exp_last  = form_last[take_idx];
+  end
+
+  // CARRY LOOKUP
+  logic [CtxIdxW-1:0] qry_idx;
+  logic [ RoundW-1:0] qry_offset;
+  assign qry_idx = ring_win_qry_ctx;
+  assign qry_offset = ring_win_qry_round - cur_start_q[qry_idx];
+
+  assign win_ring_qry_live = carry_wait_q[qry_idx] && cur_exp[qry_idx].valid &&
+                             !cur_exp[qry_idx].aborted && (cur_exp[qry_idx].tag == ring_win_qry_tag);
+  assign win_ring_qry_in_range = (qry_offset < RoundW'(3));
+  assign win_ring_qry_present = (qry_offset < present[qry_idx]);
+  assign win_ring_qry_ended = cur_exp[qry_idx].final_seen || cur_exp[qry_idx].trunc ||
+                              cur_exp[qry_idx].aborted;
+  assign win_ring_qry_offset = qry_offset[1:0];
+  assign win_ring_qry_base = cur_base_q[qry_idx];
+  assign win_ring_qry_bpr = cur_exp[qry_idx].bpr;
+
+  // CONTEXT UPDATES
+  logic [CtxIdxW-1:0] evt_idx;
+  logic [CtxIdxW-1:0] done_idx;
+  assign evt_idx  = ring_win_evt_ctx;
+  assign done_idx = ring_win_carry_done_ctx;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      exp_q              <= '0;
+      arr_idx_q          <= '0;
+      cur_idx_q          <= '0;
+      cur_start_q        <= '0;
+      cur_base_q         <= '0;
+      cur_slot_q         <= '0;
+      cur_first_q        <= '0;
+      carry_wait_q       <= '0;
+      seq_q              <= '0;
+      win_parse_exp_done <= '0;
+    end else begin
+      for (int c = 0; c < NumCtx; c++) begin
+        logic take;
+        logic evt_here;
+        take = issue_win_take_valid && (take_idx == CtxIdxW'(c));
+        evt_here = (evt_idx == CtxIdxW'(c));
+        win_parse_exp_done[c] <= 1'b0;
+
+        // cursor
+        if (exp_switch[c]) begin
+          cur_idx_q[c]    <= !cur_idx_q[c];
+          cur_start_q[c]  <= '0;
+          cur_base_q[c]   <= exp_q[c][!cur_idx_q[c]].base;
+          cur_slot_q[c]   <= exp_q[c][!cur_idx_q[c]].slot;
+          cur_first_q[c]  <= 1'b1;
+          carry_wait_q[c] <= 1'b0;
+        end else if (exp_finished[c]) begin
+          exp_q[c][cur_idx_q[c]].valid <= 1'b0;
+          win_parse_exp_done[c] <= 1'b1;
+        end else if (take) begin
+          cur_start_q[c]  <= cur_start_q[c] + RoundW'(win_commit[c]);
+          cur_base_q[c]   <= cur_base_q[c] + RingAddrW'(win_commit[c] * cur_exp[c].bpr);
+          cur_slot_q[c]   <= cur_slot_q[c] + RingAddrW'(win_commit[c]);
+          cur_first_q[c]  <= 1'b0;
+          seq_q[c]        <= seq_q[c] + 1'b1;
+          carry_wait_q[c] <= !form_last[c] && !cur_exp[c].aborted;
+        end
+
+        if (ring_win_carry_done_valid && (done_idx == CtxIdxW'(c))) begin
+          carry_wait_q[c] <= 1'b0;
+        end
+
+        // arrivals
+        if (ring_win_round_valid && evt_here) begin
+          if (ring_win_round_first) begin
+            arr_idx_q[c] <= !arr_idx_q[c];
+            exp_q[c][!arr_idx_q[c]] <= '{
+                valid: 1'b1,
+                tag: ring_win_round_tag,
+                arrived: RoundW'(1),
+                final_seen: ring_win_round_final,
+                trunc: 1'b0,
+                aborted: 1'b0,
+                base: ring_win_round_base,
+                slot: ring_win_round_slot,
+                bpr: ring_win_round_bpr,
+                rounds: ring_win_round_rounds,
+                commit: ring_win_round_commit
+            };
+          end else begin
+            exp_q[c][arr_idx_q[c]].arrived <= exp_q[c][arr_idx_q[c]].arrived + 1'b1;
+            exp_q[c][arr_idx_q[c]].final_seen <= ring_win_round_final;
+          end
+        end
+        if (ring_win_trunc_valid && evt_here) begin
+          exp_q[c][arr_idx_q[c]].trunc <= 1'b1;
+        end
+
+        // An abort marks both entries, so every window already formed leaves
+        // flagged aborted and no carry is awaited.
+        if (ring_win_abort_valid && evt_here) begin
+          exp_q[c][0].aborted <= 1'b1;
+          exp_q[c][1].aborted <= 1'b1;
+          carry_wait_q[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign win_ing_seq = seq_q;
+
+endmodule
