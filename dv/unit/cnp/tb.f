@@ -1,0 +1,5 @@
+rtl/lbv_pkg.sv
+rtl/lbv_ram_1r1w.sv
+rtl/lbv_cnp.sv
+rtl/checkers/lbv_cnp_chk.sv
+dv/unit/cnp/tb_cnp.sv
