@@ -23,7 +23,7 @@ CFLAGS_MODEL := -std=c99 -O2 -Wall -Wextra
 UNIT_TESTS := $(sort $(notdir $(patsubst %/tb.f,%,$(wildcard dv/unit/*/tb.f))))
 TOP_TESTS := $(shell test -f dv/tests/top_tests.txt && grep -v '^\#' dv/tests/top_tests.txt | grep -v '^ *$$' | tr ' ' '%')
 
-.PHONY: all lint test elab unit top model-selftest gen-selftest cases model clean help
+.PHONY: all lint test elab unit top model-selftest gen-selftest cases model ler clean help
 
 all: lint test elab
 
@@ -103,6 +103,23 @@ $(foreach t,$(TOP_TESTS),$(eval $(call top_rule,$(t))))
 
 cases:
 	$(PYTHON) dv/gen/make_cases.py
+
+$(BUILD)/model/bp_double: dv/model/bp_double.c $(MODEL_LIB)
+	gcc $(CFLAGS_MODEL) -DLBVM_MAIN -o $@ $< $(MODEL_LIB) -lm
+
+# Logical failures of the fixed-point model against double-precision BP,
+# 10,000 windows of the bivariate-bicycle code; the target is 15% relative.
+ler: $(BUILD)/model/lbvm_run $(BUILD)/model/bp_double
+	@mkdir -p $(BUILD)/ler
+	test -f $(BUILD)/ler/bb72_logical/stream.txt || $(PYTHON) dv/gen/make_cases.py --large --out $(BUILD)/ler
+	$(BUILD)/model/lbvm_run -q -t $(BUILD)/ler/bb72_logical | tee $(BUILD)/ler/fixed.txt
+	$(BUILD)/model/bp_double -q -t $(BUILD)/ler/bb72_logical | tee $(BUILD)/ler/double.txt
+	@fixed=$$(sed -n 's/.*logical_failures \([0-9]*\).*/\1/p' $(BUILD)/ler/fixed.txt); \
+	 double=$$(sed -n 's/.*logical_failures \([0-9]*\).*/\1/p' $(BUILD)/ler/double.txt); \
+	 test -n "$$fixed" -a -n "$$double" -a "$$double" -gt 0 || { echo "ler: no failure counts"; exit 1; }; \
+	 echo "logical failures: fixed point $$fixed, double $$double"; \
+	 awk -v f=$$fixed -v d=$$double 'BEGIN { r = (f - d) / d; if (r < 0) r = -r; \
+	   printf "relative difference %.1f%% (target at most 15%%)\n", 100 * r; exit (r > 0.15) }'
 
 # Murphi models, outside CI (Debian package rumur)
 MURPHI_MODELS := pipeline window
