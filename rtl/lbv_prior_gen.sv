@@ -1,0 +1,409 @@
+// Prior generator: walks a window's column blocks and fills one half of the prior buffer.
+module lbv_prior_gen
+  import lbv_pkg::*;
+#(
+    parameter int unsigned NumCtx = 8,
+    parameter int unsigned SlotWords = 160,
+    parameter int unsigned MechEntries = 32768
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // start and done
+    input  logic sch_pg_start_valid,
+    output logic sch_pg_start_ready,
+    /* verilator lint_off UNUSEDSIGNAL */  // the job travels whole, its layout fields are taken
+    input  job_t sch_pg_start_job,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic sch_pg_start_half,
+    output logic pg_sch_done,
+    output logic pg_sch_done_parity,
+
+    // configuration and tables
+    input ctx_cfg_t  [      NumCtx-1:0] regs_pg_cfg,
+    input tmpl_dir_t [MaxTemplates-1:0] regs_pg_tmpl,
+    /* verilator lint_off UNUSEDSIGNAL */  // taken by the idle mechanism, not built yet
+    input logic      [             3:0] regs_pg_pwl_shift,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                         regs_all_tbl_valid,
+    input tbl_wr_t                      regs_all_tbl,
+
+    // prior reads for the load sweep
+    input  logic                eng_pg_rd_en,
+    input  logic                eng_pg_rd_half,
+    /* verilator lint_off UNUSEDSIGNAL */  // words at or beyond SlotWords are never read
+    input  logic [   WordW-1:0] eng_pg_rd_word,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output llr_t [NumBanks-1:0] pg_eng_rd_prior,
+
+    // mechanism parity errors
+    output logic        pg_regs_parity_valid,
+    output logic [15:0] pg_regs_parity_entry
+);
+
+  localparam int unsigned Groups = NumBanks / PriorLanes;  // 8 lane groups per word
+  localparam int unsigned GroupW = $clog2(Groups);
+  localparam int unsigned LaneW = $clog2(PriorLanes);
+  localparam int unsigned MechRows = MechEntries / PriorLanes;
+  localparam int unsigned MechAddrW = $clog2(MechRows);
+  localparam int unsigned MechDataW = 2 * 32 + 2;
+  localparam int unsigned MechBits = $bits(mech_entry_t);
+  localparam int unsigned SlotAddrW = (SlotWords > 1) ? $clog2(SlotWords) : 1;
+
+  typedef struct packed {
+    logic        parity_high;
+    logic        parity_low;
+    logic [7:0]  high;         // bits 39:32 of the entry
+    logic [31:0] low;
+  } mech_word_t;
+
+  localparam int unsigned MechWordW = $bits(mech_word_t);
+
+  // MECHANISM TABLE WRITES
+  logic       [         31:0] tbl_low_q;
+  logic                       tbl_low_parity_q;
+  logic                       tbl_mech;
+  logic                       tbl_store;
+  logic       [MechAddrW-1:0] tbl_row;
+  logic       [    LaneW-1:0] tbl_lane;
+  mech_word_t                 tbl_word;
+
+  assign tbl_mech = regs_all_tbl_valid && (regs_all_tbl.table_id == TblMech) &&
+      (regs_all_tbl.entry < 16'(MechEntries));
+  assign tbl_store = tbl_mech && regs_all_tbl.last;
+  assign tbl_row = MechAddrW'(regs_all_tbl.entry >> LaneW);
+  assign tbl_lane = regs_all_tbl.entry[LaneW-1:0];
+
+  always_ff @(posedge clk) begin
+    if (tbl_mech && (regs_all_tbl.word == 7'd0)) begin
+      tbl_low_q        <= regs_all_tbl.data;
+      tbl_low_parity_q <= regs_all_tbl.parity;
+    end
+  end
+
+  // Bits 31:8 of word 1 are dropped, so they are folded out of its parity bit.
+  assign tbl_word = '{
+          parity_high: regs_all_tbl.parity ^ (^regs_all_tbl.data[31:8]),
+          parity_low: tbl_low_parity_q,
+          high: regs_all_tbl.data[7:0],
+          low: tbl_low_q
+      };
+
+  // JOB STATE
+  logic                          busy_q;
+  logic                          start_take;
+  logic                          half_q;
+  logic [NumPositions*TmplW-1:0] pos_map_q;
+  logic [         RoundCntW-1:0] rounds_q;
+  logic                          exp_first_q;
+  logic                          exp_last_q;
+  logic                          parity_seen_q;
+
+  assign sch_pg_start_ready = !busy_q;
+  assign start_take = sch_pg_start_valid && sch_pg_start_ready;
+
+  always_ff @(posedge clk) begin
+    if (start_take) begin
+      half_q      <= sch_pg_start_half;
+      pos_map_q   <= regs_pg_cfg[sch_pg_start_job.ctx].pos_map;
+      rounds_q    <= sch_pg_start_job.rounds;
+      exp_first_q <= sch_pg_start_job.flags.exp_first;
+      exp_last_q  <= sch_pg_start_job.flags.exp_last;
+    end
+  end
+
+  // ROUND LOOKAHEAD
+  // The template of the next round is fetched while the current one issues, so rounds follow
+  // each other without a gap (a round issues for at least eight cycles).
+  logic      [RoundCntW-1:0] look_round_q;
+  logic                      next_valid_q;
+  logic      [    WordW-1:0] next_words_q;
+  logic      [MechAddrW-1:0] next_row_q;
+  logic                      look;
+  logic                      next_take;
+  /* verilator lint_off UNUSEDSIGNAL */  // block size and column base only
+  tmpl_dir_t                 look_tmpl;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign look_tmpl = regs_pg_tmpl[pos_template(
+      pos_map_q, round_position(RoundIdxW'(look_round_q), rounds_q, exp_first_q, exp_last_q)
+  )];
+  assign look = busy_q && (look_round_q < rounds_q) && (!next_valid_q || next_take);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      look_round_q <= '0;
+    end else if (start_take || look) begin
+      look_round_q <= start_take ? '0 : look_round_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_valid_q <= 1'b0;
+    end else if (start_take || look || next_take) begin
+      next_valid_q <= !start_take && look;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (look) begin
+      next_words_q <= look_tmpl.words;
+      next_row_q   <= MechAddrW'(look_tmpl.col_base >> LaneW);
+    end
+  end
+
+  // ADDRESS WALK
+  logic                 cur_valid_q;
+  logic [    WordW-1:0] cur_words_q;
+  logic [MechAddrW-1:0] cur_row_q;  // mechanism row of the current word, group 0
+  logic [    WordW-1:0] cur_word_q;
+  logic [   GroupW-1:0] group_q;
+  logic [    WordW-1:0] buf_word_q;
+  logic                 room;
+  logic                 issue;
+  logic                 word_end;
+  logic                 round_end;
+  logic                 walk_pending;
+
+  assign room = buf_word_q < WordW'(SlotWords);
+  assign issue = busy_q && cur_valid_q && room;
+  assign word_end = issue && (group_q == GroupW'(Groups - 1));
+  assign round_end = word_end && (cur_word_q == cur_words_q - 1'b1);
+  assign next_take = busy_q && next_valid_q && (!cur_valid_q || round_end);
+  assign walk_pending = room && (cur_valid_q || next_valid_q || (look_round_q < rounds_q));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur_valid_q <= 1'b0;
+    end else if (start_take || next_take || round_end) begin
+      cur_valid_q <= !start_take && next_take && (next_words_q != '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (next_take) begin
+      cur_words_q <= next_words_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (next_take || word_end) begin
+      cur_row_q <= next_take ? next_row_q : cur_row_q + MechAddrW'(Groups);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (next_take || word_end) begin
+      cur_word_q <= next_take ? '0 : cur_word_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_q <= '0;
+    end else if (start_take || issue) begin
+      group_q <= start_take ? '0 : group_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buf_word_q <= '0;
+    end else if (start_take || word_end) begin
+      buf_word_q <= start_take ? '0 : buf_word_q + 1'b1;
+    end
+  end
+
+  // MECHANISM READ (stage 0 address, stage 1 data)
+  logic [MechAddrW-1:0] rd_row;
+  mech_word_t [PriorLanes-1:0] rd_word;
+
+  assign rd_row = cur_row_q + MechAddrW'(group_q);
+
+  for (genvar l = 0; l < PriorLanes; l++) begin : g_mech
+    lbv_ram_1r1w #(
+        .Depth(MechRows),
+        .Width(MechWordW)
+    ) u_mech_ram (
+        .clk    (clk),
+        .wr_en  (tbl_store && (tbl_lane == LaneW'(l))),
+        .wr_addr(tbl_row),
+        .wr_data(tbl_word),
+        .rd_en  (issue),
+        .rd_addr(rd_row),
+        .rd_data(rd_word[l])
+    );
+  end : g_mech
+
+  // PIPELINE CONTROL
+  // Stage 1 has the RAM data, stage 2 the decoded mechanisms, stages 3 to 5 the merge lanes.
+  localparam int unsigned Stages = 5;
+
+  typedef struct packed {
+    logic [WordW-1:0]  word;
+    logic [GroupW-1:0] group;
+  } fill_meta_t;
+
+  logic       [     Stages:1] stage_valid_q;
+  fill_meta_t [     Stages:1] stage_meta_q;
+  logic       [MechAddrW-1:0] stage1_row_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_valid_q <= '0;
+    end else if (issue || (stage_valid_q != '0)) begin
+      stage_valid_q <= {stage_valid_q[Stages-1:1], issue};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      stage_meta_q[1] <= '{word: buf_word_q, group: group_q};
+      stage1_row_q    <= rd_row;
+    end
+  end
+
+  for (genvar s = 2; s <= Stages; s++) begin : g_meta
+    always_ff @(posedge clk) begin
+      if (stage_valid_q[s-1]) begin
+        stage_meta_q[s] <= stage_meta_q[s-1];
+      end
+    end
+  end : g_meta
+
+  // DECODE AND PARITY CHECK (stage 1 to 2)
+  // Idle and transport mechanisms are skipped until the schedule tables are built; the lanes
+  // take their LLRs through the same valid and value inputs.
+  logic [PriorLanes-1:0]                 parity_bad;
+  logic [PriorLanes-1:0][MechPerCol-1:0] mech_valid_q;
+  llr_t [PriorLanes-1:0][MechPerCol-1:0] mech_llr_q;
+  logic                                  parity_valid_q;
+  logic [          15:0]                 parity_entry_q;
+  logic [     LaneW-1:0]                 parity_lane;
+
+  for (genvar l = 0; l < PriorLanes; l++) begin : g_decode
+    mech_entry_t entry;
+    assign entry = mech_entry_t'(MechBits'({rd_word[l].high, rd_word[l].low}));
+    assign parity_bad[l] = ((^rd_word[l].low) != rd_word[l].parity_low) ||
+        ((^rd_word[l].high) != rd_word[l].parity_high);
+
+    for (genvar m = 0; m < MechPerCol; m++) begin : g_mech_decode
+      logic static_kind;
+      llr_t static_llr;
+      assign static_kind = (entry.mech[m].kind == MechStatic);
+      assign static_llr = (entry.mech[m].arg == 8'h80) ? -llr_t'(LlrMax) : llr_t'(entry.mech[m].arg);
+
+      always_ff @(posedge clk) begin
+        if (stage_valid_q[1]) begin
+          mech_valid_q[l][m] <= static_kind;
+          mech_llr_q[l][m]   <= static_llr;
+        end
+      end
+    end : g_mech_decode
+  end : g_decode
+
+  always_comb begin
+    parity_lane = '0;
+    for (int l = PriorLanes - 1; l >= 0; l--) begin
+      if (parity_bad[l]) begin
+        parity_lane = LaneW'(l);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parity_valid_q <= 1'b0;
+    end else if (stage_valid_q[1] || parity_valid_q) begin
+      parity_valid_q <= stage_valid_q[1] && (parity_bad != '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage_valid_q[1]) begin
+      parity_entry_q <= 16'({stage1_row_q, parity_lane});
+    end
+  end
+
+  assign pg_regs_parity_valid = parity_valid_q;
+  assign pg_regs_parity_entry = parity_entry_q;
+
+  // MERGE LANES (stages 3 to 5)
+  llr_t [PriorLanes-1:0] prior;
+
+  for (genvar l = 0; l < PriorLanes; l++) begin : g_lane
+    lbv_prior_gen_lane u_lane (
+        .clk       (clk),
+        .stage_en  (stage_valid_q[4:2]),
+        .mech_valid(mech_valid_q[l]),
+        .mech_llr  (mech_llr_q[l]),
+        .prior     (prior[l])
+    );
+  end : g_lane
+
+  // PRIOR BUFFER
+  // Two physically separate halves, each of eight tiles holding 16 banks.
+  logic                                        rd_half_q;
+  logic [1:0][Groups-1:0][PriorLanes*LlrW-1:0] tile_rd;
+
+  for (genvar h = 0; h < 2; h++) begin : g_half
+    for (genvar g = 0; g < Groups; g++) begin : g_tile
+      lbv_ram_1r1w #(
+          .Depth(SlotWords),
+          .Width(PriorLanes * LlrW)
+      ) u_tile (
+          .clk(clk),
+          .wr_en  (stage_valid_q[Stages] && (half_q == 1'(h)) &&
+                   (stage_meta_q[Stages].group == GroupW'(g))),
+          .wr_addr(SlotAddrW'(stage_meta_q[Stages].word)),
+          .wr_data(prior),
+          .rd_en(eng_pg_rd_en && (eng_pg_rd_half == 1'(h))),
+          .rd_addr(SlotAddrW'(eng_pg_rd_word)),
+          .rd_data(tile_rd[h][g])
+      );
+    end : g_tile
+  end : g_half
+
+  always_ff @(posedge clk) begin
+    if (eng_pg_rd_en) begin
+      rd_half_q <= eng_pg_rd_half;
+    end
+  end
+
+  assign pg_eng_rd_prior = tile_rd[rd_half_q];
+
+  // DONE
+  logic done_q;
+  logic finish;
+
+  assign finish = busy_q && !start_take && !walk_pending && (stage_valid_q == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q <= 1'b0;
+    end else if (start_take || finish) begin
+      busy_q <= start_take;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_q <= 1'b0;
+    end else if (finish || done_q) begin
+      done_q <= finish;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parity_seen_q <= 1'b0;
+    end else if (start_take || parity_valid_q) begin
+      parity_seen_q <= !start_take;
+    end
+  end
+
+  assign pg_sch_done = done_q;
+  assign pg_sch_done_parity = parity_seen_q;
+
+endmodule
