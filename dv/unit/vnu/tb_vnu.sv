@@ -1,0 +1,686 @@
+// Posterior banks and VNU against a slot-level model of the memory term, the lanes and the sweep.
+module tb_vnu;
+  import lbv_pkg::*;
+
+  localparam int unsigned SlotWords = 24;
+  localparam int unsigned Lat = LatPipe;
+  localparam int unsigned Watchdog = 20000;
+  localparam int unsigned EntryWords = 33;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  // DUT SIGNALS
+  logic                                  tbl_valid;
+  tbl_wr_t                               tbl;
+  logic                                  leg_start;
+  logic        [    LegW-1:0]            leg;
+  logic                                  parity_event;
+  logic        [        15:0]            parity_entry;
+  logic                                  rd_valid;
+  bank_addr_t  [NumBanks-1:0]            rd_bank;
+  logic                                  first_iter;
+  logic                                  iter_parity;
+  lane_rd_t    [NumBanks-1:0]            rdn_bank;
+  logic                                  cnp_valid;
+  post_t       [NumLanes-1:0]            cnp_q;
+  llr_t        [NumLanes-1:0]            cnp_r;
+  logic        [NumLanes-1:0]            cnp_lane_valid;
+  logic        [NumLanes-1:0]            cnp_sign;
+  lane_wr_t    [NumLanes-1:0]            wnb_lane;
+  logic        [NumLanes-1:0]            conv_flip;
+  logic                                  wr_valid;
+  logic                                  wr_kill;
+  logic                                  wr_tag;
+  bank_addr_t  [NumBanks-1:0]            wr_bank;
+  post_t       [NumBanks-1:0]            wr_post;
+  logic                                  sweep_start;
+  logic        [     WordW:0]            export_words;
+  logic                                  export_zero;
+  logic        [         1:0]            export_sol;
+  logic        [     WordW:0]            load_words;
+  logic                                  load_half;
+  logic                                  sweep_done;
+  logic signed [ WeightW-1:0]            weight;
+  logic                                  pg_rd_en;
+  logic                                  pg_rd_half;
+  logic        [   WordW-1:0]            pg_rd_word;
+  llr_t        [NumBanks-1:0]            pg_prior;
+  logic                                  sol_wr_en;
+  logic        [         1:0]            sol_wr_buf;
+  logic        [   WordW-1:0]            sol_wr_word;
+  logic        [NumBanks-1:0]            sol_wr_bits;
+  logic        [NumBanks-1:0]            pm_rd_en;
+  logic        [NumBanks-1:0][WordW-1:0] pm_rd_word;
+  post_word_t  [NumBanks-1:0]            pm_rd_data;
+  logic        [NumBanks-1:0]            pm_wr_en;
+  logic        [NumBanks-1:0][WordW-1:0] pm_wr_word;
+  post_word_t  [NumBanks-1:0]            pm_wr_data;
+  gamma_t      [NumBanks-1:0]            gamma_norelay;
+  logic                                  parity_event_norelay;
+  logic        [        15:0]            parity_entry_norelay;
+
+  lbv_post_mem #(
+      .SlotWords(SlotWords)
+  ) u_post_mem (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .vnu_pm_rd_en  (pm_rd_en),
+      .vnu_pm_rd_word(pm_rd_word),
+      .pm_vnu_rd_data(pm_rd_data),
+      .vnu_pm_wr_en  (pm_wr_en),
+      .vnu_pm_wr_word(pm_wr_word),
+      .vnu_pm_wr_data(pm_wr_data)
+  );
+
+  lbv_vnu #(
+      .SlotWords(SlotWords),
+      .HasRelay (1'b1)
+  ) u_vnu (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .regs_all_tbl_valid  (tbl_valid),
+      .regs_all_tbl        (tbl),
+      .eng_vnu_leg_start   (leg_start),
+      .eng_vnu_leg         (leg),
+      .vnu_eng_parity_event(parity_event),
+      .vnu_eng_parity_entry(parity_entry),
+      .eng_vnu_rd_valid    (rd_valid),
+      .eng_vnu_rd_bank     (rd_bank),
+      .eng_vnu_first_iter  (first_iter),
+      .eng_vnu_iter_parity (iter_parity),
+      .vnu_rdn_bank        (rdn_bank),
+      .cnp_vnu_valid       (cnp_valid),
+      .cnp_vnu_q           (cnp_q),
+      .cnp_vnu_r           (cnp_r),
+      .cnp_vnu_lane_valid  (cnp_lane_valid),
+      .cnp_vnu_sign        (cnp_sign),
+      .vnu_wnb_lane        (wnb_lane),
+      .vnu_conv_flip       (conv_flip),
+      .eng_vnu_wr_valid    (wr_valid),
+      .eng_vnu_wr_kill     (wr_kill),
+      .eng_vnu_wr_tag      (wr_tag),
+      .eng_vnu_wr_bank     (wr_bank),
+      .eng_vnu_wr_post     (wr_post),
+      .eng_vnu_sweep_start (sweep_start),
+      .eng_vnu_export_words(export_words),
+      .eng_vnu_export_zero (export_zero),
+      .eng_vnu_export_sol  (export_sol),
+      .eng_vnu_load_words  (load_words),
+      .eng_vnu_load_half   (load_half),
+      .vnu_eng_sweep_done  (sweep_done),
+      .vnu_eng_weight      (weight),
+      .vnu_pg_rd_en        (pg_rd_en),
+      .vnu_pg_rd_half      (pg_rd_half),
+      .vnu_pg_rd_word      (pg_rd_word),
+      .pg_vnu_rd_prior     (pg_prior),
+      .vnu_sol_wr_en       (sol_wr_en),
+      .vnu_sol_wr_buf      (sol_wr_buf),
+      .vnu_sol_wr_word     (sol_wr_word),
+      .vnu_sol_wr_bits     (sol_wr_bits),
+      .vnu_pm_rd_en        (pm_rd_en),
+      .vnu_pm_rd_word      (pm_rd_word),
+      .pm_vnu_rd_data      (pm_rd_data),
+      .vnu_pm_wr_en        (pm_wr_en),
+      .vnu_pm_wr_word      (pm_wr_word),
+      .vnu_pm_wr_data      (pm_wr_data)
+  );
+
+  // A build without the relay keeps leg entry 0 only.
+  lbv_vnu_legs #(
+      .HasRelay(1'b0)
+  ) u_legs_norelay (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .regs_all_tbl_valid  (tbl_valid),
+      .regs_all_tbl        (tbl),
+      .eng_vnu_leg_start   (leg_start),
+      .eng_vnu_leg         (leg),
+      .legs_vnu_gamma      (gamma_norelay),
+      .vnu_eng_parity_event(parity_event_norelay),
+      .vnu_eng_parity_entry(parity_entry_norelay)
+  );
+
+  // MODEL STATE
+  int model_post  [NumBanks] [SlotWords];
+  int model_memory[NumBanks] [SlotWords];
+  bit model_tag   [NumBanks] [SlotWords];
+  bit model_known [NumBanks] [SlotWords];
+  int busy_until  [NumBanks] [SlotWords];
+  int gamma_table [ MaxLegs] [ NumBanks];
+  bit gamma_bad   [ MaxLegs];
+  int prior_table [       2] [SlotWords] [NumBanks];
+  int run_gamma   [NumBanks];
+  int run_leg;
+
+  typedef struct {
+    bit valid;
+    bit bank_valid[NumBanks];
+    int word[NumBanks];
+    int expect_post[NumBanks];
+    bit expect_sign[NumBanks];
+    int new_post[NumBanks];
+    bit kill;
+    bit tag;
+  } record_t;
+
+  record_t issued[int];  // by issue cycle
+  int cycle;
+  int errors;
+  int active_words;
+  int checked_reads;
+  int checked_lanes;
+  int checked_exports;
+  int forwarded_reads;
+  int applied_terms;
+  int parity_events;
+
+  // lane expectations for the next cycle
+  bit lane_pending;
+  bit lane_valid_exp[NumLanes];
+  int lane_post_exp[NumLanes];
+  bit lane_flip_exp[NumLanes];
+
+  // sweep expectations
+  typedef struct {
+    int word;
+    int buffer;
+    logic [NumBanks-1:0] bits;
+  } export_t;
+  export_t export_queue   [$];
+  int      sweeps_started;
+  int      sweeps_done;
+  bit      prior_request;
+  int      prior_half_q;
+  int      prior_word_q;
+
+  // ARITHMETIC OF THE SPECIFICATION
+  function automatic int sat(input int value, input int limit);
+    if (value > limit) return limit;
+    if (value < -limit) return -limit;
+    return value;
+  endfunction
+
+  function automatic int floor_div32(input int value);
+    if (value >= 0) return value / 32;
+    return -((-value + 31) / 32);
+  endfunction
+
+  function automatic int signed_bits(input int value, input int width);
+    int result;
+    result = value & ((1 << width) - 1);
+    if (result >= (1 << (width - 1))) result -= (1 << width);
+    return result;
+  endfunction
+
+  // TABLE BUS
+  task automatic table_word(input int entry, input int word, input logic [31:0] data,
+                            input bit corrupt = 1'b0);
+    tbl_valid = 1'b1;
+    tbl.table_id = TblLeg;
+    tbl.entry = 16'(entry);
+    tbl.word = 7'(word);
+    tbl.last = (word == EntryWords - 1);
+    tbl.data = data;
+    tbl.parity = (^data) ^ corrupt;
+    @(posedge clk);
+    #1;
+    tbl_valid = 1'b0;
+  endtask
+
+  function automatic logic [31:0] gamma_word(input int gammas[NumBanks], input int k,
+                                             input bit junk);
+    logic [31:0] data;
+    data = '0;
+    for (int i = 0; i < 4; i++) begin
+      data[8*i+:6] = 6'(gammas[4*k+i]);
+      if (junk) data[8*i+6+:2] = 2'($urandom);
+    end
+    return data;
+  endfunction
+
+  task automatic write_entry(input int entry, input int gammas[NumBanks], input int bad_word = -1,
+                             input int stop_after = EntryWords);
+    for (int k = 0; k < EntryWords && k < stop_after; k++) begin
+      if (k < 32) table_word(entry, k, gamma_word(gammas, k, k % 3 == 1), k == bad_word);
+      else table_word(entry, k, 32'd7);
+    end
+  endtask
+
+  function automatic void random_gammas(output int gammas[NumBanks]);
+    for (int b = 0; b < NumBanks; b++) begin
+      case ($urandom_range(
+          5, 0
+      ))
+        0: gammas[b] = -32;
+        1: gammas[b] = 31;
+        default: gammas[b] = signed_bits($urandom, 6);
+      endcase
+    end
+  endfunction
+
+  // PIPELINE DRIVER
+  // Each cycle: write-back of the record issued Lat cycles ago, then a new
+  // record whose slots are free or are written in this very cycle.
+  task automatic drive_cycle(input bit allow_issue, input bit first, input bit parity);
+    record_t wb;
+    record_t rec;
+    bit has_wb;
+
+    has_wb   = issued.exists(cycle - Lat) && issued[cycle-Lat].valid;
+    wr_valid = 1'b0;
+    wr_kill  = 1'b0;
+    wr_tag   = 1'b0;
+    for (int b = 0; b < NumBanks; b++) begin
+      wr_bank[b] = '0;
+      wr_post[b] = '0;
+    end
+    if (has_wb) begin
+      wb = issued[cycle-Lat];
+      wr_valid = 1'b1;
+      wr_kill = wb.kill;
+      wr_tag = wb.tag;
+      for (int b = 0; b < NumBanks; b++) begin
+        wr_bank[b].valid = wb.bank_valid[b];
+        wr_bank[b].word = WordW'(wb.word[b]);
+        wr_post[b] = PostW'(wb.new_post[b]);
+        if (wb.bank_valid[b] && !wb.kill) begin
+          model_post[b][wb.word[b]] = wb.new_post[b];
+          model_tag[b][wb.word[b]]  = wb.tag;
+        end
+      end
+    end
+    if (issued.exists(cycle - Lat)) issued.delete(cycle - Lat);
+
+    rec.valid = allow_issue && ($urandom_range(9, 0) < 8);
+    rec.kill = ($urandom_range(15, 0) == 0);
+    rec.tag = parity;
+    rd_valid = rec.valid;
+    first_iter = first;
+    iter_parity = parity;
+    for (int b = 0; b < NumBanks; b++) begin
+      int w;
+      int tries;
+      rec.bank_valid[b] = 1'b0;
+      rec.word[b] = 0;
+      rec.new_post[b] = 0;
+      rec.expect_post[b] = 0;
+      rec.expect_sign[b] = 1'b0;
+      if (rec.valid && $urandom_range(3, 0) != 0) begin
+        if (has_wb && wb.bank_valid[b] && $urandom_range(3, 0) == 0) begin
+          w = wb.word[b];
+        end else begin
+          w = -1;
+          for (tries = 0; tries < 8 && w < 0; tries++) begin
+            int c;
+            c = $urandom_range(active_words - 1, 0);
+            if (busy_until[b][c] <= cycle) w = c;
+          end
+        end
+        if (w >= 0 && model_known[b][w]) begin
+          int p;
+          int m;
+          int g;
+          rec.bank_valid[b] = 1'b1;
+          rec.word[b] = w;
+          busy_until[b][w] = cycle + Lat;
+          if (has_wb && wb.bank_valid[b] && wb.word[b] == w) forwarded_reads++;
+          p = model_post[b][w];
+          m = model_memory[b][w];
+          rec.expect_sign[b] = (p < 0);
+          rec.expect_post[b] = p;
+          if (!first && model_tag[b][w] != parity) begin
+            g = floor_div32(run_gamma[b] * p);
+            rec.expect_post[b] = sat(p - m + g, 511);
+            model_memory[b][w] = g;
+            applied_terms++;
+          end
+          case ($urandom_range(
+              4, 0
+          ))
+            0: rec.new_post[b] = 511;
+            1: rec.new_post[b] = -511;
+            default: rec.new_post[b] = $urandom_range(1022, 0) - 511;
+          endcase
+        end
+      end
+      rd_bank[b].valid = rec.bank_valid[b];
+      rd_bank[b].word =
+          WordW'(rec.bank_valid[b] ? rec.word[b] : $urandom_range(active_words - 1, 0));
+    end
+    issued[cycle] = rec;
+  endtask
+
+  task automatic drive_lanes(input bit enable);
+    cnp_valid = enable && ($urandom_range(3, 0) != 0);
+    for (int l = 0; l < NumLanes; l++) begin
+      int q;
+      int r;
+      bit s;
+      bit lv;
+      case ($urandom_range(
+          5, 0
+      ))
+        0: q = 511;
+        1: q = -511;
+        default: q = $urandom_range(1022, 0) - 511;
+      endcase
+      case ($urandom_range(
+          4, 0
+      ))
+        0: r = 127;
+        1: r = -127;
+        default: r = $urandom_range(254, 0) - 127;
+      endcase
+      s = 1'($urandom);
+      lv = ($urandom_range(4, 0) != 0);
+      cnp_q[l] = PostW'(q);
+      cnp_r[l] = LlrW'(r);
+      cnp_sign[l] = s;
+      cnp_lane_valid[l] = lv;
+      lane_valid_exp[l] = lv;
+      lane_post_exp[l] = sat(q + r, 511);
+      lane_flip_exp[l] = lv && ((sat(q + r, 511) < 0) != s);
+    end
+    lane_pending = cnp_valid;
+  endtask
+
+  // CHECKS AFTER EACH CLOCK EDGE
+  task automatic check_outputs();
+    if (issued.exists(cycle - 3) && issued[cycle-3].valid) begin
+      record_t rec;
+      rec = issued[cycle-3];
+      for (int b = 0; b < NumBanks; b++) begin
+        if (rdn_bank[b].valid !== rec.bank_valid[b]) begin
+          errors++;
+          $error("cycle %0d bank %0d: valid %b expected %b", cycle, b, rdn_bank[b].valid,
+                 rec.bank_valid[b]);
+        end else if (rec.bank_valid[b]) begin
+          if (rdn_bank[b].post !== PostW'(rec.expect_post[b]) ||
+              rdn_bank[b].sign_stored !== rec.expect_sign[b]) begin
+            errors++;
+            $error("cycle %0d bank %0d word %0d: P' %0d sign %b expected %0d sign %b", cycle, b,
+                   rec.word[b], int'($signed(rdn_bank[b].post)), rdn_bank[b].sign_stored,
+                   rec.expect_post[b], rec.expect_sign[b]);
+          end
+          checked_reads++;
+        end
+      end
+    end
+
+    if (lane_pending) begin
+      for (int l = 0; l < NumLanes; l++) begin
+        if (wnb_lane[l].valid !== lane_valid_exp[l] || conv_flip[l] !== lane_flip_exp[l] ||
+            (lane_valid_exp[l] && wnb_lane[l].post !== PostW'(lane_post_exp[l]))) begin
+          errors++;
+          $error("cycle %0d lane %0d: valid %b P_new %0d flip %b expected %b %0d %b", cycle, l,
+                 wnb_lane[l].valid, int'($signed(wnb_lane[l].post)), conv_flip[l],
+                 lane_valid_exp[l], lane_post_exp[l], lane_flip_exp[l]);
+        end
+      end
+      checked_lanes++;
+    end
+
+    if (sol_wr_en) begin
+      export_t expected;
+      if (export_queue.size() == 0) begin
+        errors++;
+        $error("cycle %0d: unexpected export of word %0d", cycle, sol_wr_word);
+      end else begin
+        expected = export_queue.pop_front();
+        if (sol_wr_word !== WordW'(expected.word) || sol_wr_buf !== 2'(expected.buffer) ||
+            sol_wr_bits !== expected.bits) begin
+          errors++;
+          $error(
+              "cycle %0d: export word %0d buffer %0d bits %h expected word %0d buffer %0d bits %h",
+              cycle, sol_wr_word, sol_wr_buf, sol_wr_bits, expected.word, expected.buffer,
+              expected.bits);
+        end
+        checked_exports++;
+      end
+    end
+
+    if (sweep_done) sweeps_done++;
+    if (parity_event) begin
+      parity_events++;
+      if (!gamma_bad[run_leg] || parity_entry !== 16'(run_leg)) begin
+        errors++;
+        $error("cycle %0d: parity event for entry %0d", cycle, parity_entry);
+      end
+    end
+    if (parity_event_norelay) begin
+      errors++;
+      $error("cycle %0d: parity event in the build without relay", cycle);
+    end
+    if (weight !== '0) begin
+      errors++;
+      $error("weight is not zero without the relay controller");
+    end
+  endtask
+
+  task automatic step(input bit allow_issue, input bit first, input bit parity,
+                      input bit lanes = 1'b1);
+    drive_cycle(allow_issue, first, parity);
+    drive_lanes(lanes);
+    @(posedge clk);
+    cycle++;
+    #1;
+    leg_start   = 1'b0;
+    sweep_start = 1'b0;
+    check_outputs();
+    // prior responder: data for the request of the cycle that just ended
+    for (int b = 0; b < NumBanks; b++) begin
+      pg_prior[b] = prior_request ? LlrW'(prior_table[prior_half_q][prior_word_q][b]) :
+          LlrW'($urandom_range(254, 0) - 127);
+    end
+    prior_request = pg_rd_en;
+    prior_half_q  = pg_rd_half;
+    prior_word_q  = pg_rd_word;
+  endtask
+
+  task automatic idle(input int cycles);
+    for (int i = 0; i < cycles; i++) step(1'b0, 1'b0, 1'b0, 1'b0);
+  endtask
+
+  // SWEEP
+  task automatic sweep(input int n_export, input bit zero, input int sol, input int n_load,
+                       input int half);
+    int start_cycle;
+    int n;
+    for (int w = 0; w < n_export; w++) begin
+      export_t e;
+      e.word   = w;
+      e.buffer = sol;
+      for (int b = 0; b < NumBanks; b++) e.bits[b] = !zero && (model_post[b][w] < 0);
+      export_queue.push_back(e);
+    end
+    sweep_start = 1'b1;
+    export_words = (WordW + 1)'(n_export);
+    export_zero = zero;
+    export_sol = 2'(sol);
+    load_words = (WordW + 1)'(n_load);
+    load_half = 1'(half);
+    sweeps_started++;
+    start_cycle = cycle;
+    n = (n_export > n_load) ? n_export : n_load;
+    while (sweeps_done < sweeps_started) begin
+      step(1'b0, 1'b0, 1'b0, 1'b1);
+      if (cycle - start_cycle > n + 4) begin
+        errors++;
+        $fatal(1, "FAIL tb_vnu: sweep of %0d words did not finish", n);
+      end
+    end
+    if (cycle - start_cycle != ((n > 0) ? n : 1) + 2) begin
+      errors++;
+      $error("sweep of %0d words took %0d cycles", n, cycle - start_cycle);
+    end
+    if (export_queue.size() != 0) begin
+      errors++;
+      $error("%0d exported words missing", export_queue.size());
+      export_queue.delete();
+    end
+    for (int w = 0; w < n_load; w++) begin
+      for (int b = 0; b < NumBanks; b++) begin
+        model_post[b][w] = prior_table[half][w][b];
+        model_memory[b][w] = 0;
+        model_tag[b][w] = 1'b0;
+        model_known[b][w] = 1'b1;
+      end
+    end
+  endtask
+
+  task automatic start_leg(input int l);
+    leg_start = 1'b1;
+    leg = LegW'(l);
+    run_leg = l;
+    for (int b = 0; b < NumBanks; b++) run_gamma[b] = gamma_table[l][b];
+    step(1'b0, 1'b0, 1'b0, 1'b0);
+    // the build without relay always runs entry 0
+    for (int b = 0; b < NumBanks; b++) begin
+      if (gamma_norelay[b] !== 6'(gamma_table[0][b])) begin
+        errors++;
+        $error("leg without relay: bank %0d gamma %0d expected %0d", b, int'($signed
+               (gamma_norelay[b])), gamma_table[0][b]);
+      end
+    end
+  endtask
+
+  // Random iterations: parity toggles every few records, the first iteration
+  // of a leg has no memory term.
+  task automatic traffic(input int cycles, input int words);
+    bit parity;
+    bit first;
+    active_words = words;
+    parity = 1'b0;
+    first = 1'b1;
+    for (int i = 0; i < cycles; i++) begin
+      if (i % 23 == 22) begin
+        parity = !parity;
+        first  = 1'b0;
+      end
+      step(1'b1, first, parity);
+    end
+    idle(Lat + 2);
+  endtask
+
+  // SEQUENCE
+  initial begin
+    int gammas[NumBanks];
+    int junk  [NumBanks];
+    void'($urandom(32'h00c0_ffee));
+    cycle = 0;
+    errors = 0;
+    tbl_valid = 1'b0;
+    tbl = '0;
+    leg_start = 1'b0;
+    leg = '0;
+    rd_valid = 1'b0;
+    rd_bank = '0;
+    first_iter = 1'b0;
+    iter_parity = 1'b0;
+    cnp_valid = 1'b0;
+    wr_valid = 1'b0;
+    wr_kill = 1'b0;
+    wr_tag = 1'b0;
+    wr_bank = '0;
+    wr_post = '0;
+    sweep_start = 1'b0;
+    export_words = '0;
+    export_zero = 1'b0;
+    export_sol = '0;
+    load_words = '0;
+    load_half = 1'b0;
+    prior_request = 1'b0;
+    active_words = SlotWords;
+    for (int b = 0; b < NumBanks; b++) begin
+      for (int w = 0; w < SlotWords; w++) begin
+        model_known[b][w] = 1'b0;
+        busy_until[b][w]  = 0;
+      end
+    end
+    for (int h = 0; h < 2; h++) begin
+      for (int w = 0; w < SlotWords; w++) begin
+        for (int b = 0; b < NumBanks; b++) begin
+          case ($urandom_range(
+              5, 0
+          ))
+            0: prior_table[h][w][b] = 127;
+            1: prior_table[h][w][b] = -127;
+            default: prior_table[h][w][b] = $urandom_range(254, 0) - 127;
+          endcase
+        end
+      end
+    end
+    repeat (3) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+
+    // leg table: every entry written, then entry 1 rewritten partly and left,
+    // entry 4 written out of order, entry 3 stored with a bad parity bit
+    for (int e = 0; e < MaxLegs; e++) begin
+      random_gammas(gammas);
+      write_entry(e, gammas);
+      for (int b = 0; b < NumBanks; b++) gamma_table[e][b] = gammas[b];
+      gamma_bad[e] = 1'b0;
+    end
+    random_gammas(junk);
+    write_entry(1, junk, -1, 11);
+    for (int k = 0; k < EntryWords; k++) begin
+      if (k != 6) table_word(4, k, (k < 32) ? gamma_word(junk, k, 1'b0) : 32'd3);
+    end
+    for (int k = 0; k < 6; k++) table_word(2, k, gamma_word(junk, k, 1'b0));
+    table_word(2, 7, gamma_word(junk, 7, 1'b0));
+    for (int k = 6; k < EntryWords; k++) begin
+      table_word(2, k, (k < 32) ? gamma_word(junk, k, 1'b0) : 32'd3);
+    end
+    random_gammas(gammas);
+    write_entry(3, gammas, 17);
+    for (int b = 0; b < NumBanks; b++) gamma_table[3][b] = gammas[b];
+    gamma_bad[3] = 1'b1;
+    random_gammas(junk);
+    write_entry(0, junk, -1, 32);
+
+    // load, run two legs, export and load, run, export zeros, export alone
+    sweep(0, 1'b0, 0, 20, 1);
+    start_leg(1);
+    traffic(600, 20);
+    sweep(20, 1'b0, 2, 17, 0);
+    start_leg(3);
+    traffic(300, 17);
+    start_leg(4);
+    traffic(300, 17);
+    sweep(17, 1'b1, 1, 0, 0);
+    sweep(0, 1'b0, 0, 0, 0);
+    sweep(17, 1'b0, 3, 0, 0);
+    sweep(0, 1'b0, 0, SlotWords, 1);
+    start_leg(0);
+    traffic(600, SlotWords);
+    start_leg(2);
+    traffic(300, SlotWords);
+    sweep(SlotWords, 1'b0, 0, 5, 0);
+
+    if (parity_events != 1) begin
+      errors++;
+      $error("%0d parity events, expected 1", parity_events);
+    end
+    $display("reads %0d (forwarded %0d, memory term %0d), lane beats %0d, exported words %0d",
+             checked_reads, forwarded_reads, applied_terms, checked_lanes, checked_exports);
+    if (forwarded_reads < 100 || applied_terms < 1000 || checked_exports != 20 + 17 * 2 + SlotWords)
+    begin
+      errors++;
+      $error("coverage of the run is too thin");
+    end
+    if (errors != 0) $fatal(1, "FAIL tb_vnu: %0d errors", errors);
+    $display("PASS tb_vnu");
+    $finish;
+  end
+
+  // WATCHDOG
+  int watchdog_count = 0;
+  always @(posedge clk) begin
+    watchdog_count <= watchdog_count + 1;
+    if (watchdog_count > Watchdog) $fatal(1, "FAIL tb_vnu: watchdog");
+  end
+
+endmodule

@@ -1,0 +1,84 @@
+// Assertions bound to the variable-node update.
+module lbv_vnu_chk
+  import lbv_pkg::*;
+(
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    eng_vnu_leg_start,
+    input logic                    eng_vnu_rd_valid,
+    input logic                    eng_vnu_wr_valid,
+    input logic                    eng_vnu_wr_kill,
+    input logic                    eng_vnu_sweep_start,
+    input logic                    vnu_eng_sweep_done,
+    input logic                    sweep_active,
+    input logic                    sweep_wr_en,
+    input logic                    cnp_vnu_valid,
+    input lane_rd_t [NumBanks-1:0] vnu_rdn_bank,
+    input logic                    vnu_pg_rd_en,
+    input llr_t     [NumBanks-1:0] pg_vnu_rd_prior,
+    input logic                    vnu_sol_wr_en
+);
+
+  // Sweeps in flight, counted from start to done.
+  logic sweep_busy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) sweep_busy <= 1'b0;
+    else if (eng_vnu_sweep_start) sweep_busy <= 1'b1;
+    else if (vnu_eng_sweep_done) sweep_busy <= 1'b0;
+  end
+
+  /* verilator lint_off SYNCASYNCNET */  // the disable condition samples the asynchronous reset
+
+  // CONTROL KNOWN
+  a_control_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {eng_vnu_leg_start, eng_vnu_rd_valid, eng_vnu_wr_valid, eng_vnu_sweep_start, cnp_vnu_valid}
+  ));
+
+  // SWEEP
+  a_start_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) eng_vnu_sweep_start |->
+      !sweep_busy || vnu_eng_sweep_done);
+
+  a_done_after_start :
+  assert property (@(posedge clk) disable iff (!rst_n) vnu_eng_sweep_done |-> sweep_busy);
+
+  // The last sweep write shares its cycle with done, and a pipeline read of the
+  // same word in that cycle is served by the bank forwarding path.
+  a_sweep_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((sweep_busy && !vnu_eng_sweep_done) || eng_vnu_sweep_start) |-> !eng_vnu_rd_valid &&
+      !eng_vnu_wr_valid && !eng_vnu_leg_start);
+
+  a_no_write_clash :
+  assert property (@(posedge clk) disable iff (!rst_n) sweep_wr_en |-> !eng_vnu_wr_valid);
+
+  a_sweep_writes_inside :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (sweep_active || sweep_wr_en || vnu_sol_wr_en) |-> sweep_busy);
+
+  a_prior_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) vnu_pg_rd_en ##1 1'b1 |-> !$isunknown(
+      pg_vnu_rd_prior
+  ));
+
+  // PIPELINE
+  a_kill_with_write :
+  assert property (@(posedge clk) disable iff (!rst_n) eng_vnu_wr_kill |-> eng_vnu_wr_valid);
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_bank
+    a_post_saturated :
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+        vnu_rdn_bank[b].valid
+    ) |-> vnu_rdn_bank[b].post != post_t'(-512));
+
+    a_prior_not_min :
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        vnu_pg_rd_en
+    ) |-> pg_vnu_rd_prior[b] != llr_t'(-128));
+  end
+
+endmodule
+
+bind lbv_vnu lbv_vnu_chk u_lbv_vnu_chk (.*);

@@ -1,0 +1,273 @@
+// Variable-node update: memory term on the banks, P_new and flips on the lanes, window sweep.
+module lbv_vnu
+  import lbv_pkg::*;
+#(
+    parameter int unsigned SlotWords = 160,
+    parameter bit          HasRelay  = 1'b1
+) (
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    // table bus
+    input  logic                                  regs_all_tbl_valid,
+    input  tbl_wr_t                               regs_all_tbl,
+    // leg control
+    input  logic                                  eng_vnu_leg_start,
+    input  logic        [    LegW-1:0]            eng_vnu_leg,
+    output logic                                  vnu_eng_parity_event,
+    output logic        [        15:0]            vnu_eng_parity_entry,
+    // bank reads at t
+    input  logic                                  eng_vnu_rd_valid,
+    input  bank_addr_t  [NumBanks-1:0]            eng_vnu_rd_bank,
+    input  logic                                  eng_vnu_first_iter,
+    input  logic                                  eng_vnu_iter_parity,
+    // memory term result at t+3, bank order
+    output lane_rd_t    [NumBanks-1:0]            vnu_rdn_bank,
+    // lanes at t+14
+    input  logic                                  cnp_vnu_valid,
+    input  post_t       [NumLanes-1:0]            cnp_vnu_q,
+    input  llr_t        [NumLanes-1:0]            cnp_vnu_r,
+    input  logic        [NumLanes-1:0]            cnp_vnu_lane_valid,
+    input  logic        [NumLanes-1:0]            cnp_vnu_sign,
+    // lane results at t+15
+    output lane_wr_t    [NumLanes-1:0]            vnu_wnb_lane,
+    output logic        [NumLanes-1:0]            vnu_conv_flip,
+    // bank write at t+19
+    input  logic                                  eng_vnu_wr_valid,
+    input  logic                                  eng_vnu_wr_kill,
+    input  logic                                  eng_vnu_wr_tag,
+    input  bank_addr_t  [NumBanks-1:0]            eng_vnu_wr_bank,
+    input  post_t       [NumBanks-1:0]            eng_vnu_wr_post,
+    // sweep
+    input  logic                                  eng_vnu_sweep_start,
+    input  logic        [     WordW:0]            eng_vnu_export_words,
+    input  logic                                  eng_vnu_export_zero,
+    input  logic        [         1:0]            eng_vnu_export_sol,
+    input  logic        [     WordW:0]            eng_vnu_load_words,
+    input  logic                                  eng_vnu_load_half,
+    output logic                                  vnu_eng_sweep_done,
+    output logic signed [ WeightW-1:0]            vnu_eng_weight,
+    // prior reads
+    output logic                                  vnu_pg_rd_en,
+    output logic                                  vnu_pg_rd_half,
+    output logic        [   WordW-1:0]            vnu_pg_rd_word,
+    input  llr_t        [NumBanks-1:0]            pg_vnu_rd_prior,
+    // solution store
+    output logic                                  vnu_sol_wr_en,
+    output logic        [         1:0]            vnu_sol_wr_buf,
+    output logic        [   WordW-1:0]            vnu_sol_wr_word,
+    output logic        [NumBanks-1:0]            vnu_sol_wr_bits,
+    // posterior banks
+    output logic        [NumBanks-1:0]            vnu_pm_rd_en,
+    output logic        [NumBanks-1:0][WordW-1:0] vnu_pm_rd_word,
+    input  post_word_t  [NumBanks-1:0]            pm_vnu_rd_data,
+    output logic        [NumBanks-1:0]            vnu_pm_wr_en,
+    output logic        [NumBanks-1:0][WordW-1:0] vnu_pm_wr_word,
+    output post_word_t  [NumBanks-1:0]            vnu_pm_wr_data
+);
+
+  localparam int unsigned AddrW = (SlotWords > 1) ? $clog2(SlotWords) : 1;
+  localparam int unsigned ProductW = GammaW + PostW;
+  localparam int unsigned SumW = PostW + 2;
+
+  // LEG TABLE
+  gamma_t [NumBanks-1:0] gamma;
+
+  lbv_vnu_legs #(
+      .HasRelay(HasRelay)
+  ) u_legs (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .regs_all_tbl_valid  (regs_all_tbl_valid),
+      .regs_all_tbl        (regs_all_tbl),
+      .eng_vnu_leg_start   (eng_vnu_leg_start),
+      .eng_vnu_leg         (eng_vnu_leg),
+      .legs_vnu_gamma      (gamma),
+      .vnu_eng_parity_event(vnu_eng_parity_event),
+      .vnu_eng_parity_entry(vnu_eng_parity_entry)
+  );
+
+  // SWEEP
+  logic                      sweep_active;
+  logic                      sweep_rd_en;
+  logic       [   WordW-1:0] sweep_rd_word;
+  logic                      sweep_wr_en;
+  logic       [   WordW-1:0] sweep_wr_word;
+  post_word_t [NumBanks-1:0] sweep_wr_data;
+
+  lbv_vnu_sweep u_sweep (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .eng_vnu_sweep_start (eng_vnu_sweep_start),
+      .eng_vnu_export_words(eng_vnu_export_words),
+      .eng_vnu_export_zero (eng_vnu_export_zero),
+      .eng_vnu_export_sol  (eng_vnu_export_sol),
+      .eng_vnu_load_words  (eng_vnu_load_words),
+      .eng_vnu_load_half   (eng_vnu_load_half),
+      .vnu_eng_sweep_done  (vnu_eng_sweep_done),
+      .sweep_active        (sweep_active),
+      .vnu_pg_rd_en        (vnu_pg_rd_en),
+      .vnu_pg_rd_half      (vnu_pg_rd_half),
+      .vnu_pg_rd_word      (vnu_pg_rd_word),
+      .pg_vnu_rd_prior     (pg_vnu_rd_prior),
+      .vnu_sol_wr_en       (vnu_sol_wr_en),
+      .vnu_sol_wr_buf      (vnu_sol_wr_buf),
+      .vnu_sol_wr_word     (vnu_sol_wr_word),
+      .vnu_sol_wr_bits     (vnu_sol_wr_bits),
+      .sweep_rd_en         (sweep_rd_en),
+      .sweep_rd_word       (sweep_rd_word),
+      .pm_vnu_rd_data      (pm_vnu_rd_data),
+      .sweep_wr_en         (sweep_wr_en),
+      .sweep_wr_word       (sweep_wr_word),
+      .sweep_wr_data       (sweep_wr_data)
+  );
+
+  // The prior-weighted weight of an exported solution belongs to the relay
+  // controller and is reported as zero until it is built.
+  assign vnu_eng_weight = '0;
+
+  // BANK PORTS
+  // The sweep runs only with the pipeline drained, so it takes the ports alone.
+  always_comb begin
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      if (sweep_active) begin
+        vnu_pm_rd_en[b]   = sweep_rd_en;
+        vnu_pm_rd_word[b] = sweep_rd_word;
+      end else begin
+        vnu_pm_rd_en[b]   = eng_vnu_rd_valid && eng_vnu_rd_bank[b].valid;
+        vnu_pm_rd_word[b] = eng_vnu_rd_bank[b].word;
+      end
+      if (sweep_wr_en) begin
+        vnu_pm_wr_en[b]   = 1'b1;
+        vnu_pm_wr_word[b] = sweep_wr_word;
+        vnu_pm_wr_data[b] = sweep_wr_data[b];
+      end else begin
+        vnu_pm_wr_en[b]        = eng_vnu_wr_valid && !eng_vnu_wr_kill && eng_vnu_wr_bank[b].valid;
+        vnu_pm_wr_word[b]      = eng_vnu_wr_bank[b].word;
+        vnu_pm_wr_data[b].post = eng_vnu_wr_post[b];
+        vnu_pm_wr_data[b].tag  = eng_vnu_wr_tag;
+      end
+    end
+  end
+
+  // MEMORY TERM, READ STAGE (t)
+  logic                           valid_s1;
+  logic                           term_on_s1;
+  logic                           parity_s1;
+  logic [NumBanks-1:0]            bank_valid_s1;
+  logic [NumBanks-1:0][WordW-1:0] word_s1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s1 <= 1'b0;
+    end else begin
+      valid_s1 <= eng_vnu_rd_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (eng_vnu_rd_valid) begin
+      term_on_s1 <= !eng_vnu_first_iter;
+      parity_s1  <= eng_vnu_iter_parity;
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        bank_valid_s1[b] <= eng_vnu_rd_bank[b].valid;
+        word_s1[b]       <= eng_vnu_rd_bank[b].word;
+      end
+    end
+  end
+
+  // MEMORY TERM, MULTIPLY STAGE (t+1)
+  // The term applies on the first read of a slot in an iteration other than a
+  // leg's first, seen as a stored tag that differs from the iteration parity.
+  logic                            valid_s2;
+  logic  [NumBanks-1:0]            bank_valid_s2;
+  logic  [NumBanks-1:0]            apply_s2;
+  logic  [NumBanks-1:0][WordW-1:0] word_s2;
+  post_t [NumBanks-1:0]            post_s2;
+  post_t [NumBanks-1:0]            memory_s2;
+  post_t [NumBanks-1:0]            term_s2;
+  post_t [NumBanks-1:0]            memory_rd_data;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s2 <= 1'b0;
+    end else begin
+      valid_s2 <= valid_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s1) begin
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        logic signed [ProductW-1:0] product;
+        product = ProductW'(gamma[b]) * ProductW'(pm_vnu_rd_data[b].post);
+        bank_valid_s2[b] <= bank_valid_s1[b];
+        apply_s2[b] <= bank_valid_s1[b] && term_on_s1 && (pm_vnu_rd_data[b].tag != parity_s1);
+        word_s2[b] <= word_s1[b];
+        post_s2[b] <= pm_vnu_rd_data[b].post;
+        memory_s2[b] <= memory_rd_data[b];
+        term_s2[b] <= post_t'(product >>> GammaFrac);
+      end
+    end
+  end
+
+  // MEMORY TERM, SUM STAGE (t+2)
+  always_ff @(posedge clk) begin
+    if (valid_s2) begin
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        logic signed [SumW-1:0] sum;
+        sum = SumW'(post_s2[b]) - SumW'(memory_s2[b]) + SumW'(term_s2[b]);
+        vnu_rdn_bank[b].valid       <= bank_valid_s2[b];
+        vnu_rdn_bank[b].sign_stored <= post_s2[b][PostW-1];
+        vnu_rdn_bank[b].post        <= apply_s2[b] ? sat_post(16'(sum)) : post_s2[b];
+      end
+    end
+  end
+
+  // MEMORY VALUE BANKS
+  // M is written when it is formed, two cycles after the read. The scoreboard
+  // keeps any later read of the slot behind the write-back, long after this.
+  for (genvar b = 0; b < NumBanks; b++) begin : g_memory
+    logic              memory_wr_en;
+    logic  [AddrW-1:0] memory_wr_addr;
+    post_t             memory_wr_data;
+
+    always_comb begin
+      if (sweep_wr_en) begin
+        memory_wr_en   = 1'b1;
+        memory_wr_addr = sweep_wr_word[AddrW-1:0];
+        memory_wr_data = '0;
+      end else begin
+        memory_wr_en   = valid_s2 && apply_s2[b];
+        memory_wr_addr = word_s2[b][AddrW-1:0];
+        memory_wr_data = term_s2[b];
+      end
+    end
+
+    lbv_ram_1r1w #(
+        .Depth(SlotWords),
+        .Width(PostW)
+    ) u_memory (
+        .clk    (clk),
+        .wr_en  (memory_wr_en),
+        .wr_addr(memory_wr_addr),
+        .wr_data(memory_wr_data),
+        .rd_en  (eng_vnu_rd_valid && eng_vnu_rd_bank[b].valid && !eng_vnu_first_iter),
+        .rd_addr(eng_vnu_rd_bank[b].word[AddrW-1:0]),
+        .rd_data(memory_rd_data[b])
+    );
+  end
+
+  // LANE SIDE (t+14)
+  always_ff @(posedge clk) begin
+    if (cnp_vnu_valid) begin
+      for (int unsigned l = 0; l < NumLanes; l++) begin
+        post_t post_new;
+        post_new = sat_post(16'(cnp_vnu_q[l]) + 16'(cnp_vnu_r[l]));
+        vnu_wnb_lane[l].valid <= cnp_vnu_lane_valid[l];
+        vnu_wnb_lane[l].post  <= post_new;
+        vnu_conv_flip[l]      <= cnp_vnu_lane_valid[l] && (post_new[PostW-1] != cnp_vnu_sign[l]);
+      end
+    end
+  end
+
+endmodule
