@@ -65,8 +65,11 @@ cycle t moves as follows.
      - Step
      - Unit
    * - t
-     - record and row control leave issue; pending bits set; check-state read starts
-     - ``lbv_graph_store``, ``lbv_hazard_sb``, ``lbv_cnp``
+     - record and row control leave issue; pending bits set
+     - ``lbv_graph_store``, ``lbv_hazard_sb``
+   * - t+4
+     - check-state read (R_old ready at t+6)
+     - ``lbv_cnp``
    * - t+1
      - posterior, tag and memory value read from the banks (write forwarded)
      - ``lbv_post_mem``, ``lbv_vnu``
@@ -77,7 +80,8 @@ cycle t moves as follows.
      - P' and stored sign on the lanes
      - ``lbv_benes`` (read)
    * - t+14
-     - Q and R_new per lane, satisfied bit per row half
+     - Q and R_new per lane, satisfied bit per row half; check-state write of
+       a row's last record, so a row may be read again from t+15
      - ``lbv_cnp``
    * - t+15
      - P_new and flip per lane; convergence decides, later records killed
@@ -400,8 +404,9 @@ Memories
      - 128 x 160 x 10
      - ``lbv_ram_1r1w`` per bank
    * - check state
-     - 8 x 512 x 52
-     - ``lbv_ram_1r1w`` per processor
+     - 8 x 2 x 512 x 26
+     - ``lbv_ram_1r1w`` per processor half, so that a short row writes its
+       half without a read-modify-write
    * - graph records
      - 768 x (2585 + 81 parity)
      - ``lbv_ram_1rw`` tiles
