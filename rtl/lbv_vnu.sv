@@ -69,23 +69,6 @@ module lbv_vnu
   localparam int unsigned ProductW = GammaW + PostW;
   localparam int unsigned SumW = PostW + 2;
 
-  // LEG TABLE
-  gamma_t [NumBanks-1:0] gamma;
-
-  lbv_vnu_legs #(
-      .HasRelay(HasRelay)
-  ) u_legs (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .regs_all_tbl_valid  (regs_all_tbl_valid),
-      .regs_all_tbl        (regs_all_tbl),
-      .eng_vnu_leg_start   (eng_vnu_leg_start),
-      .eng_vnu_leg         (eng_vnu_leg),
-      .legs_vnu_gamma      (gamma),
-      .vnu_eng_parity_event(vnu_eng_parity_event),
-      .vnu_eng_parity_entry(vnu_eng_parity_entry)
-  );
-
   // SWEEP
   logic                      sweep_active;
   logic                      sweep_rd_en;
@@ -176,16 +159,12 @@ module lbv_vnu
   end
 
   // MEMORY TERM, MULTIPLY STAGE (t+1)
-  // The term applies on the first read of a slot in an iteration other than a
-  // leg's first, seen as a stored tag that differs from the iteration parity.
-  logic                            valid_s2;
-  logic  [NumBanks-1:0]            bank_valid_s2;
-  logic  [NumBanks-1:0]            apply_s2;
-  logic  [NumBanks-1:0][WordW-1:0] word_s2;
-  post_t [NumBanks-1:0]            post_s2;
-  post_t [NumBanks-1:0]            memory_s2;
-  post_t [NumBanks-1:0]            term_s2;
-  post_t [NumBanks-1:0]            memory_rd_data;
+  logic                 valid_s2;
+  logic  [NumBanks-1:0] bank_valid_s2;
+  post_t [NumBanks-1:0] post_s2;
+  logic  [NumBanks-1:0] apply_s2;
+  post_t [NumBanks-1:0] memory_s2;
+  post_t [NumBanks-1:0] term_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -198,16 +177,88 @@ module lbv_vnu
   always_ff @(posedge clk) begin
     if (valid_s1) begin
       for (int unsigned b = 0; b < NumBanks; b++) begin
-        logic signed [ProductW-1:0] product;
-        product = ProductW'(gamma[b]) * ProductW'(pm_vnu_rd_data[b].post);
         bank_valid_s2[b] <= bank_valid_s1[b];
-        apply_s2[b] <= bank_valid_s1[b] && term_on_s1 && (pm_vnu_rd_data[b].tag != parity_s1);
-        word_s2[b] <= word_s1[b];
-        post_s2[b] <= pm_vnu_rd_data[b].post;
-        memory_s2[b] <= memory_rd_data[b];
-        term_s2[b] <= post_t'(product >>> GammaFrac);
+        post_s2[b]       <= pm_vnu_rd_data[b].post;
       end
     end
+  end
+
+  if (HasRelay) begin : g_term
+    gamma_t [NumBanks-1:0]            gamma;
+    logic   [NumBanks-1:0][WordW-1:0] word_s2;
+    post_t  [NumBanks-1:0]            memory_rd_data;
+
+    lbv_vnu_legs u_legs (
+        .clk                 (clk),
+        .rst_n               (rst_n),
+        .regs_all_tbl_valid  (regs_all_tbl_valid),
+        .regs_all_tbl        (regs_all_tbl),
+        .eng_vnu_leg_start   (eng_vnu_leg_start),
+        .eng_vnu_leg         (eng_vnu_leg),
+        .legs_vnu_gamma      (gamma),
+        .vnu_eng_parity_event(vnu_eng_parity_event),
+        .vnu_eng_parity_entry(vnu_eng_parity_entry)
+    );
+
+    // The term applies on the first read of a slot in an iteration other than a
+    // leg's first, seen as a stored tag that differs from the iteration parity.
+    always_ff @(posedge clk) begin
+      if (valid_s1) begin
+        for (int unsigned b = 0; b < NumBanks; b++) begin
+          logic signed [ProductW-1:0] product;
+          product = ProductW'(gamma[b]) * ProductW'(pm_vnu_rd_data[b].post);
+          apply_s2[b]  <= bank_valid_s1[b] && term_on_s1 && (pm_vnu_rd_data[b].tag != parity_s1);
+          word_s2[b]   <= word_s1[b];
+          memory_s2[b] <= memory_rd_data[b];
+          term_s2[b]   <= post_t'(product >>> GammaFrac);
+        end
+      end
+    end
+
+    // MEMORY VALUE BANKS
+    // M is written when it is formed, two cycles after the read. The scoreboard
+    // keeps any later read of the slot behind the write-back, long after this.
+    for (genvar b = 0; b < NumBanks; b++) begin : g_memory
+      logic              memory_wr_en;
+      logic  [AddrW-1:0] memory_wr_addr;
+      post_t             memory_wr_data;
+
+      always_comb begin
+        if (sweep_wr_en) begin
+          memory_wr_en   = 1'b1;
+          memory_wr_addr = sweep_wr_word[AddrW-1:0];
+          memory_wr_data = '0;
+        end else begin
+          memory_wr_en   = valid_s2 && apply_s2[b];
+          memory_wr_addr = word_s2[b][AddrW-1:0];
+          memory_wr_data = term_s2[b];
+        end
+      end
+
+      lbv_ram_1r1w #(
+          .Depth(SlotWords),
+          .Width(PostW)
+      ) u_memory (
+          .clk    (clk),
+          .wr_en  (memory_wr_en),
+          .wr_addr(memory_wr_addr),
+          .wr_data(memory_wr_data),
+          .rd_en  (eng_vnu_rd_valid && eng_vnu_rd_bank[b].valid && !eng_vnu_first_iter),
+          .rd_addr(eng_vnu_rd_bank[b].word[AddrW-1:0]),
+          .rd_data(memory_rd_data[b])
+      );
+    end
+  end else begin : g_no_term
+    // Without the relay there is no memory term, so P' is the stored P.
+    logic unused_term;
+
+    assign unused_term = ^{regs_all_tbl_valid, regs_all_tbl, eng_vnu_leg_start, eng_vnu_leg,
+                           term_on_s1, parity_s1, word_s1, pm_vnu_rd_data};
+    assign apply_s2 = '0;
+    assign memory_s2 = '0;
+    assign term_s2 = '0;
+    assign vnu_eng_parity_event = 1'b0;
+    assign vnu_eng_parity_entry = '0;
   end
 
   // MEMORY TERM, SUM STAGE (t+2)
@@ -221,40 +272,6 @@ module lbv_vnu
         vnu_rdn_bank[b].post        <= apply_s2[b] ? sat_post(16'(sum)) : post_s2[b];
       end
     end
-  end
-
-  // MEMORY VALUE BANKS
-  // M is written when it is formed, two cycles after the read. The scoreboard
-  // keeps any later read of the slot behind the write-back, long after this.
-  for (genvar b = 0; b < NumBanks; b++) begin : g_memory
-    logic              memory_wr_en;
-    logic  [AddrW-1:0] memory_wr_addr;
-    post_t             memory_wr_data;
-
-    always_comb begin
-      if (sweep_wr_en) begin
-        memory_wr_en   = 1'b1;
-        memory_wr_addr = sweep_wr_word[AddrW-1:0];
-        memory_wr_data = '0;
-      end else begin
-        memory_wr_en   = valid_s2 && apply_s2[b];
-        memory_wr_addr = word_s2[b][AddrW-1:0];
-        memory_wr_data = term_s2[b];
-      end
-    end
-
-    lbv_ram_1r1w #(
-        .Depth(SlotWords),
-        .Width(PostW)
-    ) u_memory (
-        .clk    (clk),
-        .wr_en  (memory_wr_en),
-        .wr_addr(memory_wr_addr),
-        .wr_data(memory_wr_data),
-        .rd_en  (eng_vnu_rd_valid && eng_vnu_rd_bank[b].valid && !eng_vnu_first_iter),
-        .rd_addr(eng_vnu_rd_bank[b].word[AddrW-1:0]),
-        .rd_data(memory_rd_data[b])
-    );
   end
 
   // LANE SIDE (t+14)

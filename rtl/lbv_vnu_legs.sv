@@ -1,9 +1,7 @@
 // Leg table (memory weights per bank) and the gamma of the running leg.
 module lbv_vnu_legs
   import lbv_pkg::*;
-#(
-    parameter bit HasRelay = 1'b1
-) (
+(
     input  logic                   clk,
     input  logic                   rst_n,
     input  logic                   regs_all_tbl_valid,
@@ -15,7 +13,7 @@ module lbv_vnu_legs
     output logic    [        15:0] vnu_eng_parity_entry
 );
 
-  localparam int unsigned Entries = HasRelay ? MaxLegs : 1;
+  localparam int unsigned Entries = MaxLegs;
   localparam int unsigned GammaWords = NumBanks / 4;  // four gammas per word
   localparam int unsigned EntryWords = GammaWords + 1;  // last word holds the iteration limit
   localparam int unsigned WordIdxW = $clog2(EntryWords);
@@ -103,7 +101,7 @@ module lbv_vnu_legs
   logic         [     LegW-1:0] run_leg;
   logic         [EntryIdxW-1:0] leg_index;
 
-  assign leg_index = HasRelay ? eng_vnu_leg[EntryIdxW-1:0] : '0;
+  assign leg_index = eng_vnu_leg[EntryIdxW-1:0];
 
   always_ff @(posedge clk) begin
     if (eng_vnu_leg_start) begin

@@ -57,9 +57,6 @@ module tb_vnu;
   logic        [NumBanks-1:0]            pm_wr_en;
   logic        [NumBanks-1:0][WordW-1:0] pm_wr_word;
   post_word_t  [NumBanks-1:0]            pm_wr_data;
-  gamma_t      [NumBanks-1:0]            gamma_norelay;
-  logic                                  parity_event_norelay;
-  logic        [        15:0]            parity_entry_norelay;
 
   lbv_post_mem #(
       .SlotWords(SlotWords)
@@ -127,19 +124,92 @@ module tb_vnu;
       .vnu_pm_wr_data      (pm_wr_data)
   );
 
-  // A build without the relay keeps leg entry 0 only.
-  lbv_vnu_legs #(
-      .HasRelay(1'b0)
-  ) u_legs_norelay (
+  // A build without the relay has no memory term and runs on the same stimulus.
+  lane_rd_t    [NumBanks-1:0]            raw_rdn_bank;
+  lane_wr_t    [NumLanes-1:0]            raw_wnb_lane;
+  logic        [NumLanes-1:0]            raw_conv_flip;
+  logic                                  raw_sweep_done;
+  logic signed [ WeightW-1:0]            raw_weight;
+  logic                                  raw_pg_rd_en;
+  logic                                  raw_pg_rd_half;
+  logic        [   WordW-1:0]            raw_pg_rd_word;
+  logic                                  raw_sol_wr_en;
+  logic        [         1:0]            raw_sol_wr_buf;
+  logic        [   WordW-1:0]            raw_sol_wr_word;
+  logic        [NumBanks-1:0]            raw_sol_wr_bits;
+  logic        [NumBanks-1:0]            raw_pm_rd_en;
+  logic        [NumBanks-1:0][WordW-1:0] raw_pm_rd_word;
+  post_word_t  [NumBanks-1:0]            raw_pm_rd_data;
+  logic        [NumBanks-1:0]            raw_pm_wr_en;
+  logic        [NumBanks-1:0][WordW-1:0] raw_pm_wr_word;
+  post_word_t  [NumBanks-1:0]            raw_pm_wr_data;
+  logic                                  raw_parity_event;
+  logic        [        15:0]            raw_parity_entry;
+
+  lbv_post_mem #(
+      .SlotWords(SlotWords)
+  ) u_raw_post_mem (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .vnu_pm_rd_en  (raw_pm_rd_en),
+      .vnu_pm_rd_word(raw_pm_rd_word),
+      .pm_vnu_rd_data(raw_pm_rd_data),
+      .vnu_pm_wr_en  (raw_pm_wr_en),
+      .vnu_pm_wr_word(raw_pm_wr_word),
+      .vnu_pm_wr_data(raw_pm_wr_data)
+  );
+
+  lbv_vnu #(
+      .SlotWords(SlotWords),
+      .HasRelay (1'b0)
+  ) u_raw_vnu (
       .clk                 (clk),
       .rst_n               (rst_n),
       .regs_all_tbl_valid  (tbl_valid),
       .regs_all_tbl        (tbl),
       .eng_vnu_leg_start   (leg_start),
       .eng_vnu_leg         (leg),
-      .legs_vnu_gamma      (gamma_norelay),
-      .vnu_eng_parity_event(parity_event_norelay),
-      .vnu_eng_parity_entry(parity_entry_norelay)
+      .vnu_eng_parity_event(raw_parity_event),
+      .vnu_eng_parity_entry(raw_parity_entry),
+      .eng_vnu_rd_valid    (rd_valid),
+      .eng_vnu_rd_bank     (rd_bank),
+      .eng_vnu_first_iter  (first_iter),
+      .eng_vnu_iter_parity (iter_parity),
+      .vnu_rdn_bank        (raw_rdn_bank),
+      .cnp_vnu_valid       (cnp_valid),
+      .cnp_vnu_q           (cnp_q),
+      .cnp_vnu_r           (cnp_r),
+      .cnp_vnu_lane_valid  (cnp_lane_valid),
+      .cnp_vnu_sign        (cnp_sign),
+      .vnu_wnb_lane        (raw_wnb_lane),
+      .vnu_conv_flip       (raw_conv_flip),
+      .eng_vnu_wr_valid    (wr_valid),
+      .eng_vnu_wr_kill     (wr_kill),
+      .eng_vnu_wr_tag      (wr_tag),
+      .eng_vnu_wr_bank     (wr_bank),
+      .eng_vnu_wr_post     (wr_post),
+      .eng_vnu_sweep_start (sweep_start),
+      .eng_vnu_export_words(export_words),
+      .eng_vnu_export_zero (export_zero),
+      .eng_vnu_export_sol  (export_sol),
+      .eng_vnu_load_words  (load_words),
+      .eng_vnu_load_half   (load_half),
+      .vnu_eng_sweep_done  (raw_sweep_done),
+      .vnu_eng_weight      (raw_weight),
+      .vnu_pg_rd_en        (raw_pg_rd_en),
+      .vnu_pg_rd_half      (raw_pg_rd_half),
+      .vnu_pg_rd_word      (raw_pg_rd_word),
+      .pg_vnu_rd_prior     (pg_prior),
+      .vnu_sol_wr_en       (raw_sol_wr_en),
+      .vnu_sol_wr_buf      (raw_sol_wr_buf),
+      .vnu_sol_wr_word     (raw_sol_wr_word),
+      .vnu_sol_wr_bits     (raw_sol_wr_bits),
+      .vnu_pm_rd_en        (raw_pm_rd_en),
+      .vnu_pm_rd_word      (raw_pm_rd_word),
+      .pm_vnu_rd_data      (raw_pm_rd_data),
+      .vnu_pm_wr_en        (raw_pm_wr_en),
+      .vnu_pm_wr_word      (raw_pm_wr_word),
+      .vnu_pm_wr_data      (raw_pm_wr_data)
   );
 
   // MODEL STATE
@@ -159,6 +229,7 @@ module tb_vnu;
     bit bank_valid[NumBanks];
     int word[NumBanks];
     int expect_post[NumBanks];
+    int expect_raw[NumBanks];
     bit expect_sign[NumBanks];
     int new_post[NumBanks];
     bit kill;
@@ -306,6 +377,7 @@ module tb_vnu;
       rec.word[b] = 0;
       rec.new_post[b] = 0;
       rec.expect_post[b] = 0;
+      rec.expect_raw[b] = 0;
       rec.expect_sign[b] = 1'b0;
       if (rec.valid && $urandom_range(3, 0) != 0) begin
         if (has_wb && wb.bank_valid[b] && $urandom_range(3, 0) == 0) begin
@@ -330,6 +402,7 @@ module tb_vnu;
           m = model_memory[b][w];
           rec.expect_sign[b] = (p < 0);
           rec.expect_post[b] = p;
+          rec.expect_raw[b] = p;
           if (!first && model_tag[b][w] != parity) begin
             g = floor_div32(run_gamma[b] * p);
             rec.expect_post[b] = sat(p - m + g, 511);
@@ -406,6 +479,14 @@ module tb_vnu;
           end
           checked_reads++;
         end
+        if (raw_rdn_bank[b].valid !== rec.bank_valid[b] || (rec.bank_valid[b] &&
+            (raw_rdn_bank[b].post !== PostW'(rec.expect_raw[b]) ||
+             raw_rdn_bank[b].sign_stored !== rec.expect_sign[b]))) begin
+          errors++;
+          $error("cycle %0d bank %0d without relay: valid %b P' %0d expected %b %0d", cycle, b,
+                 raw_rdn_bank[b].valid, int'($signed(raw_rdn_bank[b].post)), rec.bank_valid[b],
+                 rec.expect_raw[b]);
+        end
       end
     end
 
@@ -441,6 +522,14 @@ module tb_vnu;
       end
     end
 
+    if (raw_wnb_lane !== wnb_lane || raw_conv_flip !== conv_flip || raw_sweep_done !== sweep_done ||
+        raw_pg_rd_en !== pg_rd_en || (pg_rd_en && (raw_pg_rd_half !== pg_rd_half ||
+        raw_pg_rd_word !== pg_rd_word)) || raw_sol_wr_en !== sol_wr_en || (sol_wr_en &&
+        (raw_sol_wr_buf !== sol_wr_buf || raw_sol_wr_word !== sol_wr_word ||
+        raw_sol_wr_bits !== sol_wr_bits)) || raw_parity_event !== 1'b0 || raw_weight !== '0) begin
+      errors++;
+      $error("cycle %0d: the build without relay differs outside the memory term", cycle);
+    end
     if (sweep_done) sweeps_done++;
     if (parity_event) begin
       parity_events++;
@@ -448,10 +537,6 @@ module tb_vnu;
         errors++;
         $error("cycle %0d: parity event for entry %0d", cycle, parity_entry);
       end
-    end
-    if (parity_event_norelay) begin
-      errors++;
-      $error("cycle %0d: parity event in the build without relay", cycle);
     end
     if (weight !== '0) begin
       errors++;
@@ -536,14 +621,6 @@ module tb_vnu;
     run_leg = l;
     for (int b = 0; b < NumBanks; b++) run_gamma[b] = gamma_table[l][b];
     step(1'b0, 1'b0, 1'b0, 1'b0);
-    // the build without relay always runs entry 0
-    for (int b = 0; b < NumBanks; b++) begin
-      if (gamma_norelay[b] !== 6'(gamma_table[0][b])) begin
-        errors++;
-        $error("leg without relay: bank %0d gamma %0d expected %0d", b, int'($signed
-               (gamma_norelay[b])), gamma_table[0][b]);
-      end
-    end
   endtask
 
   // Random iterations: parity toggles every few records, the first iteration
