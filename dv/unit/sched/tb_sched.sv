@@ -1,0 +1,771 @@
+// Scheduler test: four contexts, job order, aborts, buffer allocation, ring frees and idle events.
+module tb_sched;
+  import lbv_pkg::*;
+
+  localparam int unsigned NumCtx = 4;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  // DUT SIGNALS
+  logic job_valid = 0, job_ready;
+  job_t job_data = '0;
+  logic carry_wait = 0;
+  logic [NumCtx-1:0] abort = '0;
+  logic pg_valid, pg_ready = 0, pg_half, pg_done = 0, pg_parity = 0;
+  job_t pg_job;
+  logic ld_valid, ld_ready = 0, ld_buf, loaded = 0;
+  job_t ld_job;
+  logic st_valid, st_ready = 0, st_half, st_buf;
+  logic [1:0] st_sol;
+  job_t st_job;
+  logic done_valid = 0;
+  dec_sum_t done_sum = '0;
+  logic cm_valid, cm_ready = 0, cm_done = 0;
+  job_t cm_job;
+  dec_sum_t cm_sum;
+  logic [1:0] cm_sol;
+  logic free_valid;
+  ring_free_t free;
+  events_t events;
+
+  lbv_sched #(
+      .NumCtx(NumCtx)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ing_sch_job_valid(job_valid),
+      .ing_sch_job_ready(job_ready),
+      .ing_sch_job(job_data),
+      .ing_sch_carry_wait(carry_wait),
+      .regs_sch_abort(abort),
+      .sch_pg_start_valid(pg_valid),
+      .sch_pg_start_ready(pg_ready),
+      .sch_pg_start_job(pg_job),
+      .sch_pg_start_half(pg_half),
+      .pg_sch_done(pg_done),
+      .pg_sch_done_parity(pg_parity),
+      .sch_eng_load_valid(ld_valid),
+      .sch_eng_load_ready(ld_ready),
+      .sch_eng_load_job(ld_job),
+      .sch_eng_load_buf(ld_buf),
+      .eng_sch_loaded(loaded),
+      .sch_eng_start_valid(st_valid),
+      .sch_eng_start_ready(st_ready),
+      .sch_eng_start_job(st_job),
+      .sch_eng_start_half(st_half),
+      .sch_eng_start_buf(st_buf),
+      .sch_eng_start_sol(st_sol),
+      .eng_sch_done_valid(done_valid),
+      .eng_sch_done_sum(done_sum),
+      .sch_cmt_start_valid(cm_valid),
+      .sch_cmt_start_ready(cm_ready),
+      .sch_cmt_start_job(cm_job),
+      .sch_cmt_start_sum(cm_sum),
+      .sch_cmt_start_sol(cm_sol),
+      .cmt_sch_done(cm_done),
+      .sch_ing_free_valid(free_valid),
+      .sch_ing_free(free),
+      .sch_regs_events(events)
+  );
+
+  int errors = 0;
+  int checks = 0;
+  int cycle = 0;
+
+  initial begin
+    #50_000_000;
+    $error("watchdog: test did not finish");
+    $fatal(1, "FAIL tb_sched");
+  end
+
+  function automatic void fail(input string msg);
+    $error("[%0d] %s", cycle, msg);
+    errors++;
+  endfunction
+
+  function automatic void check(input string what, input longint seen, input longint expected);
+    checks++;
+    if (seen != expected) fail($sformatf("%s: seen %0d expected %0d", what, seen, expected));
+  endfunction
+
+  function automatic int rnd(input int lo, input int hi);
+    return $urandom_range(lo, hi);
+  endfunction
+
+  // KNOBS
+  int jobs_to_send = 0;
+  int job_rate = 30;  // percent of free cycles that offer a job
+  int ing_abort_rate = 0;  // percent of jobs the ingest forms already aborted
+  int abort_rate = 0;  // host aborts per 10,000 cycles and context
+  int pg_min = 3, pg_max = 40;
+  int ld_min = 2, ld_max = 30;
+  int dec_min = 5, dec_max = 80;
+  int sweep_min = 2, sweep_max = 12;
+  int cm_min = 1, cm_max = 40;
+  int ready_rate = 80;
+  bit check_idle = 1;
+
+  // JOB RECORDS
+  // Every stamp is the cycle in which the transfer or pulse was on the wires, -1 before it.
+  typedef struct {
+    job_t job;
+    int push;
+    int appear;
+    int offer;
+    int pg_take;
+    int pg_done;
+    bit pg_half;
+    bit pg_parity;
+    int ld_take;
+    int ld_done;
+    bit ld_buf;
+    int start;
+    bit aborted;
+    bit [1:0] sol;
+    bit start_half;
+    int done;
+    dec_sum_t sum;
+    int commit;
+    int cm_done;
+    int freed;
+  } rec_t;
+
+  rec_t recs[int];
+  int cm_pending[$];
+  int offered_jobs = 0;
+  int order[$];
+  int ctx_order[NumCtx][$];
+  int next_seq[NumCtx];
+  int abort_at[NumCtx][$];
+  int ctx_last_busy[NumCtx];
+  bit sol_busy[4];
+  int sol_max = 0;
+  int offered = 0;
+  int first_push = -1, first_pg_done = -1;
+  int starts_with_overlap = 0;
+  int aborted_starts = 0;
+  int skipped_starts = 0;
+
+  function automatic int key_of(input job_t j);
+    return int'(j.ctx) * 65536 + int'(j.win_seq);
+  endfunction
+
+  function automatic bit same_job(input job_t a, input job_t b);
+    job_t x;
+    job_t y;
+    x = a;
+    y = b;
+    x.flags.aborted = 0;
+    y.flags.aborted = 0;
+    return x == y;
+  endfunction
+
+  function automatic bit abort_in(input int ctx, input int from, input int upto);
+    foreach (abort_at[ctx][i]) if (abort_at[ctx][i] >= from && abort_at[ctx][i] <= upto) return 1;
+    return 0;
+  endfunction
+
+  function automatic bit known(input job_t j, input string where);
+    if (!recs.exists(key_of(j)) || !same_job(j, recs[key_of(j)].job)) begin
+      fail($sformatf("%s carries a job that was never formed", where));
+      return 0;
+    end
+    return 1;
+  endfunction
+
+  // A job appears when it is first offered to the prior generator, the loader or, when it skips
+  // both, the engine. Older jobs of its context must have appeared, and older jobs of other
+  // contexts must have been held back by their context's previous window.
+  // A job that skips its preparation is first seen at its decode start, which may wait for a
+  // solution buffer long after the pick, so only the order inside its context is checked.
+  function automatic void appear(input int key, input bit pick_seen = 1);
+    if (recs[key].appear >= 0) return;
+    recs[key].appear = cycle;
+    if ($test$plusargs("trace")) begin
+      $display("[%0d] appear ctx %0d seq %0d formed %0d aborted %0d", cycle, recs[key].job.ctx,
+               recs[key].job.win_seq, recs[key].push, recs[key].job.flags.aborted);
+    end
+    foreach (order[i]) begin
+      rec_t k;
+      if (order[i] == key) break;
+      k = recs[order[i]];
+      if (k.appear >= 0) continue;
+      if (k.job.ctx == recs[key].job.ctx) begin
+        fail($sformatf(
+             "context %0d window %0d overtaken by window %0d",
+             k.job.ctx,
+             k.job.win_seq,
+             recs[key].job.win_seq
+             ));
+      end else if (pick_seen && k.push <= cycle - 4 && ctx_last_busy[k.job.ctx] < cycle - 4) begin
+        fail($sformatf(
+             "older job of context %0d (formed %0d, last busy %0d) passed over for context %0d",
+             k.job.ctx,
+             k.push,
+             ctx_last_busy[k.job.ctx],
+             recs[key].job.ctx
+             ));
+      end
+    end
+  endfunction
+
+  function automatic job_t new_job(input int ctx);
+    job_t j;
+    j = '0;
+    j.ctx = 3'(ctx);
+    j.exp_tag = 4'($urandom);
+    j.win_seq = 16'(next_seq[ctx]);
+    next_seq[ctx]++;
+    j.first_round = 16'($urandom);
+    j.rounds = 6'(rnd(1, 32));
+    j.commit = 6'(rnd(1, j.rounds));
+    j.ring_base = 7'($urandom);
+    j.bpr = 4'(rnd(1, 8));
+    j.flags.truncated = 1'($urandom);
+    j.flags.exp_first = 1'($urandom);
+    j.flags.exp_last = 1'($urandom);
+    j.flags.aborted = (rnd(0, 99) < ing_abort_rate);
+    j.deadline = $urandom;
+    for (int r = 0; r < MaxRounds; r++) j.sched[r] = 8'($urandom);
+    return j;
+  endfunction
+
+  // ENVIRONMENT STATE
+  int pg_key = -1, pg_timer = 0;
+  int ld_key = -1, ld_timer = 0;
+  int cm_key = -1, cm_timer = 0;
+  typedef enum {
+    EngIdle,
+    EngLoad,
+    EngDecode,
+    EngSweep,
+    EngExport
+  } eng_mode_e;
+  eng_mode_e eng_mode = EngIdle;
+  int eng_timer = 0;
+  int eng_cur = -1;
+  int eng_next = -1;
+  int eng_queue[$];
+  int idle_prior_expected = 0, idle_ingest_expected = 0, idle_carry_expected = 0;
+  int idle_prior_seen = 0, idle_ingest_seen = 0, idle_carry_seen = 0;
+  int first_prior_expected = 0, first_prior_seen = 0;
+  bit [3:0] pending_events = '0;
+
+  function automatic int decode_time(input int key);
+    return recs[key].aborted ? 1 : rnd(dec_min, dec_max);
+  endfunction
+
+  // The window whose half and detector buffer the engine reads: the one loading or decoding.
+  function automatic int engine_reader();
+    if (eng_mode == EngLoad || eng_mode == EngDecode) return eng_cur;
+    if (eng_mode == EngSweep) return eng_next;
+    return -1;
+  endfunction
+
+  function automatic void reset_env();
+    recs.delete();
+    order.delete();
+    foreach (ctx_order[c]) ctx_order[c].delete();
+    foreach (abort_at[c]) abort_at[c].delete();
+    foreach (ctx_last_busy[c]) ctx_last_busy[c] = -100;
+    foreach (sol_busy[s]) sol_busy[s] = 0;
+    pg_key = -1;
+    ld_key = -1;
+    cm_key = -1;
+    cm_pending.delete();
+    eng_mode = EngIdle;
+    eng_cur  = -1;
+    eng_next = -1;
+    eng_queue.delete();
+    first_push = -1;
+    first_pg_done = -1;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) step();
+    cycle <= cycle + 1;
+  end
+
+  task automatic step();
+    bit pg_take;
+    bit ld_take;
+    bit st_take;
+    bit cm_take;
+
+    // TRANSFERS OF THIS CYCLE
+    if (job_valid && job_ready) begin
+      rec_t r;
+      r = '{
+          job: job_data,
+          push: cycle,
+          appear: -1,
+          offer: -1,
+          pg_take: -1,
+          pg_done: -1,
+          ld_take: -1,
+          ld_done: -1,
+          start: -1,
+          done: -1,
+          commit: -1,
+          cm_done: -1,
+          freed: -1,
+          default: 0
+      };
+      recs[key_of(job_data)] = r;
+      order.push_back(key_of(job_data));
+      ctx_order[job_data.ctx].push_back(key_of(job_data));
+      if (first_push < 0) first_push = cycle;
+    end
+    for (int c = 0; c < NumCtx; c++) if (abort[c]) abort_at[c].push_back(cycle);
+
+    pg_take = pg_valid && pg_ready;
+    if (pg_valid && known(pg_job, "prior start")) begin
+      int k;
+      k = key_of(pg_job);
+      appear(k);
+      if (pg_take) begin
+        if (engine_reader() >= 0 && recs[engine_reader()].start_half == pg_half) begin
+          fail("prior generation into the half the engine reads");
+        end
+        recs[k].pg_take = cycle;
+        recs[k].pg_half = pg_half;
+        recs[k].pg_parity = (rnd(0, 7) == 0);
+        pg_key = k;
+        pg_timer = rnd(pg_min, pg_max);
+      end
+    end
+
+    ld_take = ld_valid && ld_ready;
+    if (ld_valid && known(ld_job, "detector load")) begin
+      int k;
+      k = key_of(ld_job);
+      appear(k);
+      if (ld_take) begin
+        if (engine_reader() >= 0 && recs[engine_reader()].ld_buf == ld_buf &&
+            recs[engine_reader()].ld_take >= 0) begin
+          fail("detector load into the buffer the engine reads");
+        end
+        recs[k].ld_take = cycle;
+        recs[k].ld_buf = ld_buf;
+        ld_key = k;
+        ld_timer = rnd(ld_min, ld_max);
+      end
+    end
+
+    st_take = st_valid && st_ready;
+    if (st_valid && known(st_job, "decode start")) begin
+      int k;
+      k = key_of(st_job);
+      appear(k, 0);
+      if (recs[k].offer < 0) begin
+        recs[k].offer = cycle;
+        offered++;
+      end
+      if (st_take) begin
+        rec_t r;
+        bit   must;
+        bit   may;
+        r = recs[k];
+        recs[k].start = cycle;
+        recs[k].aborted = st_job.flags.aborted;
+        recs[k].sol = st_sol;
+        recs[k].start_half = st_half;
+        // Aborted when the host aborted the context after the job was formed and before the
+        // start was offered; the cycles at either end may go both ways.
+        must = r.job.flags.aborted || abort_in(r.job.ctx, r.push + 1, r.offer - 2);
+        may = must || abort_in(r.job.ctx, r.push - 1, r.offer);
+        if (st_job.flags.aborted != must && !(may && st_job.flags.aborted)) begin
+          fail($sformatf(
+               "context %0d window %0d aborted %0d, expected %0d",
+               r.job.ctx,
+               r.job.win_seq,
+               st_job.flags.aborted,
+               must
+               ));
+        end
+        if (r.pg_take < 0 || r.ld_take < 0) begin
+          if (!st_job.flags.aborted) fail("decode start of a job that skipped its preparation");
+          if (r.pg_take >= 0 || r.ld_take >= 0) fail("preparation started for a skipped job");
+        end else begin
+          if (r.pg_done < 0 || r.pg_done >= cycle) fail("decode start before its priors");
+          if (r.ld_done < 0 || r.ld_done >= cycle) fail("decode start before its detectors");
+          check("decode half", st_half, r.pg_half);
+          check("decode buffer", st_buf, r.ld_buf);
+        end
+        if (sol_busy[st_sol]) fail($sformatf("solution buffer %0d allocated twice", st_sol));
+        sol_busy[st_sol] = 1;
+        if (eng_mode == EngDecode) starts_with_overlap++;
+        if (st_job.flags.aborted) aborted_starts++;
+        if (r.pg_take < 0) skipped_starts++;
+      end
+    end
+
+    if (done_valid) begin
+      int k;
+      k = eng_queue.pop_front();
+      recs[k].done = cycle;
+      recs[k].sum = done_sum;
+    end
+
+    cm_take = cm_valid && cm_ready;
+    if (cm_take && known(cm_job, "commit start")) begin
+      int k;
+      rec_t r;
+      dec_sum_t sum;
+      k = key_of(cm_job);
+      r = recs[k];
+      if (ctx_order[cm_job.ctx].size() == 0 || ctx_order[cm_job.ctx][0] != k) begin
+        fail($sformatf("context %0d window %0d committed out of order", cm_job.ctx, cm_job.win_seq
+             ));
+      end else begin
+        void'(ctx_order[cm_job.ctx].pop_front());
+      end
+      if (r.done < 0 || r.done >= cycle) fail("commit before the decode finished");
+      check("commit aborted flag", cm_job.flags.aborted, r.aborted);
+      check("commit solution buffer", cm_sol, r.sol);
+      sum = r.sum;
+      sum.parity_error = sum.parity_error | r.pg_parity;
+      check("commit summary", cm_sum, sum);
+      recs[k].commit = cycle;
+      cm_pending.push_back(k);
+      cm_key   = k;
+      cm_timer = rnd(cm_min, cm_max);
+    end
+
+    if (cm_done) begin
+      if (cm_pending.size() == 0) begin
+        fail("commit done without a commit");
+      end else begin
+        int k;
+        k = cm_pending.pop_front();
+        recs[k].cm_done = cycle;
+        sol_busy[recs[k].sol] = 0;
+      end
+    end
+
+    if (free_valid) begin
+      int k;
+      k = -1;
+      foreach (order[i]) begin
+        if (recs[order[i]].job.ctx == free.ctx && recs[order[i]].freed < 0) begin
+          k = order[i];
+          break;
+        end
+      end
+      if (k < 0) begin
+        fail("ring free with no window to free");
+      end else begin
+        rec_t r;
+        r = recs[k];
+        recs[k].freed = cycle;
+        check("free tag", free.exp_tag, r.job.exp_tag);
+        check("free upto", free.upto,
+              (int'(r.job.ring_base) + int'(r.job.commit) * int'(r.job.bpr)) % 128);
+        if (r.ld_take >= 0 && (r.ld_done < 0 || r.ld_done >= cycle))
+          fail("ring free before the load");
+      end
+    end
+
+    // IDLE AND FIRST-PRIOR EVENTS FOR THIS CYCLE
+    begin
+      bit waiting;
+      bit prep;
+      bit prep_pg;
+      bit prep_ld;
+      bit engine_idle;
+      int started;
+      int finished;
+      started = 0;
+      finished = 0;
+      waiting = 0;
+      prep = 0;
+      prep_pg = 0;
+      prep_ld = 0;
+      foreach (order[i]) begin
+        rec_t r;
+        r = recs[order[i]];
+        if (r.start >= 0 && r.start < cycle) started++;
+        if (r.done >= 0 && r.done < cycle) finished++;
+        if (r.push < cycle && (r.start < 0 || r.start >= cycle)) begin
+          waiting = 1;
+          if (r.appear >= 0 && r.appear <= cycle) begin
+            prep = 1;
+            prep_pg = r.pg_done >= 0 && r.pg_done < cycle;
+            prep_ld = r.ld_done >= 0 && r.ld_done < cycle;
+          end
+        end
+        if (r.appear >= 0 && r.appear <= cycle && (r.done < 0 || r.done >= cycle)) begin
+          ctx_last_busy[r.job.ctx] = cycle;
+        end
+      end
+      engine_idle = (started > 0) && (started == finished) && !st_take;
+      // The events are registered, so this cycle's are seen in the next one.
+      if (check_idle) begin
+        idle_prior_expected += pending_events[0];
+        idle_ingest_expected += pending_events[1];
+        idle_carry_expected += pending_events[2];
+        first_prior_expected += pending_events[3];
+        pending_events[0] = engine_idle && ((prep && !prep_pg) || (!prep && waiting));
+        pending_events[1] = engine_idle && prep && prep_pg && !prep_ld;
+        pending_events[2] = engine_idle && !waiting && carry_wait;
+        pending_events[3] = first_push >= 0 && first_push < cycle &&
+            (first_pg_done < 0 || first_pg_done >= cycle);
+        idle_prior_seen += events.idle_prior;
+        idle_ingest_seen += events.idle_ingest;
+        idle_carry_seen += events.idle_carry;
+        first_prior_seen += events.first_prior_done;
+      end
+      begin
+        int n;
+        n = 0;
+        foreach (sol_busy[s]) n += sol_busy[s];
+        if (n > sol_max) sol_max = n;
+      end
+    end
+
+    // NEXT CYCLE: INGEST AND HOST
+    if (!job_valid || job_ready) begin
+      if (offered_jobs < jobs_to_send && rnd(0, 99) < job_rate) begin
+        job_valid <= 1;
+        job_data  <= new_job(rnd(0, NumCtx - 1));
+        offered_jobs++;
+      end else begin
+        job_valid <= 0;
+      end
+    end
+    for (int c = 0; c < NumCtx; c++) abort[c] <= (rnd(0, 9999) < abort_rate);
+    if (rnd(0, 99) == 0) carry_wait <= !carry_wait;
+
+    // PRIOR GENERATOR
+    pg_done <= 0;
+    if (pg_key >= 0 && !pg_take) begin
+      if (pg_timer > 0) begin
+        pg_timer--;
+      end else begin
+        pg_done   <= 1;
+        pg_parity <= recs[pg_key].pg_parity;
+        recs[pg_key].pg_done = cycle + 1;
+        if (first_pg_done < 0) first_pg_done = cycle + 1;
+        pg_key = -1;
+      end
+    end
+    pg_ready <= (pg_key < 0) && (rnd(0, 99) < ready_rate);
+
+    // DETECTOR LOADER
+    loaded   <= 0;
+    if (ld_key >= 0 && !ld_take) begin
+      if (ld_timer > 0) begin
+        ld_timer--;
+      end else begin
+        loaded <= 1;
+        recs[ld_key].ld_done = cycle + 1;
+        ld_key = -1;
+      end
+    end
+    ld_ready   <= (ld_key < 0) && (rnd(0, 99) < ready_rate);
+
+    // ENGINE
+    // It takes a start when idle or in the cycle its export sweep begins; otherwise it exports
+    // alone and a later start runs a load-only sweep.
+    done_valid <= 0;
+    if (st_take) begin
+      int k;
+      k = key_of(st_job);
+      eng_queue.push_back(k);
+      if (eng_mode == EngIdle) begin
+        eng_cur   = k;
+        eng_mode  = EngLoad;
+        eng_timer = rnd(sweep_min, sweep_max);
+      end else begin
+        eng_next  = k;
+        eng_mode  = EngSweep;
+        eng_timer = rnd(sweep_min, sweep_max);
+      end
+    end else begin
+      case (eng_mode)
+        EngLoad: begin
+          if (eng_timer > 0) eng_timer--;
+          else begin
+            eng_mode  = EngDecode;
+            eng_timer = decode_time(eng_cur);
+          end
+        end
+        EngDecode: begin
+          if (eng_timer > 0) eng_timer--;
+          else begin
+            eng_mode  = EngExport;
+            eng_timer = rnd(sweep_min, sweep_max);
+          end
+        end
+        EngSweep: begin
+          if (eng_timer > 0) eng_timer--;
+          else begin
+            done_valid <= 1;
+            done_sum   <= dec_sum_t'({$urandom, $urandom});
+            eng_cur   = eng_next;
+            eng_next  = -1;
+            eng_mode  = EngDecode;
+            eng_timer = decode_time(eng_cur);
+          end
+        end
+        EngExport: begin
+          if (eng_timer > 0) eng_timer--;
+          else begin
+            done_valid <= 1;
+            done_sum   <= dec_sum_t'({$urandom, $urandom});
+            eng_cur  = -1;
+            eng_mode = EngIdle;
+          end
+        end
+        default: ;
+      endcase
+    end
+    st_ready <= (eng_mode == EngIdle) || (eng_mode == EngDecode && eng_timer == 0);
+
+    // COMMIT
+    cm_done  <= 0;
+    if (cm_key >= 0 && !cm_take) begin
+      if (cm_timer > 0) cm_timer--;
+      else begin
+        cm_done <= 1;
+        cm_key = -1;
+      end
+    end
+    cm_ready <= (cm_key < 0) && !cm_take && (rnd(0, 99) < ready_rate);
+  endtask
+
+  function automatic bit all_committed();
+    foreach (order[i]) if (recs[order[i]].cm_done < 0) return 0;
+    return 1;
+  endfunction
+
+  task automatic drain_and_check(input string phase);
+    int guard;
+    guard = 0;
+    while (offered_jobs < jobs_to_send || job_valid || !all_committed() || pg_key >= 0 ||
+           eng_mode != EngIdle) begin
+      @(posedge clk);
+      if (++guard > 400_000) begin
+        fail($sformatf("%s: windows still in flight", phase));
+        break;
+      end
+    end
+    repeat (20) @(posedge clk);
+    foreach (order[i]) begin
+      rec_t r;
+      r = recs[order[i]];
+      if (r.cm_done < 0)
+        fail($sformatf("%s: context %0d window %0d never committed", phase, r.job.ctx, r.job.win_seq
+             ));
+      if (r.freed < 0)
+        fail($sformatf(
+             "%s: context %0d window %0d ring never freed", phase, r.job.ctx, r.job.win_seq));
+    end
+    foreach (sol_busy[s])
+      if (sol_busy[s]) fail($sformatf("%s: solution buffer %0d still held", phase, s));
+    if (check_idle) begin
+      check({phase, ": idle cycles for priors"}, idle_prior_seen, idle_prior_expected);
+      check({phase, ": idle cycles for detectors"}, idle_ingest_seen, idle_ingest_expected);
+      check({phase, ": idle cycles for carries"}, idle_carry_seen, idle_carry_expected);
+      check({phase, ": first prior latency"}, first_prior_seen, first_prior_expected);
+    end
+    $display(
+        "%s: %0d windows, %0d overlapped starts, %0d aborted, %0d skipped, %0d solution buffers at most, idle %0d/%0d/%0d, first prior %0d",
+        phase, order.size(), starts_with_overlap, aborted_starts, skipped_starts, sol_max,
+        idle_prior_seen, idle_ingest_seen, idle_carry_seen, first_prior_seen);
+  endtask
+
+  task automatic reset_all();
+    @(negedge clk);
+    rst_n = 0;
+    job_valid = 0;
+    abort = '0;
+    pg_ready = 0;
+    pg_done = 0;
+    ld_ready = 0;
+    loaded = 0;
+    st_ready = 0;
+    done_valid = 0;
+    cm_ready = 0;
+    cm_done = 0;
+    reset_env();
+    idle_prior_expected = 0;
+    idle_ingest_expected = 0;
+    idle_carry_expected = 0;
+    idle_prior_seen = 0;
+    idle_ingest_seen = 0;
+    idle_carry_seen = 0;
+    first_prior_expected = 0;
+    first_prior_seen = 0;
+    pending_events = '0;
+    offered_jobs = 0;
+    jobs_to_send = 0;
+    foreach (next_seq[c]) next_seq[c] = 0;
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    check("free valid in reset", free_valid, 0);
+    check("prior start in reset", pg_valid, 0);
+    check("decode start in reset", st_valid, 0);
+    check("commit start in reset", cm_valid, 0);
+    rst_n = 1;
+  endtask
+
+  task automatic run_phase(input string name, input int jobs);
+    jobs_to_send += jobs;
+    drain_and_check(name);
+  endtask
+
+  initial begin
+    reset_all();
+
+    // Steady traffic with every latency random.
+    run_phase("steady", 300);
+
+    // Fast engine, slow priors and loads: the engine waits, and the idle causes are counted.
+    dec_min = 2;
+    dec_max = 6;
+    pg_max  = 120;
+    ld_max  = 150;
+    run_phase("slow preparation", 150);
+
+    // Slow commit: all four solution buffers fill and the decode start waits for one.
+    pg_max   = 10;
+    ld_max   = 10;
+    cm_min   = 80;
+    cm_max   = 200;
+    job_rate = 90;
+    run_phase("slow commit", 120);
+    check("all solution buffers used", sol_max, 4);
+
+    // Host aborts and jobs formed aborted, with the idle accounting off.
+    reset_all();
+    check_idle = 0;
+    cm_min = 1;
+    cm_max = 40;
+    dec_min = 5;
+    dec_max = 80;
+    job_rate = 60;
+    ing_abort_rate = 5;
+    abort_rate = 8;
+    run_phase("aborts", 300);
+    abort_rate = 800;
+    run_phase("abort bursts", 200);
+
+    // Reset in the middle of traffic, then traffic again from the first cycle.
+    abort_rate = 0;
+    ing_abort_rate = 0;
+    jobs_to_send = offered_jobs + 100;
+    repeat (3000) @(posedge clk);
+    reset_all();
+    check_idle = 1;
+    run_phase("after reset", 150);
+
+    $display("%0d checks, %0d cycles", checks, cycle);
+    if (errors != 0) $fatal(1, "FAIL tb_sched: %0d errors", errors);
+    $display("PASS tb_sched");
+    $finish;
+  end
+
+endmodule

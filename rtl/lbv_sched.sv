@@ -1,0 +1,520 @@
+// Context scheduler: per-context job queues, prior and detector preparation, decode and commit order.
+module lbv_sched
+  import lbv_pkg::*;
+#(
+    parameter int unsigned NumCtx   = 8,
+    parameter int unsigned JobDepth = 4   // queued jobs per context
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // formed windows
+    input  logic              ing_sch_job_valid,
+    output logic              ing_sch_job_ready,
+    input  job_t              ing_sch_job,
+    input  logic              ing_sch_carry_wait,
+    input  logic [NumCtx-1:0] regs_sch_abort,
+
+    // prior generation
+    output logic sch_pg_start_valid,
+    input  logic sch_pg_start_ready,
+    output job_t sch_pg_start_job,
+    output logic sch_pg_start_half,
+    input  logic pg_sch_done,
+    input  logic pg_sch_done_parity,
+
+    // detector load
+    output logic sch_eng_load_valid,
+    input  logic sch_eng_load_ready,
+    output job_t sch_eng_load_job,
+    output logic sch_eng_load_buf,
+    input  logic eng_sch_loaded,
+
+    // decode
+    output logic           sch_eng_start_valid,
+    input  logic           sch_eng_start_ready,
+    output job_t           sch_eng_start_job,
+    output logic           sch_eng_start_half,
+    output logic           sch_eng_start_buf,
+    output logic     [1:0] sch_eng_start_sol,
+    input  logic           eng_sch_done_valid,
+    input  dec_sum_t       eng_sch_done_sum,
+
+    // commit
+    output logic           sch_cmt_start_valid,
+    input  logic           sch_cmt_start_ready,
+    output job_t           sch_cmt_start_job,
+    output dec_sum_t       sch_cmt_start_sum,
+    output logic     [1:0] sch_cmt_start_sol,
+    input  logic           cmt_sch_done,
+
+    // ring frees and events
+    output logic       sch_ing_free_valid,
+    output ring_free_t sch_ing_free,
+    output events_t    sch_regs_events
+);
+
+  localparam int unsigned CtxSelW = (NumCtx > 1) ? $clog2(NumCtx) : 1;
+  localparam int unsigned CtxSlots = 1 << CtxSelW;
+  localparam int unsigned PtrW = (JobDepth > 1) ? $clog2(JobDepth) : 1;
+  localparam int unsigned JobAddrW = CtxSelW + PtrW;
+  localparam int unsigned StampW = 8;  // arrival order, compared modulo 2^StampW
+  localparam int unsigned SolBufs = 4;
+  localparam int unsigned SolW = 2;
+
+  typedef struct packed {
+    logic               valid;
+    logic [StampW-1:0]  stamp;
+    logic [CtxSelW-1:0] ctx;
+  } head_t;
+
+  function automatic head_t older(input head_t a, input head_t b);
+    logic [StampW-1:0] distance;
+    distance = a.stamp - b.stamp;
+    if (!a.valid) return b;
+    if (!b.valid) return a;
+    return distance[StampW-1] ? a : b;
+  endfunction
+
+  // JOB QUEUES
+  logic [NumCtx-1:0][PtrW:0] wr_ptr_q;
+  logic [NumCtx-1:0][PtrW:0] rd_ptr_q;
+  logic [NumCtx-1:0][JobDepth-1:0] entry_aborted_q;
+  logic [NumCtx-1:0][JobDepth-1:0][StampW-1:0] entry_stamp_q;
+  logic [NumCtx-1:0] queue_empty;
+  logic [NumCtx-1:0] queue_full;
+  logic [StampW-1:0] arrival_q;
+  logic [CtxSelW-1:0] push_ctx;
+  logic push;
+  logic pop;
+  logic [CtxSelW-1:0] pop_ctx;
+
+  assign push_ctx = CtxSelW'(ing_sch_job.ctx);
+
+  for (genvar c = 0; c < NumCtx; c++) begin : g_queue_state
+    assign queue_empty[c] = (wr_ptr_q[c] == rd_ptr_q[c]);
+    assign queue_full[c] = (wr_ptr_q[c][PtrW-1:0] == rd_ptr_q[c][PtrW-1:0]) &&
+        (wr_ptr_q[c][PtrW] != rd_ptr_q[c][PtrW]);
+  end : g_queue_state
+
+  assign ing_sch_job_ready = !queue_full[push_ctx];
+  assign push = ing_sch_job_valid && ing_sch_job_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arrival_q <= '0;
+    end else if (push) begin
+      arrival_q <= arrival_q + 1'b1;
+    end
+  end
+
+  for (genvar c = 0; c < NumCtx; c++) begin : g_queue
+    logic push_here;
+    logic pop_here;
+    assign push_here = push && (push_ctx == CtxSelW'(c));
+    assign pop_here  = pop && (pop_ctx == CtxSelW'(c));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        wr_ptr_q[c] <= '0;
+      end else if (push_here) begin
+        wr_ptr_q[c] <= wr_ptr_q[c] + 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        rd_ptr_q[c] <= '0;
+      end else if (pop_here) begin
+        rd_ptr_q[c] <= rd_ptr_q[c] + 1'b1;
+      end
+    end
+
+    for (genvar e = 0; e < JobDepth; e++) begin : g_entry
+      logic push_entry;
+      assign push_entry = push_here && (wr_ptr_q[c][PtrW-1:0] == PtrW'(e));
+
+      // An abort marks every job the context has queued, including one arriving in the same cycle.
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          entry_aborted_q[c][e] <= 1'b0;
+        end else if (push_entry || regs_sch_abort[c]) begin
+          entry_aborted_q[c][e] <= regs_sch_abort[c] || ing_sch_job.flags.aborted ||
+              (!push_entry && entry_aborted_q[c][e]);
+        end
+      end
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          entry_stamp_q[c][e] <= '0;
+        end else if (push_entry) begin
+          entry_stamp_q[c][e] <= arrival_q;
+        end
+      end
+    end : g_entry
+  end : g_queue
+
+  logic [JobAddrW-1:0] job_rd_addr;
+  job_t                job_rd;
+
+  assign job_rd_addr = {pop_ctx, rd_ptr_q[pop_ctx][PtrW-1:0]};
+
+  lbv_ram_1r1w #(
+      .Depth(CtxSlots * JobDepth),
+      .Width($bits(job_t))
+  ) u_job_ram (
+      .clk    (clk),
+      .wr_en  (push),
+      .wr_addr({push_ctx, wr_ptr_q[push_ctx][PtrW-1:0]}),
+      .wr_data(ing_sch_job),
+      .rd_en  (pop),
+      .rd_addr(job_rd_addr),
+      .rd_data(job_rd)
+  );
+
+  // PICK
+  // The oldest head among contexts with no job in preparation or decode. The choice is
+  // registered, then popped, and the job RAM output holds the job until its decode starts.
+  logic  [    NumCtx-1:0] ctx_busy_q;
+  logic                   pick_valid_q;
+  logic  [   CtxSelW-1:0] pick_ctx_q;
+  logic                   prep_valid_q;
+  logic                   pick;
+  head_t [2*CtxSlots-1:1] node;
+
+  always_comb begin
+    for (int c = 0; c < CtxSlots; c++) begin
+      node[CtxSlots+c] = '0;
+      if (c < NumCtx) begin
+        node[CtxSlots+c].valid = !queue_empty[c] && !ctx_busy_q[c];
+        node[CtxSlots+c].stamp = entry_stamp_q[c][rd_ptr_q[c][PtrW-1:0]];
+        node[CtxSlots+c].ctx   = CtxSelW'(c);
+      end
+    end
+    for (int n = CtxSlots - 1; n >= 1; n--) begin
+      node[n] = older(node[2*n], node[2*n+1]);
+    end
+  end
+
+  assign pick = node[1].valid && !pick_valid_q && !prep_valid_q;
+  assign pop = pick_valid_q;
+  assign pop_ctx = pick_ctx_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_valid_q <= 1'b0;
+    end else if (pick || pick_valid_q) begin
+      pick_valid_q <= pick;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_ctx_q <= '0;
+    end else if (pick) begin
+      pick_ctx_q <= node[1].ctx;
+    end
+  end
+
+  // PREPARATION
+  logic               prep_skip_q;  // aborted before the pick: no priors, no load
+  logic               prep_aborted_q;
+  logic [CtxSelW-1:0] prep_ctx_q;
+  logic               prep_half_q;
+  logic               pg_sent_q;
+  logic               pg_done_q;
+  logic               ld_sent_q;
+  logic               ld_done_q;
+  logic               prep_parity_q;
+  logic               freed_q;
+  logic               pop_aborted;
+  logic               start_fire;
+  logic               pg_take;
+  logic               ld_take;
+  logic               free_fire;
+
+  assign pop_aborted = entry_aborted_q[pop_ctx][rd_ptr_q[pop_ctx][PtrW-1:0]] ||
+      regs_sch_abort[pop_ctx];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prep_valid_q <= 1'b0;
+    end else if (pop || start_fire) begin
+      prep_valid_q <= pop;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prep_ctx_q  <= '0;
+      prep_skip_q <= 1'b0;
+    end else if (pop) begin
+      prep_ctx_q  <= pop_ctx;
+      prep_skip_q <= pop_aborted;
+    end
+  end
+
+  // Alternate halves and buffers: the job two picks back has left its half when this pick happens.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prep_half_q <= 1'b0;
+    end else if (start_fire) begin
+      prep_half_q <= !prep_half_q;
+    end
+  end
+
+  // The abort flag freezes once the decode start is offered, so the offered job stays stable.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prep_aborted_q <= 1'b0;
+    end else if (pop || (prep_valid_q && !sch_eng_start_valid && regs_sch_abort[prep_ctx_q])) begin
+      prep_aborted_q <= pop ? pop_aborted : 1'b1;
+    end
+  end
+
+  assign sch_pg_start_valid = prep_valid_q && !prep_skip_q && !pg_sent_q;
+  assign sch_pg_start_job = job_rd;
+  assign sch_pg_start_half = prep_half_q;
+  assign pg_take = sch_pg_start_valid && sch_pg_start_ready;
+
+  assign sch_eng_load_valid = prep_valid_q && !prep_skip_q && !ld_sent_q;
+  assign sch_eng_load_job = job_rd;
+  assign sch_eng_load_buf = prep_half_q;
+  assign ld_take = sch_eng_load_valid && sch_eng_load_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pg_sent_q <= 1'b0;
+    end else if (pop || pg_take) begin
+      pg_sent_q <= pg_take;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ld_sent_q <= 1'b0;
+    end else if (pop || ld_take) begin
+      ld_sent_q <= ld_take;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pg_done_q <= 1'b0;
+    end else if (pop || pg_sch_done) begin
+      pg_done_q <= pop ? pop_aborted : 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ld_done_q <= 1'b0;
+    end else if (pop || eng_sch_loaded) begin
+      ld_done_q <= pop ? pop_aborted : 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prep_parity_q <= 1'b0;
+    end else if (pop || pg_sch_done) begin
+      prep_parity_q <= !pop && pg_sch_done_parity;
+    end
+  end
+
+  // RING FREE
+  // After the detector load, or at once for a job that skips it.
+  assign free_fire = prep_valid_q && !freed_q && (prep_skip_q || eng_sch_loaded);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      freed_q <= 1'b0;
+    end else if (pop || free_fire) begin
+      freed_q <= !pop;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_ing_free_valid <= 1'b0;
+    end else if (free_fire || sch_ing_free_valid) begin
+      sch_ing_free_valid <= free_fire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (free_fire) begin
+      sch_ing_free.ctx <= job_rd.ctx;
+      sch_ing_free.exp_tag <= job_rd.exp_tag;
+      sch_ing_free.upto <= job_rd.ring_base + RingAddrW'(job_rd.commit) * RingAddrW'(job_rd.bpr);
+    end
+  end
+
+  // SOLUTION BUFFERS
+  // Buffers are taken at decode start and given back at commit done, both in job order, so the
+  // buffer number is the low bits of a ring pointer.
+  logic     [     SolW:0] alloc_ptr_q;
+  logic     [     SolW:0] done_ptr_q;
+  logic     [     SolW:0] cmt_ptr_q;
+  logic     [     SolW:0] free_ptr_q;
+  logic                   sol_free;
+  logic                   cmt_take;
+  job_t     [SolBufs-1:0] slot_job_q;
+  logic     [SolBufs-1:0] slot_parity_q;
+  dec_sum_t [SolBufs-1:0] slot_sum_q;
+  job_t                   start_job;
+
+  assign sol_free = (alloc_ptr_q - free_ptr_q) != (SolW + 1)'(SolBufs);
+
+  always_comb begin
+    start_job = job_rd;
+    start_job.flags.aborted = job_rd.flags.aborted || prep_aborted_q;
+  end
+
+  assign sch_eng_start_valid = prep_valid_q && pg_done_q && ld_done_q && sol_free;
+  assign sch_eng_start_job = start_job;
+  assign sch_eng_start_half = prep_half_q;
+  assign sch_eng_start_buf = prep_half_q;
+  assign sch_eng_start_sol = alloc_ptr_q[SolW-1:0];
+  assign start_fire = sch_eng_start_valid && sch_eng_start_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_ptr_q <= '0;
+    end else if (start_fire) begin
+      alloc_ptr_q <= alloc_ptr_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_ptr_q <= '0;
+    end else if (eng_sch_done_valid) begin
+      done_ptr_q <= done_ptr_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmt_ptr_q <= '0;
+    end else if (cmt_take) begin
+      cmt_ptr_q <= cmt_ptr_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_ptr_q <= '0;
+    end else if (cmt_sch_done) begin
+      free_ptr_q <= free_ptr_q + 1'b1;
+    end
+  end
+
+  for (genvar s = 0; s < SolBufs; s++) begin : g_slot
+    logic alloc_here;
+    logic done_here;
+    assign alloc_here = start_fire && (alloc_ptr_q[SolW-1:0] == SolW'(s));
+    assign done_here  = eng_sch_done_valid && (done_ptr_q[SolW-1:0] == SolW'(s));
+
+    always_ff @(posedge clk) begin
+      if (alloc_here) begin
+        slot_job_q[s]    <= start_job;
+        slot_parity_q[s] <= prep_parity_q;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (done_here) begin
+        slot_sum_q[s] <= eng_sch_done_sum;
+      end
+    end
+  end : g_slot
+
+  // A context may prepare its next window once its previous one has left decode.
+  logic [CtxSelW-1:0] done_ctx;
+  assign done_ctx = CtxSelW'(slot_job_q[done_ptr_q[SolW-1:0]].ctx);
+
+  for (genvar c = 0; c < NumCtx; c++) begin : g_busy
+    logic set_busy;
+    logic clear_busy;
+    assign set_busy   = pick && (node[1].ctx == CtxSelW'(c));
+    assign clear_busy = eng_sch_done_valid && (done_ctx == CtxSelW'(c));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ctx_busy_q[c] <= 1'b0;
+      end else if (set_busy || clear_busy) begin
+        ctx_busy_q[c] <= set_busy;
+      end
+    end
+  end : g_busy
+
+  // COMMIT
+  dec_sum_t cmt_sum;
+
+  always_comb begin
+    cmt_sum = slot_sum_q[cmt_ptr_q[SolW-1:0]];
+    cmt_sum.parity_error = cmt_sum.parity_error || slot_parity_q[cmt_ptr_q[SolW-1:0]];
+  end
+
+  assign sch_cmt_start_valid = (cmt_ptr_q != done_ptr_q);
+  assign sch_cmt_start_job = slot_job_q[cmt_ptr_q[SolW-1:0]];
+  assign sch_cmt_start_sum = cmt_sum;
+  assign sch_cmt_start_sol = cmt_ptr_q[SolW-1:0];
+  assign cmt_take = sch_cmt_start_valid && sch_cmt_start_ready;
+
+  // IDLE AND FIRST-PRIOR EVENTS
+  logic    counting_q;
+  logic    first_seen_q;
+  logic    first_prior_q;
+  logic    engine_idle;
+  logic    job_waiting;
+  events_t events_d;
+  events_t events_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      counting_q <= 1'b0;
+    end else if (start_fire) begin
+      counting_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_seen_q <= 1'b0;
+    end else if (push) begin
+      first_seen_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_prior_q <= 1'b0;
+    end else if ((push && !first_seen_q) || pg_sch_done) begin
+      first_prior_q <= !pg_sch_done;
+    end
+  end
+
+  assign engine_idle = counting_q && (alloc_ptr_q == done_ptr_q) && !start_fire;
+  assign job_waiting = prep_valid_q || pick_valid_q || (queue_empty != '1);
+
+  always_comb begin
+    events_d = '0;
+    events_d.idle_prior = engine_idle && ((prep_valid_q && !pg_done_q) || (!prep_valid_q && job_waiting));
+    events_d.idle_ingest = engine_idle && prep_valid_q && pg_done_q && !ld_done_q;
+    events_d.idle_carry = engine_idle && !job_waiting && ing_sch_carry_wait;
+    events_d.first_prior_done = first_prior_q;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      events_q <= '0;
+    end else if ((events_d != '0) || (events_q != '0)) begin
+      events_q <= events_d;
+    end
+  end
+
+  assign sch_regs_events = events_q;
+
+endmodule

@@ -1,0 +1,154 @@
+#ifndef LBV_REGS_H
+#define LBV_REGS_H
+
+/* GLOBAL REGISTERS */
+#define LBV_ID              0x000u
+#define LBV_BUILD           0x004u
+#define LBV_CTRL            0x008u
+#define LBV_ALPHA_BETA      0x00Cu
+#define LBV_IRQ_STATUS      0x010u
+#define LBV_IRQ_ENABLE      0x014u
+#define LBV_RELAY           0x018u
+#define LBV_PWL_SHIFT       0x01Cu
+#define LBV_TBL_SEL         0x020u
+#define LBV_TBL_ENTRY       0x024u
+#define LBV_TBL_WORD        0x028u
+#define LBV_TBL_DATA        0x02Cu
+#define LBV_TBL_ERR         0x030u
+
+#define LBV_ID_VALUE        0x4C425044u
+
+/* counters, 32 bits, wrapping, cleared by reset only */
+#define LBV_RESULTS         0x040u
+#define LBV_BAD_PACKETS     0x044u
+#define LBV_DECODE_CYCLES   0x048u
+#define LBV_RECORDS         0x04Cu
+#define LBV_EDGES           0x050u
+#define LBV_STALLS          0x054u
+#define LBV_IDLE_PRIOR      0x058u
+#define LBV_IDLE_INGEST     0x05Cu
+#define LBV_IDLE_CARRY      0x060u
+#define LBV_FIRST_PRIOR     0x064u
+#define LBV_WINDOWS         0x068u
+#define LBV_ITERATIONS      0x06Cu
+
+/* CONTEXT REGISTERS */
+#define LBV_CTX_BASE(ctx)   (0x100u + 0x40u * (unsigned)(ctx))
+#define LBV_CFG0(ctx)       (LBV_CTX_BASE(ctx) + 0x00u)
+#define LBV_CFG1(ctx)       (LBV_CTX_BASE(ctx) + 0x04u)
+#define LBV_BUDGET(ctx)     (LBV_CTX_BASE(ctx) + 0x08u)
+#define LBV_POSMAP0(ctx)    (LBV_CTX_BASE(ctx) + 0x0Cu)
+#define LBV_POSMAP1(ctx)    (LBV_CTX_BASE(ctx) + 0x10u)
+#define LBV_POSMAP2(ctx)    (LBV_CTX_BASE(ctx) + 0x14u)
+#define LBV_CMD(ctx)        (LBV_CTX_BASE(ctx) + 0x18u)
+#define LBV_STATUS(ctx)     (LBV_CTX_BASE(ctx) + 0x1Cu)
+#define LBV_SEQ(ctx)        (LBV_CTX_BASE(ctx) + 0x20u)
+
+/* FIELDS: value of a field placed in its register */
+#define LBV_FIELD(value, shift, width) \
+  (((unsigned)(value) & ((1u << (width)) - 1u)) << (shift))
+#define LBV_GET(reg, shift, width) (((unsigned)(reg) >> (shift)) & ((1u << (width)) - 1u))
+
+/* BUILD */
+#define LBV_BUILD_RELAY         (1u << 0)
+#define LBV_BUILD_HEAT          (1u << 1)
+#define LBV_BUILD_CORR          (1u << 2)
+#define LBV_BUILD_CONTEXTS(r)   (LBV_GET(r, 4, 4) + 1u)
+#define LBV_BUILD_SLOT_WORDS(r) LBV_GET(r, 8, 16)
+
+/* CTRL */
+#define LBV_CTRL_CORR_OUT       (1u << 0)
+
+/* ALPHA_BETA: alpha has 4 fraction bits, beta is in LSBs */
+#define LBV_ALPHA(a)            LBV_FIELD(a, 0, 5)
+#define LBV_BETA(b)             LBV_FIELD(b, 8, 4)
+
+/* IRQ_STATUS and IRQ_ENABLE (status bits clear on writing 1) */
+#define LBV_IRQ_INGEST_ERROR    (1u << 0)
+#define LBV_IRQ_PARITY_ERROR    (1u << 1)
+#define LBV_IRQ_GRAPH_ERROR     (1u << 2)
+#define LBV_IRQ_TABLE_REFUSED   (1u << 3)
+#define LBV_IRQ_CONFIG_REFUSED  (1u << 4)
+#define LBV_IRQ_DMA_ERROR       (1u << 5)
+
+/* RELAY */
+#define LBV_RELAY_LEGS(n)       LBV_FIELD(n, 0, 3)
+#define LBV_RELAY_SOLUTIONS(n)  LBV_FIELD(n, 4, 3)
+#define LBV_RELAY_ENABLE        (1u << 8)
+
+/* TBL_ERR */
+#define LBV_TBL_ERR_TABLE(r)    LBV_GET(r, 0, 5)
+#define LBV_TBL_ERR_COUNT(r)    LBV_GET(r, 8, 8)
+#define LBV_TBL_ERR_ENTRY(r)    LBV_GET(r, 16, 16)
+
+/* CFG0 and CFG1 */
+#define LBV_CFG0_ENABLE         (1u << 0)
+#define LBV_CFG0_ROUNDS(w)      LBV_FIELD(w, 8, 6)
+#define LBV_CFG0_COMMIT(c)      LBV_FIELD(c, 16, 6)
+#define LBV_CFG0_PHASES(p)      LBV_FIELD(p, 24, 2)
+#define LBV_CFG1_DETS(m)        LBV_FIELD(m, 0, 10)
+#define LBV_CFG1_ITER_LIMIT(n)  LBV_FIELD(n, 16, 8)
+
+/* position maps: 18 positions of 4 bits over POSMAP0, POSMAP1 and POSMAP2 */
+#define LBV_POSITIONS           18u
+#define LBV_POS_INDEX(start, end, odd) (3u * (start) + (end) + 9u * (odd))
+#define LBV_POS_INTERIOR        0u
+#define LBV_POS_WINDOW_START    1u
+#define LBV_POS_EXP_START       2u
+#define LBV_POS_NOT_LAST        0u
+#define LBV_POS_WINDOW_END      1u
+#define LBV_POS_EXP_END         2u
+#define LBV_POSMAP_REG(pos)     ((pos) / 8u)
+#define LBV_POSMAP_SHIFT(pos)   (4u * ((pos) % 8u))
+
+/* CMD */
+#define LBV_CMD_ABORT           (1u << 0)
+
+/* STATUS and SEQ */
+#define LBV_STATUS_OPEN         (1u << 0)
+#define LBV_STATUS_CONFIG_ERROR (1u << 1)
+#define LBV_STATUS_LAST_ERROR(r)    LBV_GET(r, 2, 3)
+#define LBV_STATUS_NEXT_ROUND(r)    LBV_GET(r, 16, 16)
+#define LBV_SEQ_WINDOW(r)           LBV_GET(r, 0, 16)
+#define LBV_SEQ_EXP_TAG(r)          LBV_GET(r, 16, 4)
+
+/* STATUS.last_error codes */
+#define LBV_ERR_NONE            0u
+#define LBV_ERR_CTX_DISABLED    1u
+#define LBV_ERR_SEQUENCE        2u
+#define LBV_ERR_LENGTH          3u
+#define LBV_ERR_FIRST_MID       4u
+
+/* TABLES: id and 32-bit words per entry */
+#define LBV_TBL_GRAPH           0u
+#define LBV_TBL_TMPL_DIR        1u
+#define LBV_TBL_MECH            2u
+#define LBV_TBL_COL_CMT         3u
+#define LBV_TBL_OBS             4u
+#define LBV_TBL_BND             5u
+#define LBV_TBL_LEG             6u
+#define LBV_TBL_SCHED           7u
+#define LBV_TBL_SCHED_DIR       8u
+#define LBV_TBL_PWL             9u
+#define LBV_TBL_HEAT            10u
+
+#define LBV_TBL_GRAPH_WORDS     81u
+#define LBV_TBL_TMPL_DIR_WORDS  2u
+#define LBV_TBL_MECH_WORDS      2u
+#define LBV_TBL_COL_CMT_WORDS   1u
+#define LBV_TBL_OBS_WORDS       1u
+#define LBV_TBL_BND_WORDS       1u
+#define LBV_TBL_LEG_WORDS       33u
+#define LBV_TBL_SCHED_WORDS     1u
+#define LBV_TBL_SCHED_DIR_WORDS 1u
+#define LBV_TBL_PWL_WORDS       1u
+#define LBV_TBL_HEAT_WORDS      1u
+
+/* mechanism kinds, 10 bits per mechanism: kind in 9:8, argument in 7:0 */
+#define LBV_MECH_NONE           0u
+#define LBV_MECH_STATIC         1u
+#define LBV_MECH_IDLE           2u
+#define LBV_MECH_TRANSPORT      3u
+#define LBV_MECH(kind, arg)     (LBV_FIELD(kind, 8, 2) | LBV_FIELD(arg, 0, 8))
+
+#endif
