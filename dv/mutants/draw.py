@@ -352,7 +352,7 @@ def draw(args):
         sys.exit("an id appears twice in the table and the dropped list: ids are never redrawn")
     live = {r["id"]: r for r in rows}
     for old in committed:
-        if old["id"] in live and live[old["id"]] != old:
+        if old["id"] in live and any(live[old["id"]][c] != old[c] for c in COLUMNS[:-1]):
             sys.exit(f"row {old['id']} differs from the committed one: rows are never redrawn")
 
     pool = candidates(root, rtl_files(root, args.files))
@@ -409,6 +409,22 @@ def draw(args):
         print(f"added {len(added)} rows to {args.table}", file=sys.stderr)
 
 
+def retarget(args):
+    """Point rows caught by the top-level test at a unit test that now covers their file."""
+    table_path = os.path.join(args.root, args.table)
+    rows = read_rows(table_path)
+    changed = 0
+    for row in rows:
+        test = catching_test(args.root, row["file"])
+        if row["test"] == "top" and test != "top":
+            print(f"{row['id']}\t{row['file']}\ttop -> {test}")
+            row["test"] = test
+            changed += 1
+    if changed and not args.dry_run:
+        write_rows(table_path, rows, COLUMNS, append=False)
+    print(f"{changed} rows retargeted", file=sys.stderr)
+
+
 def drop(args):
     root = args.root
     table_path = os.path.join(root, args.table)
@@ -442,9 +458,13 @@ def main():
     parser.add_argument("--dry-run", action="store_true", help="print the rows without writing them")
     parser.add_argument("--list", action="store_true", help="print every candidate line and its class")
     parser.add_argument("--drop", metavar="ID", help="move a NOBUILD or GONE row to the dropped list")
+    parser.add_argument("--retarget", action="store_true",
+                        help="move rows from the top-level test to a unit test that now covers their file")
     args = parser.parse_args()
     if args.drop:
         drop(args)
+    elif args.retarget:
+        retarget(args)
     else:
         draw(args)
 
