@@ -519,7 +519,7 @@ module lbv_cnp
     end else begin
       cnp_vnu_valid <= stage_valid[StageLast];
       for (int lane = 0; lane < CnpLanes; lane++) begin
-        cnp_vnu_lane_valid[lane] <= stage_valid[StageLast] && lane_pipe[StageLast][lane].valid;
+        cnp_vnu_lane_valid[lane] <= stage_valid[StageLast] && lane_pipe[StageLast][lane].in_row;
       end
       cnp_conv_seg <= seg_t13;
     end

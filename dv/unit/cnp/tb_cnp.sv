@@ -419,16 +419,19 @@ module tb_cnp;
     for (int r = 0; r < 2; r++) begin
       for (int lane = 0; lane < CnpLanes; lane++) begin
         bit in_use;
+        bit stray;
         in_use = (r < records) && job.mask[r][lane];
+        stray = 1'b0;
         if (job.kind == JobPair && !job.half_valid[lane/SegLanes] && job.stray[lane/SegLanes]) begin
           in_use = chance(50);
+          stray  = 1'b1;
         end
         lanes[r][lane].valid = in_use;
         lanes[r][lane].sign_stored = chance(50);
         lanes[r][lane].post = post_t'(random_post(tie_value));
         expected[r].q[lane] = lanes[r][lane].post;
         expected[r].r[lane] = '0;
-        expected[r].lane_valid[lane] = in_use;
+        expected[r].lane_valid[lane] = in_use && !stray;  // lanes outside every row are not written
         expected[r].sign[lane] = lanes[r][lane].sign_stored;
       end
       expected[r].seg = '0;
