@@ -149,7 +149,6 @@ module lbv_ingest_parse
   logic pay_short;
   logic pay_long;
   logic abort_any;
-  logic pkt_abort;
 
   assign abort_any = |abort_pend_q;
   assign pay_room = (beat_q != '0) || ((bufs_used_q != 2'd2) &&
@@ -174,8 +173,13 @@ module lbv_ingest_parse
   assign pay_short = pay_fire && !pay_last && s_axis_syn_tlast;
   assign pay_long  = pay_fire && pay_last && !s_axis_syn_tlast;
 
-  // An abort of the context of the packet in progress drops the rest of the
-  // packet silently, because the context is already closed.
+  // An abort of the context of the packet in progress takes effect after the
+  // beat of its own cycle. The rest of the packet is still parsed: a clean
+  // round is then dropped silently, and a wrong length is counted but closes
+  // nothing, because the context is already closed.
+  logic pkt_abort;
+  logic pkt_aborted_q;
+
   assign pkt_abort = regs_ing_abort[pkt_idx_q];
 
   // EVENT PUSH
@@ -190,10 +194,11 @@ module lbv_ingest_parse
 
   assign hdr_bad = hdr_fire && (hdr_code != ErrNone);
   assign hdr_short = hdr_fire && (hdr_code == ErrNone) && s_axis_syn_tlast;
-  assign pay_bad = (pay_short || pay_long) && !pkt_abort;
+  assign pay_bad = pay_short || pay_long;
 
-  assign push_round = pay_clean;
-  assign push_trunc = (hdr_bad && hdr_trunc) || (hdr_short && !hdr_new) || (pay_bad && !pkt_first_q);
+  assign push_round = pay_clean && !pkt_aborted_q;
+  assign push_trunc = (hdr_bad && hdr_trunc) || (hdr_short && !hdr_new) ||
+                      (pay_bad && !pkt_first_q && !pkt_aborted_q);
   assign push_abort = abort_any && !evt_full;
 
   always_comb begin
@@ -242,8 +247,14 @@ module lbv_ingest_parse
       pkt_dets_low_q <= '0;
       pkt_rounds_q   <= '0;
       pkt_commit_q   <= '0;
+      pkt_aborted_q  <= 1'b0;
       beat_q         <= '0;
     end else begin
+      if (hdr_fire) begin
+        pkt_aborted_q <= regs_ing_abort[hdr_idx];
+      end else if ((state_q == StPayload) && pkt_abort) begin
+        pkt_aborted_q <= 1'b1;
+      end
       if (hdr_fire) begin
         pkt_idx_q      <= hdr_idx;
         pkt_ctx_q      <= hdr.ctx;
@@ -258,7 +269,7 @@ module lbv_ingest_parse
         beat_q         <= '0;
         if (s_axis_syn_tlast) begin
           state_q <= StIdle;
-        end else if ((hdr_code != ErrNone) || regs_ing_abort[hdr_idx]) begin
+        end else if (hdr_code != ErrNone) begin
           state_q <= StDrop;
         end else begin
           state_q <= StPayload;
@@ -268,11 +279,9 @@ module lbv_ingest_parse
           beat_q <= beat_q + 1'b1;
           if (s_axis_syn_tlast) begin
             state_q <= StIdle;
-          end else if (pay_last || pkt_abort) begin
+          end else if (pay_last) begin
             state_q <= StDrop;
           end
-        end else if (pkt_abort) begin
-          state_q <= StDrop;
         end
       end else if (state_q == StDrop) begin
         if (beat_fire && s_axis_syn_tlast) begin
@@ -283,10 +292,8 @@ module lbv_ingest_parse
   end
 
   // CONTEXT UPDATES
-  // A round whose clean tlast meets an abort of its context still counts, and
-  // the abort follows it in the event queue.
   logic round_done;
-  assign round_done = pay_clean;
+  assign round_done = push_round;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -326,7 +333,7 @@ module lbv_ingest_parse
         // bad payload
         if (pay_bad && (pkt_idx_q == CtxIdxW'(c))) begin
           last_error_q[c] <= ErrLength;
-          if (!pkt_first_q) begin
+          if (!pkt_first_q && !pkt_aborted_q) begin
             open_q[c]     <= 1'b0;
             expected_q[c] <= '0;
           end

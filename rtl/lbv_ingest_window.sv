@@ -90,6 +90,9 @@ module lbv_ingest_window
   logic [NumCtx-1:0][   RoundW-1:0] present;
   logic [NumCtx-1:0][RoundCntW-1:0] win_rounds;
   logic [NumCtx-1:0][RoundCntW-1:0] win_commit;
+  logic [NumCtx-1:0]                ready_next;
+  logic [NumCtx-1:0]                ready_q;
+  logic [NumCtx-1:0]                take_mask;
 
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
@@ -109,14 +112,32 @@ module lbv_ingest_window
 
       win_rounds[c] = form_normal[c] ? cur_exp[c].rounds : RoundCntW'(present[c]);
       win_commit[c] = form_normal[c] ? cur_exp[c].commit : RoundCntW'(present[c]);
-      win_issue_ready[c] = cur_exp[c].valid && (form_normal[c] || form_last[c]) &&
-                           (!carry_wait_q[c] || cur_exp[c].aborted);
+      ready_next[c] = cur_exp[c].valid && (form_normal[c] || form_last[c]) &&
+                      (!carry_wait_q[c] || cur_exp[c].aborted);
     end
   end
+
+  // The ready vector is registered to keep the job builder's pick off the
+  // formation arithmetic. It lags by a cycle, which the builder covers: after
+  // a take it is busy for at least two cycles.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q <= '0;
+    end else begin
+      ready_q <= ready_next & ~take_mask;
+    end
+  end
+
+  assign win_issue_ready = ready_q;
 
   // SELECTED WINDOW
   logic [CtxIdxW-1:0] take_idx;
   assign take_idx = issue_win_take_ctx;
+
+  always_comb begin
+    take_mask = '0;
+    take_mask[take_idx] = issue_win_take_valid;
+  end
 
   always_comb begin
     win_issue_tag             = cur_exp[take_idx].tag;

@@ -822,6 +822,25 @@ module tb_ingest;
     carry_delay_max = 20;
 
     // ----------------------------------------------------------------------
+    // abort while a round of the context is being received
+    set_cfg(0, 1'b1, 4, 3, 100);
+    for (int r = 0; r < 5; r++) push_round(0, r, r == 0, 1'b0);
+    beat_q.push_back({1'b0, header(0, 1'b0, 1'b0, 7, 5)});
+    wait_stream();
+    do_abort(0);
+    beat_q.push_back({1'b0, 64'h1234});
+    beat_q.push_back({1'b1, 64'h5678});  // clean: dropped without a count
+    drain();
+    check_quiet("abort mid-packet");
+    for (int r = 0; r < 2; r++) push_round(0, r, r == 0, 1'b0);
+    beat_q.push_back({1'b0, header(0, 1'b0, 1'b0, 9, 2)});
+    wait_stream();
+    do_abort(0);
+    beat_q.push_back({1'b1, 64'h9abc});  // short: counted, nothing truncated
+    drain();
+    check_quiet("abort mid-packet, short");
+
+    // ----------------------------------------------------------------------
     // ring full: frees held, the stream stalls for every context
     set_cfg(0, 1'b1, 4, 4, 100);
     hold_free[0] = 1'b1;

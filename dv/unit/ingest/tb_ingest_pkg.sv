@@ -90,6 +90,7 @@ package tb_ingest_pkg;
     int         pk_sched;
     int         pk_beat;
     round_vec_t pk_meas;
+    bit         pk_aborted;  // the context was aborted while this round was received
 
     function new(int n);
       num_ctx = n;
@@ -154,6 +155,10 @@ package tb_ingest_pkg;
     endfunction
 
     function void bad(int c, int code, bit trunc_it);
+      if ($test$plusargs("debug"))
+        $display(
+            "model: bad ctx %0d code %0d trunc %0d state %s", c, code, trunc_it, pk_state.name()
+        );
       bad_count++;
       if (c < num_ctx) ctx[c].last_error = code;
       if (trunc_it) truncate(c);
@@ -225,13 +230,14 @@ package tb_ingest_pkg;
             bad(c, 3, !is_new);
             pk_state = PkIdle;
           end else begin
-            pk_ctx   = c;
-            pk_new   = is_new;
+            pk_ctx = c;
+            pk_new = is_new;
             pk_final = fin;
             pk_round = round;
             pk_sched = sched;
-            pk_beat  = 0;
-            pk_meas  = '0;
+            pk_beat = 0;
+            pk_meas = '0;
+            pk_aborted = 0;
             pk_state = PkPayload;
           end
         end
@@ -240,14 +246,14 @@ package tb_ingest_pkg;
           pk_meas[64*pk_beat+:64] = data;
           if (pk_beat == n - 1) begin
             if (last) begin
-              commit_round(cycle);
+              if (!pk_aborted) commit_round(cycle);
               pk_state = PkIdle;
             end else begin
-              bad(pk_ctx, 3, !pk_new);
+              bad(pk_ctx, 3, !pk_new && !pk_aborted);
               pk_state = PkDrop;
             end
           end else if (last) begin
-            bad(pk_ctx, 3, !pk_new);
+            bad(pk_ctx, 3, !pk_new && !pk_aborted);
             pk_state = PkIdle;
           end else begin
             pk_beat++;
@@ -260,9 +266,11 @@ package tb_ingest_pkg;
       endcase
     endfunction
 
-    // Host abort between packets.
+    // Host abort. A round of the context still being received is dropped at
+    // its tlast, and a wrong length is counted but truncates nothing.
     function void abort(int c);
       CtxModel cm = ctx[c];
+      if (pk_state == PkPayload && pk_ctx == c) pk_aborted = 1;
       cm.open = 0;
       cm.expected = 0;
       foreach (cm.wins[i]) cm.wins[i].may_abort = 1;
