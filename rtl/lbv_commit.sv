@@ -1,0 +1,468 @@
+// Commit unit: carry to the ingest, frame flips and the result packet of each window.
+module lbv_commit
+  import lbv_pkg::*;
+#(
+    parameter int unsigned NumCtx      = 8,
+    parameter int unsigned SlotWords   = 160,
+    parameter int unsigned MechEntries = 32768,
+    parameter int unsigned ObsEntries  = 4096,
+    parameter int unsigned BndEntries  = 4096,
+    parameter bit          HasCorr     = 1'b1
+) (
+    input logic clk,
+    /* verilator lint_off SYNCASYNCNET */  // ready outputs are gated by the reset itself
+    input logic rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+
+    input  logic           sch_cmt_start_valid,
+    output logic           sch_cmt_start_ready,
+    input  job_t           sch_cmt_start_job,
+    input  dec_sum_t       sch_cmt_start_sum,
+    input  logic     [1:0] sch_cmt_start_sol,
+    output logic           cmt_sch_done,
+
+    input ctx_cfg_t  [      NumCtx-1:0] regs_cmt_cfg,
+    input tmpl_dir_t [MaxTemplates-1:0] regs_cmt_tmpl,
+    input logic                         regs_cmt_corr_out,
+
+    input logic    regs_all_tbl_valid,
+    input tbl_wr_t regs_all_tbl,
+
+    output logic                cmt_sol_rd_en,
+    output logic [         1:0] cmt_sol_rd_buf,
+    output logic [   WordW-1:0] cmt_sol_rd_word,
+    input  logic [NumBanks-1:0] sol_cmt_rd_bits,
+
+    output logic   cmt_ing_carry_valid,
+    input  logic   cmt_ing_carry_ready,
+    output carry_t cmt_ing_carry,
+
+    output logic        m_axis_res_tvalid,
+    input  logic        m_axis_res_tready,
+    output logic [63:0] m_axis_res_tdata,
+    output logic        m_axis_res_tlast,
+
+    output events_t cmt_regs_events
+);
+
+  localparam int unsigned CtxIdxW = (NumCtx > 1) ? $clog2(NumCtx) : 1;
+  localparam int unsigned CarryBeats = 24;  // three target rounds of up to eight beats
+  localparam int unsigned BaseW = 13;
+
+  typedef enum logic [2:0] {
+    StIdle,
+    StWalk,
+    StCarry,
+    StHeader,
+    StFlips,
+    StCorr,
+    StDrain
+  } cmt_state_e;
+
+  // fields of the job and summary that reach the result
+  typedef struct packed {
+    logic [CtxW-1:0]      ctx;
+    logic [ExpTagW-1:0]   exp_tag;
+    logic [SeqW-1:0]      win_seq;
+    logic [RoundW-1:0]    first_round;
+    logic [RoundCntW-1:0] commit;
+    job_flags_t           flags;
+    logic                 converged;
+    logic                 graph_error;
+    logic                 parity_error;
+    logic [IterW-1:0]     iterations;
+    logic [LegW-1:0]      legs;
+  } window_t;
+
+  cmt_state_e             state_q;
+  window_t                job_q;
+  logic       [      1:0] sol_q;
+  logic                   corr_q;  // correction vector sent with this result
+  logic                   parity_q;
+  logic       [BaseW-1:0] words_q;
+
+  // START
+  logic                   start;
+  logic                   carry_needed;
+
+  assign sch_cmt_start_ready = rst_n && (state_q == StIdle);
+  assign start = sch_cmt_start_valid && sch_cmt_start_ready;
+  assign carry_needed = !job_q.flags.aborted && !job_q.flags.exp_last;
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      job_q.ctx          <= sch_cmt_start_job.ctx;
+      job_q.exp_tag      <= sch_cmt_start_job.exp_tag;
+      job_q.win_seq      <= sch_cmt_start_job.win_seq;
+      job_q.first_round  <= sch_cmt_start_job.first_round;
+      job_q.commit       <= sch_cmt_start_job.commit;
+      job_q.flags        <= sch_cmt_start_job.flags;
+      job_q.converged    <= sch_cmt_start_sum.converged;
+      job_q.graph_error  <= sch_cmt_start_sum.graph_error;
+      job_q.parity_error <= sch_cmt_start_sum.parity_error;
+      job_q.iterations   <= sch_cmt_start_sum.iterations;
+      job_q.legs         <= sch_cmt_start_sum.legs;
+      sol_q              <= sch_cmt_start_sol;
+      corr_q             <= HasCorr && regs_cmt_corr_out && !sch_cmt_start_job.flags.aborted;
+    end
+  end
+
+  // COLUMN WALK
+  logic                  walk_start;
+  logic                  walk_done;
+  logic    [  BaseW-1:0] walk_words;
+  logic                  walk_sol_rd_en;
+  logic    [  WordW-1:0] walk_sol_rd_word;
+  logic    [        1:0] walk_sol_rd_buf;
+  logic                  walk_obs_valid;
+  logic    [        5:0] walk_obs;
+  logic                  walk_carry_valid;
+  logic    [        1:0] walk_carry_round;
+  logic    [   DetW-1:0] walk_carry_det;
+  logic                  walk_parity_valid;
+  tbl_id_e               walk_parity_table;
+  logic    [       15:0] walk_parity_entry;
+  logic    [CtxIdxW-1:0] start_idx;
+
+  assign start_idx = sch_cmt_start_job.ctx[CtxIdxW-1:0];
+
+  logic unused_start;
+  assign unused_start = ^{sch_cmt_start_job.ring_base, sch_cmt_start_job.bpr,
+                          sch_cmt_start_job.deadline, sch_cmt_start_job.sched,
+                          sch_cmt_start_sum.weight};
+  assign walk_start = start && !sch_cmt_start_job.flags.aborted;
+
+  lbv_commit_walk #(
+      .SlotWords  (SlotWords),
+      .MechEntries(MechEntries),
+      .ObsEntries (ObsEntries),
+      .BndEntries (BndEntries)
+  ) u_walk (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .regs_all_tbl_valid(regs_all_tbl_valid),
+      .regs_all_tbl      (regs_all_tbl),
+      .regs_cmt_tmpl     (regs_cmt_tmpl),
+      .walk_start        (walk_start),
+      .walk_rounds       (sch_cmt_start_job.rounds),
+      .walk_commit       (sch_cmt_start_job.commit),
+      .walk_exp_first    (sch_cmt_start_job.flags.exp_first),
+      .walk_exp_last     (sch_cmt_start_job.flags.exp_last),
+      .walk_pos_map      (regs_cmt_cfg[start_idx].pos_map),
+      .walk_sol          (sch_cmt_start_sol),
+      .walk_carry_en     (!sch_cmt_start_job.flags.exp_last),
+      .walk_done         (walk_done),
+      .walk_words        (walk_words),
+      .cmt_sol_rd_en     (walk_sol_rd_en),
+      .cmt_sol_rd_buf    (walk_sol_rd_buf),
+      .cmt_sol_rd_word   (walk_sol_rd_word),
+      .sol_cmt_rd_bits   (sol_cmt_rd_bits),
+      .walk_obs_valid    (walk_obs_valid),
+      .walk_obs          (walk_obs),
+      .walk_carry_valid  (walk_carry_valid),
+      .walk_carry_round  (walk_carry_round),
+      .walk_carry_det    (walk_carry_det),
+      .walk_parity_valid (walk_parity_valid),
+      .walk_parity_table (walk_parity_table),
+      .walk_parity_entry (walk_parity_entry)
+  );
+
+  // FRAME AND CARRY BUFFER
+  logic                                  carry_valid_q;
+  carry_t                                carry_q;
+  logic                                  carry_load;
+  logic                                  carry_done_next;
+  logic   [$clog2(CarryBeats)-1:0]       carry_pick;
+
+  logic   [            NumObs-1:0]       frame_q;
+  logic   [        CarryBeats-1:0][63:0] carry_bits_q;
+  logic   [        CarryBeats-1:0]       carry_touched_q;
+  logic   [$clog2(CarryBeats)-1:0]       carry_slot;
+
+  assign carry_slot = $clog2(CarryBeats)'({walk_carry_round, walk_carry_det[DetW-1:6]});
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_q         <= '0;
+      carry_touched_q <= '0;
+      parity_q        <= 1'b0;
+    end else if (start) begin
+      frame_q         <= '0;
+      carry_touched_q <= '0;
+      parity_q        <= 1'b0;
+    end else begin
+      if (walk_obs_valid) begin
+        frame_q[walk_obs] <= !frame_q[walk_obs];
+      end
+      if (walk_carry_valid) begin
+        carry_touched_q[carry_slot] <= 1'b1;
+      end
+      if (state_q == StCarry && carry_load && !carry_done_next) begin
+        carry_touched_q[carry_pick] <= 1'b0;
+      end
+      if (walk_parity_valid) begin
+        parity_q <= 1'b1;
+      end
+    end
+  end
+
+  // A beat's bits are cleared when it is first touched, so the buffer needs
+  // no clearing pass between windows.
+  always_ff @(posedge clk) begin
+    if (walk_carry_valid) begin
+      carry_bits_q[carry_slot] <= (carry_touched_q[carry_slot] ? carry_bits_q[carry_slot] : '0) ^
+                                  (64'd1 << walk_carry_det[5:0]);
+    end
+  end
+
+  // CARRY OUT
+  always_comb begin
+    carry_pick = '0;
+    for (int k = CarryBeats - 1; k >= 0; k--) begin
+      if (carry_touched_q[k]) carry_pick = $clog2(CarryBeats)'(k);
+    end
+  end
+
+  assign carry_load = !carry_valid_q || cmt_ing_carry_ready;
+  assign carry_done_next = (carry_touched_q == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      carry_valid_q <= 1'b0;
+    end else if (state_q == StCarry && carry_load && !(carry_valid_q && carry_q.done)) begin
+      carry_valid_q <= 1'b1;
+    end else if (cmt_ing_carry_ready) begin
+      carry_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == StCarry && carry_load && !(carry_valid_q && carry_q.done)) begin
+      carry_q         <= '0;
+      carry_q.ctx     <= job_q.ctx;
+      carry_q.exp_tag <= job_q.exp_tag;
+      if (carry_done_next) begin
+        carry_q.done      <= 1'b1;
+        carry_q.only_done <= 1'b1;
+      end else begin
+        carry_q.round <= job_q.first_round + RoundW'(job_q.commit) + RoundW'(carry_pick[4:3]);
+        carry_q.beat  <= carry_pick[2:0];
+        carry_q.bits  <= carry_bits_q[carry_pick];
+      end
+    end
+  end
+
+  assign cmt_ing_carry_valid = carry_valid_q;
+  assign cmt_ing_carry = carry_q;
+
+  // RESULT OUT
+  logic        out_valid_q;
+  logic [63:0] out_data_q;
+  logic        out_last_q;
+  logic        out_load;
+  logic        out_fire;
+  logic        beat_valid;
+  logic [63:0] beat_data;
+  logic        beat_last;
+
+  assign out_load = !out_valid_q || m_axis_res_tready;
+  assign out_fire = out_valid_q && m_axis_res_tready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q <= 1'b0;
+    end else if (out_load) begin
+      out_valid_q <= beat_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_load && beat_valid) begin
+      out_data_q <= beat_data;
+      out_last_q <= beat_last;
+    end
+  end
+
+  assign m_axis_res_tvalid = out_valid_q;
+  assign m_axis_res_tdata  = out_data_q;
+  assign m_axis_res_tlast  = out_last_q;
+
+  // HEADER
+  res_hdr_t header;
+  always_comb begin
+    header             = '0;
+    header.ctx         = job_q.ctx;
+    header.truncated   = job_q.flags.truncated;
+    header.aborted     = job_q.flags.aborted;
+    header.exp_last    = job_q.flags.exp_last;
+    header.commit      = job_q.commit;
+    header.first_round = job_q.first_round;
+    header.win_seq     = job_q.win_seq;
+    if (!job_q.flags.aborted) begin
+      header.converged    = job_q.converged;
+      header.graph_error  = job_q.graph_error;
+      header.parity_error = job_q.parity_error || parity_q;
+      header.iterations   = job_q.iterations;
+      header.legs         = job_q.legs;
+    end
+  end
+
+  // CORRECTION VECTOR
+  // Each solution word gives two beats. The low half goes out in the cycle its
+  // read returns, and the next read is issued as the high half leaves.
+  logic [BaseW-1:0] corr_next_q;  // next word to read
+  logic             corr_rd_pend_q;
+  logic [     63:0] corr_high_bits_q;
+  logic             corr_high_q;  // high half of the last word still to send
+  logic             corr_rd;
+  logic             corr_low_out;
+  logic             corr_high_out;
+
+  assign corr_low_out = (state_q == StCorr) && corr_rd_pend_q && out_load;
+  assign corr_high_out = (state_q == StCorr) && corr_high_q && out_load;
+  assign corr_rd = (state_q == StCorr) && (corr_next_q != words_q) && !corr_rd_pend_q &&
+                   (!corr_high_q || out_load);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      corr_next_q    <= '0;
+      corr_rd_pend_q <= 1'b0;
+      corr_high_q    <= 1'b0;
+    end else begin
+      if (state_q == StFlips) begin
+        corr_next_q <= '0;
+      end else if (corr_rd) begin
+        corr_next_q <= corr_next_q + 1'b1;
+      end
+
+      if (corr_rd) begin
+        corr_rd_pend_q <= 1'b1;
+      end else if (corr_low_out) begin
+        corr_rd_pend_q <= 1'b0;
+      end
+
+      if (corr_low_out) begin
+        corr_high_q <= 1'b1;
+      end else if (corr_high_out) begin
+        corr_high_q <= 1'b0;
+      end
+    end
+  end
+
+  // Words beyond the build are not read and go out as zero.
+  logic                corr_zero_q;
+  logic [NumBanks-1:0] corr_rd_bits;
+
+  assign corr_rd_bits = corr_zero_q ? '0 : sol_cmt_rd_bits;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      corr_zero_q <= 1'b0;
+    end else if (corr_rd) begin
+      corr_zero_q <= !(32'(corr_next_q) < SlotWords);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (corr_low_out) begin
+      corr_high_bits_q <= corr_rd_bits[127:64];
+    end
+  end
+
+  // BEAT SELECT
+  always_comb begin
+    beat_valid = 1'b0;
+    beat_data  = '0;
+    beat_last  = 1'b0;
+    unique case (state_q)
+      StHeader: begin
+        beat_valid = 1'b1;
+        beat_data  = 64'(header);
+      end
+      StFlips: begin
+        beat_valid = 1'b1;
+        beat_data  = frame_q;
+        beat_last  = !corr_q || (words_q == '0);
+      end
+      StCorr: begin
+        if (corr_rd_pend_q) begin
+          beat_valid = 1'b1;
+          beat_data  = corr_rd_bits[63:0];
+        end else if (corr_high_q) begin
+          beat_valid = 1'b1;
+          beat_data  = corr_high_bits_q;
+          beat_last  = (corr_next_q == words_q);
+        end
+      end
+      default: beat_valid = 1'b0;
+    endcase
+  end
+
+  // SOLUTION READ PORT
+  always_comb begin
+    if (state_q == StCorr) begin
+      cmt_sol_rd_en   = corr_rd && (32'(corr_next_q) < SlotWords);
+      cmt_sol_rd_buf  = sol_q;
+      cmt_sol_rd_word = WordW'(corr_next_q);
+    end else begin
+      cmt_sol_rd_en   = walk_sol_rd_en;
+      cmt_sol_rd_buf  = walk_sol_rd_buf;
+      cmt_sol_rd_word = walk_sol_rd_word;
+    end
+  end
+
+  // CONTROL
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= StIdle;
+      words_q <= '0;
+    end else begin
+      unique case (state_q)
+        StIdle: begin
+          if (start) begin
+            words_q <= '0;
+            state_q <= sch_cmt_start_job.flags.aborted ? StHeader : StWalk;
+          end
+        end
+        StWalk: begin
+          if (walk_done) begin
+            words_q <= walk_words;
+            state_q <= carry_needed ? StCarry : StHeader;
+          end
+        end
+        StCarry: begin
+          if (carry_valid_q && carry_q.done && cmt_ing_carry_ready) begin
+            state_q <= StHeader;
+          end
+        end
+        StHeader: begin
+          if (out_load) state_q <= StFlips;
+        end
+        StFlips: begin
+          if (out_load) state_q <= (corr_q && (words_q != '0)) ? StCorr : StDrain;
+        end
+        StCorr: begin
+          if (corr_high_out && (corr_next_q == words_q) && !corr_rd_pend_q) begin
+            state_q <= StDrain;
+          end
+        end
+        StDrain: begin
+          if (out_fire && out_last_q) state_q <= StIdle;
+        end
+        default: state_q <= StIdle;
+      endcase
+    end
+  end
+
+  assign cmt_sch_done = (state_q == StDrain) && out_fire && out_last_q;
+
+  // EVENTS
+  always_comb begin
+    cmt_regs_events              = '0;
+    cmt_regs_events.result       = cmt_sch_done;
+    cmt_regs_events.parity_error = walk_parity_valid;
+    cmt_regs_events.parity_table = walk_parity_table;
+    cmt_regs_events.parity_entry = walk_parity_entry;
+  end
+
+endmodule
