@@ -46,7 +46,6 @@ module lbv_prior_gen
   localparam int unsigned LaneW = $clog2(PriorLanes);
   localparam int unsigned MechRows = MechEntries / PriorLanes;
   localparam int unsigned MechAddrW = $clog2(MechRows);
-  localparam int unsigned MechDataW = 2 * 32 + 2;
   localparam int unsigned MechBits = $bits(mech_entry_t);
   localparam int unsigned SlotAddrW = (SlotWords > 1) ? $clog2(SlotWords) : 1;
 

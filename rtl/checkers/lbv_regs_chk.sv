@@ -22,13 +22,11 @@ module lbv_regs_chk
 );
 
   // READY AND VALID IN RESET
-  always_comb begin
-    if (!rst_n) begin
-      assert (!s_axil_awready && !s_axil_wready && !s_axil_arready && !s_axil_bvalid &&
-              !s_axil_rvalid && !irq && !regs_all_tbl_valid)
-      else $error("an output is active in reset");
-    end
-  end
+  // Sampled on the clock: the reset is asynchronous, so a combinational check would see the
+  // flops in the middle of clearing.
+  assert property (@(posedge clk) !rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_arready &&
+                   !s_axil_bvalid && !s_axil_rvalid && !irq && !regs_all_tbl_valid)
+  else $error("an output is active in reset");
 
   // RESPONSES HOLD UNTIL TAKEN
   assert property (@(posedge clk) disable iff (!rst_n) s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid)
