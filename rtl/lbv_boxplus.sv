@@ -1,10 +1,13 @@
-// Box-plus of two LLRs: min-sum with the table correction.
+// Box-plus of two LLRs in sign and magnitude: min-sum with the table correction.
 module lbv_boxplus
   import lbv_pkg::*;
 (
-    input  llr_t a,
-    input  llr_t b,
-    output llr_t result
+    input  logic            a_sign,
+    input  logic [MagW-1:0] a_mag,
+    input  logic            b_sign,
+    input  logic [MagW-1:0] b_mag,
+    output logic            sign,
+    output logic [MagW-1:0] mag
 );
 
   localparam logic [7:0][2:0] Corr = {3'd0, 3'd0, 3'd0, 3'd1, 3'd1, 3'd2, 3'd3, 3'd5};
@@ -14,37 +17,27 @@ module lbv_boxplus
     return (step > 6'd7) ? Corr[7] : Corr[step[2:0]];
   endfunction
 
-  logic                   sign;
-  logic        [MagW-1:0] mag_a;
-  logic        [MagW-1:0] mag_b;
+  logic                   a_smaller;
   logic        [MagW-1:0] mag_min;
-  logic        [MagW-1:0] mag_max;
   logic        [     7:0] mag_sum;
   logic        [MagW-1:0] mag_diff;
-  logic signed [     9:0] t;
-  logic        [MagW-1:0] mag_out;
+  logic signed [     3:0] corr_delta;
+  logic signed [     7:0] t;
 
-  // Operands are never -128: table values are clamped on the way in.
-  assign sign = a[LlrW-1] ^ b[LlrW-1];
-  assign mag_a = a[LlrW-1] ? MagW'(-a) : MagW'(a);
-  assign mag_b = b[LlrW-1] ? MagW'(-b) : MagW'(b);
-  assign mag_min = (mag_a < mag_b) ? mag_a : mag_b;
-  assign mag_max = (mag_a < mag_b) ? mag_b : mag_a;
-  assign mag_sum = 8'(mag_a) + 8'(mag_b);
-  assign mag_diff = mag_max - mag_min;
+  assign a_smaller = a_mag < b_mag;
+  assign mag_min = a_smaller ? a_mag : b_mag;
+  assign mag_sum = 8'(a_mag) + 8'(b_mag);
+  assign mag_diff = a_smaller ? b_mag - a_mag : a_mag - b_mag;
 
-  assign t = 10'(mag_min) + 10'(corr(6'(mag_sum >> 2))) - 10'(corr(6'(mag_diff >> 2)));
+  // The two corrections are at most 5 apart, so their difference is formed beside the minimum.
+  assign corr_delta = 4'(corr(6'(mag_sum >> 2))) - 4'(corr(6'(mag_diff >> 2)));
+  assign t = 8'(mag_min) + 8'(corr_delta);
 
-  always_comb begin
-    if (t[9]) begin
-      mag_out = '0;
-    end else if (t > 10'sd127) begin
-      mag_out = MagW'(LlrMax);
-    end else begin
-      mag_out = t[MagW-1:0];
-    end
-  end
+  // The upper end of the saturation is never reached: a positive correction needs both
+  // magnitudes below 20, and two magnitudes of 127 give 122.
+  assign mag = t[7] ? '0 : t[MagW-1:0];
 
-  assign result = sign ? -llr_t'({1'b0, mag_out}) : llr_t'({1'b0, mag_out});
+  // Zero counts as positive.
+  assign sign = (a_sign ^ b_sign) && (mag != '0);
 
 endmodule

@@ -236,8 +236,8 @@ module lbv_prior_gen
   end : g_mech
 
   // PIPELINE CONTROL
-  // Stage 1 has the RAM data, stage 2 the decoded mechanisms, stages 3 to 5 the merge lanes.
-  localparam int unsigned Stages = 5;
+  // Stage 1 has the RAM data, stage 2 the decoded mechanisms, stages 3 to 6 the merge lanes.
+  localparam int unsigned Stages = 6;
 
   typedef struct packed {
     logic [WordW-1:0]  word;
@@ -273,10 +273,11 @@ module lbv_prior_gen
 
   // DECODE AND PARITY CHECK (stage 1 to 2)
   // Idle and transport mechanisms are skipped until the schedule tables are built; the lanes
-  // take their LLRs through the same valid and value inputs.
+  // take their LLRs through the same valid, sign and magnitude inputs.
   logic [PriorLanes-1:0]                 parity_bad;
   logic [PriorLanes-1:0][MechPerCol-1:0] mech_valid_q;
-  llr_t [PriorLanes-1:0][MechPerCol-1:0] mech_llr_q;
+  logic [PriorLanes-1:0][MechPerCol-1:0] mech_sign_q;
+  mag_t [PriorLanes-1:0][MechPerCol-1:0] mech_mag_q;
   logic                                  parity_valid_q;
   logic [          15:0]                 parity_entry_q;
   logic [     LaneW-1:0]                 parity_lane;
@@ -289,14 +290,27 @@ module lbv_prior_gen
 
     for (genvar m = 0; m < MechPerCol; m++) begin : g_mech_decode
       logic static_kind;
-      llr_t static_llr;
+      logic static_sign;
+      mag_t static_mag;
       assign static_kind = (entry.mech[m].kind == MechStatic);
-      assign static_llr = (entry.mech[m].arg == 8'h80) ? -llr_t'(LlrMax) : llr_t'(entry.mech[m].arg);
+      assign static_sign = entry.mech[m].arg[LlrW-1];
+
+      // A table value of -128 is read as -127.
+      always_comb begin
+        if (entry.mech[m].arg == 8'h80) begin
+          static_mag = mag_t'(LlrMax);
+        end else if (static_sign) begin
+          static_mag = mag_t'(-entry.mech[m].arg);
+        end else begin
+          static_mag = mag_t'(entry.mech[m].arg);
+        end
+      end
 
       always_ff @(posedge clk) begin
         if (stage_valid_q[1]) begin
           mech_valid_q[l][m] <= static_kind;
-          mech_llr_q[l][m]   <= static_llr;
+          mech_sign_q[l][m]  <= static_sign;
+          mech_mag_q[l][m]   <= static_mag;
         end
       end
     end : g_mech_decode
@@ -328,15 +342,16 @@ module lbv_prior_gen
   assign pg_regs_parity_valid = parity_valid_q;
   assign pg_regs_parity_entry = parity_entry_q;
 
-  // MERGE LANES (stages 3 to 5)
+  // MERGE LANES (stages 3 to 6)
   llr_t [PriorLanes-1:0] prior;
 
   for (genvar l = 0; l < PriorLanes; l++) begin : g_lane
     lbv_prior_gen_lane u_lane (
         .clk       (clk),
-        .stage_en  (stage_valid_q[4:2]),
+        .stage_en  (stage_valid_q[5:2]),
         .mech_valid(mech_valid_q[l]),
-        .mech_llr  (mech_llr_q[l]),
+        .mech_sign (mech_sign_q[l]),
+        .mech_mag  (mech_mag_q[l]),
         .prior     (prior[l])
     );
   end : g_lane

@@ -302,6 +302,36 @@ module tb_prior_gen;
     end
   endtask
 
+  // BOX-PLUS CELL, EVERY PAIR OF OPERANDS
+  logic bp_a_sign = 0, bp_b_sign = 0, bp_sign;
+  mag_t bp_a_mag = 0, bp_b_mag = 0, bp_mag;
+
+  lbv_boxplus u_boxplus (
+      .a_sign(bp_a_sign),
+      .a_mag (bp_a_mag),
+      .b_sign(bp_b_sign),
+      .b_mag (bp_b_mag),
+      .sign  (bp_sign),
+      .mag   (bp_mag)
+  );
+
+  task automatic test_boxplus_cell();
+    for (int a = -127; a <= 127; a++) begin
+      for (int b = -127; b <= 127; b++) begin
+        int expected;
+        bp_a_sign = a < 0;
+        bp_a_mag  = mag_t'(iabs(a));
+        bp_b_sign = b < 0;
+        bp_b_mag  = mag_t'(iabs(b));
+        #1;
+        expected = boxplus(a, b);
+        check($sformatf("box-plus %0d %0d", a, b), bp_sign ? -int'(bp_mag) : int'(bp_mag),
+              expected);
+        if (expected == 0) check($sformatf("box-plus %0d %0d sign of zero", a, b), bp_sign, 0);
+      end
+    end
+  endtask
+
   // TESTS
   task automatic test_directed_merges();
     int kinds [4];
@@ -377,6 +407,7 @@ module tb_prior_gen;
     rst_n = 1;
     check("start ready after reset", start_ready, 1);
 
+    test_boxplus_cell();
     test_directed_merges();
     set_templates();
     for (int c = 0; c < NumCtx; c++) begin
