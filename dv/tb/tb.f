@@ -1,4 +1,3 @@
-rtl/lbv_pkg.sv
 -f rtl/lbv.f
 -f rtl/lbv_chk.f
 dv/tb/tb_axis_if.sv
