@@ -1,0 +1,14 @@
+rtl/checkers/lbv_benes_chk.sv
+rtl/checkers/lbv_cnp_chk.sv
+rtl/checkers/lbv_commit_chk.sv
+rtl/checkers/lbv_conv_chk.sv
+rtl/checkers/lbv_graph_store_chk.sv
+rtl/checkers/lbv_hazard_sb_chk.sv
+rtl/checkers/lbv_ingest_chk.sv
+rtl/checkers/lbv_post_mem_chk.sv
+rtl/checkers/lbv_prior_gen_chk.sv
+rtl/checkers/lbv_regs_chk.sv
+rtl/checkers/lbv_sched_chk.sv
+rtl/checkers/lbv_sol_store_chk.sv
+rtl/checkers/lbv_top_chk.sv
+rtl/checkers/lbv_vnu_chk.sv
