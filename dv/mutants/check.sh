@@ -1,6 +1,5 @@
 #!/usr/bin/env bash
 # Usage: dv/mutants/check.sh ID..., after run.sh has run each ID.
-# Fails on a survivor that is not waived, on a row to drop, on an error and on a missing result.
 set -u
 
 out=${MUTANTS_DIR:-build/mutants}

@@ -355,7 +355,10 @@ def draw(args):
         if old["id"] in live and any(live[old["id"]][c] != old[c] for c in COLUMNS[:-1]):
             sys.exit(f"row {old['id']} differs from the committed one: rows are never redrawn")
 
-    pool = candidates(root, rtl_files(root, args.files))
+    files = rtl_files(root, args.files)
+    if args.unsampled:
+        files = [f for f in files if f not in {r["file"] for r in rows + dropped}]
+    pool = candidates(root, files)
     if args.list:
         for c in pool:
             print(f"{c['class']}\t{c['file']}:{c['line']}\t{','.join(c['faults'])}\t{c['text'].strip()}")
@@ -455,6 +458,7 @@ def main():
     parser.add_argument("--results", default=RESULTS, help="folder of run.sh results")
     parser.add_argument("--add", type=int, metavar="N", help="append N rows")
     parser.add_argument("--files", nargs="+", metavar="GLOB", help="draw only from these rtl/ file names")
+    parser.add_argument("--unsampled", action="store_true", help="draw only from files that have no row yet")
     parser.add_argument("--dry-run", action="store_true", help="print the rows without writing them")
     parser.add_argument("--list", action="store_true", help="print every candidate line and its class")
     parser.add_argument("--drop", metavar="ID", help="move a NOBUILD or GONE row to the dropped list")

@@ -1,7 +1,5 @@
 #!/usr/bin/env bash
 # Usage: dv/mutants/run.sh ID, from the repository root.
-# Prints and records one verdict: KILLED, SURVIVED, NOBUILD, GONE or ERROR.
-# Exit status: 0 killed, 1 survived, 2 nobuild or gone, 3 error.
 set -u
 
 id=${1:?usage: dv/mutants/run.sh ID}
@@ -14,6 +12,7 @@ copy=$out/$id
 log=$out/$id.log
 result=$out/$id.result
 
+# Exit status: 0 killed, 1 survived, 2 row to drop, 3 error
 verdict() {
   printf '%s\t%s\t%s\n' "$id" "$1" "$2" | tee "$result"
   case $1 in
