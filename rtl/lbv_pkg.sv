@@ -1,6 +1,10 @@
 // Shared widths, formats and unit-to-unit transfer types of the decoder.
 package lbv_pkg;
 
+  // Not every unit uses every size and format below, and the package is
+  // linted with each unit alone.
+  /* verilator lint_off UNUSEDPARAM */
+
   // ARRAY STRUCTURE (never reduced)
   localparam int unsigned NumBanks = 128;
   localparam int unsigned BankW = 7;
@@ -39,7 +43,8 @@ package lbv_pkg;
   localparam int unsigned CtxW = 3;
   localparam int unsigned WordW = 8;  // word address inside a bank
   localparam int unsigned SlotW = WordW + BankW;  // column slot = word * 128 + bank
-  localparam int unsigned RowW = 12;
+  localparam int unsigned RowW = 12;  // rows of a template
+  localparam int unsigned WinRowW = 13;  // rows of a window, up to 4,096
   localparam int unsigned DetW = 9;  // detector index inside a round
   localparam int unsigned WinDetW = 12;  // detector bit inside the window vector
   localparam int unsigned RoundW = 16;  // experiment round number
@@ -305,7 +310,7 @@ package lbv_pkg;
     logic       idle_prior;
     logic       idle_ingest;
     logic       idle_carry;
-    logic       first_prior_done;
+    logic       first_prior;  // one cycle of the first window's prior latency
     logic       window;
     logic       iteration;
     logic       graph_error;
@@ -410,5 +415,7 @@ package lbv_pkg;
   function automatic logic even_parity(input logic [31:0] data);
     return ^data;
   endfunction
+
+  /* verilator lint_on UNUSEDPARAM */
 
 endpackage

@@ -510,7 +510,7 @@ module lbv_regs
         idle_prior: events.idle_prior,
         idle_ingest: events.idle_ingest,
         idle_carry: events.idle_carry,
-        first_prior: events.first_prior_done,
+        first_prior: events.first_prior,
         window: events.window,
         iteration: events.iteration,
         graph_error: events.graph_error

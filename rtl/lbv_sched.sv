@@ -504,7 +504,7 @@ module lbv_sched
     events_d.idle_prior = engine_idle && ((prep_valid_q && !pg_done_q) || (!prep_valid_q && job_waiting));
     events_d.idle_ingest = engine_idle && prep_valid_q && pg_done_q && !ld_done_q;
     events_d.idle_carry = engine_idle && !job_waiting && ing_sch_carry_wait;
-    events_d.first_prior_done = first_prior_q;
+    events_d.first_prior = first_prior_q;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

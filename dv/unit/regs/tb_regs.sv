@@ -498,7 +498,7 @@ module tb_regs;
       counter_m[6] += all.idle_prior;
       counter_m[7] += all.idle_ingest;
       counter_m[8] += all.idle_carry;
-      counter_m[9] += all.first_prior_done;
+      counter_m[9] += all.first_prior;
       counter_m[10] += all.window;
       counter_m[11] += all.iteration;
       if (all.bad_packet | bad) irq_status_m[0] = 1;

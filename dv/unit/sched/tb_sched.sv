@@ -515,7 +515,7 @@ module tb_sched;
         idle_prior_seen += events.idle_prior;
         idle_ingest_seen += events.idle_ingest;
         idle_carry_seen += events.idle_carry;
-        first_prior_seen += events.first_prior_done;
+        first_prior_seen += events.first_prior;
       end
       begin
         int n;
