@@ -175,10 +175,11 @@ lbv_sched
      - out
      - ``job_t``, 1
      - start prior generation into a half
-   * - ``pg_sch_done``
+   * - ``pg_sch_done``, ``pg_sch_done_parity``
      - in
-     - pulse
-     - priors of the started job are complete
+     - pulse, level
+     - priors of the started job are complete, and whether a mechanism word
+       failed parity (the scheduler ORs it into the summary)
    * - ``sch_eng_load_valid/ready``, ``sch_eng_load_job``, ``sch_eng_load_buf``
      - out
      - ``job_t``, 1
@@ -211,6 +212,15 @@ lbv_sched
      - out
      - idle and first-prior events
      -
+
+The engine is idle when every decode start has been answered by its done and
+no start is taken in that cycle. Counting starts the cycle after the first
+decode start. An idle cycle counts as ``IDLE_PRIOR`` while a job waits and the
+job in preparation has not finished its priors (or none is in preparation
+yet), and as ``IDLE_INGEST`` while its priors are done and its detector load is
+not. Cycles in which a prepared window waits for a free solution buffer count
+in neither. ``FIRST_PRIOR`` counts the cycles from the first job's hand-over to
+its prior generation done.
 
 The engine takes the next start when it begins the sweep that exports the
 window it has just decoded, so one sweep exports the old window and loads the
@@ -248,9 +258,9 @@ lbv_prior_gen
      - out
      - ``llr_t [NumBanks]``
      - priors of that word, one cycle later
-   * - ``pg_regs_parity``
+   * - ``pg_regs_parity_valid``, ``pg_regs_parity_entry``
      - out
-     - pulse and entry
+     - pulse, 16
      - mechanism parity error
 
 The prior buffer has two physically separate halves of ``SlotWords`` words of

@@ -112,7 +112,9 @@ taken as zero at the first round. A round is staged whole and only a clean
 ``tlast`` commits it to the context's detector ring, which holds 128 beats per
 context. When a round does not fit in the ring, ``tready`` stays low until the
 decode of an earlier window frees room. This blocks every context, because the
-stream is shared.
+stream is shared. Up to two rounds and one header beyond a full ring may be
+taken before ``tready`` falls. ``tready`` also stays low while a context that
+still holds windows of two earlier experiments receives a new first round.
 
 Bad packets
 ~~~~~~~~~~~
@@ -277,10 +279,12 @@ group issues when a group:
 
 - names a block before the window (``j - o < 0``) or a word outside its block;
 - names the same slot in both of its records;
-- uses a check-state word at or beyond the processor's capacity.
+- uses a check-state word at or beyond the processor's capacity;
+- would need a second record beyond the end of its template.
 
-When the blocks of all rounds need more words than the build holds, the window
-is flagged before decode and not decoded. A stopped or undecoded window still
+When the blocks of all rounds need more words than the build holds, a
+template's records lie beyond the record pool, or the window needs more than
+64 detector beats, the window is flagged before decode and not decoded. A stopped or undecoded window still
 yields its result, with ``converged`` clear and the hard decisions as they
 stand (all zero for an undecoded one, which also reports zero iterations and
 legs). A graph that breaks a compiler rule other than these (a row half whose
@@ -435,8 +439,8 @@ those rounds' detector vectors before any window that contains them is decoded,
 whether the round arrives before or after the carry. Carries of a window are
 tagged with its experiment and applied only to that experiment's rounds. A
 carry that arrives after its experiment was aborted, or after a newer
-experiment started, is discarded, and so are toggles aimed at rounds that no
-window will hold. A truncated last window receives the carry of the window
+experiment started, is discarded unless a window of its own experiment still
+waits for it. Toggles aimed at rounds that no window will hold are discarded. A truncated last window receives the carry of the window
 before it like any other window.
 
 Host abort
@@ -447,7 +451,8 @@ rounds that do not yet form a window are discarded, and so is a round of the
 context still being received, at its ``tlast`` and without counting as a bad
 packet. Each formed window that has
 not yet sent its result still sends exactly one: its normal result when its
-decode had started before the abort, otherwise a result flagged ``aborted``.
+decode had been offered to the engine before the abort, otherwise a result
+flagged ``aborted``.
 The order of a context's results is kept, so once one window is reported
 aborted every later window of that context is too. An aborted result keeps the
 window's ``ctx``, ``truncated``, ``exp_last``, ``commit``, ``first_round`` and
@@ -462,7 +467,8 @@ the DMA. Every table entry is a fixed number of words, written in order from
 word 0; the entry is stored when its last word arrives, and a write to word 0
 restarts the entry. A write with an unknown table id or a word index beyond
 the entry is ignored, and ``TBL_WORD`` and ``TBL_ENTRY`` do not move. Each
-stored word keeps an even-parity bit made on the write. A read that finds bad parity reports the table and entry in
+stored word keeps an even-parity bit made on the write. The template directory is held in flops and never raises a parity
+error. A read that finds bad parity reports the table and entry in
 ``TBL_ERR``, sets ``IRQ_STATUS.parity_error`` and flags the window that used the
 word with ``parity_error``.
 
@@ -892,3 +898,10 @@ Concurrent requests
      - the window finishes; the truncated window follows it
    * - a register write and a window start
      - ``ALPHA_BETA`` and ``RELAY`` apply from the next decode start
+   * - a write of 1 to an ``IRQ_STATUS`` bit and an event of that bit
+     - the bit stays set
+   * - a write to ``TBL_ERR`` and a parity error
+     - the error is recorded after the clear
+   * - parity errors of several units in one cycle
+     - the count grows by their number; ``TBL_ERR`` keeps the first in the
+       order engine, commit, prior generator
