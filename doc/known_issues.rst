@@ -15,3 +15,4 @@ Features not yet built
 - Mapping of the RAM wrappers to the ASAP7 macros: not built yet; every wrapper is the behavioural array.
 - Coverage, formal, mutant, synthesis and layout targets: not run yet.
 - Table banks, swaps and the structural-update grant (interface specification, Table banks): specified, not built yet; a table write during traffic is accepted unchecked.
+- ``IDLE_CARRY`` counts nothing: the ingest does not yet tell the scheduler that a context's next window waits for its carry.
