@@ -101,12 +101,11 @@ module tb_ingest;
   end
 
   // STREAM DRIVER
-  bit [64:0] beat_q                                                  [     $];  // {last, data}
-  int        p_valid = 100;  // percent of cycles with a beat offered
-  int        beats_accepted = 0;
-  int        beats_per_ctx                                           [NumCtx];
+  PacketQueue pkts = new();  // beats to send
+  int         p_valid = 100;  // percent of cycles with a beat offered
+  int         beats_accepted = 0;
 
-  bit        first_accept_pending = 1'b0;
+  bit         first_accept_pending = 1'b0;
 
   always @(posedge clk) begin
     if (!rst_req) begin
@@ -121,14 +120,14 @@ module tb_ingest;
           fail($sformatf("first beat after reset taken %0d cycles late", cycle));
         first_accept_pending = 1'b0;
         model.beat(s_axis_syn_tdata, s_axis_syn_tlast, cycle);
-        void'(beat_q.pop_front());
+        void'(pkts.q.pop_front());
         beats_accepted++;
       end
       if (!hold) begin
-        if (beat_q.size() > 0 && ($urandom_range(99) < p_valid)) begin
+        if (pkts.q.size() > 0 && ($urandom_range(99) < p_valid)) begin
           s_axis_syn_tvalid <= 1'b1;
-          s_axis_syn_tdata  <= beat_q[0][63:0];
-          s_axis_syn_tlast  <= beat_q[0][64];
+          s_axis_syn_tdata  <= pkts.q[0][63:0];
+          s_axis_syn_tlast  <= pkts.q[0][64];
         end else begin
           s_axis_syn_tvalid <= 1'b0;
         end
@@ -137,55 +136,18 @@ module tb_ingest;
   end
 
   // PACKET BUILDERS
-  function automatic bit [63:0] header(int c, bit first, bit fin, int sched, int round);
-    bit [63:0] h = '0;
-    h[2:0] = 3'(c);
-    h[3] = first;
-    h[4] = fin;
-    h[7:5] = 3'($urandom_range(7));  // reserved bits are ignored
-    h[15:8] = 8'(sched);
-    h[31:16] = 16'(round);
-    h[63:32] = $urandom();
-    return h;
-  endfunction
 
-  // kind: 0 clean, 1 early tlast, 2 missing tlast, 3 header only
-  task automatic push_round(int c, int round, bit first, bit fin, int kind = 0, int bpr = -1);
-    int n = (bpr >= 0) ? bpr : model.cfg[c<NumCtx?c : 0].bpr();
-    int sched = $urandom_range(255);
-    if (n < 1) n = 1;
-    if (kind == 3) begin
-      beat_q.push_back({1'b1, header(c, first, fin, sched, round)});
-      return;
-    end
-    beat_q.push_back({1'b0, header(c, first, fin, sched, round)});
-    if (kind == 1 && n == 1) begin
-      // no payload beat can end early: send the header alone
-      beat_q[$][64] = 1'b1;
-      return;
-    end
-    for (int i = 0; i < n; i++) begin
-      bit last = (i == n - 1);
-      bit [63:0] d = {$urandom(), $urandom()};
-      if (kind == 1) begin
-        if (i == n - 2) begin
-          beat_q.push_back({1'b1, d});
-          return;
-        end
-        last = 1'b0;
-      end
-      if (kind == 2) last = 1'b0;
-      beat_q.push_back({last, d});
-    end
-    if (kind == 2) beat_q.push_back({1'b1, {$urandom(), $urandom()}});
-  endtask
+  function automatic void push_round(int c, int round, bit first, bit fin, int kind = 0,
+                                     int bpr = -1);
+    pkts.round(c, (bpr >= 0) ? bpr : model.cfg[(c<NumCtx)?c : 0].bpr(), round, first, fin, kind);
+  endfunction
 
   task automatic wait_cycles(int n);
     repeat (n) @(posedge clk);
   endtask
 
   task automatic wait_stream();
-    while (beat_q.size() != 0 || s_axis_syn_tvalid) @(posedge clk);
+    while (pkts.q.size() != 0 || s_axis_syn_tvalid) @(posedge clk);
   endtask
 
   // MOCK SCHEDULER AND COMMIT
@@ -529,7 +491,7 @@ module tb_ingest;
     int calm = 0;
     while (calm < quiet) begin
       @(posedge clk);
-      if (beat_q.size() != 0 || s_axis_syn_tvalid || pend_q.size() != 0 || mk_state != MkIdle ||
+      if (pkts.q.size() != 0 || s_axis_syn_tvalid || pend_q.size() != 0 || mk_state != MkIdle ||
           ing_sch_job_valid || held_free_q.size() != 0)
         calm = 0;
       else calm++;
@@ -569,6 +531,31 @@ module tb_ingest;
     $display("%0t: %s done: jobs %0d (aborted %0d), loads %0d, carries %0d, bad %0d", $time, phase,
              jobs_seen, jobs_aborted, loads_checked, carries_sent, bad_pulses);
   endtask
+
+  // Drains the traffic and checks every context against the model. The work
+  // runs in its own process, so that the test sequence stays small.
+  string cp_name;
+  bit    cp_req = 1'b0;
+  bit    cp_done = 1'b0;
+
+  task automatic checkpoint(string name);
+    cp_name = name;
+    cp_req  = 1'b1;
+    wait (cp_done);
+    cp_req = 1'b0;
+    wait (!cp_done);
+  endtask
+
+  initial begin
+    forever begin
+      wait (cp_req);
+      drain();
+      check_quiet(cp_name);
+      cp_done = 1'b1;
+      wait (!cp_req);
+      cp_done = 1'b0;
+    end
+  end
 
   task automatic set_cfg(int c, bit en, int w, int cm, int m, longint budget = 1000);
     ctx_cfg_t k = '0;
@@ -642,7 +629,7 @@ module tb_ingest;
         next_round[c]++;
         left_rounds[c]--;
       end
-      while (beat_q.size() > 40 || pause_stim) @(posedge clk);
+      while (pkts.q.size() > 40 || pause_stim) @(posedge clk);
     end
   endtask
 
@@ -684,8 +671,7 @@ module tb_ingest;
     for (int r = 0; r < 7; r++) push_round(1, r, r == 0, r == 6);
     for (int r = 0; r < 6; r++) push_round(2, r, r == 0, r == 5);
     for (int r = 0; r < 3; r++) push_round(3, r, r == 0, r == 2);
-    drain();
-    check_quiet("formation");
+    checkpoint("formation");
 
     // C = W with the next round sent only after the carry: carries before their round
     carry_delay_max = 0;
@@ -698,15 +684,13 @@ module tb_ingest;
     end
     // ctx 1 with rounds all present before the carry: carries after their round
     for (int r = 0; r < 10; r++) push_round(1, r, r == 0, r == 9);
-    drain();
-    check_quiet("carry timing");
+    checkpoint("carry timing");
 
     // final round on a window boundary for C = W and C = W - 1
     for (int r = 0; r < 8; r++) push_round(0, r, r == 0, r == 7);
     for (int r = 0; r < 4; r++) push_round(1, r, r == 0, r == 3);
     push_round(3, 0, 1'b1, 1'b1);  // one-round experiment
-    drain();
-    check_quiet("final on boundary");
+    checkpoint("final on boundary");
 
     // W = C = 1 with rounds sent one by one: carries of consecutive windows
     // meet in the early-carry buffer before their round arrives
@@ -717,8 +701,7 @@ module tb_ingest;
       wait_stream();
       wait_cycles(80);
     end
-    drain();
-    check_quiet("early carries");
+    checkpoint("early carries");
 
     // ----------------------------------------------------------------------
     // every bad packet kind
@@ -728,24 +711,21 @@ module tb_ingest;
     push_round(1, 4, 1'b1, 1'b0);  // first round not 0 on a closed context
     push_round(1, 0, 1'b0, 1'b0);  // no first round on a closed context
     push_round(1, 0, 1'b1, 1'b0, 1);  // first round cut short: stays closed
-    drain();
-    check_quiet("bad on closed");
+    checkpoint("bad on closed");
     for (int r = 0; r < 6; r++) push_round(0, r, r == 0, 1'b0);
     push_round(0, 7, 1'b0, 1'b0);  // out of sequence: truncated after 2 rounds
     for (int r = 0; r < 5; r++) push_round(1, r, r == 0, 1'b0);
     push_round(1, 5, 1'b0, 1'b0, 1);  // early tlast
     for (int r = 0; r < 3; r++) push_round(2, r, r == 0, 1'b0);
     push_round(2, 3, 1'b0, 1'b0, 2);  // missing tlast
-    drain();
-    check_quiet("bad mid-experiment 1");
+    checkpoint("bad mid-experiment 1");
     for (int r = 0; r < 4; r++) push_round(0, r, r == 0, 1'b0);  // C = W: no truncated window
     push_round(0, 0, 1'b1, 1'b0);  // first round mid-experiment
     for (int r = 0; r < 3; r++) push_round(1, r, r == 0, 1'b0);
     push_round(1, 3, 1'b0, 1'b0, 3);  // header only
     push_round(2, 0, 1'b1, 1'b0);
     push_round(2, 1, 1'b0, 1'b1, 0, 7);  // one payload beat short at tlast
-    drain();
-    check_quiet("bad mid-experiment 2");
+    checkpoint("bad mid-experiment 2");
 
     // ----------------------------------------------------------------------
     // stale carry: an old experiment's carry meets the next experiment
@@ -772,8 +752,7 @@ module tb_ingest;
       stale_q.push_back(cb);
     end
     for (int r = 3; r < 9; r++) push_round(3, r, 1'b0, r == 8);
-    drain();
-    check_quiet("stale carry");
+    checkpoint("stale carry");
 
     // ----------------------------------------------------------------------
     // abort with windows formed and waiting for carries
@@ -783,20 +762,17 @@ module tb_ingest;
     wait_stream();
     wait_cycles(200);
     do_abort(2);
-    drain();
-    check_quiet("abort");
+    checkpoint("abort");
     carry_delay_max = 20;
     for (int r = 0; r < 8; r++) push_round(2, r, r == 0, r == 7);
-    drain();
-    check_quiet("after abort");
+    checkpoint("after abort");
     // abort of an ended experiment whose windows still wait
     carry_delay_max = 400;
     for (int r = 0; r < 9; r++) push_round(2, r, r == 0, r == 8);
     wait_stream();
     wait_cycles(150);
     do_abort(2);
-    drain();
-    check_quiet("abort after final");
+    checkpoint("abort after final");
     carry_delay_max = 20;
 
     // ----------------------------------------------------------------------
@@ -811,34 +787,31 @@ module tb_ingest;
       push_round(0, 0, 1'b1, 1'b1);
       push_round(0, 0, 1'b1, 1'b1);
       push_round(1, 0, 1'b1, 1'b1);
-      while (beat_q.size() != 0) begin
+      while (pkts.q.size() != 0) begin
         @(posedge clk);
         if (s_axis_syn_tvalid && !s_axis_syn_tready) stalled++;
       end
       if (stalled < 50) fail($sformatf("third experiment held only %0d cycles", stalled));
     end
-    drain();
-    check_quiet("three experiments");
+    checkpoint("three experiments");
     carry_delay_max = 20;
 
     // ----------------------------------------------------------------------
     // abort while a round of the context is being received
     set_cfg(0, 1'b1, 4, 3, 100);
     for (int r = 0; r < 5; r++) push_round(0, r, r == 0, 1'b0);
-    beat_q.push_back({1'b0, header(0, 1'b0, 1'b0, 7, 5)});
+    pkts.q.push_back({1'b0, pkts.header(0, 1'b0, 1'b0, 7, 5)});
     wait_stream();
     do_abort(0);
-    beat_q.push_back({1'b0, 64'h1234});
-    beat_q.push_back({1'b1, 64'h5678});  // clean: dropped without a count
-    drain();
-    check_quiet("abort mid-packet");
+    pkts.q.push_back({1'b0, 64'h1234});
+    pkts.q.push_back({1'b1, 64'h5678});  // clean: dropped without a count
+    checkpoint("abort mid-packet");
     for (int r = 0; r < 2; r++) push_round(0, r, r == 0, 1'b0);
-    beat_q.push_back({1'b0, header(0, 1'b0, 1'b0, 9, 2)});
+    pkts.q.push_back({1'b0, pkts.header(0, 1'b0, 1'b0, 9, 2)});
     wait_stream();
     do_abort(0);
-    beat_q.push_back({1'b1, 64'h9abc});  // short: counted, nothing truncated
-    drain();
-    check_quiet("abort mid-packet, short");
+    pkts.q.push_back({1'b1, 64'h9abc});  // short: counted, nothing truncated
+    checkpoint("abort mid-packet, short");
 
     // ----------------------------------------------------------------------
     // ring full: frees held, the stream stalls for every context
@@ -859,11 +832,10 @@ module tb_ingest;
       // 64 rounds of 3 beats fill the ring, and two more wait in staging
       if (beats_accepted - beats_before < 64 * 3 || beats_accepted - beats_before > 66 * 3 + 1)
         fail($sformatf("ring full after %0d beats", beats_accepted - beats_before));
-      if (beat_q.size() == 0) fail("ring full: stream was not held");
+      if (pkts.q.size() == 0) fail("ring full: stream was not held");
       hold_free[0] = 1'b0;
     end
-    drain();
-    check_quiet("ring full");
+    checkpoint("ring full");
 
     // ----------------------------------------------------------------------
     // reset in mid-packet, then a transfer in the first cycle after reset
@@ -873,7 +845,7 @@ module tb_ingest;
     @(negedge clk);
     rst_req = 1'b0;
     rst_n   = 1'b0;
-    beat_q.delete();
+    pkts.q.delete();
     wait_cycles(4);
     model.reset();
     bad_pulses = 0;
@@ -883,8 +855,7 @@ module tb_ingest;
     rst_req = 1'b1;
     wait_cycles(3);
     if (first_accept_pending) fail("first beat after reset not taken");
-    drain();
-    check_quiet("reset");
+    checkpoint("reset");
 
     // ----------------------------------------------------------------------
     // random traffic with backpressure, bad packets and aborts
@@ -912,8 +883,7 @@ module tb_ingest;
           end
         end
       join
-      drain();
-      check_quiet($sformatf("random %0d", iter));
+      checkpoint($sformatf("random %0d", iter));
     end
 
     $display(

@@ -310,4 +310,51 @@ package tb_ingest_pkg;
     endfunction
   endclass
 
+  // Round packets queued for the stream driver.
+  class PacketQueue;
+    bit [64:0] q[$];  // {last, data}
+
+    function bit [63:0] header(int c, bit first, bit fin, int sched, int round);
+      bit [63:0] h = '0;
+      h[2:0] = 3'(c);
+      h[3] = first;
+      h[4] = fin;
+      h[7:5] = 3'($urandom_range(7));  // reserved bits are ignored
+      h[15:8] = 8'(sched);
+      h[31:16] = 16'(round);
+      h[63:32] = $urandom();
+      return h;
+    endfunction
+
+    // kind: 0 clean, 1 early tlast, 2 missing tlast, 3 header only
+    function void round(int c, int n, int round_no, bit first, bit fin, int kind = 0);
+      int sched = $urandom_range(255);
+      if (n < 1) n = 1;
+      if (kind == 3) begin
+        q.push_back({1'b1, header(c, first, fin, sched, round_no)});
+        return;
+      end
+      q.push_back({1'b0, header(c, first, fin, sched, round_no)});
+      if (kind == 1 && n == 1) begin
+        // no payload beat can end early: send the header alone
+        q[$][64] = 1'b1;
+        return;
+      end
+      for (int i = 0; i < n; i++) begin
+        bit last = (i == n - 1);
+        bit [63:0] d = {$urandom(), $urandom()};
+        if (kind == 1) begin
+          if (i == n - 2) begin
+            q.push_back({1'b1, d});
+            return;
+          end
+          last = 1'b0;
+        end
+        if (kind == 2) last = 1'b0;
+        q.push_back({last, d});
+      end
+      if (kind == 2) q.push_back({1'b1, {$urandom(), $urandom()}});
+    endfunction
+  endclass
+
 endpackage
