@@ -7,7 +7,6 @@ module lbv_vnu_chk
     input logic                    eng_vnu_leg_start,
     input logic                    eng_vnu_rd_valid,
     input logic                    eng_vnu_wr_valid,
-    input logic                    eng_vnu_wr_kill,
     input logic                    eng_vnu_sweep_start,
     input logic                    vnu_eng_sweep_done,
     input logic                    sweep_active,
@@ -64,9 +63,6 @@ module lbv_vnu_chk
   ));
 
   // PIPELINE
-  a_kill_with_write :
-  assert property (@(posedge clk) disable iff (!rst_n) eng_vnu_wr_kill |-> eng_vnu_wr_valid);
-
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank
     a_post_saturated :
     assert property (@(posedge clk) disable iff (!rst_n) $rose(

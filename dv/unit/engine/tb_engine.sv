@@ -1,0 +1,1049 @@
+// BP engine on a small hand-built graph against a sequential layered min-sum model.
+module tb_engine;
+  import lbv_pkg::*;
+
+  localparam int unsigned NumCtx = 4;
+  localparam int unsigned SlotWords = 24;
+  localparam int unsigned CsWords = 64;
+  localparam int unsigned NumRecords = 128;
+  localparam int unsigned Watchdog = 400000;
+  localparam int unsigned Dets = 256;  // detectors per round
+  localparam int unsigned Bpr = 4;
+  localparam int unsigned Phases = 2;
+  localparam int unsigned Rounds = 3;
+  localparam int unsigned BigRounds = 20;  // a window that does not fit the banks
+  localparam int unsigned Templates = 2;
+  localparam int unsigned LegWords = 33;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  // DUT
+  logic                         tbl_valid;
+  tbl_wr_t                      tbl;
+  ctx_cfg_t  [      NumCtx-1:0] cfg;
+  tmpl_dir_t [MaxTemplates-1:0] tmpl_dir;
+  logic      [      AlphaW-1:0] alpha;
+  logic      [       BetaW-1:0] beta;
+  logic                         load_valid;
+  logic                         load_ready;
+  job_t                         load_job;
+  logic                         load_buf;
+  logic                         loaded;
+  logic                         ring_rd_valid;
+  logic                         ring_rd_ready;
+  logic      [        CtxW-1:0] ring_rd_ctx;
+  logic      [   RingAddrW-1:0] ring_rd_addr;
+  logic                         ring_data_valid;
+  logic      [            63:0] ring_data;
+  logic                         start_valid;
+  logic                         start_ready;
+  job_t                         start_job;
+  logic                         start_half;
+  logic                         start_buf;
+  logic      [             1:0] start_sol;
+  logic                         done_valid;
+  dec_sum_t                     done_sum;
+  logic                         pg_rd_en;
+  logic                         pg_rd_half;
+  logic      [       WordW-1:0] pg_rd_word;
+  llr_t      [    NumBanks-1:0] pg_prior;
+  logic                         sol_wr_en;
+  logic      [             1:0] sol_wr_buf;
+  logic      [       WordW-1:0] sol_wr_word;
+  logic      [    NumBanks-1:0] sol_wr_bits;
+  events_t                      events;
+
+  lbv_bp_engine #(
+      .NumCtx    (NumCtx),
+      .SlotWords (SlotWords),
+      .CsWords   (CsWords),
+      .NumRecords(NumRecords),
+      .HasRelay  (1'b1)
+  ) u_dut (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .regs_all_tbl_valid (tbl_valid),
+      .regs_all_tbl       (tbl),
+      .regs_eng_cfg       (cfg),
+      .regs_eng_tmpl      (tmpl_dir),
+      .regs_eng_alpha     (alpha),
+      .regs_eng_beta      (beta),
+      .sch_eng_load_valid (load_valid),
+      .sch_eng_load_ready (load_ready),
+      .sch_eng_load_job   (load_job),
+      .sch_eng_load_buf   (load_buf),
+      .eng_sch_loaded     (loaded),
+      .eng_ing_rd_valid   (ring_rd_valid),
+      .eng_ing_rd_ready   (ring_rd_ready),
+      .eng_ing_rd_ctx     (ring_rd_ctx),
+      .eng_ing_rd_addr    (ring_rd_addr),
+      .ing_eng_rd_valid   (ring_data_valid),
+      .ing_eng_rd_data    (ring_data),
+      .sch_eng_start_valid(start_valid),
+      .sch_eng_start_ready(start_ready),
+      .sch_eng_start_job  (start_job),
+      .sch_eng_start_half (start_half),
+      .sch_eng_start_buf  (start_buf),
+      .sch_eng_start_sol  (start_sol),
+      .eng_sch_done_valid (done_valid),
+      .eng_sch_done_sum   (done_sum),
+      .eng_pg_rd_en       (pg_rd_en),
+      .eng_pg_rd_half     (pg_rd_half),
+      .eng_pg_rd_word     (pg_rd_word),
+      .pg_eng_rd_prior    (pg_prior),
+      .eng_sol_wr_en      (sol_wr_en),
+      .eng_sol_wr_buf     (sol_wr_buf),
+      .eng_sol_wr_word    (sol_wr_word),
+      .eng_sol_wr_bits    (sol_wr_bits),
+      .eng_regs_events    (events)
+  );
+
+  // GRAPH DESCRIPTION
+  // Each row is a list of edges in lane order. An edge names a bank, a round
+  // back-offset and a word, and the record of its group that carries it.
+  typedef struct {
+    int cnp;
+    int half;
+    bit pair;
+    bit long_row;    // spans both records of its group
+    int slot;
+    int det;
+    int edges;
+    int bank[32];
+    int offset[32];
+    int word[32];
+    int rec[32];
+  } row_t;
+
+  typedef struct {
+    int records;
+    int first_row;
+    int rows;
+  } group_t;
+
+  row_t       rows_of      [ Templates] [       $];
+  group_t     groups_of    [ Templates] [       $];
+  int         words_of     [ Templates];
+  int         cs_words_of  [ Templates];
+  int         rec_base_of  [ Templates];
+  int         rec_count_of [ Templates];
+  int         record_count;
+  graph_rec_t records      [NumRecords];
+  int         dest_of      [NumRecords] [NumBanks];
+
+  function automatic int random_in(input int low, input int high);
+    return low + $urandom_range(high - low, 0);
+  endfunction
+
+  // Builds the rows of one template group by group. Banks are never reused
+  // inside a group, so the rows of a group have disjoint supports.
+  task automatic build_template(input int t, input int groups, input bit offsets);
+    int slots[NumCnp];
+    int det;
+    for (int k = 0; k < NumCnp; k++) slots[k] = 0;
+    det = 0;
+    for (int g = 0; g < groups; g++) begin
+      group_t grp;
+      bit used[NumBanks];
+      int free_banks;
+      bit busy[2][NumCnp];
+      for (int b = 0; b < NumBanks; b++) used[b] = 1'b0;
+      free_banks = NumBanks;
+      grp.records = ($urandom_range(9, 0) < 4) ? 2 : 1;
+      grp.first_row = rows_of[t].size();
+      for (int r = 0; r < 2; r++) for (int k = 0; k < NumCnp; k++) busy[r][k] = 1'b0;
+      for (int r = 0; r < grp.records; r++) begin
+        for (int k = 0; k < NumCnp; k++) begin
+          int shape;
+          int halves;
+          if (busy[r][k]) continue;
+          shape = $urandom_range(9, 0);
+          if (shape < 2) continue;
+          halves = (shape >= 7) ? 2 : 1;
+          for (int h = 0; h < halves; h++) begin
+            row_t row;
+            int   want;
+            row.cnp = k;
+            row.half = h;
+            row.pair = (halves == 2);
+            row.long_row = (halves == 1) && (r == 0) && (grp.records == 2) && (shape == 6);
+            row.slot = slots[k];
+            row.det = det;
+            if (row.pair) want = random_in(1, SegLanes);
+            else if (row.long_row) want = random_in(CnpLanes + 1, MaxRowDeg);
+            else if (shape == 2) want = 1;
+            else want = random_in(2, CnpLanes);
+            if (want > free_banks) want = free_banks;
+            if (want == 0) break;
+            row.edges = want;
+            for (int e = 0; e < want; e++) begin
+              int b;
+              do b = $urandom_range(NumBanks - 1, 0); while (used[b]);
+              used[b] = 1'b1;
+              free_banks--;
+              row.bank[e] = b;
+              row.rec[e]  = row.long_row ? ((e < CnpLanes) ? 0 : 1) : r;
+              if (offsets && $urandom_range(2, 0) == 0) begin
+                row.offset[e] = 1;
+                row.word[e]   = 0;  // the earlier block may be the one-word template
+              end else begin
+                row.offset[e] = 0;
+                row.word[e]   = $urandom_range(words_of[t] - 1, 0);
+              end
+            end
+            if (row.long_row && row.edges <= CnpLanes) row.long_row = 1'b0;
+            if (row.long_row) busy[1][k] = 1'b1;
+            rows_of[t].push_back(row);
+            det++;
+          end
+          slots[k]++;
+        end
+      end
+      grp.rows = rows_of[t].size() - grp.first_row;
+      if (grp.rows == 0) begin
+        // a group needs at least one row, so give it a single edge
+        row_t row;
+        row.cnp = 0;
+        row.half = 0;
+        row.pair = 1'b0;
+        row.long_row = 1'b0;
+        row.slot = slots[0]++;
+        row.det = det++;
+        row.edges = 1;
+        row.bank[0] = 5;
+        row.rec[0] = 0;
+        row.offset[0] = 0;
+        row.word[0] = 0;
+        rows_of[t].push_back(row);
+        grp.rows = 1;
+      end
+      groups_of[t].push_back(grp);
+    end
+    cs_words_of[t] = 0;
+    for (int k = 0; k < NumCnp; k++) if (slots[k] > cs_words_of[t]) cs_words_of[t] = slots[k];
+  endtask
+
+  // ROUTER
+  // Looping algorithm per recursion depth, from the topology rules of the
+  // graph record format.
+  typedef int unsigned perm_t[NumBanks];
+
+  function automatic logic [BenesBits-1:0] route(input perm_t dest);
+    logic [BenesBits-1:0] ctl;
+    int level[NumBanks];
+    int next_level[NumBanks];
+    int side[NumBanks];
+    int source[NumBanks];
+    int n;
+    int half;
+    int node;
+    int partner;
+    ctl = '0;
+    for (int i = 0; i < NumBanks; i++) level[i] = dest[i];
+    for (int depth = 0; depth < BankW; depth++) begin
+      n = NumBanks >> depth;
+      half = n / 2;
+      for (int u = 0; u < (1 << depth); u++) begin
+        if (n == 2) begin
+          ctl[(BankW-1)*BenesSwitches+u] = (level[u*2] == 1);
+          continue;
+        end
+        for (int i = 0; i < n; i++) begin
+          side[i] = -1;
+          source[level[u*n+i]] = i;
+        end
+        for (int start = 0; start < n; start += 2) begin
+          node = start;
+          while (side[node] == -1) begin
+            side[node] = 0;
+            partner = source[level[u*n+node]^1];
+            side[partner] = 1;
+            node = partner ^ 1;
+          end
+        end
+        for (int i = 0; i < half; i++) begin
+          ctl[depth*BenesSwitches+u*half+i] = (side[2*i] == 1);
+          ctl[(BenesStages-1-depth)*BenesSwitches+u*half+i] = (side[source[2*i]] == 1);
+        end
+        for (int i = 0; i < n; i++) begin
+          if (side[i] == 0) next_level[u*n+i/2] = level[u*n+i] / 2;
+          else next_level[u*n+half+i/2] = level[u*n+i] / 2;
+        end
+      end
+      if (n > 2) level = next_level;
+    end
+    return ctl;
+  endfunction
+
+  // RECORDS
+  task automatic build_records(input int t);
+    rec_base_of[t] = record_count;
+    foreach (groups_of[t][g]) begin
+      group_t grp;
+      grp = groups_of[t][g];
+      for (int r = 0; r < grp.records; r++) begin
+        graph_rec_t rec;
+        perm_t dest;
+        bit lane_used[NumLanes];
+        bit bank_routed[NumBanks];
+        int next_lane;
+        rec = '0;
+        for (int l = 0; l < NumLanes; l++) lane_used[l] = 1'b0;
+        for (int b = 0; b < NumBanks; b++) bank_routed[b] = 1'b0;
+        for (int i = grp.first_row; i < grp.first_row + grp.rows; i++) begin
+          row_t row;
+          int   lane_in_record;
+          row = rows_of[t][i];
+          lane_in_record = 0;
+          for (int e = 0; e < row.edges; e++) begin
+            int lane;
+            if (row.rec[e] != r) continue;
+            lane = row.cnp * CnpLanes + (row.pair ? row.half * SegLanes : 0) + lane_in_record;
+            lane_in_record++;
+            rec.bank[row.bank[e]].valid = 1'b1;
+            rec.bank[row.bank[e]].offset = OffsetW'(row.offset[e]);
+            rec.bank[row.bank[e]].word = WordW'(row.word[e]);
+            dest[row.bank[e]] = lane;
+            bank_routed[row.bank[e]] = 1'b1;
+            lane_used[lane] = 1'b1;
+          end
+          if (lane_in_record > 0 || (row.long_row && r == 1)) begin
+            rec.cnp[row.cnp].pair = row.pair;
+            rec.cnp[row.cnp].seg[row.half].valid = 1'b1;
+            rec.cnp[row.cnp].seg[row.half].first = !row.long_row || r == 0;
+            rec.cnp[row.cnp].seg[row.half].last = !row.long_row || r == 1;
+            rec.cnp[row.cnp].seg[row.half].slot = CsSlotW'(row.slot);
+            rec.cnp[row.cnp].seg[row.half].det = DetW'(row.det);
+          end
+        end
+        next_lane = 0;
+        for (int b = 0; b < NumBanks; b++) begin
+          if (bank_routed[b]) continue;
+          while (lane_used[next_lane]) next_lane++;
+          dest[b] = next_lane;
+          lane_used[next_lane] = 1'b1;
+        end
+        rec.benes = route(dest);
+        for (int b = 0; b < NumBanks; b++) dest_of[record_count][b] = dest[b];
+        rec.group_last = (r == grp.records - 1);
+        records[record_count] = rec;
+        record_count++;
+      end
+    end
+    rec_count_of[t] = record_count - rec_base_of[t];
+  endtask
+
+  // TABLE BUS
+  task automatic table_write(input tbl_id_e id, input int entry, input int word,
+                             input logic [31:0] data, input bit last);
+    tbl_valid = 1'b1;
+    tbl.table_id = id;
+    tbl.entry = 16'(entry);
+    tbl.word = 7'(word);
+    tbl.last = last;
+    tbl.data = data;
+    tbl.parity = ^data;
+    @(posedge clk);
+    #1;
+    tbl_valid = 1'b0;
+  endtask
+
+  task automatic load_tables();
+    for (int i = 0; i < record_count; i++) begin
+      logic [GraphRecWords*32-1:0] bits;
+      bits = (GraphRecWords * 32)'(records[i]);
+      for (int w = 0; w < GraphRecWords; w++) begin
+        table_write(TblGraph, i, w, bits[32*w+:32], w == GraphRecWords - 1);
+      end
+    end
+    for (int k = 0; k < LegWords; k++) begin
+      logic [31:0] data;
+      data = '0;
+      if (k < LegWords - 1) begin
+        for (int i = 0; i < 4; i++) data[8*i+:GammaW] = GammaW'(gamma_of[4*k+i]);
+      end else begin
+        data = 32'd9;
+      end
+      table_write(TblLeg, 0, k, data, k == LegWords - 1);
+    end
+  endtask
+
+  // WINDOW LAYOUT
+  function automatic int template_of(input int j, input int rounds);
+    // round 0 of a window takes template 0, every other round template 1
+    return (j == 0) ? 0 : 1;
+  endfunction
+
+  function automatic logic [NumPositions*TmplW-1:0] position_map();
+    logic [NumPositions*TmplW-1:0] map;
+    map = '0;
+    for (int p = 0; p < NumPositions; p++) begin
+      int start_kind;
+      start_kind = (p % 9) / 3;
+      map[p*TmplW+:TmplW] = TmplW'((start_kind == 0) ? 1 : 0);
+    end
+    return map;
+  endfunction
+
+  // MODEL
+  int gamma_of[NumBanks];
+  int dbg_post[SlotWords][NumBanks];
+  bit dbg_taken = 0;
+  int MaxIter = 6;
+  int report_limit = 4;
+
+  typedef struct {
+    int n1;
+    int n2;
+    int idx;
+    bit sign[32];
+    bit syn;
+  } cs_t;
+
+  typedef struct {
+    bit aborted;
+    bit layout_error;
+    int words;
+    int alpha;
+    int beta;
+    int prior[SlotWords][NumBanks];
+    bit det[Rounds][Dets];
+    // expected results
+    bit converged;
+    int iterations;
+    bit decision[SlotWords][NumBanks];
+  } window_t;
+
+  function automatic int sat(input int value, input int limit);
+    if (value > limit) return limit;
+    if (value < -limit) return -limit;
+    return value;
+  endfunction
+
+  function automatic int floor_div(input int value, input int divisor);
+    if (value >= 0) return value / divisor;
+    return -((-value + divisor - 1) / divisor);
+  endfunction
+
+  function automatic int norm(input int m, input int a, input int b);
+    int v;
+    v = floor_div(a * m, 16) - b;
+    if (v < 0) v = 0;
+    if (v > 127) v = 127;
+    return v;
+  endfunction
+
+  function automatic int block_base(input int j);
+    int base;
+    base = 0;
+    for (int i = 0; i < j; i++) base += words_of[template_of(i, Rounds)];
+    return base;
+  endfunction
+
+  // Runs one leg over the window in issue order, one group at a time.
+  task automatic model_decode(ref window_t win);
+    int post[SlotWords][NumBanks];
+    int memory[SlotWords][NumBanks];
+    bit tag[SlotWords][NumBanks];
+    cs_t state[Rounds][$];
+    int total_rows;
+    int count;
+    bit converged;
+    int iterations;
+    for (int w = 0; w < SlotWords; w++) begin
+      for (int b = 0; b < NumBanks; b++) begin
+        post[w][b] = win.prior[w][b];
+        memory[w][b] = 0;
+        tag[w][b] = 1'b0;
+      end
+    end
+    total_rows = 0;
+    for (int j = 0; j < Rounds; j++) begin
+      total_rows += rows_of[template_of(j, Rounds)].size();
+      for (int i = 0; i < rows_of[template_of(j, Rounds)].size(); i++) begin
+        cs_t blank;
+        blank = '{default: 0};
+        state[j].push_back(blank);
+      end
+    end
+    count = 0;
+    converged = 1'b0;
+    iterations = 0;
+    for (int it = 0; it < MaxIter && !converged; it++) begin
+      int next_group[Rounds];
+      for (int j = 0; j < Rounds; j++) next_group[j] = 0;
+      iterations++;
+      for (int p = 0; p < Phases && !converged; p++) begin
+        bit any;
+        do begin
+          any = 1'b0;
+          for (int j = p; j < Rounds && !converged; j += Phases) begin
+            int t;
+            group_t grp;
+            int order[$];
+            t = template_of(j, Rounds);
+            if (next_group[j] >= groups_of[t].size()) continue;
+            any = 1'b1;
+            grp = groups_of[t][next_group[j]];
+            next_group[j]++;
+            // credit order: record, then processor, then half; a long row at its second record
+            for (int r = 0; r < grp.records; r++) begin
+              for (int k = 0; k < NumCnp; k++) begin
+                for (int h = 0; h < 2; h++) begin
+                  for (int i = grp.first_row; i < grp.first_row + grp.rows; i++) begin
+                    row_t row;
+                    int   end_record;
+                    row = rows_of[t][i];
+                    end_record = row.long_row ? 1 : row.rec[0];
+                    if (row.cnp == k && row.half == h && end_record == r) order.push_back(i);
+                  end
+                end
+              end
+            end
+            if (debug)
+              $display("model group %0d of round %0d (iteration %0d)", next_group[j] - 1, j, it);
+            foreach (order[o]) begin
+              row_t row;
+              cs_t old;
+              cs_t fresh;
+              int slot_word[32];
+              int slot_bank[32];
+              int p_stored[32];
+              int q_wide[32];
+              int mag[32];
+              bit sgn[32];
+              int min1;
+              int min2;
+              int idx;
+              int n1;
+              int n2;
+              bit s_old;
+              bit s_new;
+              bit syn;
+              bit parity;
+              bit flip;
+              row   = rows_of[t][order[o]];
+              old   = state[j][order[o]];
+              syn   = (it == 0) ? win.det[j][row.det] : old.syn;
+              s_old = 1'b0;
+              for (int e = 0; e < row.edges; e++) s_old ^= old.sign[e];
+              parity = syn;
+              for (int e = 0; e < row.edges; e++) begin
+                int pw;
+                int r_old;
+                slot_word[e] = block_base(j - row.offset[e]) + row.word[e];
+                slot_bank[e] = row.bank[e];
+                pw = post[slot_word[e]][slot_bank[e]];
+                p_stored[e] = pw;
+                parity ^= (pw < 0);
+                if (it > 0 && tag[slot_word[e]][slot_bank[e]] != it[0]) begin
+                  int g;
+                  g = floor_div(gamma_of[slot_bank[e]] * pw, 32);
+                  pw = sat(pw - memory[slot_word[e]][slot_bank[e]] + g, 511);
+                  memory[slot_word[e]][slot_bank[e]] = g;
+                end
+                if (it == 0) r_old = 0;
+                else begin
+                  r_old = (e == old.idx) ? old.n2 : old.n1;
+                  if (syn ^ s_old ^ old.sign[e]) r_old = -r_old;
+                end
+                q_wide[e] = sat(pw - r_old, 511);
+                sgn[e] = (sat(q_wide[e], 127) < 0);
+                mag[e] = sgn[e] ? -sat(q_wide[e], 127) : sat(q_wide[e], 127);
+              end
+              min1 = 1000;
+              idx  = 0;
+              for (int e = 0; e < row.edges; e++) begin
+                if (mag[e] < min1) begin
+                  min1 = mag[e];
+                  idx  = e;
+                end
+              end
+              min2 = 127;
+              for (int e = 0; e < row.edges; e++) if (e != idx && mag[e] < min2) min2 = mag[e];
+              n1 = norm(min1, win.alpha, win.beta);
+              n2 = norm(min2, win.alpha, win.beta);
+              s_new = syn;
+              for (int e = 0; e < row.edges; e++) s_new ^= sgn[e];
+              flip = 1'b0;
+              for (int e = 0; e < row.edges; e++) begin
+                int r_new;
+                int p_new;
+                r_new = (e == idx) ? n2 : n1;
+                if (s_new ^ sgn[e]) r_new = -r_new;
+                p_new = sat(q_wide[e] + r_new, 511);
+                if ((p_new < 0) != (p_stored[e] < 0)) flip = 1'b1;
+                post[slot_word[e]][slot_bank[e]] = p_new;
+                tag[slot_word[e]][slot_bank[e]]  = it[0];
+              end
+              fresh.n1  = n1;
+              fresh.n2  = n2;
+              fresh.idx = idx;
+              fresh.syn = syn;
+              for (int e = 0; e < 32; e++) fresh.sign[e] = (e < row.edges) ? sgn[e] : 1'b0;
+              state[j][order[o]] = fresh;
+              if (!parity && !flip) begin
+                if (count < total_rows) count++;
+              end else begin
+                count = 0;
+              end
+            end
+            if (count == total_rows) converged = 1'b1;
+            if (!dbg_taken) begin
+              dbg_taken = 1;
+              dbg_post  = post;
+              foreach (order[o]) begin
+                row_t rw;
+                rw = rows_of[t][order[o]];
+                $display("model row cnp %0d half %0d pair %b edges %0d det %0d syn %b", rw.cnp,
+                         rw.half, rw.pair, rw.edges, rw.det, win.det[j][rw.det]);
+              end
+            end
+          end
+        end while (any && !converged);
+      end
+    end
+    win.converged  = converged;
+    win.iterations = iterations;
+    for (int w = 0; w < SlotWords; w++) begin
+      for (int b = 0; b < NumBanks; b++) win.decision[w][b] = (post[w][b] < 0);
+    end
+  endtask
+
+  // RING AND PRIOR RESPONDERS
+  logic    [63:0] ring         [NumCtx]                                                [RingBeats];
+  window_t        windows      [     $];
+  int             prior_half_of[     2];  // window index whose priors sit in each half
+
+  // read data one cycle after the request, as from the ring RAM
+  always @(posedge clk) begin
+    ring_data_valid <= ring_rd_valid && ring_rd_ready;
+    if (ring_rd_valid && ring_rd_ready) ring_data <= ring[ring_rd_ctx][ring_rd_addr];
+    ring_rd_ready <= ($urandom_range(3, 0) != 0);
+  end
+
+  always @(posedge clk) begin
+    if (pg_rd_en) begin
+      for (int b = 0; b < NumBanks; b++) begin
+        pg_prior[b] <= LlrW'(windows[prior_half_of[pg_rd_half]].prior[pg_rd_word][b]);
+      end
+    end
+  end
+
+  // SOLUTION STORE
+  logic [NumBanks-1:0] sol_mem[4][SlotWords];
+  int sol_writes[4];
+
+  always @(posedge clk) begin
+    if (sol_wr_en) begin
+      sol_mem[sol_wr_buf][sol_wr_word] <= sol_wr_bits;
+      sol_writes[sol_wr_buf] <= sol_writes[sol_wr_buf] + 1;
+    end
+  end
+
+  // SCHEDULER
+  int errors;
+  int done_count;
+  int started;
+  int window_events;
+  int iteration_events;
+  int graph_events;
+  int expected_iterations;
+  int expected_windows;
+  int expected_graph;
+  int converged_windows;
+
+  function automatic job_t make_job(input int n, input bit aborted, input bit big);
+    job_t job;
+    job = '0;
+    job.ctx = big ? 3'd1 : 3'd0;
+    job.win_seq = 16'(n);
+    job.rounds = RoundCntW'(big ? BigRounds : Rounds);
+    job.commit = RoundCntW'(1);
+    job.ring_base = RingAddrW'((n * 13) % RingBeats);
+    job.bpr = BprW'(Bpr);
+    job.flags.aborted = aborted;
+    return job;
+  endfunction
+
+  task automatic prepare_window(input int n, input job_t job, input int kind);
+    window_t win;
+    int error_slots[$];
+    win.aborted = job.flags.aborted;
+    win.layout_error = (job.rounds == BigRounds);
+    win.words = win.layout_error ? SlotWords : block_base(Rounds);
+    win.alpha = (n % 3 == 0) ? 16 : random_in(8, 31);
+    win.beta = (n % 3 == 0) ? 0 : random_in(0, 3);
+    // kind 0: random syndrome; kind 1: all zero; kind 2: syndrome of a sparse error
+    for (int w = 0; w < SlotWords; w++) begin
+      for (int b = 0; b < NumBanks; b++) begin
+        if (kind == 0) win.prior[w][b] = random_in(-127, 127);
+        else win.prior[w][b] = random_in(20, 90);
+      end
+    end
+    for (int j = 0; j < Rounds; j++) for (int d = 0; d < Dets; d++) win.det[j][d] = 1'b0;
+    if (kind == 0) begin
+      for (int j = 0; j < Rounds; j++) for (int d = 0; d < Dets; d++) win.det[j][d] = 1'($urandom);
+    end else if (kind == 2) begin
+      // flip two columns named by rows of round 1 and recompute the syndrome
+      for (int e = 0; e < 2; e++) begin
+        row_t row;
+        row = rows_of[1][$urandom_range(rows_of[1].size()-1, 0)];
+        error_slots.push_back(block_base(1 - row.offset[0]) + row.word[0]);
+        error_slots.push_back(row.bank[0]);
+      end
+      for (int j = 0; j < Rounds; j++) begin
+        int t;
+        t = template_of(j, Rounds);
+        foreach (rows_of[t][i]) begin
+          for (int e = 0; e < rows_of[t][i].edges; e++) begin
+            for (int x = 0; x < error_slots.size(); x += 2) begin
+              if (block_base(
+                      j - rows_of[t][i].offset[e]
+                  ) + rows_of[t][i].word[e] == error_slots[x] &&
+                      rows_of[t][i].bank[e] == error_slots[x+1]) begin
+                win.det[j][rows_of[t][i].det] ^= 1'b1;
+              end
+            end
+          end
+        end
+      end
+      for (int x = 0; x < error_slots.size(); x += 2) begin
+        win.prior[error_slots[x]][error_slots[x+1]] = random_in(2, 10);
+      end
+    end
+    win.converged  = 1'b0;
+    win.iterations = 0;
+    for (int w = 0; w < SlotWords; w++)
+      for (int b = 0; b < NumBanks; b++) win.decision[w][b] = 1'b0;
+    if (!win.aborted && !win.layout_error) model_decode(win);
+    windows.push_back(win);
+  endtask
+
+  // The ring is filled just before the load, because later windows reuse its beats.
+  task automatic detector_load(input job_t job, input int buffer, input int n);
+    window_t win;
+    win = windows[n];
+    for (int j = 0; j < job.rounds; j++) begin
+      for (int q = 0; q < Bpr; q++) begin
+        logic [63:0] beat;
+        beat = '0;
+        for (int i = 0; i < 64; i++) begin
+          if (j < Rounds && q * 64 + i < Dets) beat[i] = win.det[j][q*64+i];
+        end
+        ring[job.ctx][(job.ring_base+j*Bpr+q)%RingBeats] = beat;
+      end
+    end
+    load_valid = 1'b1;
+    load_job   = job;
+    load_buf   = 1'(buffer);
+    do @(posedge clk); while (!load_ready);
+    #1;
+    load_valid = 1'b0;
+    while (!loaded) begin
+      @(posedge clk);
+      #1;
+    end
+  endtask
+
+  task automatic offer_start(input job_t job, input int n);
+    start_valid = 1'b1;
+    start_job = job;
+    start_half = 1'(n % 2);
+    start_buf = 1'(n % 2);
+    start_sol = 2'(n % 4);
+    alpha = AlphaW'(windows[n].alpha);
+    beta = BetaW'(windows[n].beta);
+    prior_half_of[n%2] = n;
+    do @(posedge clk); while (!start_ready);
+    #1;
+    start_valid = 1'b0;
+    alpha = '1;
+    beta = '1;
+    started++;
+  endtask
+
+  // COVERAGE OF THE RUN
+  int killed_records = 0;
+  int idle_starts = 0;
+  int late_iterations = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_dut.pipe_valid[15] && u_dut.conv_eng_kill) killed_records++;
+      if (start_valid && start_ready && u_dut.u_ctl.state == 3'd0) idle_starts++;
+      if (u_dut.gs_eng_leg_done && u_dut.gs_eng_iterations != windows[done_count].iterations)
+        late_iterations++;
+    end
+  end
+
+  // DONE CHECKS
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (events.window) window_events++;
+      if (events.iteration) iteration_events++;
+      if (events.graph_error) graph_events++;
+      if (events.parity_error) begin
+        errors++;
+        $error("unexpected parity event");
+      end
+    end
+    if (done_valid) begin
+      window_t win;
+      dec_sum_t expect_sum;
+      int n;
+      n = done_count;
+      win = windows[n];
+      expect_sum = '0;
+      expect_sum.converged = win.converged;
+      expect_sum.graph_error = win.layout_error;
+      expect_sum.iterations = IterW'(win.iterations);
+      expect_sum.legs = (win.aborted || win.layout_error) ? LegW'(0) : LegW'(1);
+      if (done_sum !== expect_sum) begin
+        errors++;
+        $error("window %0d: summary %p expected %p", n, done_sum, expect_sum);
+      end
+      if (!win.aborted) begin
+        for (int w = 0; w < win.words; w++) begin
+          logic [NumBanks-1:0] expect_bits;
+          for (int b = 0; b < NumBanks; b++)
+          expect_bits[b] = !win.layout_error && win.decision[w][b];
+          if (sol_mem[n%4][w] !== expect_bits) begin
+            errors++;
+            if (errors < report_limit)
+              $error(
+                  "window %0d word %0d: decisions %h expected %h",
+                  n,
+                  w,
+                  sol_mem[n%4][w],
+                  expect_bits
+              );
+          end
+        end
+      end
+      $display("window %0d done: converged %0d iterations %0d graph error %0d", n,
+               done_sum.converged, done_sum.iterations, done_sum.graph_error);
+      done_count++;
+    end
+  end
+
+  // SEQUENCE
+  initial begin
+    int kinds[$];
+    bit aborted_of[$];
+    bit big_of[$];
+    int delay_of[$];
+    job_t jobs[$];
+    int seed;
+    seed = 32'h0e09_1e55;
+    void'($value$plusargs("graph_seed=%d", seed));
+    void'($urandom(seed));
+    void'($value$plusargs("max_iter=%d", MaxIter));
+    errors = 0;
+    done_count = 0;
+    started = 0;
+    window_events = 0;
+    iteration_events = 0;
+    graph_events = 0;
+    record_count = 0;
+    tbl_valid = 1'b0;
+    tbl = '0;
+    load_valid = 1'b0;
+    load_job = '0;
+    load_buf = 1'b0;
+    start_valid = 1'b0;
+    start_job = '0;
+    start_half = 1'b0;
+    start_buf = 1'b0;
+    start_sol = '0;
+    alpha = '0;
+    beta = '0;
+    for (int i = 0; i < 4; i++) sol_writes[i] = 0;
+
+    // graph: one-word first round, two-word later rounds with back-offsets
+    words_of[0] = 1;
+    words_of[1] = 2;
+    build_template(0, 4, 1'b0);
+    build_template(1, 5, 1'b1);
+    build_records(0);
+    build_records(1);
+    for (int b = 0; b < NumBanks; b++) begin
+      case (b % 4)
+        0: gamma_of[b] = 0;
+        1: gamma_of[b] = random_in(-8, 8);
+        2: gamma_of[b] = random_in(-32, 31);
+        default: gamma_of[b] = 8;
+      endcase
+    end
+    $display("graph: %0d + %0d rows, %0d records", rows_of[0].size(), rows_of[1].size(),
+             record_count);
+
+    cfg = '0;
+    for (int c = 0; c < NumCtx; c++) begin
+      cfg[c].enable = 1'b1;
+      cfg[c].rounds = RoundCntW'((c == 1) ? BigRounds : Rounds);
+      cfg[c].commit = RoundCntW'(1);
+      cfg[c].dets = 10'(Dets);
+      cfg[c].phases = 2'(Phases);
+      cfg[c].max_iter = IterW'(MaxIter);
+      cfg[c].pos_map = position_map();
+    end
+    tmpl_dir = '0;
+    for (int t = 0; t < Templates; t++) begin
+      tmpl_dir[t].rec_base = RecW'(rec_base_of[t]);
+      tmpl_dir[t].rec_count = RecW'(rec_count_of[t]);
+      tmpl_dir[t].words = WordW'(words_of[t]);
+      tmpl_dir[t].rows = RowW'(rows_of[t].size());
+      tmpl_dir[t].cs_words = CsSlotW'(cs_words_of[t]);
+    end
+
+    repeat (3) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    load_tables();
+
+    // windows: kind, aborted, too big, cycles before the start is offered
+    kinds = '{0, 1, 2, 0, 0, 2, 0, 1, 2, 0, 2, 1, 2, 2, 0, 1, 2, 2};
+    aborted_of = '{0, 0, 0, 1, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 1, 0, 0, 0};
+    big_of = '{0, 0, 0, 0, 1, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0};
+    delay_of = '{0, 0, 0, 0, 0, 300, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0};
+    foreach (kinds[n]) begin
+      jobs.push_back(make_job(n, aborted_of[n], big_of[n]));
+      prepare_window(n, jobs[n], kinds[n]);
+    end
+
+    detector_load(jobs[0], 0, 0);
+    foreach (jobs[n]) begin
+      repeat (delay_of[n]) @(posedge clk);
+      #1;
+      offer_start(jobs[n], n);
+      if (n + 1 < jobs.size()) detector_load(jobs[n+1], (n + 1) % 2, n + 1);
+    end
+    while (done_count < jobs.size()) begin
+      @(posedge clk);
+    end
+    repeat (5) @(posedge clk);
+
+    expected_windows = 0;
+    expected_iterations = 0;
+    expected_graph = 0;
+    converged_windows = 0;
+    foreach (windows[n]) begin
+      if (!windows[n].aborted && !windows[n].layout_error) expected_windows++;
+      expected_iterations += windows[n].iterations;
+      if (windows[n].layout_error) expected_graph++;
+      if (windows[n].converged) converged_windows++;
+    end
+    if (window_events != expected_windows || iteration_events != expected_iterations ||
+        graph_events != expected_graph) begin
+      errors++;
+      $error("events: windows %0d iterations %0d graph errors %0d, expected %0d %0d %0d",
+             window_events, iteration_events, graph_events, expected_windows, expected_iterations,
+             expected_graph);
+    end
+    if (converged_windows < 2 || converged_windows == expected_windows) begin
+      errors++;
+      $error("%0d of %0d windows converged: the run does not cover both outcomes",
+             converged_windows, expected_windows);
+    end
+    $display(
+        "killed records %0d, starts while idle %0d, legs whose issue ran past the kept iterations %0d",
+        killed_records, idle_starts, late_iterations);
+    if (killed_records == 0 || idle_starts < 2) begin
+      errors++;
+      $error("the run missed the kill or the idle start");
+    end
+    if (errors != 0) $fatal(1, "FAIL tb_engine: %0d errors", errors);
+    $display("PASS tb_engine (%0d windows, %0d converged)", jobs.size(), converged_windows);
+    $finish;
+  end
+
+  // DEBUG
+  bit debug = 0;
+  initial debug = $test$plusargs("debug");
+
+  always @(posedge clk) begin
+    if (debug && u_dut.gs_eng_issue_valid) begin
+      int id;
+      id = -1;
+      for (int i = 0; i < record_count; i++)
+      if (records[i].benes == u_dut.gs_eng_issue.benes) id = i;
+      $display("%0t issue record %0d first %b parity %b", $time, id,
+               u_dut.gs_eng_issue.flags.first_iter, u_dut.gs_eng_issue.flags.iter_parity);
+    end
+  end
+
+  int debug_records = 0;
+  int debug_writes = 0;
+  always @(posedge clk) begin
+    if (debug && u_dut.pipe_valid[19] && debug_writes < 1) begin
+      debug_writes++;
+      for (int b = 0; b < NumBanks; b++) begin
+        if (records[0].bank[b].valid)
+          $display(
+              "write bank %0d word %0d: kill %b en %b P_new %0d, model %0d (lane %0d q %0d r %0d)",
+              b,
+              u_dut.bank_wb[b].word,
+              u_dut.pipe_kill[19],
+              u_dut.vnu_pm_wr_en[b],
+              int'($signed(
+                  u_dut.post_wb[b]
+              )),
+              dbg_post[records[0].bank[b].word][b],
+              dest_of[0][b],
+              0,
+              0
+          );
+      end
+    end
+    if (debug && u_dut.pipe_valid[14] && debug_writes < 1) begin
+      for (int l = 0; l < NumLanes; l++)
+      if (u_dut.cnp_vnu_lane_valid[l])
+        $display(
+            "lane %0d: q %0d r %0d sign %b",
+            l,
+            int'($signed(
+                u_dut.cnp_vnu_q[l]
+            )),
+            int'($signed(
+                u_dut.cnp_vnu_r[l]
+            )),
+            u_dut.cnp_vnu_sign[l]
+        );
+    end
+  end
+  always @(posedge clk) begin
+    if (debug && u_dut.pipe_valid[6] && debug_records < 1) begin
+      debug_records++;
+      for (int b = 0; b < NumBanks; b++) begin
+        int l;
+        l = dest_of[0][b];
+        if (records[0].bank[b].valid)
+          $display(
+              "bank %0d word %0d -> lane %0d: valid %b P' %0d sign %b, prior %0d",
+              b,
+              records[0].bank[b].word,
+              l,
+              u_dut.rdn_cnp_lane[l].valid,
+              int'($signed(
+                  u_dut.rdn_cnp_lane[l].post
+              )),
+              u_dut.rdn_cnp_lane[l].sign_stored,
+              windows[0].prior[records[0].bank[b].word][b]
+          );
+      end
+      for (int l = 0; l < NumLanes; l++)
+      if (u_dut.rdn_cnp_lane[l].valid) $display("valid lane %0d", l);
+    end
+  end
+
+  // WATCHDOG
+  int cycle = 0;
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > Watchdog) $fatal(1, "FAIL tb_engine: watchdog after %0d windows", done_count);
+  end
+
+endmodule

@@ -1,0 +1,93 @@
+// Assertions bound to the BP engine.
+module lbv_bp_engine_chk
+  import lbv_pkg::*;
+(
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      sch_eng_start_valid,
+    input logic                      sch_eng_start_ready,
+    input job_t                      sch_eng_start_job,
+    input logic                      sch_eng_start_half,
+    input logic                      sch_eng_start_buf,
+    input logic       [         1:0] sch_eng_start_sol,
+    input logic                      eng_sch_done_valid,
+    input logic                      gs_eng_issue_valid,
+    input logic                      ctl_leg_start,
+    input logic                      eng_vnu_sweep_start,
+    input logic                      vnu_eng_sweep_done,
+    input logic       [   LatPipe:0] pipe_valid,
+    input logic       [  NumCnp-1:0] cnp_vnu_valid,
+    input logic                      conv_eng_kill,
+    input lane_wr_t   [NumBanks-1:0] wnb_bank,
+    input bank_addr_t [NumBanks-1:0] bank_wb
+);
+
+  localparam int unsigned LaneTap = LatPostRd + LatMemTerm + LatBenes + LatCnp;
+  localparam int unsigned ConvTap = LaneTap + LatVnuLane;
+
+  // Windows started and not yet reported.
+  logic [1:0] outstanding;
+  logic       sweep_busy;
+  logic       killed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outstanding <= '0;
+      sweep_busy  <= 1'b0;
+      killed      <= 1'b0;
+    end else begin
+      outstanding <= outstanding + 2'(sch_eng_start_valid && sch_eng_start_ready) -
+          2'(eng_sch_done_valid);
+      if (eng_vnu_sweep_start) sweep_busy <= 1'b1;
+      else if (vnu_eng_sweep_done) sweep_busy <= 1'b0;
+      if (ctl_leg_start) killed <= 1'b0;
+      else if (pipe_valid[ConvTap] && conv_eng_kill) killed <= 1'b1;
+    end
+  end
+
+  /* verilator lint_off SYNCASYNCNET */  // the disable condition samples the asynchronous reset
+
+  // START AND DONE
+  a_start_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_eng_start_valid && !sch_eng_start_ready |=> sch_eng_start_valid &&
+      $stable(
+      {sch_eng_start_job, sch_eng_start_half, sch_eng_start_buf, sch_eng_start_sol}
+  ));
+
+  a_done_after_start :
+  assert property (@(posedge clk) disable iff (!rst_n) eng_sch_done_valid |-> outstanding != '0);
+
+  a_two_windows_at_most :
+  assert property (@(posedge clk) disable iff (!rst_n) outstanding <= 2'd2);
+
+  // SWEEP AGAINST THE PIPELINE
+  a_sweep_on_empty_pipeline :
+  assert property (@(posedge clk) disable iff (!rst_n) eng_vnu_sweep_start |-> pipe_valid == '0);
+
+  a_leg_on_empty_pipeline :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_leg_start |-> pipe_valid == '0);
+
+  a_no_issue_in_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n) sweep_busy |-> !gs_eng_issue_valid);
+
+  // PIPELINE ALIGNMENT
+  a_processors_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cnp_vnu_valid == {NumCnp{pipe_valid[LaneTap]}});
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_bank
+    a_write_lane_matches_bank :
+    assert property (@(posedge clk) disable iff (!rst_n) pipe_valid[LatPipe] |-> $past(
+        wnb_bank[b].valid
+    ) == bank_wb[b].valid);
+  end
+
+  // CONVERGENCE KILL
+  a_kill_holds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      killed && pipe_valid[ConvTap] |-> conv_eng_kill);
+
+endmodule
+
+bind lbv_bp_engine lbv_bp_engine_chk u_lbv_bp_engine_chk (.*);

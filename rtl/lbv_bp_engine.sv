@@ -1,0 +1,546 @@
+// BP engine: graph store and issue, posterior banks, Benes networks, CNPs, VNU and convergence.
+module lbv_bp_engine
+  import lbv_pkg::*;
+#(
+    parameter int unsigned NumCtx     = 8,
+    parameter int unsigned SlotWords  = 160,
+    parameter int unsigned CsWords    = 512,
+    parameter int unsigned NumRecords = 768,
+    parameter bit          HasRelay   = 1'b1
+) (
+    input  logic                         clk,
+    input  logic                         rst_n,
+    // configuration and tables
+    input  logic                         regs_all_tbl_valid,
+    input  tbl_wr_t                      regs_all_tbl,
+    input  ctx_cfg_t  [      NumCtx-1:0] regs_eng_cfg,
+    input  tmpl_dir_t [MaxTemplates-1:0] regs_eng_tmpl,
+    input  logic      [      AlphaW-1:0] regs_eng_alpha,
+    input  logic      [       BetaW-1:0] regs_eng_beta,
+    // detector load
+    input  logic                         sch_eng_load_valid,
+    output logic                         sch_eng_load_ready,
+    input  job_t                         sch_eng_load_job,
+    input  logic                         sch_eng_load_buf,
+    output logic                         eng_sch_loaded,
+    // ring reads
+    output logic                         eng_ing_rd_valid,
+    input  logic                         eng_ing_rd_ready,
+    output logic      [        CtxW-1:0] eng_ing_rd_ctx,
+    output logic      [   RingAddrW-1:0] eng_ing_rd_addr,
+    input  logic                         ing_eng_rd_valid,
+    input  logic      [            63:0] ing_eng_rd_data,
+    // decode
+    input  logic                         sch_eng_start_valid,
+    output logic                         sch_eng_start_ready,
+    input  job_t                         sch_eng_start_job,
+    input  logic                         sch_eng_start_half,
+    input  logic                         sch_eng_start_buf,
+    input  logic      [             1:0] sch_eng_start_sol,
+    output logic                         eng_sch_done_valid,
+    output dec_sum_t                     eng_sch_done_sum,
+    // prior reads
+    output logic                         eng_pg_rd_en,
+    output logic                         eng_pg_rd_half,
+    output logic      [       WordW-1:0] eng_pg_rd_word,
+    input  llr_t      [    NumBanks-1:0] pg_eng_rd_prior,
+    // hard-decision export
+    output logic                         eng_sol_wr_en,
+    output logic      [             1:0] eng_sol_wr_buf,
+    output logic      [       WordW-1:0] eng_sol_wr_word,
+    output logic      [    NumBanks-1:0] eng_sol_wr_bits,
+    // events
+    output events_t                      eng_regs_events
+);
+
+  localparam int unsigned ReadTap = LatPostRd + LatMemTerm;  // read network input, t+3
+  localparam int unsigned LaneTap = ReadTap + LatBenes + LatCnp;  // CNP outputs, t+14
+  localparam int unsigned ConvTap = LaneTap + LatVnuLane;  // convergence, t+15
+  localparam int unsigned BankTap = LatPipe;  // bank write, t+19
+  localparam int unsigned BenesDepth = 16;
+  localparam int unsigned BankDepth = 32;
+  localparam int unsigned PointerW = $clog2(BankDepth);
+
+  // CONTROL
+  logic                                ctl_leg_start;
+  logic        [ AlphaW-1:0]           ctl_cnp_alpha;
+  logic        [  BetaW-1:0]           ctl_cnp_beta;
+  job_t                                eng_gs_job;
+  logic                                eng_gs_buf;
+  logic        [   LegW-1:0]           eng_gs_leg;
+  logic        [  IterW-1:0]           eng_gs_max_iter;
+  logic        [   RowW-1:0]           eng_conv_rows;
+  logic                                gs_eng_leg_done;
+  logic        [  IterW-1:0]           gs_eng_iterations;
+  logic                                gs_eng_graph_error;
+  logic                                gs_eng_parity_error;
+  logic                                conv_eng_converged;
+  logic                                pipe_ctl_iteration;
+  logic                                vnu_eng_parity_event;
+  logic        [       15:0]           vnu_eng_parity_entry;
+  logic                                eng_vnu_sweep_start;
+  logic        [    WordW:0]           eng_vnu_export_words;
+  logic                                eng_vnu_export_zero;
+  logic        [        1:0]           eng_vnu_export_sol;
+  logic        [    WordW:0]           eng_vnu_load_words;
+  logic                                eng_vnu_load_half;
+  logic                                vnu_eng_sweep_done;
+  logic signed [WeightW-1:0]           vnu_eng_weight;
+  logic                                ctl_busy;
+  logic                                ctl_window_done;
+  logic                                ctl_graph_error_done;
+  logic        [        1:0][ WordW:0] gs_eng_words;
+  logic        [        1:0][RowW-1:0] gs_eng_rows;
+  logic        [        1:0]           gs_eng_layout_error;
+
+  lbv_bp_engine_ctl #(
+      .NumCtx   (NumCtx),
+      .SlotWords(SlotWords)
+  ) u_ctl (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .regs_eng_cfg        (regs_eng_cfg),
+      .regs_eng_alpha      (regs_eng_alpha),
+      .regs_eng_beta       (regs_eng_beta),
+      .ctl_cnp_alpha       (ctl_cnp_alpha),
+      .ctl_cnp_beta        (ctl_cnp_beta),
+      .sch_eng_start_valid (sch_eng_start_valid),
+      .sch_eng_start_ready (sch_eng_start_ready),
+      .sch_eng_start_job   (sch_eng_start_job),
+      .sch_eng_start_half  (sch_eng_start_half),
+      .sch_eng_start_buf   (sch_eng_start_buf),
+      .sch_eng_start_sol   (sch_eng_start_sol),
+      .eng_sch_done_valid  (eng_sch_done_valid),
+      .eng_sch_done_sum    (eng_sch_done_sum),
+      .gs_eng_words        (gs_eng_words),
+      .gs_eng_rows         (gs_eng_rows),
+      .gs_eng_layout_error (gs_eng_layout_error),
+      .ctl_leg_start       (ctl_leg_start),
+      .eng_gs_job          (eng_gs_job),
+      .eng_gs_buf          (eng_gs_buf),
+      .eng_gs_leg          (eng_gs_leg),
+      .eng_gs_max_iter     (eng_gs_max_iter),
+      .eng_conv_rows       (eng_conv_rows),
+      .gs_eng_leg_done     (gs_eng_leg_done),
+      .gs_eng_graph_error  (gs_eng_graph_error),
+      .gs_eng_parity_error (gs_eng_parity_error),
+      .conv_eng_converged  (conv_eng_converged),
+      .pipe_ctl_iteration  (pipe_ctl_iteration),
+      .vnu_eng_parity_event(vnu_eng_parity_event),
+      .eng_vnu_sweep_start (eng_vnu_sweep_start),
+      .eng_vnu_export_words(eng_vnu_export_words),
+      .eng_vnu_export_zero (eng_vnu_export_zero),
+      .eng_vnu_export_sol  (eng_vnu_export_sol),
+      .eng_vnu_load_words  (eng_vnu_load_words),
+      .eng_vnu_load_half   (eng_vnu_load_half),
+      .vnu_eng_sweep_done  (vnu_eng_sweep_done),
+      .vnu_eng_weight      (vnu_eng_weight),
+      .ctl_busy            (ctl_busy),
+      .ctl_window_done     (ctl_window_done),
+      .ctl_graph_error_done(ctl_graph_error_done)
+  );
+
+  // GRAPH STORE AND ISSUE
+  logic                      gs_eng_issue_valid;
+  issue_rec_t                gs_eng_issue;
+  logic                      eng_gs_wb_valid;
+  bank_addr_t [NumBanks-1:0] eng_gs_wb_addr;
+  logic                      conv_gs_stop;
+  logic                      gs_eng_stall;
+  logic                      gs_eng_record;
+  logic       [         7:0] gs_eng_edges;
+  logic                      gs_eng_parity_event;
+  logic       [        15:0] gs_eng_parity_entry;
+
+  lbv_graph_store #(
+      .NumCtx    (NumCtx),
+      .SlotWords (SlotWords),
+      .CsWords   (CsWords),
+      .NumRecords(NumRecords)
+  ) u_graph_store (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .regs_all_tbl_valid (regs_all_tbl_valid),
+      .regs_all_tbl       (regs_all_tbl),
+      .regs_gs_cfg        (regs_eng_cfg),
+      .regs_gs_tmpl       (regs_eng_tmpl),
+      .sch_eng_load_valid (sch_eng_load_valid),
+      .sch_eng_load_ready (sch_eng_load_ready),
+      .sch_eng_load_job   (sch_eng_load_job),
+      .sch_eng_load_buf   (sch_eng_load_buf),
+      .eng_sch_loaded     (eng_sch_loaded),
+      .eng_ing_rd_valid   (eng_ing_rd_valid),
+      .eng_ing_rd_ready   (eng_ing_rd_ready),
+      .eng_ing_rd_ctx     (eng_ing_rd_ctx),
+      .eng_ing_rd_addr    (eng_ing_rd_addr),
+      .ing_eng_rd_valid   (ing_eng_rd_valid),
+      .ing_eng_rd_data    (ing_eng_rd_data),
+      .gs_eng_words       (gs_eng_words),
+      .gs_eng_rows        (gs_eng_rows),
+      .gs_eng_layout_error(gs_eng_layout_error),
+      .eng_gs_leg_start   (ctl_leg_start),
+      .eng_gs_job         (eng_gs_job),
+      .eng_gs_buf         (eng_gs_buf),
+      .eng_gs_leg         (eng_gs_leg),
+      .eng_gs_max_iter    (eng_gs_max_iter),
+      .gs_eng_leg_done    (gs_eng_leg_done),
+      .gs_eng_iterations  (gs_eng_iterations),
+      .gs_eng_graph_error (gs_eng_graph_error),
+      .gs_eng_parity_error(gs_eng_parity_error),
+      .gs_eng_issue_valid (gs_eng_issue_valid),
+      .gs_eng_issue       (gs_eng_issue),
+      .eng_gs_wb_valid    (eng_gs_wb_valid),
+      .eng_gs_wb_addr     (eng_gs_wb_addr),
+      .conv_gs_stop       (conv_gs_stop),
+      .gs_eng_stall       (gs_eng_stall),
+      .gs_eng_record      (gs_eng_record),
+      .gs_eng_edges       (gs_eng_edges),
+      .gs_eng_parity_event(gs_eng_parity_event),
+      .gs_eng_parity_entry(gs_eng_parity_entry)
+  );
+
+  // DELAY LINE
+  // Narrow record fields travel in flops. The bank addresses and the Benes
+  // control go through two small RAMs written at issue and read at their tap,
+  // so the graph RAM is read once per record.
+  typedef struct packed {
+    logic              iter_parity;
+    logic              group_last;
+    logic [NumCnp-1:0] pair;
+  } pipe_flags_t;
+
+  logic        [        BankTap:0]                pipe_valid;
+  pipe_flags_t [        ConvTap:0]                pipe_flags;
+  logic        [BankTap:ConvTap+1]                pipe_parity;
+  logic        [BankTap:ConvTap+1]                pipe_kill;
+  logic        [        ReadTap:1][BenesBits-1:0] pipe_benes;
+  logic        [     PointerW-1:0]                pipe_pointer;
+  logic                                           conv_eng_kill;
+
+  assign pipe_valid[0] = gs_eng_issue_valid;
+
+  always_comb begin
+    pipe_flags[0].iter_parity = gs_eng_issue.flags.iter_parity;
+    pipe_flags[0].group_last  = gs_eng_issue.flags.group_last;
+    for (int unsigned k = 0; k < NumCnp; k++) pipe_flags[0].pair[k] = gs_eng_issue.cnp[k].pair;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pipe_valid[BankTap:1] <= '0;
+      pipe_pointer          <= '0;
+    end else begin
+      pipe_valid[BankTap:1] <= pipe_valid[BankTap-1:0];
+      pipe_pointer          <= pipe_pointer + 1'b1;
+    end
+  end
+
+  for (genvar s = 1; s <= ConvTap; s++) begin : g_flags
+    always_ff @(posedge clk) begin
+      if (pipe_valid[s-1]) pipe_flags[s] <= pipe_flags[s-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pipe_valid[ConvTap]) begin
+      pipe_parity[ConvTap+1] <= pipe_flags[ConvTap].iter_parity;
+      pipe_kill[ConvTap+1]   <= conv_eng_kill;
+    end
+  end
+
+  for (genvar s = ConvTap + 2; s <= BankTap; s++) begin : g_write_flags
+    always_ff @(posedge clk) begin
+      if (pipe_valid[s-1]) begin
+        pipe_parity[s] <= pipe_parity[s-1];
+        pipe_kill[s]   <= pipe_kill[s-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pipe_valid[0]) pipe_benes[1] <= gs_eng_issue.benes;
+  end
+
+  for (genvar s = 2; s <= ReadTap; s++) begin : g_benes_read
+    always_ff @(posedge clk) begin
+      if (pipe_valid[s-1]) pipe_benes[s] <= pipe_benes[s-1];
+    end
+  end
+
+  logic [BenesBits-1:0] benes_wr_ctl;
+  bank_addr_t [NumBanks-1:0] bank_wb;
+
+  lbv_ram_1r1w #(
+      .Depth(BenesDepth),
+      .Width(BenesBits)
+  ) u_benes_delay (
+      .clk    (clk),
+      .wr_en  (gs_eng_issue_valid),
+      .wr_addr(pipe_pointer[$clog2(BenesDepth)-1:0]),
+      .wr_data(gs_eng_issue.benes),
+      .rd_en  (pipe_valid[ConvTap-1]),
+      .rd_addr(pipe_pointer[$clog2(BenesDepth)-1:0] - $clog2(BenesDepth)'(ConvTap - 1)),
+      .rd_data(benes_wr_ctl)
+  );
+
+  lbv_ram_1r1w #(
+      .Depth(BankDepth),
+      .Width($bits(bank_addr_t) * NumBanks)
+  ) u_bank_delay (
+      .clk    (clk),
+      .wr_en  (gs_eng_issue_valid),
+      .wr_addr(pipe_pointer),
+      .wr_data(gs_eng_issue.bank),
+      .rd_en  (pipe_valid[BankTap-1]),
+      .rd_addr(pipe_pointer - PointerW'(BankTap - 1)),
+      .rd_data(bank_wb)
+  );
+
+  // BANK SIDE AND READ NETWORK
+  lane_rd_t [NumBanks-1:0] vnu_rdn_bank;
+  lane_rd_t [NumLanes-1:0] rdn_cnp_lane;
+
+  lbv_benes #(
+      .Width  ($bits(lane_rd_t)),
+      .Reverse(1'b0)
+  ) u_read_benes (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .src_benes_valid(pipe_valid[ReadTap]),
+      .src_benes_ctl  (pipe_benes[ReadTap]),
+      .src_benes_data (vnu_rdn_bank),
+      .benes_dst_data (rdn_cnp_lane)
+  );
+
+  // CHECK-NODE PROCESSORS
+  logic        [  NumCnp-1:0]      cnp_vnu_valid;
+  post_t       [NumLanes-1:0]      cnp_vnu_q;
+  llr_t        [NumLanes-1:0]      cnp_vnu_r;
+  logic        [NumLanes-1:0]      cnp_vnu_lane_valid;
+  logic        [NumLanes-1:0]      cnp_vnu_sign;
+  seg_result_t [  NumCnp-1:0][1:0] cnp_conv_seg;
+
+  for (genvar k = 0; k < NumCnp; k++) begin : g_cnp
+    lbv_cnp #(
+        .CsWords(CsWords)
+    ) u_cnp (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .regs_cnp_alpha    (ctl_cnp_alpha),
+        .regs_cnp_beta     (ctl_cnp_beta),
+        .gs_cnp_valid      (gs_eng_issue_valid),
+        .gs_cnp_ctl        (gs_eng_issue.cnp[k]),
+        .gs_cnp_first_iter (gs_eng_issue.flags.first_iter),
+        .rdn_cnp_lane      (rdn_cnp_lane[k*CnpLanes+:CnpLanes]),
+        .cnp_vnu_valid     (cnp_vnu_valid[k]),
+        .cnp_vnu_q         (cnp_vnu_q[k*CnpLanes+:CnpLanes]),
+        .cnp_vnu_r         (cnp_vnu_r[k*CnpLanes+:CnpLanes]),
+        .cnp_vnu_lane_valid(cnp_vnu_lane_valid[k*CnpLanes+:CnpLanes]),
+        .cnp_vnu_sign      (cnp_vnu_sign[k*CnpLanes+:CnpLanes]),
+        .cnp_conv_seg      (cnp_conv_seg[k])
+    );
+  end
+
+  // VARIABLE-NODE UPDATE AND BANKS
+  lane_wr_t   [NumLanes-1:0]            vnu_wnb_lane;
+  logic       [NumLanes-1:0]            vnu_conv_flip;
+  lane_wr_t   [NumBanks-1:0]            wnb_bank;
+  post_t      [NumBanks-1:0]            post_wb;
+  logic       [NumBanks-1:0]            vnu_pm_rd_en;
+  logic       [NumBanks-1:0][WordW-1:0] vnu_pm_rd_word;
+  post_word_t [NumBanks-1:0]            pm_vnu_rd_data;
+  logic       [NumBanks-1:0]            vnu_pm_wr_en;
+  logic       [NumBanks-1:0][WordW-1:0] vnu_pm_wr_word;
+  post_word_t [NumBanks-1:0]            vnu_pm_wr_data;
+
+  lbv_vnu #(
+      .SlotWords(SlotWords),
+      .HasRelay (HasRelay)
+  ) u_vnu (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .regs_all_tbl_valid  (regs_all_tbl_valid),
+      .regs_all_tbl        (regs_all_tbl),
+      .eng_vnu_leg_start   (ctl_leg_start),
+      .eng_vnu_leg         (eng_gs_leg),
+      .vnu_eng_parity_event(vnu_eng_parity_event),
+      .vnu_eng_parity_entry(vnu_eng_parity_entry),
+      .eng_vnu_rd_valid    (gs_eng_issue_valid),
+      .eng_vnu_rd_bank     (gs_eng_issue.bank),
+      .eng_vnu_first_iter  (gs_eng_issue.flags.first_iter),
+      .eng_vnu_iter_parity (gs_eng_issue.flags.iter_parity),
+      .vnu_rdn_bank        (vnu_rdn_bank),
+      .cnp_vnu_valid       (pipe_valid[LaneTap]),
+      .cnp_vnu_q           (cnp_vnu_q),
+      .cnp_vnu_r           (cnp_vnu_r),
+      .cnp_vnu_lane_valid  (cnp_vnu_lane_valid),
+      .cnp_vnu_sign        (cnp_vnu_sign),
+      .vnu_wnb_lane        (vnu_wnb_lane),
+      .vnu_conv_flip       (vnu_conv_flip),
+      .eng_vnu_wr_valid    (pipe_valid[BankTap]),
+      .eng_vnu_wr_kill     (pipe_kill[BankTap]),
+      .eng_vnu_wr_tag      (pipe_parity[BankTap]),
+      .eng_vnu_wr_bank     (bank_wb),
+      .eng_vnu_wr_post     (post_wb),
+      .eng_vnu_sweep_start (eng_vnu_sweep_start),
+      .eng_vnu_export_words(eng_vnu_export_words),
+      .eng_vnu_export_zero (eng_vnu_export_zero),
+      .eng_vnu_export_sol  (eng_vnu_export_sol),
+      .eng_vnu_load_words  (eng_vnu_load_words),
+      .eng_vnu_load_half   (eng_vnu_load_half),
+      .vnu_eng_sweep_done  (vnu_eng_sweep_done),
+      .vnu_eng_weight      (vnu_eng_weight),
+      .vnu_pg_rd_en        (eng_pg_rd_en),
+      .vnu_pg_rd_half      (eng_pg_rd_half),
+      .vnu_pg_rd_word      (eng_pg_rd_word),
+      .pg_vnu_rd_prior     (pg_eng_rd_prior),
+      .vnu_sol_wr_en       (eng_sol_wr_en),
+      .vnu_sol_wr_buf      (eng_sol_wr_buf),
+      .vnu_sol_wr_word     (eng_sol_wr_word),
+      .vnu_sol_wr_bits     (eng_sol_wr_bits),
+      .vnu_pm_rd_en        (vnu_pm_rd_en),
+      .vnu_pm_rd_word      (vnu_pm_rd_word),
+      .pm_vnu_rd_data      (pm_vnu_rd_data),
+      .vnu_pm_wr_en        (vnu_pm_wr_en),
+      .vnu_pm_wr_word      (vnu_pm_wr_word),
+      .vnu_pm_wr_data      (vnu_pm_wr_data)
+  );
+
+  lbv_post_mem #(
+      .SlotWords(SlotWords)
+  ) u_post_mem (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .vnu_pm_rd_en  (vnu_pm_rd_en),
+      .vnu_pm_rd_word(vnu_pm_rd_word),
+      .pm_vnu_rd_data(pm_vnu_rd_data),
+      .vnu_pm_wr_en  (vnu_pm_wr_en),
+      .vnu_pm_wr_word(vnu_pm_wr_word),
+      .vnu_pm_wr_data(vnu_pm_wr_data)
+  );
+
+  // WRITE NETWORK AND WRITE REGISTER
+  lbv_benes #(
+      .Width  ($bits(lane_wr_t)),
+      .Reverse(1'b1)
+  ) u_write_benes (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .src_benes_valid(pipe_valid[ConvTap]),
+      .src_benes_ctl  (benes_wr_ctl),
+      .src_benes_data (vnu_wnb_lane),
+      .benes_dst_data (wnb_bank)
+  );
+
+  always_ff @(posedge clk) begin
+    if (pipe_valid[BankTap-1]) begin
+      for (int unsigned b = 0; b < NumBanks; b++) post_wb[b] <= wnb_bank[b].post;
+    end
+  end
+
+  assign eng_gs_wb_valid = pipe_valid[BankTap];
+  assign eng_gs_wb_addr  = bank_wb;
+
+  // CONVERGENCE
+  seg_result_t [NumCnp-1:0][1:0] conv_seg;
+
+  always_ff @(posedge clk) begin
+    if (pipe_valid[LaneTap]) conv_seg <= cnp_conv_seg;
+  end
+
+  lbv_conv u_conv (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .eng_conv_leg_start (ctl_leg_start),
+      .eng_conv_rows      (eng_conv_rows),
+      .eng_conv_valid     (pipe_valid[ConvTap]),
+      .vnu_conv_flip      (vnu_conv_flip),
+      .eng_conv_seg       (conv_seg),
+      .eng_conv_pair      (pipe_flags[ConvTap].pair),
+      .eng_conv_group_last(pipe_flags[ConvTap].group_last),
+      .conv_eng_kill      (conv_eng_kill),
+      .conv_gs_stop       (conv_gs_stop),
+      .conv_eng_converged (conv_eng_converged)
+  );
+
+  // ITERATIONS KEPT
+  // Counted on the records whose write-back is kept, so that iterations that
+  // issue past a converging group are not reported. Kept records form an
+  // unbroken run from the leg start, and the parity changes with every
+  // iteration.
+  logic pipe_kept;
+  logic kept_seen;
+  logic kept_parity;
+
+  assign pipe_kept = pipe_valid[ConvTap] && !conv_eng_kill;
+  assign pipe_ctl_iteration = pipe_kept &&
+      (!kept_seen || (pipe_flags[ConvTap].iter_parity != kept_parity));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kept_seen   <= 1'b0;
+      kept_parity <= 1'b0;
+    end else if (ctl_leg_start) begin
+      kept_seen <= 1'b0;
+    end else if (pipe_kept) begin
+      kept_seen   <= 1'b1;
+      kept_parity <= pipe_flags[ConvTap].iter_parity;
+    end
+  end
+
+  // EVENTS
+  // A parity error of the leg table waits one cycle when it meets one of the
+  // graph pool, so that both reach the registers.
+  logic leg_parity_pending;
+  logic [15:0] leg_parity_entry;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      leg_parity_pending <= 1'b0;
+      leg_parity_entry   <= '0;
+    end else if (vnu_eng_parity_event && gs_eng_parity_event) begin
+      leg_parity_pending <= 1'b1;
+      leg_parity_entry   <= vnu_eng_parity_entry;
+    end else if (!gs_eng_parity_event) begin
+      leg_parity_pending <= 1'b0;
+    end
+  end
+
+  events_t events;
+
+  always_comb begin
+    events              = '0;
+    events.decode_cycle = ctl_busy;
+    events.record       = gs_eng_record;
+    events.edges        = gs_eng_edges;
+    events.stall        = gs_eng_stall;
+    events.window       = ctl_window_done;
+    events.iteration    = pipe_ctl_iteration;
+    events.graph_error  = ctl_graph_error_done;
+    events.parity_table = TblGraph;
+    if (gs_eng_parity_event) begin
+      events.parity_error = 1'b1;
+      events.parity_entry = gs_eng_parity_entry;
+    end else if (leg_parity_pending) begin
+      events.parity_error = 1'b1;
+      events.parity_table = TblLeg;
+      events.parity_entry = leg_parity_entry;
+    end else if (vnu_eng_parity_event) begin
+      events.parity_error = 1'b1;
+      events.parity_table = TblLeg;
+      events.parity_entry = vnu_eng_parity_entry;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) eng_regs_events <= '0;
+    else eng_regs_events <= events;
+  end
+
+  // The issue flags' leg number, the processors' own valid outputs and the
+  // issue's iteration count are covered by the checker.
+  logic unused_engine;
+
+  assign unused_engine = ^{gs_eng_issue.flags.leg, cnp_vnu_valid, gs_eng_iterations};
+
+endmodule

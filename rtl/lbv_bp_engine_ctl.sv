@@ -1,0 +1,259 @@
+// Engine sequencer: decode start, sweeps, leg, drain, export and the decode summary.
+module lbv_bp_engine_ctl
+  import lbv_pkg::*;
+#(
+    parameter int unsigned NumCtx    = 8,
+    parameter int unsigned SlotWords = 160
+) (
+    input  logic                                clk,
+    input  logic                                rst_n,
+    // configuration
+    input  ctx_cfg_t    [ NumCtx-1:0]           regs_eng_cfg,
+    input  logic        [ AlphaW-1:0]           regs_eng_alpha,
+    input  logic        [  BetaW-1:0]           regs_eng_beta,
+    output logic        [ AlphaW-1:0]           ctl_cnp_alpha,
+    output logic        [  BetaW-1:0]           ctl_cnp_beta,
+    // decode start and done
+    input  logic                                sch_eng_start_valid,
+    output logic                                sch_eng_start_ready,
+    input  job_t                                sch_eng_start_job,
+    input  logic                                sch_eng_start_half,
+    input  logic                                sch_eng_start_buf,
+    input  logic        [        1:0]           sch_eng_start_sol,
+    output logic                                eng_sch_done_valid,
+    output dec_sum_t                            eng_sch_done_sum,
+    // window layout
+    input  logic        [        1:0][ WordW:0] gs_eng_words,
+    input  logic        [        1:0][RowW-1:0] gs_eng_rows,
+    input  logic        [        1:0]           gs_eng_layout_error,
+    // leg
+    output logic                                ctl_leg_start,
+    output job_t                                eng_gs_job,
+    output logic                                eng_gs_buf,
+    output logic        [   LegW-1:0]           eng_gs_leg,
+    output logic        [  IterW-1:0]           eng_gs_max_iter,
+    output logic        [   RowW-1:0]           eng_conv_rows,
+    input  logic                                gs_eng_leg_done,
+    input  logic                                gs_eng_graph_error,
+    input  logic                                gs_eng_parity_error,
+    input  logic                                conv_eng_converged,
+    input  logic                                pipe_ctl_iteration,
+    input  logic                                vnu_eng_parity_event,
+    // sweep
+    output logic                                eng_vnu_sweep_start,
+    output logic        [    WordW:0]           eng_vnu_export_words,
+    output logic                                eng_vnu_export_zero,
+    output logic        [        1:0]           eng_vnu_export_sol,
+    output logic        [    WordW:0]           eng_vnu_load_words,
+    output logic                                eng_vnu_load_half,
+    input  logic                                vnu_eng_sweep_done,
+    input  logic signed [WeightW-1:0]           vnu_eng_weight,
+    // state for events
+    output logic                                ctl_busy,
+    output logic                                ctl_window_done,
+    output logic                                ctl_graph_error_done
+);
+
+  typedef enum logic [2:0] {
+    StIdle,
+    StSweep,
+    StLegStart,
+    StLeg,
+    StDrain,
+    StExport
+  } state_e;
+
+  // Window waiting in the start slot or holding the banks.
+  typedef struct packed {
+    job_t             job;
+    logic             buffer;
+    logic [1:0]       sol;
+    logic             decode;        // not aborted and the layout fits
+    logic [WordW:0]   export_words;
+    logic             export_zero;
+    logic [RowW-1:0]  rows;
+    logic [IterW-1:0] max_iter;
+    dec_sum_t         summary;
+  } window_t;
+
+  localparam logic [WordW:0] SlotWordsW = (WordW + 1)'(SlotWords);
+  localparam int unsigned DrainW = $clog2(LatPipe + 1);
+
+  state_e               state;
+  window_t              current;
+  logic                 current_valid;
+  window_t              waiting;
+  logic                 waiting_valid;
+  logic    [DrainW-1:0] drain_count;
+  logic    [ IterW-1:0] iterations;
+  logic                 start_accept;
+  window_t              start_window;
+
+  // START
+  // A start is taken when the engine is idle or when it begins the sweep that
+  // exports the window it has just finished.
+  assign sch_eng_start_ready = (state == StIdle) || (state == StExport);
+  assign start_accept = sch_eng_start_valid && sch_eng_start_ready;
+
+  always_comb begin
+    logic           layout_error;
+    logic [WordW:0] words;
+    layout_error = gs_eng_layout_error[sch_eng_start_buf];
+    words = gs_eng_words[sch_eng_start_buf];
+    start_window = '0;
+    start_window.job = sch_eng_start_job;
+    start_window.buffer = sch_eng_start_buf;
+    start_window.sol = sch_eng_start_sol;
+    start_window.decode = !sch_eng_start_job.flags.aborted && !layout_error;
+    start_window.rows = gs_eng_rows[sch_eng_start_buf];
+    start_window.max_iter = regs_eng_cfg[sch_eng_start_job.ctx].max_iter;
+    if (sch_eng_start_job.flags.aborted) begin
+      start_window.export_words = '0;
+    end else if (layout_error) begin
+      start_window.export_words = (words > SlotWordsW) ? SlotWordsW : words;
+      start_window.export_zero = 1'b1;
+      start_window.summary.graph_error = 1'b1;
+    end else begin
+      start_window.export_words = words;
+    end
+  end
+
+  // SWEEP LAUNCH
+  assign eng_vnu_sweep_start = start_accept || (state == StExport);
+  assign eng_vnu_export_words = (state == StExport) ? current.export_words : '0;
+  assign eng_vnu_export_zero = current.export_zero;
+  assign eng_vnu_export_sol = current.sol;
+  assign eng_vnu_load_words = (start_accept && start_window.decode) ?
+      gs_eng_words[sch_eng_start_buf] : '0;
+  assign eng_vnu_load_half = sch_eng_start_half;
+
+  // SEQUENCER
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state         <= StIdle;
+      current_valid <= 1'b0;
+      waiting_valid <= 1'b0;
+      drain_count   <= '0;
+    end else begin
+      case (state)
+        StIdle: begin
+          if (start_accept) state <= StSweep;
+        end
+        StSweep: begin
+          if (vnu_eng_sweep_done) begin
+            current_valid <= waiting_valid;
+            waiting_valid <= 1'b0;
+            if (!waiting_valid) state <= StIdle;
+            else if (waiting.decode) state <= StLegStart;
+            else state <= StExport;
+          end
+        end
+        StLegStart: begin
+          state <= StLeg;
+        end
+        StLeg: begin
+          if (gs_eng_leg_done) begin
+            state       <= StDrain;
+            drain_count <= DrainW'(LatPipe);
+          end
+        end
+        StDrain: begin
+          drain_count <= drain_count - 1'b1;
+          if (drain_count == DrainW'(1)) state <= StExport;
+        end
+        StExport: begin
+          state <= StSweep;
+        end
+        default: state <= StIdle;
+      endcase
+      if (start_accept) waiting_valid <= 1'b1;
+    end
+  end
+
+  // WINDOW RECORDS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waiting <= '0;
+      current <= '0;
+    end else begin
+      if (start_accept) begin
+        waiting <= start_window;
+      end
+      if (state == StSweep && vnu_eng_sweep_done && waiting_valid) begin
+        current <= waiting;
+      end else begin
+        if (state == StLeg && gs_eng_leg_done) begin
+          current.summary.legs         <= LegW'(1);
+          current.summary.graph_error  <= gs_eng_graph_error;
+          current.summary.parity_error <= current.summary.parity_error || gs_eng_parity_error;
+        end
+        if ((state == StLeg || state == StDrain) && vnu_eng_parity_event) begin
+          current.summary.parity_error <= 1'b1;
+        end
+        // A graph error can only come from a group issued after a converging one,
+        // whose results are dropped, so convergence clears it.
+        if (state == StDrain && drain_count == DrainW'(1)) begin
+          current.summary.converged   <= conv_eng_converged;
+          current.summary.graph_error <= current.summary.graph_error && !conv_eng_converged;
+          current.summary.iterations  <= iterations;
+          current.summary.weight      <= vnu_eng_weight;
+        end
+      end
+    end
+  end
+
+  // ITERATIONS KEPT
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      iterations <= '0;
+    end else if (state == StLegStart) begin
+      iterations <= '0;
+    end else if (pipe_ctl_iteration) begin
+      iterations <= iterations + 1'b1;
+    end
+  end
+
+  // DONE
+  logic done_now;
+
+  assign done_now = (state == StSweep) && vnu_eng_sweep_done && current_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eng_sch_done_valid   <= 1'b0;
+      ctl_window_done      <= 1'b0;
+      ctl_graph_error_done <= 1'b0;
+    end else begin
+      eng_sch_done_valid   <= done_now;
+      ctl_window_done      <= done_now && current.decode;
+      ctl_graph_error_done <= done_now && current.summary.graph_error;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (done_now) eng_sch_done_sum <= current.summary;
+  end
+
+  // CNP SETTINGS
+  // Sampled at each decode start, when the pipeline is empty.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctl_cnp_alpha <= '0;
+      ctl_cnp_beta  <= '0;
+    end else if (start_accept) begin
+      ctl_cnp_alpha <= regs_eng_alpha;
+      ctl_cnp_beta  <= regs_eng_beta;
+    end
+  end
+
+  // LEG CONTROL
+  assign ctl_leg_start = (state == StLegStart);
+  assign eng_gs_job = current.job;
+  assign eng_gs_buf = current.buffer;
+  assign eng_gs_leg = '0;
+  assign eng_gs_max_iter = current.max_iter;
+  assign eng_conv_rows = current.rows;
+
+  assign ctl_busy = (state != StIdle);
+
+endmodule
