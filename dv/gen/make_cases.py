@@ -36,16 +36,17 @@ CASES = [
      "about": "Hypergraph product of two [7,4] Hamming codes with static priors, C = W - 2, "
               "and experiments of one and two rounds."},
     {"name": "bb72_c_eq_w", "code": "bb72", "W": 3, "C": 3, "P": 2, "experiments": [8, 3],
-     "priors": "schedule", "seed": 202,
+     "priors": "static", "seed": 202,
      "about": "[[72,12,6]] bivariate-bicycle code with C = W, so every carry targets the next window's first round."},
     {"name": "bb72_c_w_minus_1", "code": "bb72", "W": 4, "C": 3, "P": 2, "experiments": [11],
-     "priors": "schedule", "seed": 303, "corr": True,
-     "about": "[[72,12,6]] bivariate-bicycle code with C = W - 1 and schedule IDs changing inside windows."},
+     "priors": "static", "seed": 303, "corr": True,
+     "about": "[[72,12,6]] bivariate-bicycle code with C = W - 1 and schedule IDs changing inside windows "
+              "(static priors, so the IDs do not change the priors)."},
     {"name": "bb144", "code": "bb144", "W": 6, "C": 3, "P": 3, "experiments": [10],
-     "priors": "schedule", "seed": 404,
+     "priors": "static", "seed": 404,
      "about": "[[144,12,12]] bivariate-bicycle code, 216 columns per round (two words, not a multiple of 128)."},
     {"name": "zero_syndrome", "code": "bb72", "W": 4, "C": 2, "P": 2, "experiments": [7],
-     "priors": "schedule", "seed": 505, "zero": True,
+     "priors": "static", "seed": 505, "zero": True,
      "about": "[[72,12,6]] code with no errors sampled: every detector is zero."},
     {"name": "shared_layers", "code": "all_ones", "W": 3, "C": 2, "P": 2, "experiments": [6],
      "priors": "static", "seed": 606, "meas_errors": False,
@@ -54,11 +55,11 @@ CASES = [
      "priors": "static", "seed": 707, "meas_errors": False, "corr": True,
      "about": "Rows of 4 to 32 edges: paired short rows, 16-edge rows and two-record rows."},
     {"name": "bb72_logical", "code": "bb72", "W": 6, "C": 3, "P": 2, "experiments": [33] * 1000,
-     "priors": "schedule", "seed": 909, "large": True,
+     "priors": "schedule", "seed": 909, "large": True, "relay": True,
      "about": "Logical-failure statistics: 1,000 experiments of 33 rounds, 10,000 windows. "
               "Not committed; written with --large."},
     {"name": "bb72_four_contexts", "code": "bb72", "W": 4, "C": 2, "P": 2, "experiments": [17],
-     "priors": "schedule", "seed": 808, "contexts": 4,
+     "priors": "static", "seed": 808, "contexts": 4,
      "about": "Four contexts on one table set, 8 windows each (32 in all), rounds interleaved."},
 ]
 
@@ -330,7 +331,7 @@ def as_hex(bits, width):
 def register_writes(case, tset, detectors, contexts):
     writes = [(0x008, 1 if case.get("corr") else 0),
               (0x00C, ALPHA | (BETA << 8)),
-              (0x018, RELAY_LEGS | (RELAY_SOLUTIONS << 4) | (1 << 8)),
+              (0x018, RELAY_LEGS | (RELAY_SOLUTIONS << 4) | ((1 << 8) if case.get("relay") else 0)),
               (0x01C, noise.PWL_SHIFT)]
     position_map = [tset.position_map[p] for p in range(2 * dem.NUM_POSITIONS)]
     cfg0 = (case["W"] << 8) | (case["C"] << 16) | (case["P"] << 24)
