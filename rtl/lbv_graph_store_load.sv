@@ -1,0 +1,253 @@
+// Detector loader: fills a detector buffer from the ingest ring and lays out the window's graph.
+module lbv_graph_store_load
+  import lbv_pkg::*;
+#(
+    parameter  int unsigned NumCtx     = 8,
+    parameter  int unsigned SlotWords  = 160,
+    parameter  int unsigned CsWords    = 512,
+    parameter  int unsigned NumRecords = 768,
+    localparam int unsigned BeatW      = 6     // beat of the detector vector
+) (
+    input  logic                                                      clk,
+    input  logic                                                      rst_n,
+    input  ctx_cfg_t  [      NumCtx-1:0]                              regs_gs_cfg,
+    input  tmpl_dir_t [MaxTemplates-1:0]                              regs_gs_tmpl,
+    // load requests
+    input  logic                                                      sch_eng_load_valid,
+    output logic                                                      sch_eng_load_ready,
+    /* verilator lint_off UNUSEDSIGNAL */  // a job also carries the other units' fields
+    input  job_t                                                      sch_eng_load_job,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                                      sch_eng_load_buf,
+    output logic                                                      eng_sch_loaded,
+    // ring reads
+    output logic                                                      eng_ing_rd_valid,
+    input  logic                                                      eng_ing_rd_ready,
+    output logic      [        CtxW-1:0]                              eng_ing_rd_ctx,
+    output logic      [   RingAddrW-1:0]                              eng_ing_rd_addr,
+    input  logic                                                      ing_eng_rd_valid,
+    input  logic      [            63:0]                              ing_eng_rd_data,
+    // layout of each buffer
+    output logic      [             1:0][       WordW:0]              gs_eng_words,
+    output logic      [             1:0][      RowW-1:0]              gs_eng_rows,
+    output logic      [             1:0]                              gs_eng_layout_error,
+    output logic      [             1:0][DetVecBits-1:0]              load_issue_det,
+    output logic      [             1:0][ MaxRounds-1:0][  WordW-1:0] load_issue_base,
+    output logic      [             1:0][ MaxRounds-1:0][  WordW-1:0] load_issue_words,
+    output logic      [             1:0][ MaxRounds-1:0][CsSlotW-1:0] load_issue_cs_base,
+    output logic      [             1:0][ MaxRounds-1:0][  BeatW-1:0] load_issue_det_beat,
+    output logic      [             1:0][ MaxRounds-1:0][   RecW-1:0] load_issue_rec_base,
+    output logic      [             1:0][ MaxRounds-1:0][   RecW-1:0] load_issue_rec_end
+);
+
+  localparam int unsigned Beats = DetVecBits / 64;
+  localparam int unsigned BeatCountW = BeatW + 1;
+  localparam int unsigned WordSumW = WordW + RoundIdxW + 1;
+  localparam int unsigned CsSumW = CsSlotW + RoundIdxW + 1;
+  localparam int unsigned RowSumW = RowW + RoundIdxW + 1;
+  localparam int unsigned RowMax = (1 << RowW) - 1;
+
+  // REQUEST
+  logic busy_q;
+  logic [CtxW-1:0] ctx_q;
+  logic [RoundCntW-1:0] rounds_q;
+  logic [BprW-1:0] bpr_q;
+  logic [RingAddrW-1:0] ring_base_q;
+  logic exp_first_q;
+  logic exp_last_q;
+  logic buf_q;
+  logic [BeatCountW-1:0] beats_q;  // beats to read, at most one buffer
+  logic beats_over_q;  // the window needs more beats than a buffer holds
+  logic [BeatCountW-1:0] requested_q;
+  logic [BeatCountW-1:0] received_q;
+  logic accept;
+  logic finish;
+  logic walk_done;
+  logic [RoundCntW+BprW-1:0] job_beats;
+
+  assign sch_eng_load_ready = !busy_q;
+  assign accept = sch_eng_load_valid && !busy_q;
+  assign job_beats = sch_eng_load_job.rounds * sch_eng_load_job.bpr;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q       <= 1'b0;
+      ctx_q        <= '0;
+      rounds_q     <= '0;
+      bpr_q        <= '0;
+      ring_base_q  <= '0;
+      exp_first_q  <= 1'b0;
+      exp_last_q   <= 1'b0;
+      buf_q        <= 1'b0;
+      beats_q      <= '0;
+      beats_over_q <= 1'b0;
+    end else if (accept) begin
+      busy_q <= 1'b1;
+      ctx_q <= sch_eng_load_job.ctx;
+      rounds_q <= sch_eng_load_job.rounds;
+      bpr_q <= sch_eng_load_job.bpr;
+      ring_base_q <= sch_eng_load_job.ring_base;
+      exp_first_q <= sch_eng_load_job.flags.exp_first;
+      exp_last_q <= sch_eng_load_job.flags.exp_last;
+      buf_q <= sch_eng_load_buf;
+      beats_over_q <= job_beats > (RoundCntW + BprW)'(Beats);
+      beats_q      <= (job_beats > (RoundCntW + BprW)'(Beats)) ? BeatCountW'(Beats)
+                                                                : BeatCountW'(job_beats);
+    end else if (finish) begin
+      busy_q <= 1'b0;
+    end
+  end
+
+  // RING READS
+  assign eng_ing_rd_valid = busy_q && (requested_q != beats_q);
+  assign eng_ing_rd_ctx   = ctx_q;
+  assign eng_ing_rd_addr  = ring_base_q + RingAddrW'(requested_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      requested_q <= '0;
+      received_q  <= '0;
+    end else if (accept) begin
+      requested_q <= '0;
+      received_q  <= '0;
+    end else begin
+      if (eng_ing_rd_valid && eng_ing_rd_ready) begin
+        requested_q <= requested_q + 1'b1;
+      end
+      if (busy_q && ing_eng_rd_valid) begin
+        received_q <= received_q + 1'b1;
+      end
+    end
+  end
+
+  // DETECTOR BUFFERS
+  // Beat i of the window lands at bits 64i, so round j starts at beat j * bpr.
+  logic [1:0][DetVecBits-1:0] det_q;
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < 2; b++) begin
+      if (accept && (sch_eng_load_buf == 1'(b))) begin
+        det_q[b] <= '0;
+      end else if (busy_q && ing_eng_rd_valid && (buf_q == 1'(b))) begin
+        for (int i = 0; i < Beats; i++) begin
+          if (received_q == BeatCountW'(i)) begin
+            det_q[b][i*64+:64] <= ing_eng_rd_data;
+          end
+        end
+      end
+    end
+  end
+
+  assign load_issue_det = det_q;
+
+  // LAYOUT WALK
+  // One round per cycle: its template from the position map, then the running sums of block
+  // words, check-state words, rows and detector beats.
+  logic [RoundCntW-1:0] walk_round_q;
+  logic [WordSumW-1:0] word_sum_q;
+  logic [CsSumW-1:0] cs_sum_q;
+  logic [RowSumW-1:0] row_sum_q;
+  logic [BeatW-1:0] beat_sum_q;
+  logic record_over_q;
+  logic [NumPositions*TmplW-1:0] pos_map;
+  logic [4:0] walk_position;
+  logic [TmplW-1:0] walk_index;
+  logic [WordW-1:0] walk_words;
+  logic [CsSlotW-1:0] walk_cs_words;
+  logic [RowW-1:0] walk_rows;
+  logic [RecW-1:0] walk_rec_base;
+  logic [RecW:0] walk_rec_end;
+
+  assign walk_done = (walk_round_q == rounds_q) || (walk_round_q == RoundCntW'(MaxRounds));
+  assign pos_map = (int'(ctx_q) < NumCtx) ? regs_gs_cfg[ctx_q].pos_map : '0;
+  assign walk_position = round_position(
+      walk_round_q[RoundIdxW-1:0], rounds_q, exp_first_q, exp_last_q
+  );
+  assign walk_index = pos_template(pos_map, walk_position);
+  assign walk_words = regs_gs_tmpl[walk_index].words;
+  assign walk_cs_words = regs_gs_tmpl[walk_index].cs_words;
+  assign walk_rows = regs_gs_tmpl[walk_index].rows;
+  assign walk_rec_base = regs_gs_tmpl[walk_index].rec_base;
+  assign walk_rec_end = {1'b0, walk_rec_base} + {1'b0, regs_gs_tmpl[walk_index].rec_count};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_round_q  <= '0;
+      word_sum_q    <= '0;
+      cs_sum_q      <= '0;
+      row_sum_q     <= '0;
+      beat_sum_q    <= '0;
+      record_over_q <= 1'b0;
+    end else if (accept) begin
+      walk_round_q  <= '0;
+      word_sum_q    <= '0;
+      cs_sum_q      <= '0;
+      row_sum_q     <= '0;
+      beat_sum_q    <= '0;
+      record_over_q <= 1'b0;
+    end else if (busy_q && !walk_done) begin
+      walk_round_q  <= walk_round_q + 1'b1;
+      word_sum_q    <= word_sum_q + WordSumW'(walk_words);
+      cs_sum_q      <= cs_sum_q + CsSumW'(walk_cs_words);
+      row_sum_q     <= row_sum_q + RowSumW'(walk_rows);
+      beat_sum_q    <= beat_sum_q + BeatW'(bpr_q);
+      record_over_q <= record_over_q || (int'(walk_rec_end) > NumRecords);
+    end
+  end
+
+  // Per-round layout; the sums are exact only when the window has no layout error.
+  logic [1:0][MaxRounds-1:0][WordW-1:0] base_q;
+  logic [1:0][MaxRounds-1:0][WordW-1:0] words_q;
+  logic [1:0][MaxRounds-1:0][CsSlotW-1:0] cs_base_q;
+  logic [1:0][MaxRounds-1:0][BeatW-1:0] det_beat_q;
+  logic [1:0][MaxRounds-1:0][RecW-1:0] rec_base_q;
+  logic [1:0][MaxRounds-1:0][RecW-1:0] rec_end_q;
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < 2; b++) begin
+      for (int j = 0; j < MaxRounds; j++) begin
+        if (busy_q && !walk_done && (buf_q == 1'(b)) && (walk_round_q == RoundCntW'(j))) begin
+          base_q[b][j]     <= word_sum_q[WordW-1:0];
+          words_q[b][j]    <= walk_words;
+          cs_base_q[b][j]  <= cs_sum_q[CsSlotW-1:0];
+          det_beat_q[b][j] <= beat_sum_q;
+          rec_base_q[b][j] <= walk_rec_base;
+          rec_end_q[b][j]  <= walk_rec_end[RecW-1:0];
+        end
+      end
+    end
+  end
+
+  assign load_issue_base     = base_q;
+  assign load_issue_words    = words_q;
+  assign load_issue_cs_base  = cs_base_q;
+  assign load_issue_det_beat = det_beat_q;
+  assign load_issue_rec_base = rec_base_q;
+  assign load_issue_rec_end  = rec_end_q;
+
+  // TOTALS AND LAYOUT ERROR
+  logic layout_error;
+
+  assign finish = busy_q && walk_done && (received_q == beats_q);
+  assign layout_error = (word_sum_q > WordSumW'(SlotWords)) || (cs_sum_q > CsSumW'(CsWords))
+                        || (row_sum_q > RowSumW'(RowMax)) || record_over_q || beats_over_q
+                        || (rounds_q == '0) || (rounds_q > RoundCntW'(MaxRounds));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gs_eng_words        <= '0;
+      gs_eng_rows         <= '0;
+      gs_eng_layout_error <= '0;
+      eng_sch_loaded      <= 1'b0;
+    end else begin
+      eng_sch_loaded <= finish;
+      if (finish) begin
+        gs_eng_words[buf_q] <= (word_sum_q > WordSumW'(SlotWords)) ? (WordW + 1)'(SlotWords)
+                                                                    : word_sum_q[WordW:0];
+        gs_eng_rows[buf_q] <= (row_sum_q > RowSumW'(RowMax)) ? RowW'(RowMax) : row_sum_q[RowW-1:0];
+        gs_eng_layout_error[buf_q] <= layout_error;
+      end
+    end
+  end
+
+endmodule
