@@ -156,6 +156,7 @@ module tb_top #(
   logic [63:0] res_header;
   byte message[256];
   bit violation_seen;
+  longint unsigned res_flags[5];  // converged, truncated, aborted, graph and parity error
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -172,7 +173,10 @@ module tb_top #(
 
       if (res_if.tvalid && res_if.tready) begin
         lbvm_res_beat(res_if.tdata, int'(res_if.tlast));
-        if (res_packet_beats == 0) res_header = res_if.tdata;
+        if (res_packet_beats == 0) begin
+          res_header = res_if.tdata;
+          for (int flag = 0; flag < 5; flag++) res_flags[flag] += longint'(res_if.tdata[3+flag]);
+        end
         res_beats++;
         res_packet_beats++;
         if (res_if.tlast) begin
@@ -466,8 +470,14 @@ module tb_top #(
     $display("[%0d] %0d table words written", control.cycle, test_case.tbl_id.size());
   endtask
 
+  // A RELAY value given on the command line follows the case's own, so a
+  // case can also run with the relay controller off.
+  bit relay_override;
+  int unsigned relay_value;
+
   task automatic apply_config(tb_case test_case);
     foreach (test_case.cfg_addr[i]) host.write(test_case.cfg_addr[i], test_case.cfg_data[i]);
+    if (relay_override) host.write(RegRelay, relay_value);
   endtask
 
   // STREAM
@@ -614,6 +624,9 @@ module tb_top #(
     if (!violation_seen && lbvm_violations(message) != 0)
       control.fail($sformatf("model invariant: %s", model_text(message)));
     $display("[%0d] %0d beats in, %0d result packets out", control.cycle, syn_beats, res_packets);
+    $display(
+        "results: %0d converged, %0d truncated, %0d aborted, %0d graph error, %0d parity error",
+        res_flags[0], res_flags[1], res_flags[2], res_flags[3], res_flags[4]);
     if (control.errors != 0) $fatal(1, "FAIL %s: %0d errors", test_name, control.errors);
     $display("PASS %s", test_name);
     $finish;
@@ -769,6 +782,7 @@ module tb_top #(
     if ($value$plusargs("max_cycles=%d", plus_value)) max_cycles = plus_value;
     if ($value$plusargs("stall_cycles=%d", plus_value)) stall_cycles = plus_value;
     control.stall_limit = stall_cycles;
+    if ($value$plusargs("relay=%h", relay_value)) relay_override = 1;
     $display("test %s case %s seed %0d build relay %0d heat %0d corr %0d", test_name, case_dir,
              seed, HasRelay, HasHeat, HasCorr);
 
