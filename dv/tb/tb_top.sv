@@ -239,50 +239,81 @@ module tb_top #(
       control.fail("an output stays active after rst_n falls");
   end
 
-  // Control outputs are never unknown once the block is out of reset.
-  property known(logic [3:0] signals);
+  // Control outputs are never unknown once the block is out of reset, and a
+  // payload is known while its valid is high.
+  property known(logic signal);
     @(posedge clk) disable iff (block_in_reset) !$isunknown(
-        signals
+        signal
     );
   endproperty
-  known_stream :
-  assert property (known({syn_if.tready, res_if.tvalid, res_if.tlast, irq}));
-  known_host :
-  assert property (known({axil_if.awready, axil_if.wready, axil_if.bvalid, axil_if.arready}));
-  known_host_read :
-  assert property (known({axil_if.rvalid, axi_if.arvalid, axi_if.rready, 1'b0}));
+
+  property known_when(logic valid, logic [127:0] payload);
+    @(posedge clk) disable iff (block_in_reset) valid |-> !$isunknown(
+        payload
+    );
+  endproperty
+
+  syn_tready_known :
+  assert property (known(syn_if.tready))
+  else control.fail("s_axis_syn_tready unknown");
+  res_tvalid_known :
+  assert property (known(res_if.tvalid))
+  else control.fail("m_axis_res_tvalid unknown");
+  res_payload_known :
+  assert property (known_when(res_if.tvalid, {res_if.tlast, res_if.tdata}))
+  else control.fail("m_axis_res_tdata or tlast unknown while valid");
+  irq_known :
+  assert property (known(irq))
+  else control.fail("irq unknown");
+  awready_known :
+  assert property (known(axil_if.awready))
+  else control.fail("s_axil_awready unknown");
+  wready_known :
+  assert property (known(axil_if.wready))
+  else control.fail("s_axil_wready unknown");
+  bvalid_known :
+  assert property (known(axil_if.bvalid))
+  else control.fail("s_axil_bvalid unknown");
+  bresp_known :
+  assert property (known_when(axil_if.bvalid, 128'(axil_if.bresp)))
+  else control.fail("s_axil_bresp unknown while valid");
+  arready_known :
+  assert property (known(axil_if.arready))
+  else control.fail("s_axil_arready unknown");
+  rvalid_known :
+  assert property (known(axil_if.rvalid))
+  else control.fail("s_axil_rvalid unknown");
+  rdata_known :
+  assert property (known_when(axil_if.rvalid, {axil_if.rresp, axil_if.rdata}))
+  else control.fail("s_axil_rdata or rresp unknown while valid");
+  m_arvalid_known :
+  assert property (known(axi_if.arvalid))
+  else control.fail("m_axi_arvalid unknown");
+  m_rready_known :
+  assert property (known(axi_if.rready))
+  else control.fail("m_axi_rready unknown");
 
   // A valid output holds with its payload until taken.
-  res_hold :
-  assert property (@(posedge clk) disable iff (block_in_reset)
-    res_if.tvalid && !res_if.tready |=> res_if.tvalid && $stable(
-      res_if.tdata
-  ) && $stable(
-      res_if.tlast
-  ));
-  b_hold :
-  assert property (@(posedge clk) disable iff (block_in_reset)
-    axil_if.bvalid && !axil_if.bready |=> axil_if.bvalid && $stable(
-      axil_if.bresp
-  ));
-  r_hold :
-  assert property (@(posedge clk) disable iff (block_in_reset)
-    axil_if.rvalid && !axil_if.rready |=> axil_if.rvalid && $stable(
-      axil_if.rdata
-  ) && $stable(
-      axil_if.rresp
-  ));
-  ar_hold :
-  assert property (@(posedge clk) disable iff (block_in_reset)
-    axi_if.arvalid && !axi_if.arready |=> axi_if.arvalid && $stable(
-      axi_if.araddr
-  ) && $stable(
-      axi_if.arlen
-  ) && $stable(
-      axi_if.arsize
-  ) && $stable(
-      axi_if.arburst
-  ));
+  property held(logic valid, logic ready, logic [127:0] payload);
+    @(posedge clk) disable iff (block_in_reset) valid && !ready |=> valid && $stable(
+        payload
+    );
+  endproperty
+
+  res_held :
+  assert property (held(res_if.tvalid, res_if.tready, {res_if.tlast, res_if.tdata}))
+  else control.fail("m_axis_res beat changed or dropped before it was taken");
+  b_held :
+  assert property (held(axil_if.bvalid, axil_if.bready, 128'(axil_if.bresp)))
+  else control.fail("s_axil write response changed or dropped before it was taken");
+  r_held :
+  assert property (held(axil_if.rvalid, axil_if.rready, {axil_if.rresp, axil_if.rdata}))
+  else control.fail("s_axil read data changed or dropped before it was taken");
+  m_ar_held :
+  assert property (held(
+      axi_if.arvalid, axi_if.arready, {axi_if.arburst, axi_if.arsize, axi_if.arlen, axi_if.araddr}
+  ))
+  else control.fail("m_axi read request changed or dropped before it was taken");
 
   // A response only answers a request: count requests taken against responses.
   int write_pending;
@@ -300,10 +331,12 @@ module tb_top #(
   end
   b_after_aw :
   assert property (@(posedge clk) disable iff (block_in_reset)
-    axil_if.bvalid |-> write_pending > 0 || (axil_if.awvalid && axil_if.awready));
+    axil_if.bvalid |-> write_pending > 0 || (axil_if.awvalid && axil_if.awready))
+  else control.fail("s_axil write response without a request");
   r_after_ar :
   assert property (@(posedge clk) disable iff (block_in_reset)
-    axil_if.rvalid |-> read_pending > 0 || (axil_if.arvalid && axil_if.arready));
+    axil_if.rvalid |-> read_pending > 0 || (axil_if.arvalid && axil_if.arready))
+  else control.fail("s_axil read data without a request");
 
   // The interrupt follows the model's status and enable whenever both are known.
   task automatic check_irq();
