@@ -5,7 +5,7 @@ module lbv_conv
     input  logic                            clk,
     input  logic                            rst_n,
     input  logic                            eng_conv_leg_start,
-    input  logic        [    RowW-1:0]      eng_conv_rows,
+    input  logic        [ WinRowW-1:0]      eng_conv_rows,
     // record at t+15
     input  logic                            eng_conv_valid,
     input  logic        [NumLanes-1:0]      vnu_conv_flip,
@@ -20,8 +20,8 @@ module lbv_conv
   localparam int unsigned Slots = 2 * NumCnp;  // row slots per record in credit order
   localparam int unsigned SlotCountW = $clog2(Slots + 1);
 
-  logic [RowW-1:0] rows_q;
-  logic [RowW-1:0] count_q;
+  logic [WinRowW-1:0] rows_q;
+  logic [WinRowW-1:0] count_q;
   logic converged_q;
   logic [NumCnp-1:0] carry_flip_q;  // flips of a 32-edge row's first record
 
@@ -69,8 +69,8 @@ module lbv_conv
   logic [Slots-1:0] bad_after;
   logic [SlotCountW-1:0] good_all;
   logic [SlotCountW-1:0] good_tail;
-  logic [RowW:0] count_sum;
-  logic [RowW-1:0] count_next;
+  logic [WinRowW:0] count_sum;
+  logic [WinRowW-1:0] count_next;
 
   always_comb begin
     slot_bad = slot_valid & ~slot_good;
@@ -85,11 +85,11 @@ module lbv_conv
       good_tail += SlotCountW'(slot_valid[i] && slot_good[i] && !bad_after[i]);
     end
     if (|slot_bad) begin
-      count_sum = (RowW + 1)'(good_tail);
+      count_sum = (WinRowW + 1)'(good_tail);
     end else begin
-      count_sum = (RowW + 1)'(count_q) + (RowW + 1)'(good_all);
+      count_sum = (WinRowW + 1)'(count_q) + (WinRowW + 1)'(good_all);
     end
-    count_next = (count_sum > (RowW + 1)'(rows_q)) ? rows_q : count_sum[RowW-1:0];
+    count_next = (count_sum > (WinRowW + 1)'(rows_q)) ? rows_q : count_sum[WinRowW-1:0];
   end
 
   // STATE

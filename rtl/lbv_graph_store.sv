@@ -29,7 +29,7 @@ module lbv_graph_store
     input  logic       [            63:0]           ing_eng_rd_data,
     // layout of each detector buffer
     output logic       [             1:0][ WordW:0] gs_eng_words,
-    output logic       [             1:0][RowW-1:0] gs_eng_rows,
+    output logic       [             1:0][WinRowW-1:0] gs_eng_rows,
     output logic       [             1:0]           gs_eng_layout_error,
     // leg control
     input  logic                                    eng_gs_leg_start,

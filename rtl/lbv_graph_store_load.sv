@@ -29,7 +29,7 @@ module lbv_graph_store_load
     input  logic      [            63:0]                              ing_eng_rd_data,
     // layout of each buffer
     output logic      [             1:0][       WordW:0]              gs_eng_words,
-    output logic      [             1:0][      RowW-1:0]              gs_eng_rows,
+    output logic      [             1:0][   WinRowW-1:0]              gs_eng_rows,
     output logic      [             1:0]                              gs_eng_layout_error,
     output logic      [             1:0][DetVecBits-1:0]              load_issue_det,
     output logic      [             1:0][ MaxRounds-1:0][  WordW-1:0] load_issue_base,
@@ -45,7 +45,7 @@ module lbv_graph_store_load
   localparam int unsigned WordSumW = WordW + RoundIdxW + 1;
   localparam int unsigned CsSumW = CsSlotW + RoundIdxW + 1;
   localparam int unsigned RowSumW = RowW + RoundIdxW + 1;
-  localparam int unsigned RowMax = (1 << RowW) - 1;
+  localparam int unsigned RowMax = MaxRows;
 
   // REQUEST
   logic busy_q;
@@ -244,7 +244,7 @@ module lbv_graph_store_load
       if (finish) begin
         gs_eng_words[buf_q] <= (word_sum_q > WordSumW'(SlotWords)) ? (WordW + 1)'(SlotWords)
                                                                     : word_sum_q[WordW:0];
-        gs_eng_rows[buf_q] <= (row_sum_q > RowSumW'(RowMax)) ? RowW'(RowMax) : row_sum_q[RowW-1:0];
+        gs_eng_rows[buf_q] <= (row_sum_q > RowSumW'(RowMax)) ? WinRowW'(RowMax) : row_sum_q[WinRowW-1:0];
         gs_eng_layout_error[buf_q] <= layout_error;
       end
     end

@@ -13,8 +13,8 @@ module lbv_conv_chk
     input logic                          conv_eng_kill,
     input logic                          conv_gs_stop,
     input logic                          conv_eng_converged,
-    input logic        [  RowW-1:0]      rows_q,
-    input logic        [  RowW-1:0]      count_q
+    input logic        [WinRowW-1:0]      rows_q,
+    input logic        [WinRowW-1:0]      count_q
 );
 
   // INPUT RULES

@@ -28,7 +28,7 @@ module tb_conv;
   logic rst_n = 1'b0;
 
   logic eng_conv_leg_start;
-  logic [RowW-1:0] eng_conv_rows;
+  logic [WinRowW-1:0] eng_conv_rows;
   logic eng_conv_valid;
   logic [NumLanes-1:0] vnu_conv_flip;
   seg_result_t [NumCnp-1:0][1:0] eng_conv_seg;
@@ -136,7 +136,7 @@ module tb_conv;
 
   task automatic leg_start(input int rows);
     eng_conv_leg_start <= 1'b1;
-    eng_conv_rows <= RowW'(rows);
+    eng_conv_rows <= WinRowW'(rows);
     eng_conv_valid <= 1'b0;
     @(posedge clk);
     cycle++;

@@ -28,7 +28,7 @@ module tb_graph_store;
   logic ing_eng_rd_valid;
   logic [63:0] ing_eng_rd_data;
   logic [1:0][WordW:0] gs_eng_words;
-  logic [1:0][RowW-1:0] gs_eng_rows;
+  logic [1:0][WinRowW-1:0] gs_eng_rows;
   logic [1:0] gs_eng_layout_error;
   logic eng_gs_leg_start;
   job_t eng_gs_job;
