@@ -761,27 +761,30 @@ module tb_top #(
     end
   endtask
 
-  task automatic inject_abort(ref tb_item stream[$]);
+  // One abort in every context that has an experiment, each followed by a
+  // replay of that experiment
+  task automatic inject_aborts(ref tb_item stream[$]);
     int unsigned contexts[$];
-    int unsigned ctx;
-    int position;
-    tb_item abort = new(ItemWrite);
-    tb_item inserted[$];
     tb_stream_edit::busy_contexts(stream, 2, contexts);
     if (contexts.size() == 0) begin
       control.fail("abort: the case has no context with two rounds");
       return;
     end
-    ctx = contexts[test_random.range(0, contexts.size()-1)];
-    position = edit.pick_mid_experiment(stream, ctx);
-    if (position < 0) begin
-      control.fail($sformatf("abort: context %0d has no round inside an experiment", ctx));
-      return;
+    foreach (contexts[k]) begin
+      int position = edit.pick_mid_experiment(stream, contexts[k]);
+      tb_item abort = new(ItemWrite);
+      tb_item inserted[$];
+      if (position < 0) begin
+        control.fail($sformatf("abort: context %0d has no round inside an experiment", contexts[k]
+                     ));
+        continue;
+      end
+      abort.addr = ctx_reg(contexts[k], CtxCmd);
+      abort.value = 1;
+      abort.injected = 1;
+      inserted = {abort};
+      edit.insert_and_replay(stream, position, inserted, 1);
     end
-    abort.addr = ctx_reg(ctx, CtxCmd);
-    abort.value = 1;
-    inserted = {abort};
-    edit.insert_and_replay(stream, position, inserted, 1);
   endtask
 
   task automatic show_stream(tb_item stream[$]);
@@ -870,7 +873,7 @@ module tb_top #(
 
     case (test_name)
       "bad_packets": inject_bad_packets(test_case, stream);
-      "abort": inject_abort(stream);
+      "abort": inject_aborts(stream);
       "zero_syndrome": tb_stream_edit::zero_syndrome(stream);
       default: ;
     endcase
