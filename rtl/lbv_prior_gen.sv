@@ -4,7 +4,10 @@ module lbv_prior_gen
 #(
     parameter int unsigned NumCtx = 8,
     parameter int unsigned SlotWords = 160,
-    parameter int unsigned MechEntries = 32768
+    parameter int unsigned MechEntries = 32768,
+    parameter int unsigned SchedEntries = 65536,
+    parameter int unsigned NumSchedules = 256,
+    parameter bit HasHeat = 1'b1
 ) (
     input logic clk,
     input logic rst_n,
@@ -22,9 +25,7 @@ module lbv_prior_gen
     // configuration and tables
     input ctx_cfg_t  [      NumCtx-1:0] regs_pg_cfg,
     input tmpl_dir_t [MaxTemplates-1:0] regs_pg_tmpl,
-    /* verilator lint_off UNUSEDSIGNAL */  // taken by the idle mechanism, not built yet
     input logic      [             3:0] regs_pg_pwl_shift,
-    /* verilator lint_on UNUSEDSIGNAL */
     input logic                         regs_all_tbl_valid,
     input tbl_wr_t                      regs_all_tbl,
 
@@ -36,9 +37,10 @@ module lbv_prior_gen
     /* verilator lint_on UNUSEDSIGNAL */
     output llr_t [NumBanks-1:0] pg_eng_rd_prior,
 
-    // mechanism parity errors
-    output logic        pg_regs_parity_valid,
-    output logic [15:0] pg_regs_parity_entry
+    // table parity errors
+    output logic           pg_regs_parity_valid,
+    output tbl_id_e        pg_regs_parity_table,
+    output logic    [15:0] pg_regs_parity_entry
 );
 
   localparam int unsigned Groups = NumBanks / PriorLanes;  // 8 lane groups per word
@@ -48,6 +50,7 @@ module lbv_prior_gen
   localparam int unsigned MechAddrW = $clog2(MechRows);
   localparam int unsigned MechBits = $bits(mech_entry_t);
   localparam int unsigned SlotAddrW = (SlotWords > 1) ? $clog2(SlotWords) : 1;
+  localparam int unsigned SchedIdW = (NumSchedules > 1) ? $clog2(NumSchedules) : 1;
 
   typedef struct packed {
     logic        parity_high;
@@ -89,14 +92,15 @@ module lbv_prior_gen
       };
 
   // JOB STATE
-  logic                          busy_q;
-  logic                          start_take;
-  logic                          half_q;
-  logic [NumPositions*TmplW-1:0] pos_map_q;
-  logic [         RoundCntW-1:0] rounds_q;
-  logic                          exp_first_q;
-  logic                          exp_last_q;
-  logic                          parity_seen_q;
+  logic                                      busy_q;
+  logic                                      start_take;
+  logic                                      half_q;
+  logic [NumPositions*TmplW-1:0]             pos_map_q;
+  logic [         RoundCntW-1:0]             rounds_q;
+  logic                                      exp_first_q;
+  logic                                      exp_last_q;
+  logic [         MaxRounds-1:0][SchedW-1:0] sched_q;  // schedule ID of each round
+  logic                                      parity_seen_q;
 
   assign sch_pg_start_ready = !busy_q;
   assign start_take = sch_pg_start_valid && sch_pg_start_ready;
@@ -108,6 +112,7 @@ module lbv_prior_gen
       rounds_q    <= sch_pg_start_job.rounds;
       exp_first_q <= sch_pg_start_job.flags.exp_first;
       exp_last_q  <= sch_pg_start_job.flags.exp_last;
+      sched_q     <= sch_pg_start_job.sched;
     end
   end
 
@@ -118,7 +123,15 @@ module lbv_prior_gen
   logic                      next_valid_q;
   logic      [    WordW-1:0] next_words_q;
   logic      [MechAddrW-1:0] next_row_q;
+  logic                      next_fill_q;  // the round needs a slot fill
+  logic                      next_half_q;  // scratch half of the round
+  logic                      next_filled_q;
+  logic                      fill_start;
+  logic                      fill_busy;
+  logic                      fill_done;
   logic                      look;
+  logic                      look_fill;
+  logic      [   SchedW-1:0] look_sched;
   logic                      next_take;
   /* verilator lint_off UNUSEDSIGNAL */  // block size and column base only
   tmpl_dir_t                 look_tmpl;
@@ -128,6 +141,31 @@ module lbv_prior_gen
       pos_map_q, round_position(RoundIdxW'(look_round_q), rounds_q, exp_first_q, exp_last_q)
   )];
   assign look = busy_q && (look_round_q < rounds_q) && (!next_valid_q || next_take);
+  assign look_sched = sched_q[RoundIdxW'(look_round_q)];
+
+  // A round fills a scratch half only when its schedule differs from the last one filled in this
+  // window. Rounds without columns need no slots and leave the scratch alone.
+  logic              tag_valid_q;
+  logic [SchedW-1:0] tag_sched_q;
+  logic              tag_half_q;
+
+  assign look_fill = (look_tmpl.words != '0) && (!tag_valid_q || (look_sched != tag_sched_q));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_valid_q <= 1'b0;
+      tag_half_q  <= 1'b0;
+    end else if (start_take || (look && look_fill)) begin
+      tag_valid_q <= !start_take;
+      tag_half_q  <= !start_take && !tag_half_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (look && look_fill) begin
+      tag_sched_q <= look_sched;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -149,6 +187,8 @@ module lbv_prior_gen
     if (look) begin
       next_words_q <= look_tmpl.words;
       next_row_q   <= MechAddrW'(look_tmpl.col_base >> LaneW);
+      next_fill_q  <= look_fill;
+      next_half_q  <= look_fill ? !tag_half_q : tag_half_q;
     end
   end
 
@@ -159,6 +199,8 @@ module lbv_prior_gen
   logic [    WordW-1:0] cur_word_q;
   logic [   GroupW-1:0] group_q;
   logic [    WordW-1:0] buf_word_q;
+  logic                 cur_half_q;
+  logic                 next_ready;
   logic                 room;
   logic                 issue;
   logic                 word_end;
@@ -169,7 +211,8 @@ module lbv_prior_gen
   assign issue = busy_q && cur_valid_q && room;
   assign word_end = issue && (group_q == GroupW'(Groups - 1));
   assign round_end = word_end && (cur_word_q == cur_words_q - 1'b1);
-  assign next_take = busy_q && next_valid_q && (!cur_valid_q || round_end);
+  assign next_ready = !next_fill_q || next_filled_q || fill_done;
+  assign next_take = busy_q && next_valid_q && next_ready && (!cur_valid_q || round_end);
   assign walk_pending = room && (cur_valid_q || next_valid_q || (look_round_q < rounds_q));
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -183,6 +226,7 @@ module lbv_prior_gen
   always_ff @(posedge clk) begin
     if (next_take) begin
       cur_words_q <= next_words_q;
+      cur_half_q  <= next_half_q;
     end
   end
 
@@ -214,6 +258,17 @@ module lbv_prior_gen
     end
   end
 
+  // SLOT FILL
+  assign fill_start = busy_q && next_valid_q && next_fill_q && !next_filled_q && !fill_busy && room;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_filled_q <= 1'b0;
+    end else if (start_take || look || fill_done) begin
+      next_filled_q <= !start_take && !look && fill_done;
+    end
+  end
+
   // MECHANISM READ (stage 0 address, stage 1 data)
   logic [MechAddrW-1:0] rd_row;
   mech_word_t [PriorLanes-1:0] rd_word;
@@ -242,6 +297,7 @@ module lbv_prior_gen
   typedef struct packed {
     logic [WordW-1:0]  word;
     logic [GroupW-1:0] group;
+    logic              half;   // slot scratch half
   } fill_meta_t;
 
   logic       [     Stages:1] stage_valid_q;
@@ -258,7 +314,7 @@ module lbv_prior_gen
 
   always_ff @(posedge clk) begin
     if (issue) begin
-      stage_meta_q[1] <= '{word: buf_word_q, group: group_q};
+      stage_meta_q[1] <= '{word: buf_word_q, group: group_q, half: cur_half_q};
       stage1_row_q    <= rd_row;
     end
   end
@@ -271,15 +327,57 @@ module lbv_prior_gen
     end
   end : g_meta
 
+  // SCHEDULE PATH
+  logic    [PriorLanes-1:0][MechPerCol-1:0][SchedW-1:0] slot;
+  logic    [PriorLanes-1:0][MechPerCol-1:0]             idle_sign;
+  mag_t    [PriorLanes-1:0][MechPerCol-1:0]             idle_mag;
+  logic    [PriorLanes-1:0][MechPerCol-1:0]             idle_bad;
+  logic    [PriorLanes-1:0][MechPerCol-1:0]             transport_sign;
+  mag_t    [PriorLanes-1:0][MechPerCol-1:0]             transport_mag;
+  logic    [PriorLanes-1:0][MechPerCol-1:0]             transport_bad;
+  logic                                                 sched_parity_valid;
+  tbl_id_e                                              sched_parity_table;
+  logic    [          15:0]                             sched_parity_entry;
+
+  lbv_prior_gen_sched #(
+      .SchedEntries(SchedEntries),
+      .NumSchedules(NumSchedules),
+      .HasHeat     (HasHeat)
+  ) u_sched (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .regs_all_tbl_valid(regs_all_tbl_valid),
+      .regs_all_tbl      (regs_all_tbl),
+      .job_start         (start_take),
+      .job_pwl_shift     (regs_pg_pwl_shift),
+      .dir_rd_en         (look),
+      .dir_rd_sched      (SchedIdW'(look_sched)),
+      .fill_start        (fill_start),
+      .fill_half         (next_half_q),
+      .fill_busy         (fill_busy),
+      .fill_done         (fill_done),
+      .rd_half           (stage_meta_q[1].half),
+      .rd_slot           (slot),
+      .rd_idle_sign      (idle_sign),
+      .rd_idle_mag       (idle_mag),
+      .rd_idle_bad       (idle_bad),
+      .rd_transport_sign (transport_sign),
+      .rd_transport_mag  (transport_mag),
+      .rd_transport_bad  (transport_bad),
+      .parity_valid      (sched_parity_valid),
+      .parity_table      (sched_parity_table),
+      .parity_entry      (sched_parity_entry)
+  );
+
   // DECODE AND PARITY CHECK (stage 1 to 2)
-  // Idle and transport mechanisms are skipped until the schedule tables are built; the lanes
-  // take their LLRs through the same valid, sign and magnitude inputs.
   logic [PriorLanes-1:0]                 parity_bad;
+  logic [PriorLanes-1:0][MechPerCol-1:0] slot_bad;
   logic [PriorLanes-1:0][MechPerCol-1:0] mech_valid_q;
   logic [PriorLanes-1:0][MechPerCol-1:0] mech_sign_q;
   mag_t [PriorLanes-1:0][MechPerCol-1:0] mech_mag_q;
   logic                                  parity_valid_q;
   logic [          15:0]                 parity_entry_q;
+  logic                                  slot_bad_q;
   logic [     LaneW-1:0]                 parity_lane;
 
   for (genvar l = 0; l < PriorLanes; l++) begin : g_decode
@@ -289,10 +387,13 @@ module lbv_prior_gen
         ((^rd_word[l].high) != rd_word[l].parity_high);
 
     for (genvar m = 0; m < MechPerCol; m++) begin : g_mech_decode
-      logic static_kind;
       logic static_sign;
       mag_t static_mag;
-      assign static_kind = (entry.mech[m].kind == MechStatic);
+      logic valid;
+      logic sign;
+      mag_t mag;
+
+      assign slot[l][m]  = entry.mech[m].arg;
       assign static_sign = entry.mech[m].arg[LlrW-1];
 
       // A table value of -128 is read as -127.
@@ -306,11 +407,39 @@ module lbv_prior_gen
         end
       end
 
+      // Without the heating term a transport mechanism is skipped.
+      always_comb begin
+        valid = 1'b0;
+        sign = static_sign;
+        mag = static_mag;
+        slot_bad[l][m] = 1'b0;
+        case (entry.mech[m].kind)
+          MechStatic: begin
+            valid = 1'b1;
+          end
+          MechIdle: begin
+            valid = 1'b1;
+            sign = idle_sign[l][m];
+            mag = idle_mag[l][m];
+            slot_bad[l][m] = idle_bad[l][m];
+          end
+          MechTransport: begin
+            valid = HasHeat;
+            sign = transport_sign[l][m];
+            mag = transport_mag[l][m];
+            slot_bad[l][m] = HasHeat && transport_bad[l][m];
+          end
+          default: begin
+            valid = 1'b0;
+          end
+        endcase
+      end
+
       always_ff @(posedge clk) begin
         if (stage_valid_q[1]) begin
-          mech_valid_q[l][m] <= static_kind;
-          mech_sign_q[l][m]  <= static_sign;
-          mech_mag_q[l][m]   <= static_mag;
+          mech_valid_q[l][m] <= valid;
+          mech_sign_q[l][m]  <= sign;
+          mech_mag_q[l][m]   <= mag;
         end
       end
     end : g_mech_decode
@@ -328,8 +457,10 @@ module lbv_prior_gen
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       parity_valid_q <= 1'b0;
-    end else if (stage_valid_q[1] || parity_valid_q) begin
+      slot_bad_q     <= 1'b0;
+    end else if (stage_valid_q[1] || parity_valid_q || slot_bad_q) begin
       parity_valid_q <= stage_valid_q[1] && (parity_bad != '0);
+      slot_bad_q     <= stage_valid_q[1] && (slot_bad != '0);
     end
   end
 
@@ -339,8 +470,11 @@ module lbv_prior_gen
     end
   end
 
-  assign pg_regs_parity_valid = parity_valid_q;
-  assign pg_regs_parity_entry = parity_entry_q;
+  // A schedule-table report that meets a mechanism report in the same cycle is dropped, so
+  // TBL_ERR can undercount then. The window flag does not depend on the reports.
+  assign pg_regs_parity_valid = parity_valid_q || sched_parity_valid;
+  assign pg_regs_parity_table = parity_valid_q ? TblMech : sched_parity_table;
+  assign pg_regs_parity_entry = parity_valid_q ? parity_entry_q : sched_parity_entry;
 
   // MERGE LANES (stages 3 to 6)
   llr_t [PriorLanes-1:0] prior;
@@ -391,7 +525,7 @@ module lbv_prior_gen
   logic done_q;
   logic finish;
 
-  assign finish = busy_q && !start_take && !walk_pending && (stage_valid_q == '0);
+  assign finish = busy_q && !start_take && !walk_pending && (stage_valid_q == '0) && !fill_busy;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -412,7 +546,7 @@ module lbv_prior_gen
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       parity_seen_q <= 1'b0;
-    end else if (start_take || parity_valid_q) begin
+    end else if (start_take || parity_valid_q || slot_bad_q) begin
       parity_seen_q <= !start_take;
     end
   end

@@ -1,7 +1,9 @@
 // Assertions for the prior generator: start and done handshake, fill half, prior range.
 module lbv_prior_gen_chk
   import lbv_pkg::*;
-(
+#(
+    parameter bit HasHeat = 1'b1
+) (
     input logic clk,
     input logic rst_n,
     input logic sch_pg_start_valid,
@@ -15,7 +17,18 @@ module lbv_prior_gen_chk
     input logic eng_pg_rd_half,
     input logic fill_valid,
     input llr_t [PriorLanes-1:0] prior,
-    input logic pg_regs_parity_valid
+    input logic pg_regs_parity_valid,
+    input tbl_id_e pg_regs_parity_table,
+    input logic stage1_valid,
+    input logic stage1_half,
+    input logic next_valid_q,
+    input logic next_fill_q,
+    input logic next_filled_q,
+    input logic next_half_q,
+    input logic next_take,
+    input logic fill_start,
+    input logic fill_busy,
+    input logic fill_done
 );
 
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -43,6 +56,31 @@ module lbv_prior_gen_chk
   assert property (@(posedge clk) disable iff (!rst_n) pg_regs_parity_valid |-> busy_q)
   else $error("parity report outside a job");
 
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   pg_regs_parity_valid |-> pg_regs_parity_table inside {TblMech, TblSched,
+                   TblSchedDir, TblPwl, TblHeat} && (HasHeat || pg_regs_parity_table != TblHeat))
+  else $error("parity report names a table the generator does not hold");
+
+  // SLOT FILL
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   fill_start |-> busy_q && next_valid_q && next_fill_q && !fill_busy)
+  else $error("slot fill started without a round waiting for it, or over another fill");
+
+  assert property (@(posedge clk) disable iff (!rst_n) fill_done |-> fill_busy)
+  else $error("fill done outside a fill");
+
+  // The half being filled is never read, so rounds of the older schedule keep their slots.
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   fill_busy && stage1_valid |-> stage1_half != next_half_q)
+  else $error("slot scratch half read while it is filled");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   next_take && next_fill_q |-> next_filled_q || fill_done)
+  else $error("round walked before its slot fill completed");
+
+  assert property (@(posedge clk) disable iff (!rst_n) pg_sch_done |-> !fill_busy)
+  else $error("done while a slot fill is running");
+
   for (genvar l = 0; l < PriorLanes; l++) begin : g_lane
     assert property (@(posedge clk) disable iff (!rst_n) fill_valid |-> prior[l] != -8'sd128)
     else $error("prior of lane %0d outside the LLR range", l);
@@ -50,7 +88,9 @@ module lbv_prior_gen_chk
 
 endmodule
 
-bind lbv_prior_gen lbv_prior_gen_chk u_prior_gen_chk (
+bind lbv_prior_gen lbv_prior_gen_chk #(
+    .HasHeat(HasHeat)
+) u_prior_gen_chk (
     .clk(clk),
     .rst_n(rst_n),
     .sch_pg_start_valid(sch_pg_start_valid),
@@ -64,5 +104,16 @@ bind lbv_prior_gen lbv_prior_gen_chk u_prior_gen_chk (
     .eng_pg_rd_half(eng_pg_rd_half),
     .fill_valid(stage_valid_q[Stages]),
     .prior(prior),
-    .pg_regs_parity_valid(pg_regs_parity_valid)
+    .pg_regs_parity_valid(pg_regs_parity_valid),
+    .pg_regs_parity_table(pg_regs_parity_table),
+    .stage1_valid(stage_valid_q[1]),
+    .stage1_half(stage_meta_q[1].half),
+    .next_valid_q(next_valid_q),
+    .next_fill_q(next_fill_q),
+    .next_filled_q(next_filled_q),
+    .next_half_q(next_half_q),
+    .next_take(next_take),
+    .fill_start(fill_start),
+    .fill_busy(fill_busy),
+    .fill_done(fill_done)
 );

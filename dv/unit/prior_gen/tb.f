@@ -2,6 +2,7 @@ rtl/lbv_pkg.sv
 rtl/lbv_ram_1r1w.sv
 rtl/lbv_boxplus.sv
 rtl/lbv_prior_gen_lane.sv
+rtl/lbv_prior_gen_sched.sv
 rtl/lbv_prior_gen.sv
 rtl/checkers/lbv_prior_gen_chk.sv
 dv/unit/prior_gen/tb_prior_gen.sv

@@ -1,53 +1,75 @@
-// Prior generator test: mechanism lists merged by box-plus, window layout, both halves, parity errors.
+// Prior generator test: mechanism lists and schedule-driven LLRs merged by box-plus, window
+// layout, both halves, parity errors, with and without the heating term.
 module tb_prior_gen;
   import lbv_pkg::*;
 
   localparam int unsigned NumCtx = 4;
   localparam int unsigned SlotWords = 24;
   localparam int unsigned MechEntries = 4096;
+  localparam int unsigned SchedEntries = 4096;
+  localparam int unsigned NumSchedules = 16;
+  localparam int unsigned NumDut = 2;  // 0 with the heating term, 1 without
+  localparam int unsigned IonSlots = 256;
+  localparam int unsigned PwlEntries = 64;
+  localparam int unsigned HeatEntries = 256;
+
+  // Cycles of one slot fill in the prior latency budget, and the fixed pipeline allowance.
+  localparam int unsigned FillBudget = 16;
+  localparam int unsigned JobBudget = 24;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   always #5 clk = ~clk;
 
-  logic start_valid = 0, start_ready, start_half = 0;
+  logic start_valid = 0, start_half = 0;
   job_t start_job = '0;
-  logic done, done_parity;
   ctx_cfg_t [NumCtx-1:0] cfg = '0;
   tmpl_dir_t [MaxTemplates-1:0] tmpl = '0;
+  logic [3:0] pwl_shift = '0;
   logic tbl_valid = 0;
   tbl_wr_t tbl = '0;
   logic rd_en = 0, rd_half = 0;
   logic [WordW-1:0] rd_word = 0;
-  llr_t [NumBanks-1:0] rd_prior;
-  logic parity_valid;
-  logic [15:0] parity_entry;
 
-  lbv_prior_gen #(
-      .NumCtx(NumCtx),
-      .SlotWords(SlotWords),
-      .MechEntries(MechEntries)
-  ) dut (
-      .clk(clk),
-      .rst_n(rst_n),
-      .sch_pg_start_valid(start_valid),
-      .sch_pg_start_ready(start_ready),
-      .sch_pg_start_job(start_job),
-      .sch_pg_start_half(start_half),
-      .pg_sch_done(done),
-      .pg_sch_done_parity(done_parity),
-      .regs_pg_cfg(cfg),
-      .regs_pg_tmpl(tmpl),
-      .regs_pg_pwl_shift(4'd0),
-      .regs_all_tbl_valid(tbl_valid),
-      .regs_all_tbl(tbl),
-      .eng_pg_rd_en(rd_en),
-      .eng_pg_rd_half(rd_half),
-      .eng_pg_rd_word(rd_word),
-      .pg_eng_rd_prior(rd_prior),
-      .pg_regs_parity_valid(parity_valid),
-      .pg_regs_parity_entry(parity_entry)
-  );
+  logic [NumDut-1:0] start_ready;
+  logic [NumDut-1:0] done;
+  logic [NumDut-1:0] done_parity;
+  logic [NumDut-1:0] parity_valid;
+  tbl_id_e parity_table[NumDut];
+  logic [15:0] parity_entry[NumDut];
+  llr_t [NumBanks-1:0] rd_prior[NumDut];
+
+  for (genvar d = 0; d < NumDut; d++) begin : g_dut
+    lbv_prior_gen #(
+        .NumCtx(NumCtx),
+        .SlotWords(SlotWords),
+        .MechEntries(MechEntries),
+        .SchedEntries(SchedEntries),
+        .NumSchedules(NumSchedules),
+        .HasHeat(d == 0)
+    ) dut (
+        .clk(clk),
+        .rst_n(rst_n),
+        .sch_pg_start_valid(start_valid),
+        .sch_pg_start_ready(start_ready[d]),
+        .sch_pg_start_job(start_job),
+        .sch_pg_start_half(start_half),
+        .pg_sch_done(done[d]),
+        .pg_sch_done_parity(done_parity[d]),
+        .regs_pg_cfg(cfg),
+        .regs_pg_tmpl(tmpl),
+        .regs_pg_pwl_shift(pwl_shift),
+        .regs_all_tbl_valid(tbl_valid),
+        .regs_all_tbl(tbl),
+        .eng_pg_rd_en(rd_en),
+        .eng_pg_rd_half(rd_half),
+        .eng_pg_rd_word(rd_word),
+        .pg_eng_rd_prior(rd_prior[d]),
+        .pg_regs_parity_valid(parity_valid[d]),
+        .pg_regs_parity_table(parity_table[d]),
+        .pg_regs_parity_entry(parity_entry[d])
+    );
+  end : g_dut
 
   int errors = 0;
   int checks = 0;
@@ -55,7 +77,7 @@ module tb_prior_gen;
   always @(posedge clk) cycle <= cycle + 1;
 
   initial begin
-    #20_000_000;
+    #40_000_000;
     $error("watchdog: test did not finish");
     $fatal(1, "FAIL tb_prior_gen");
   end
@@ -68,7 +90,7 @@ module tb_prior_gen;
     end
   endtask
 
-  // REFERENCE MODEL (interface specification, Priors)
+  // REFERENCE MODEL (interface specification, Priors and Schedule tables)
   int corr_table[8] = '{5, 3, 2, 1, 1, 0, 0, 0};
 
   function automatic int corr(input int x);
@@ -88,6 +110,11 @@ module tb_prior_gen;
     return x < 0 ? -x : x;
   endfunction
 
+  // A table LLR of -128 is read as -127.
+  function automatic int table_llr(input int value);
+    return value == -128 ? -127 : value;
+  endfunction
+
   function automatic int boxplus(input int a, input int b);
     int s;
     int m;
@@ -99,22 +126,87 @@ module tb_prior_gen;
     return sat8(s * t);
   endfunction
 
-  // Mechanism memory as the host wrote it: kind and arg of four mechanisms per slot.
+  function automatic int floor_div(input int numerator, input int denominator);
+    int quotient;
+    quotient = numerator / denominator;
+    if ((numerator % denominator != 0) && (numerator < 0)) quotient--;
+    return quotient;
+  endfunction
+
+  // Tables as the host wrote them, with the words written with bad parity.
   bit [1:0] mech_kind[MechEntries][4];
   bit [7:0] mech_arg[MechEntries][4];
   bit entry_bad[MechEntries];
+  int sched_ticks[SchedEntries];
+  int sched_transports[SchedEntries];
+  bit sched_bad[SchedEntries];
+  int dir_first[NumSchedules];
+  int dir_count[NumSchedules];
+  bit dir_bad[NumSchedules];
+  int pwl_llr[PwlEntries];
+  int pwl_slope[PwlEntries];
+  bit pwl_bad[PwlEntries];
+  int heat_llr[HeatEntries];
+  bit heat_bad[HeatEntries];
 
-  function automatic int model_prior(input int entry);
+  // The directory holds NumSchedules entries, so the schedule ID is taken modulo its size, and
+  // entry first + i modulo the schedule table's size.
+  function automatic void ion_slot(input int sched, input int slot, output int ticks,
+                                   output int transports, output bit bad);
+    int id;
+    int entry;
+    id = sched % NumSchedules;
+    bad = dir_bad[id];
+    ticks = 0;
+    transports = 0;
+    if (slot >= dir_count[id]) return;
+    entry = ((dir_first[id] + slot) % 65536) % SchedEntries;
+    ticks = sched_ticks[entry];
+    transports = sched_transports[entry];
+    bad |= sched_bad[entry];
+  endfunction
+
+  function automatic int idle_llr(input int ticks, input int shift, output bit bad);
+    int k;
+    k = ticks >> shift;
+    if (k > 63) begin
+      bad = pwl_bad[63];
+      return sat8(table_llr(pwl_llr[63]) + pwl_slope[63]);
+    end
+    bad = pwl_bad[k];
+    return sat8(
+        table_llr(pwl_llr[k]) + floor_div(pwl_slope[k] * (ticks % (1 << shift)), 1 << shift)
+    );
+  endfunction
+
+  function automatic int model_prior(input int entry, input int sched, input int shift,
+                                     input bit has_heat, output bit bad);
     int acc;
     bit have;
     have = 0;
     acc  = 0;
+    bad  = entry_bad[entry];
     for (int i = 0; i < 4; i++) begin
       int llr;
-      // Only static mechanisms exist until the schedule tables are built.
-      if (mech_kind[entry][i] != 1) continue;
-      llr = $signed(mech_arg[entry][i]);
-      if (llr == -128) llr = -127;
+      int ticks;
+      int transports;
+      bit slot_bad;
+      bit table_bad;
+      case (mech_kind[entry][i])
+        1: llr = table_llr($signed(mech_arg[entry][i]));
+        2: begin
+          ion_slot(sched, mech_arg[entry][i], ticks, transports, slot_bad);
+          llr = idle_llr(ticks, shift, table_bad);
+          bad |= slot_bad | table_bad;
+        end
+        3: begin
+          if (!has_heat) continue;
+          ion_slot(sched, mech_arg[entry][i], ticks, transports, slot_bad);
+          llr = table_llr(heat_llr[transports>255?255 : transports]);
+          bad |= slot_bad | heat_bad[transports];
+        end
+        default: continue;
+      endcase
       acc  = have ? boxplus(acc, llr) : llr;
       have = 1;
     end
@@ -133,50 +225,89 @@ module tb_prior_gen;
   endfunction
 
   // Expected contents of each half: -1000 where nothing is defined.
-  int expected[2][SlotWords][NumBanks];
-  bit expect_parity;
+  int expected[NumDut][2][SlotWords][NumBanks];
+  int expected_entry[2][SlotWords][NumBanks];  // for the mismatch report
+  int expected_sched[2][SlotWords];
+  bit expect_parity[NumDut];
   int bad_entries[$];
+  int expect_fills;  // -1 when the window does not fit the buffer
+  int expect_words;
+  int worst_overhead = 0;  // latency beyond 8 cycles a word, and the fills of that window
+  int worst_overhead_fills = 0;
 
   function automatic void model_job(input job_t job, input bit half);
     int base;
-    expect_parity = 0;
+    int last_sched;
+    expect_parity = '{default: 0};
     bad_entries.delete();
     base = 0;
+    expect_fills = 0;
+    last_sched = -1;
     for (int j = 0; j < job.rounds; j++) begin
       int t;
       t = template_of(cfg[job.ctx], j, job.rounds, job.flags.exp_first, job.flags.exp_last);
+      if (base + tmpl[t].words > SlotWords) expect_fills = -1;
+      // The fill is skipped for a round whose schedule is the last one filled in the window, and
+      // a round without columns needs none.
+      if (expect_fills >= 0 && tmpl[t].words != 0 && job.sched[j] != last_sched) begin
+        expect_fills++;
+        last_sched = job.sched[j];
+      end
       for (int w = 0; w < tmpl[t].words; w++) begin
         if (base + w >= SlotWords) break;
         for (int b = 0; b < NumBanks; b++) begin
           int entry;
           entry = tmpl[t].col_base + 128 * w + b;
-          expected[half][base+w][b] = model_prior(entry);
-          if (entry_bad[entry]) begin
-            expect_parity = 1;
-            bad_entries.push_back(entry);
+          expected_entry[half][base+w][b] = entry;
+          expected_sched[half][base+w] = job.sched[j];
+          for (int d = 0; d < NumDut; d++) begin
+            bit bad;
+            expected[d][half][base+w][b] = model_prior(entry, job.sched[j], pwl_shift, d == 0, bad);
+            expect_parity[d] |= bad;
           end
+          if (entry_bad[entry]) bad_entries.push_back(entry);
         end
       end
       base += tmpl[t].words;
     end
+    expect_words = base;
+  endfunction
+
+  function automatic bit any_table_bad();
+    foreach (entry_bad[e]) if (entry_bad[e]) return 1;
+    foreach (sched_bad[e]) if (sched_bad[e]) return 1;
+    foreach (dir_bad[e]) if (dir_bad[e]) return 1;
+    foreach (pwl_bad[e]) if (pwl_bad[e]) return 1;
+    foreach (heat_bad[e]) if (heat_bad[e]) return 1;
+    return 0;
+  endfunction
+
+  // A report must name a word written with bad parity.
+  function automatic bit report_known(input int d, input tbl_id_e table_id, input int entry);
+    case (table_id)
+      TblMech: return entry inside {bad_entries};
+      TblSched: return entry < SchedEntries && sched_bad[entry];
+      TblSchedDir: return entry < NumSchedules && dir_bad[entry];
+      TblPwl: return entry < PwlEntries && pwl_bad[entry];
+      TblHeat: return d == 0 && entry < HeatEntries && heat_bad[entry];
+      default: return 0;
+    endcase
   endfunction
 
   // DRIVERS
-  task automatic table_write(input int entry, input bit [31:0] low, input bit [31:0] high,
-                             input bit bad);
+  task automatic table_word(input tbl_id_e table_id, input int entry, input int word,
+                            input bit last, input bit [31:0] data, input bit bad);
     @(negedge clk);
     tbl_valid = 1;
-    tbl.table_id = TblMech;
+    tbl.table_id = table_id;
     tbl.entry = 16'(entry);
-    tbl.word = 0;
-    tbl.last = 0;
-    tbl.data = low;
-    tbl.parity = ^low;
-    @(negedge clk);
-    tbl.word   = 1;
-    tbl.last   = 1;
-    tbl.data   = high;
-    tbl.parity = (^high) ^ bad;
+    tbl.word = 7'(word);
+    tbl.last = last;
+    tbl.data = data;
+    tbl.parity = (^data) ^ bad;
+  endtask
+
+  task automatic table_idle();
     @(negedge clk);
     tbl_valid = 0;
   endtask
@@ -189,7 +320,47 @@ module tb_prior_gen;
       bits[10*i+:10] = {2'(kinds[i]), 8'(args[i])};
     end
     entry_bad[entry] = bad;
-    table_write(entry, bits[31:0], {24'd0, bits[39:32]}, bad);
+    table_word(TblMech, entry, 0, 0, bits[31:0], 0);
+    table_word(TblMech, entry, 1, 1, {24'd0, bits[39:32]}, bad);
+    table_idle();
+  endtask
+
+  // Bits above an entry's fields are normally zero; now and then they are set, with the parity
+  // made over the whole word, to check that they are folded out.
+  function automatic bit [31:0] high_bits(input int kept);
+    if ($urandom_range(0, 3) != 0) return '0;
+    return $urandom << kept;
+  endfunction
+
+  task automatic write_sched(input int entry, input int ticks, input int transports, input bit bad);
+    sched_ticks[entry] = ticks % 65536;
+    sched_transports[entry] = transports % 256;
+    sched_bad[entry] = bad;
+    table_word(TblSched, entry, 0, 1, high_bits(24) | {8'(transports), 16'(ticks)}, bad);
+    table_idle();
+  endtask
+
+  task automatic write_dir(input int id, input int first, input int count, input bit bad);
+    dir_first[id] = first;
+    dir_count[id] = count;
+    dir_bad[id]   = bad;
+    table_word(TblSchedDir, id, 0, 1, high_bits(25) | {9'(count), 16'(first)}, bad);
+    table_idle();
+  endtask
+
+  task automatic write_pwl(input int entry, input int llr, input int slope, input bit bad);
+    pwl_llr[entry]   = llr;
+    pwl_slope[entry] = slope;
+    pwl_bad[entry]   = bad;
+    table_word(TblPwl, entry, 0, 1, high_bits(16) | {8'(slope), 8'(llr)}, bad);
+    table_idle();
+  endtask
+
+  task automatic write_heat(input int entry, input int llr, input bit bad);
+    heat_llr[entry] = llr;
+    heat_bad[entry] = bad;
+    table_word(TblHeat, entry, 0, 1, high_bits(8) | {24'd0, 8'(llr)}, bad);
+    table_idle();
   endtask
 
   function automatic int random_arg();
@@ -204,7 +375,8 @@ module tb_prior_gen;
     endcase
   endfunction
 
-  // A list of n mechanisms spread over the four places, with others none or schedule-driven.
+  // A list of n static mechanisms spread over the four places, with others none or
+  // schedule-driven.
   task automatic random_entry(input int entry, input bit bad);
     int kinds[4];
     int args [4];
@@ -226,29 +398,55 @@ module tb_prior_gen;
     write_mech(entry, kinds, args, bad);
   endtask
 
+  // Any kinds in any places, schedule-driven ones more often.
+  task automatic random_sched_entry(input int entry, input bit bad);
+    int kinds[4];
+    int args [4];
+    for (int i = 0; i < 4; i++) begin
+      kinds[i] = $urandom_range(0, 5);
+      if (kinds[i] > 3) kinds[i] = $urandom_range(2, 3);
+      args[i] = (kinds[i] == 1) ? random_arg() : $urandom_range(0, 255);
+    end
+    write_mech(entry, kinds, args, bad);
+  endtask
+
+  task automatic wait_ready();
+    do begin
+      @(posedge clk);
+      check("both generators ready together", start_ready[0], start_ready[1]);
+    end while (!start_ready[0]);
+  endtask
+
   task automatic run_job(input job_t job, input bit half, input bit overlap_read);
-    int parity_pulses;
+    int parity_pulses[NumDut];
+    int fills;
+    int start_cycle;
+    int latency;
     bit done_seen;
     model_job(job, half);
     if ($test$plusargs("trace"))
       $display(
-          "[%0d] job ctx %0d rounds %0d first %0d last %0d half %0d",
+          "[%0d] job ctx %0d rounds %0d first %0d last %0d half %0d shift %0d",
           cycle,
           job.ctx,
           job.rounds,
           job.flags.exp_first,
           job.flags.exp_last,
-          half
+          half,
+          pwl_shift
       );
     @(negedge clk);
     start_valid = 1;
     start_job   = job;
     start_half  = half;
-    do @(posedge clk); while (!start_ready);
+    wait_ready();
+    start_cycle = cycle;
     @(negedge clk);
     start_valid = 0;
     start_job = '0;
-    parity_pulses = 0;
+    parity_pulses = '{default: 0};
+    fills = 0;
+    latency = 0;
     done_seen = 0;
     fork
       begin
@@ -256,16 +454,25 @@ module tb_prior_gen;
         guard = 0;
         while (!done_seen) begin
           @(posedge clk);
-          if (parity_valid) begin
-            parity_pulses++;
-            if (bad_entries.size() == 0 || !(parity_entry inside {bad_entries})) begin
-              $error("parity report for entry %0d not expected", parity_entry);
-              errors++;
+          if (g_dut[0].dut.fill_start) fills++;
+          for (int d = 0; d < NumDut; d++) begin
+            if (parity_valid[d]) begin
+              parity_pulses[d]++;
+              if (!report_known(d, parity_table[d], parity_entry[d])) begin
+                $error("generator %0d: parity report for table %0d entry %0d not expected", d,
+                       parity_table[d], parity_entry[d]);
+                errors++;
+              end
             end
           end
-          if (done) begin
+          check("both generators done together", done[0], done[1]);
+          if (done[0]) begin
             done_seen = 1;
-            check("done parity flag", done_parity, expect_parity);
+            latency   = cycle - start_cycle;
+            for (int d = 0; d < NumDut; d++) begin
+              check($sformatf("generator %0d done parity flag", d), done_parity[d],
+                    expect_parity[d]);
+            end
           end
           if (++guard > 5000) begin
             $error("prior generation never finished");
@@ -276,15 +483,32 @@ module tb_prior_gen;
       end
       if (overlap_read) begin
         // The other half is read while this one fills.
-        check_half(!half, 0);
+        check_half(!half);
       end
     join
-    check("parity reports", parity_pulses > 0, expect_parity);
+    for (int d = 0; d < NumDut; d++) begin
+      if (expect_parity[d])
+        check($sformatf("generator %0d parity reported", d), parity_pulses[d] > 0, 1);
+      if (!any_table_bad())
+        check($sformatf("generator %0d parity reports", d), parity_pulses[d], 0);
+    end
+    if (expect_fills >= 0) begin
+      check("slot fills", fills, expect_fills);
+      if (latency - 8 * expect_words > worst_overhead) begin
+        worst_overhead = latency - 8 * expect_words;
+        worst_overhead_fills = fills;
+      end
+      if (latency > 8 * expect_words + FillBudget * expect_fills + JobBudget) begin
+        $error("prior latency %0d cycles over the budget for %0d words and %0d fills", latency,
+               expect_words, expect_fills);
+        errors++;
+      end
+    end
     @(posedge clk);
     check("done is one cycle", done, 0);
   endtask
 
-  task automatic check_half(input bit half, input bit wait_done);
+  task automatic check_half(input bit half);
     for (int w = 0; w < SlotWords; w++) begin
       @(negedge clk);
       rd_en   = 1;
@@ -293,10 +517,27 @@ module tb_prior_gen;
       @(negedge clk);
       rd_en   = 0;
       rd_word = '1;
-      for (int b = 0; b < NumBanks; b++) begin
-        if (expected[half][w][b] != -1000) begin
-          check($sformatf("half %0d word %0d bank %0d", half, w, b), rd_prior[b],
-                expected[half][w][b]);
+      for (int d = 0; d < NumDut; d++) begin
+        for (int b = 0; b < NumBanks; b++) begin
+          if (expected[d][half][w][b] != -1000) begin
+            int entry;
+            entry = expected_entry[half][w][b];
+            check($sformatf("generator %0d half %0d word %0d bank %0d", d, half, w, b),
+                  rd_prior[d][b], expected[d][half][w][b]);
+            if (rd_prior[d][b] != expected[d][half][w][b]) begin
+              $display("  entry %0d schedule %0d kinds %p args %p", entry, expected_sched[half][w],
+                       mech_kind[entry], mech_arg[entry]);
+              for (int i = 0; i < 4; i++) begin
+                int ticks, transports, k;
+                bit bad;
+                ion_slot(expected_sched[half][w], mech_arg[entry][i], ticks, transports, bad);
+                k = ticks >> pwl_shift;
+                if (k > 63) k = 63;
+                $display("  mech %0d ticks %0d transports %0d pwl %0d %0d heat %0d", i, ticks,
+                         transports, pwl_llr[k], pwl_slope[k], heat_llr[transports]);
+              end
+            end
+          end
         end
       end
     end
@@ -329,6 +570,82 @@ module tb_prior_gen;
               expected);
         if (expected == 0) check($sformatf("box-plus %0d %0d sign of zero", a, b), bp_sign, 0);
       end
+    end
+  endtask
+
+  // SCHEDULE TABLES
+  // Directory counts of 0, 1, 31, 32, 33, 200, 256, 300 and 511, first entries anywhere,
+  // including a schedule that runs past the table's end.
+  int dir_counts[NumSchedules] = '{
+      256,
+      0,
+      1,
+      31,
+      32,
+      33,
+      200,
+      256,
+      300,
+      511,
+      64,
+      128,
+      255,
+      17,
+      256,
+      90
+  };
+
+  task automatic load_directory();
+    for (int s = 0; s < NumSchedules; s++) begin
+      int first;
+      first = (s == 0) ? 0 : (s == 7) ? SchedEntries - 100 : $urandom_range(0, SchedEntries - 1);
+      write_dir(s, first, dir_counts[s], 0);
+    end
+  endtask
+
+  // Tick values that reach every PWL corner for some shift: zero, multiples of 2^S (fraction
+  // zero), the last segment, past the table (k > 63) and the largest count.
+  function automatic int random_ticks();
+    case ($urandom_range(
+        0, 9
+    ))
+      0: return 0;
+      1: return 65535;
+      2: return ($urandom_range(0, 63) << $urandom_range(0, 15)) % 65536;
+      3: return (63 << $urandom_range(0, 9)) + $urandom_range(0, 511);
+      4: return (64 << $urandom_range(0, 9)) + $urandom_range(0, 3);
+      5: return $urandom_range(0, 255);
+      6: return $urandom_range(0, 4095);
+      default: return $urandom_range(0, 65535);
+    endcase
+  endfunction
+
+  task automatic load_schedule_table();
+    for (int e = 0; e < SchedEntries; e++) begin
+      write_sched(e, random_ticks(), $urandom_range(0, 255), 0);
+    end
+  endtask
+
+  function automatic int random_slope();
+    case ($urandom_range(
+        0, 5
+    ))
+      0: return -128;
+      1: return 127;
+      2: return 0;
+      3: return -$urandom_range(1, 8);
+      default: return $urandom_range(0, 255) - 128;
+    endcase
+  endfunction
+
+  task automatic load_pwl(input int last_llr, input int last_slope);
+    for (int k = 0; k < PwlEntries - 1; k++) write_pwl(k, random_arg(), random_slope(), 0);
+    write_pwl(PwlEntries - 1, last_llr, last_slope, 0);
+  endtask
+
+  task automatic load_heat();
+    for (int k = 0; k < HeatEntries; k++) begin
+      write_heat(k, (k == 0) ? -128 : (k == 255) ? 127 : random_arg(), 0);
     end
   endtask
 
@@ -386,6 +703,14 @@ module tb_prior_gen;
     end
   endtask
 
+  task automatic random_pos_maps(input int max_template);
+    for (int c = 0; c < NumCtx; c++) begin
+      for (int p = 0; p < NumPositions; p++) begin
+        cfg[c].pos_map[4*p+:4] = 4'($urandom_range(0, max_template));
+      end
+    end
+  endtask
+
   function automatic job_t random_job(input int max_rounds);
     job_t job;
     job = '0;
@@ -400,19 +725,164 @@ module tb_prior_gen;
     return job;
   endfunction
 
+  // Runs of repeated schedule IDs, changes inside the window, and IDs that alias in the
+  // directory (s and s + 16).
+  function automatic job_t run_length_job(input int max_rounds);
+    job_t job;
+    int   sched;
+    job   = random_job(max_rounds);
+    sched = $urandom_range(0, 255);
+    for (int r = 0; r < MaxRounds; r++) begin
+      case ($urandom_range(
+          0, 5
+      ))
+        0: sched = $urandom_range(0, 255);
+        1: sched = (sched + NumSchedules) % 256;
+        2: sched = $urandom_range(0, 3);
+        default: ;
+      endcase
+      job.sched[r] = 8'(sched);
+    end
+    return job;
+  endfunction
+
+  task automatic shift_jobs(input int count, input int max_rounds);
+    int shifts[$] = '{0, 15, 1, 4, 7, 9, 3, 12};
+    for (int k = 0; k < count; k++) begin
+      job_t job;
+      pwl_shift = 4'(shifts[k%shifts.size()]);
+      job = (k % 2 == 0) ? random_job(max_rounds) : run_length_job(max_rounds);
+      run_job(job, 1'(k % 2), k > 0);
+      check_half(1'(k % 2));
+    end
+  endtask
+
+  // Every slot of every schedule through one mechanism kind alone, so each prior is the slot's
+  // LLR itself.
+  task automatic single_kind_entries(input int kind);
+    int kinds[4];
+    int args [4];
+    for (int e = 0; e < MechEntries; e++) begin
+      int place;
+      place = (e / IonSlots) % 4;
+      kinds = '{0, 0, 0, 0};
+      args = '{0, 0, 0, 0};
+      kinds[place] = kind;
+      args[place] = e % IonSlots;
+      write_mech(e, kinds, args, 0);
+    end
+  endtask
+
+  task automatic test_pwl_corners();
+    // Entry 63 saturates both ways past the table: 127 + 127 and -128 + -128.
+    int last[2][2] = '{'{127, 127}, '{-128, -128}};
+    for (int pass = 0; pass < 2; pass++) begin
+      load_pwl(last[pass][0], last[pass][1]);
+      single_kind_entries(2);
+      for (int c = 0; c < NumCtx; c++) cfg[c].pos_map = {NumPositions{4'd2}};
+      // Every schedule once with each shift. Templates 0 and 12 are one word over slots 0 to 127
+      // and 128 to 255, swapped between even and odd rounds at each shift.
+      for (int shift = 0; shift < 16; shift++) begin
+        job_t job;
+        pwl_shift = 4'(shift);
+        job = random_job(1);
+        job.rounds = 6'(NumSchedules);
+        for (int r = 0; r < MaxRounds; r++) job.sched[r] = 8'(r % NumSchedules);
+        for (int c = 0; c < NumCtx; c++) begin
+          for (int p = 0; p < NumPositions; p++) begin
+            cfg[c].pos_map[4*p+:4] = (((p >= 9) ? 1 : 0) ^ (shift % 2)) ? 4'd12 : 4'd0;
+          end
+        end
+        run_job(job, 1'(shift % 2), 1);
+        check_half(1'(shift % 2));
+      end
+    end
+    // Slopes of -1 only, where the floor differs from truncation toward zero.
+    for (int k = 0; k < PwlEntries; k++) write_pwl(k, random_arg(), -1, 0);
+    random_pos_maps(9);
+    shift_jobs(8, 10);
+  endtask
+
+  task automatic test_heating();
+    single_kind_entries(3);
+    random_pos_maps(9);
+    shift_jobs(6, 10);
+    for (int k = 0; k < HeatEntries; k++) write_heat(k, random_arg(), 0);
+    for (int e = 0; e < MechEntries; e++) random_sched_entry(e, 0);
+    shift_jobs(8, 12);
+  endtask
+
+  // Tables rewritten between windows: a window that starts with the schedule the last one ended
+  // with must see the new contents and the new shift.
+  task automatic test_rewrite_between_windows();
+    job_t job;
+    for (int e = 0; e < MechEntries; e++) random_sched_entry(e, 0);
+    random_pos_maps(9);
+    job = random_job(6);
+    for (int r = 0; r < MaxRounds; r++) job.sched[r] = 8'd5;
+    pwl_shift = 4'd3;
+    run_job(job, 0, 1);
+    check_half(0);
+    for (int e = 0; e < 33; e++)
+      write_sched((dir_first[5] + e) % SchedEntries, random_ticks(), $urandom_range(0, 255), 0);
+    for (int k = 0; k < PwlEntries; k++) write_pwl(k, random_arg(), random_slope(), 0);
+    for (int k = 0; k < HeatEntries; k++) write_heat(k, random_arg(), 0);
+    run_job(job, 1, 1);
+    check_half(1);
+    pwl_shift = 4'd0;
+    run_job(job, 0, 1);
+    check_half(0);
+    write_dir(5, $urandom_range(0, SchedEntries - 1), 256, 0);
+    run_job(job, 1, 1);
+    check_half(1);
+  endtask
+
+  task automatic test_schedule_parity();
+    for (int k = 0; k < 4; k++) begin
+      // A few bad words in each schedule table, rewritten clean afterwards.
+      int bad_dir;
+      int bad_pwl;
+      int bad_heat;
+      int bad_sched[$];
+      bad_dir  = $urandom_range(0, NumSchedules - 1);
+      bad_pwl  = $urandom_range(0, PwlEntries - 1);
+      bad_heat = $urandom_range(0, HeatEntries - 1);
+      for (int i = 0; i < 6; i++) bad_sched.push_back($urandom_range(0, SchedEntries - 1));
+      if (k != 1) write_dir(bad_dir, dir_first[bad_dir], dir_count[bad_dir], 1);
+      if (k != 2) write_pwl(bad_pwl, pwl_llr[bad_pwl], pwl_slope[bad_pwl], 1);
+      if (k != 3) write_heat(bad_heat, heat_llr[bad_heat], 1);
+      foreach (bad_sched[i]) begin
+        write_sched(bad_sched[i], sched_ticks[bad_sched[i]], sched_transports[bad_sched[i]], 1);
+      end
+      for (int e = 0; e < MechEntries; e++) random_sched_entry(e, ($urandom_range(0, 1999) == 0));
+      random_pos_maps(9);
+      shift_jobs(6, 12);
+      write_dir(bad_dir, dir_first[bad_dir], dir_count[bad_dir], 0);
+      write_pwl(bad_pwl, pwl_llr[bad_pwl], pwl_slope[bad_pwl], 0);
+      write_heat(bad_heat, heat_llr[bad_heat], 0);
+      foreach (bad_sched[i]) begin
+        write_sched(bad_sched[i], sched_ticks[bad_sched[i]], sched_transports[bad_sched[i]], 0);
+      end
+    end
+    foreach (entry_bad[e]) entry_bad[e] = 0;
+    for (int e = 0; e < MechEntries; e++) random_sched_entry(e, 0);
+  endtask
+
   initial begin
-    foreach (expected[h, w, b]) expected[h][w][b] = -1000;
+    foreach (expected[d, h, w, b]) expected[d][h][w][b] = -1000;
     repeat (3) @(posedge clk);
     @(negedge clk);
     rst_n = 1;
-    check("start ready after reset", start_ready, 1);
+    check("start ready after reset", start_ready, 3);
 
     test_boxplus_cell();
+    load_directory();
+    load_schedule_table();
+    load_pwl(100, -20);
+    load_heat();
     test_directed_merges();
     set_templates();
-    for (int c = 0; c < NumCtx; c++) begin
-      for (int p = 0; p < NumPositions; p++) cfg[c].pos_map[4*p+:4] = 4'($urandom_range(0, 9));
-    end
+    random_pos_maps(9);
 
     // One job per context, both halves, each half read back after the other fills.
     for (int k = 0; k < 24; k++) begin
@@ -420,7 +890,7 @@ module tb_prior_gen;
       job = random_job(8);
       if (k < 4) job.ctx = 3'(k);
       run_job(job, 1'(k % 2), k > 0);
-      check_half(1'(k % 2), 1);
+      check_half(1'(k % 2));
     end
 
     // Rounds whose templates have no words, and a window that needs more words than the build holds.
@@ -428,34 +898,53 @@ module tb_prior_gen;
     cfg[1].pos_map[4*9+:4] = 4'd2;
     begin
       job_t job;
-      job = random_job(1);
+      job = run_length_job(1);
       job.ctx = 1;
       job.rounds = 6;
       job.flags = '0;
       run_job(job, 0, 0);
-      check_half(0, 1);
+      check_half(0);
       for (int c = 0; c < NumCtx; c++) begin
         for (int p = 0; p < NumPositions; p++) cfg[c].pos_map[4*p+:4] = 4'(2 + (p % 2));
       end
       job.ctx = 2;
       job.rounds = 32;
       run_job(job, 1, 1);
-      check_half(1, 1);
+      check_half(1);
     end
 
     // Random lists rewritten over the same entries, with bad parity on a few.
     for (int k = 0; k < 6; k++) begin
       for (int e = 0; e < MechEntries; e++) random_entry(e, ($urandom_range(0, 599) == 0));
-      for (int c = 0; c < NumCtx; c++) begin
-        for (int p = 0; p < NumPositions; p++) cfg[c].pos_map[4*p+:4] = 4'($urandom_range(0, 9));
-      end
+      random_pos_maps(9);
       for (int j = 0; j < 4; j++) begin
         job_t job;
         job = random_job(12);
         run_job(job, 1'(j % 2), 1);
-        check_half(1'(j % 2), 1);
+        check_half(1'(j % 2));
       end
     end
+    foreach (entry_bad[e]) entry_bad[e] = 0;
+
+    // Schedule-driven mechanisms.
+    test_pwl_corners();
+    test_heating();
+    test_rewrite_between_windows();
+    test_schedule_parity();
+
+    // Windows of many one-word rounds, each with its own schedule, and long runs of one schedule.
+    for (int t = 0; t < 16; t++) begin
+      tmpl[t].words = (t == 10) ? 8'd0 : 8'd1;
+    end
+    random_pos_maps(10);
+    for (int k = 0; k < 8; k++) begin
+      job_t job;
+      job = (k < 4) ? random_job(1) : run_length_job(1);
+      job.rounds = 6'(SlotWords);
+      run_job(job, 1'(k % 2), 1);
+      check_half(1'(k % 2));
+    end
+    set_templates();
 
     // Reset in the middle of a job, then a job in the first cycles after it.
     fork
@@ -477,20 +966,27 @@ module tb_prior_gen;
     check("done low in reset", done, 0);
     @(negedge clk);
     rst_n = 1;
-    foreach (entry_bad[e]) entry_bad[e] = 0;
-    // The job cut by the reset left half 0 partly written.
-    for (int w = 0; w < SlotWords; w++) begin
-      for (int b = 0; b < NumBanks; b++) expected[0][w][b] = -1000;
+    // The job cut by the reset left half 0 partly written, and every table is loaded again.
+    for (int d = 0; d < NumDut; d++) begin
+      for (int w = 0; w < SlotWords; w++) begin
+        for (int b = 0; b < NumBanks; b++) expected[d][0][w][b] = -1000;
+      end
     end
-    for (int e = 0; e < MechEntries; e++) random_entry(e, 0);
+    load_directory();
+    load_schedule_table();
+    load_pwl(-3, 90);
+    load_heat();
+    for (int e = 0; e < MechEntries; e++) random_sched_entry(e, 0);
     begin
       job_t job;
-      job = random_job(8);
+      job = run_length_job(8);
       run_job(job, 0, 0);
-      check_half(0, 1);
+      check_half(0);
     end
 
     $display("%0d checks, %0d cycles", checks, cycle);
+    $display("largest prior latency beyond 8 cycles a word: %0d cycles, in a window of %0d fills",
+             worst_overhead, worst_overhead_fills);
     if (errors != 0) $fatal(1, "FAIL tb_prior_gen: %0d errors", errors);
     $display("PASS tb_prior_gen");
     $finish;

@@ -1,0 +1,573 @@
+// Schedule path of the prior generator: schedule tables and the double-buffered slot scratch.
+module lbv_prior_gen_sched
+  import lbv_pkg::*;
+#(
+    parameter int unsigned SchedEntries = 65536,
+    parameter int unsigned NumSchedules = 256,
+    parameter bit HasHeat = 1'b1,
+    localparam int unsigned SchedIdW = (NumSchedules > 1) ? $clog2(NumSchedules) : 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // table writes
+    input logic    regs_all_tbl_valid,
+    input tbl_wr_t regs_all_tbl,
+
+    // job start
+    input logic       job_start,
+    input logic [3:0] job_pwl_shift,
+
+    // directory read for the round in lookahead
+    input logic                dir_rd_en,
+    input logic [SchedIdW-1:0] dir_rd_sched,
+
+    // slot fill from the directory entry last read
+    input  logic fill_start,
+    input  logic fill_half,
+    output logic fill_busy,
+    output logic fill_done,
+
+    // slot reads, one per mechanism
+    input  logic                                              rd_half,
+    input  logic [PriorLanes-1:0][MechPerCol-1:0][SchedW-1:0] rd_slot,
+    output logic [PriorLanes-1:0][MechPerCol-1:0]             rd_idle_sign,
+    output mag_t [PriorLanes-1:0][MechPerCol-1:0]             rd_idle_mag,
+    output logic [PriorLanes-1:0][MechPerCol-1:0]             rd_idle_bad,
+    output logic [PriorLanes-1:0][MechPerCol-1:0]             rd_transport_sign,
+    output mag_t [PriorLanes-1:0][MechPerCol-1:0]             rd_transport_mag,
+    output logic [PriorLanes-1:0][MechPerCol-1:0]             rd_transport_bad,
+
+    // parity errors of tables 7 to 10
+    output logic           parity_valid,
+    output tbl_id_e        parity_table,
+    output logic    [15:0] parity_entry
+);
+
+  localparam int unsigned FillLanes = 32;
+  localparam int unsigned FillLaneW = $clog2(FillLanes);
+  localparam int unsigned IonSlots = 1 << SchedW;
+  localparam int unsigned Chunks = IonSlots / FillLanes;
+  localparam int unsigned ChunkW = $clog2(Chunks);
+  localparam int unsigned SchedRows = SchedEntries / FillLanes;
+  localparam int unsigned SchedRowW = $clog2(SchedRows);
+  localparam int unsigned SchedAddrW = $clog2(SchedEntries);
+  localparam int unsigned PwlEntries = 64;
+  localparam int unsigned PwlIdxW = $clog2(PwlEntries);
+  localparam int unsigned HeatEntries = 256;
+  localparam int unsigned TicksW = 16;
+  localparam int unsigned TransW = 8;
+  localparam int unsigned CountW = 9;
+  localparam int unsigned ProductW = LlrW + TicksW;
+
+  typedef struct packed {
+    logic              parity;
+    logic [TransW-1:0] transports;
+    logic [TicksW-1:0] ticks;
+  } sched_word_t;
+
+  typedef struct packed {
+    logic              parity;
+    logic [CountW-1:0] count;
+    logic [TicksW-1:0] first;
+  } dir_word_t;
+
+  typedef struct packed {
+    logic parity;
+    llr_t slope;
+    llr_t llr;
+  } pwl_word_t;
+
+  typedef struct packed {
+    logic parity;
+    llr_t llr;
+  } heat_word_t;
+
+  typedef struct packed {
+    logic bad;
+    logic sign;
+    mag_t mag;
+  } slot_llr_t;
+
+  // The stored bits of a one-word entry sit at its bottom; the dropped bits above them are folded
+  // out of the word's parity bit.
+  function automatic logic fold_parity(input logic [31:0] data, input logic parity,
+                                       input int unsigned kept);
+    logic folded;
+    folded = parity;
+    for (int i = 0; i < 32; i++) begin
+      if (i >= kept) begin
+        folded ^= data[i];
+      end
+    end
+    return folded;
+  endfunction
+
+  // A table LLR of -128 is read as -127.
+  function automatic slot_llr_t to_sign_mag(input logic bad, input llr_t value);
+    slot_llr_t result;
+    result.bad  = bad;
+    result.sign = value[LlrW-1];
+    if (value == llr_t'(-128)) begin
+      result.mag = mag_t'(LlrMax);
+    end else if (value[LlrW-1]) begin
+      result.mag = mag_t'(-value);
+    end else begin
+      result.mag = mag_t'(value);
+    end
+    return result;
+  endfunction
+
+  // TABLE WRITES
+  logic tbl_single;
+  logic sched_store;
+  logic dir_store;
+  logic pwl_store;
+
+  assign tbl_single = regs_all_tbl_valid && regs_all_tbl.last && (regs_all_tbl.word == 7'd0);
+  assign sched_store = tbl_single && (regs_all_tbl.table_id == TblSched) &&
+      (32'(regs_all_tbl.entry) < SchedEntries);
+  assign dir_store = tbl_single && (regs_all_tbl.table_id == TblSchedDir) &&
+      (32'(regs_all_tbl.entry) < NumSchedules);
+  assign pwl_store = tbl_single && (regs_all_tbl.table_id == TblPwl) &&
+      (32'(regs_all_tbl.entry) < PwlEntries);
+
+  // DIRECTORY
+  dir_word_t dir_wr;
+  dir_word_t dir_rd;
+
+  assign dir_wr = '{
+          parity: fold_parity(regs_all_tbl.data, regs_all_tbl.parity, TicksW + CountW),
+          count: regs_all_tbl.data[TicksW+:CountW],
+          first: regs_all_tbl.data[TicksW-1:0]
+      };
+
+  lbv_ram_1r1w #(
+      .Depth(NumSchedules),
+      .Width($bits(dir_word_t))
+  ) u_dir_ram (
+      .clk    (clk),
+      .wr_en  (dir_store),
+      .wr_addr(SchedIdW'(regs_all_tbl.entry)),
+      .wr_data(dir_wr),
+      .rd_en  (dir_rd_en),
+      .rd_addr(dir_rd_sched),
+      .rd_data(dir_rd)
+  );
+
+  // The schedule ID is kept for a parity report on its entry.
+  logic [SchedIdW-1:0] dir_rd_sched_q;
+
+  always_ff @(posedge clk) begin
+    if (dir_rd_en) begin
+      dir_rd_sched_q <= dir_rd_sched;
+    end
+  end
+
+  // PWL TABLE
+  pwl_word_t [PwlEntries-1:0] pwl_q;
+
+  always_ff @(posedge clk) begin
+    if (pwl_store) begin
+      pwl_q[PwlIdxW'(regs_all_tbl.entry)] <= '{
+          parity: fold_parity(regs_all_tbl.data, regs_all_tbl.parity, 2 * LlrW),
+          slope: regs_all_tbl.data[LlrW+:LlrW],
+          llr: regs_all_tbl.data[LlrW-1:0]
+      };
+    end
+  end
+
+  // HEATING TABLE
+  heat_word_t [HeatEntries-1:0] heat_table;
+
+  if (HasHeat) begin : g_heat
+    logic                         heat_store;
+    heat_word_t [HeatEntries-1:0] heat_q;
+
+    assign heat_store = tbl_single && (regs_all_tbl.table_id == TblHeat) &&
+        (32'(regs_all_tbl.entry) < HeatEntries);
+
+    always_ff @(posedge clk) begin
+      if (heat_store) begin
+        heat_q[TransW'(regs_all_tbl.entry)] <= '{
+            parity: fold_parity(regs_all_tbl.data, regs_all_tbl.parity, LlrW),
+            llr: regs_all_tbl.data[LlrW-1:0]
+        };
+      end
+    end
+
+    assign heat_table = heat_q;
+  end : g_heat
+  else begin : g_no_heat
+    assign heat_table = '0;
+  end : g_no_heat
+
+  // FILL CONTROL
+  logic [       3:0] shift_q;  // PWL_SHIFT of the running job
+  logic              active_q;
+  logic [ChunkW-1:0] chunk_q;
+  logic              half_q;
+  logic [TicksW-1:0] first_q;
+  logic [CountW-1:0] count_q;
+  logic              dir_bad_q;
+  logic              dir_bad;
+  logic              chunk_last;
+
+  assign dir_bad = fill_start && ((^{dir_rd.count, dir_rd.first}) != dir_rd.parity);
+  assign chunk_last = active_q && (chunk_q == ChunkW'(Chunks - 1));
+
+  always_ff @(posedge clk) begin
+    if (job_start) begin
+      shift_q <= job_pwl_shift;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fill_start) begin
+      half_q    <= fill_half;
+      first_q   <= dir_rd.first;
+      count_q   <= dir_rd.count;
+      dir_bad_q <= dir_bad;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= 1'b0;
+    end else if (fill_start || chunk_last) begin
+      active_q <= fill_start;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chunk_q <= '0;
+    end else if (fill_start || active_q) begin
+      chunk_q <= fill_start ? '0 : chunk_q + 1'b1;
+    end
+  end
+
+  // STAGE 0: SCHEDULE READ
+  // Slots 32c to 32c+31 are 32 consecutive entries, so each bank holds exactly one of them.
+  logic        [   TicksW-1:0] chunk_base;
+  logic        [FillLanes-1:0] bank_wrap;  // banks whose slot lies in the next row
+  sched_word_t                 sched_wr;
+  sched_word_t [FillLanes-1:0] sched_rd;
+
+  assign sched_wr = '{
+          parity: fold_parity(regs_all_tbl.data, regs_all_tbl.parity, TicksW + TransW),
+          transports: regs_all_tbl.data[TicksW+:TransW],
+          ticks: regs_all_tbl.data[TicksW-1:0]
+      };
+
+  assign chunk_base = first_q + TicksW'({chunk_q, FillLaneW'(0)});
+  assign bank_wrap = (FillLanes'(1) << chunk_base[FillLaneW-1:0]) - 1'b1;
+
+  for (genvar b = 0; b < FillLanes; b++) begin : g_sched_bank
+    logic sched_bank_store;
+    logic [SchedRowW-1:0] sched_row;
+
+    assign sched_bank_store = sched_store && (regs_all_tbl.entry[FillLaneW-1:0] == FillLaneW'(b));
+    assign sched_row = SchedRowW'(chunk_base >> FillLaneW) + SchedRowW'(bank_wrap[b]);
+
+    lbv_ram_1r1w #(
+        .Depth(SchedRows),
+        .Width($bits(sched_word_t))
+    ) u_sched_ram (
+        .clk    (clk),
+        .wr_en  (sched_bank_store),
+        .wr_addr(SchedRowW'(regs_all_tbl.entry >> FillLaneW)),
+        .wr_data(sched_wr),
+        .rd_en  (active_q),
+        .rd_addr(sched_row),
+        .rd_data(sched_rd[b])
+    );
+  end : g_sched_bank
+
+  // PIPELINE CONTROL
+  // Stage 1 has the schedule words, stage 2 the table indices, stage 3 the PWL and heating
+  // entries, stage 4 the slope product; the slot LLRs are written at the end of stage 4.
+  localparam int unsigned Stages = 4;
+
+  logic [  Stages:1]             stage_valid_q;
+  logic [  Stages:1][ChunkW-1:0] stage_chunk_q;
+  logic [TicksW-1:0]             stage1_base_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_valid_q <= '0;
+    end else if (active_q || (stage_valid_q != '0)) begin
+      stage_valid_q <= {stage_valid_q[Stages-1:1], active_q};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (active_q) begin
+      stage_chunk_q[1] <= chunk_q;
+      stage1_base_q    <= chunk_base;
+    end
+  end
+
+  for (genvar s = 2; s <= Stages; s++) begin : g_chunk
+    always_ff @(posedge clk) begin
+      if (stage_valid_q[s-1]) begin
+        stage_chunk_q[s] <= stage_chunk_q[s-1];
+      end
+    end
+  end : g_chunk
+
+  assign fill_busy = active_q || (stage_valid_q != '0);
+  assign fill_done = stage_valid_q[Stages] && (stage_chunk_q[Stages] == ChunkW'(Chunks - 1));
+
+  // STAGE 1: SLOT ORDER, COUNT AND PWL INDEX
+  logic [FillLanes-1:0]              slot_in;
+  logic [FillLanes-1:0]              sched_bad;
+  logic [FillLanes-1:0][PwlIdxW-1:0] pwl_index;
+  logic [FillLanes-1:0][ TicksW-1:0] frac;
+  logic [FillLanes-1:0][ TransW-1:0] transports;
+
+  logic [FillLanes-1:0]              stage2_sched_bad_q;
+  logic [FillLanes-1:0][PwlIdxW-1:0] stage2_pwl_index_q;
+  logic [FillLanes-1:0][ TicksW-1:0] stage2_frac_q;
+  logic [FillLanes-1:0][ TransW-1:0] stage2_transports_q;
+
+  for (genvar i = 0; i < FillLanes; i++) begin : g_slot
+    logic [FillLaneW-1:0] bank;
+    sched_word_t word;
+    logic [TicksW-1:0] ticks;
+    logic [TicksW-1:0] step;
+    logic step_over;
+
+    assign bank = stage1_base_q[FillLaneW-1:0] + FillLaneW'(i);
+    assign word = sched_rd[bank];
+    assign slot_in[i] = {1'b0, stage_chunk_q[1], FillLaneW'(i)} < count_q;
+    assign sched_bad[i] = slot_in[i] && ((^{word.transports, word.ticks}) != word.parity);
+    assign ticks = slot_in[i] ? word.ticks : '0;
+    assign transports[i] = slot_in[i] ? word.transports : '0;
+
+    // Past the table's end the last segment is extended by one whole slope, which is a fraction
+    // of exactly 2^S.
+    assign step = ticks >> shift_q;
+    assign step_over = step >= TicksW'(PwlEntries);
+    assign pwl_index[i] = step_over ? PwlIdxW'(PwlEntries - 1) : step[PwlIdxW-1:0];
+    assign frac[i] = step_over ? (TicksW'(1) << shift_q) :
+        (ticks & ((TicksW'(1) << shift_q) - 1'b1));
+  end : g_slot
+
+  always_ff @(posedge clk) begin
+    if (stage_valid_q[1]) begin
+      stage2_sched_bad_q  <= sched_bad;
+      stage2_pwl_index_q  <= pwl_index;
+      stage2_frac_q       <= frac;
+      stage2_transports_q <= transports;
+    end
+  end
+
+  // STAGE 2: PWL AND HEATING LOOKUP
+  logic [FillLanes-1:0]             pwl_bad;
+  logic [FillLanes-1:0]             heat_bad;
+
+  llr_t [FillLanes-1:0]             stage3_llr_q;
+  llr_t [FillLanes-1:0]             stage3_slope_q;
+  logic [FillLanes-1:0][TicksW-1:0] stage3_frac_q;
+  llr_t [FillLanes-1:0]             stage3_heat_q;
+  logic [FillLanes-1:0]             stage3_idle_bad_q;
+  logic [FillLanes-1:0]             stage3_heat_bad_q;
+
+  for (genvar i = 0; i < FillLanes; i++) begin : g_lookup
+    pwl_word_t  pwl;
+    heat_word_t heat;
+
+    assign pwl = pwl_q[stage2_pwl_index_q[i]];
+    assign heat = heat_table[stage2_transports_q[i]];
+    assign pwl_bad[i] = (^{pwl.slope, pwl.llr}) != pwl.parity;
+    assign heat_bad[i] = HasHeat && ((^heat.llr) != heat.parity);
+
+    always_ff @(posedge clk) begin
+      if (stage_valid_q[2]) begin
+        stage3_llr_q[i]      <= (pwl.llr == llr_t'(-128)) ? llr_t'(-LlrMax) : pwl.llr;
+        stage3_slope_q[i]    <= pwl.slope;
+        stage3_frac_q[i]     <= stage2_frac_q[i];
+        stage3_heat_q[i]     <= heat.llr;
+        stage3_idle_bad_q[i] <= dir_bad_q || stage2_sched_bad_q[i] || pwl_bad[i];
+        stage3_heat_bad_q[i] <= dir_bad_q || stage2_sched_bad_q[i] || heat_bad[i];
+      end
+    end
+  end : g_lookup
+
+  // STAGE 3: SLOPE TIMES FRACTION
+  logic [FillLanes-1:0][ProductW-1:0] stage4_product_q;
+  llr_t [FillLanes-1:0]               stage4_llr_q;
+  llr_t [FillLanes-1:0]               stage4_heat_q;
+  logic [FillLanes-1:0]               stage4_idle_bad_q;
+  logic [FillLanes-1:0]               stage4_heat_bad_q;
+
+  for (genvar i = 0; i < FillLanes; i++) begin : g_product
+    logic signed [ProductW-1:0] product;
+
+    assign product = $signed(stage3_slope_q[i]) * $signed({1'b0, stage3_frac_q[i]});
+
+    always_ff @(posedge clk) begin
+      if (stage_valid_q[3]) begin
+        stage4_product_q[i]  <= product;
+        stage4_llr_q[i]      <= stage3_llr_q[i];
+        stage4_heat_q[i]     <= stage3_heat_q[i];
+        stage4_idle_bad_q[i] <= stage3_idle_bad_q[i];
+        stage4_heat_bad_q[i] <= stage3_heat_bad_q[i];
+      end
+    end
+  end : g_product
+
+  // STAGE 4: INTERPOLATION AND SATURATION
+  slot_llr_t [FillLanes-1:0] idle_fill;
+  /* verilator lint_off UNUSEDSIGNAL */  // read only by the heating scratch
+  slot_llr_t [FillLanes-1:0] heat_fill;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  for (genvar i = 0; i < FillLanes; i++) begin : g_interp
+    logic signed [15:0] term;
+    logic signed [15:0] sum;
+
+    // The arithmetic shift is the floor of the division by 2^S.
+    assign term = 16'($signed(stage4_product_q[i]) >>> shift_q);
+    assign sum = 16'($signed(stage4_llr_q[i])) + term;
+    assign idle_fill[i] = to_sign_mag(stage4_idle_bad_q[i], sat_llr(sum));
+    assign heat_fill[i] = to_sign_mag(stage4_heat_bad_q[i], stage4_heat_q[i]);
+  end : g_interp
+
+  // SLOT SCRATCH
+  // Two halves of 256 slots held in flops, so that all 64 mechanism reads of a cycle are served.
+  slot_llr_t [1:0][IonSlots-1:0] idle_scratch;
+  slot_llr_t [1:0][IonSlots-1:0] heat_scratch;
+
+  for (genvar h = 0; h < 2; h++) begin : g_half
+    slot_llr_t [IonSlots-1:0] idle_q;
+    logic      [  Chunks-1:0] chunk_write;
+
+    for (genvar c = 0; c < Chunks; c++) begin : g_write
+      assign chunk_write[c] = stage_valid_q[Stages] && (half_q == 1'(h)) &&
+          (stage_chunk_q[Stages] == ChunkW'(c));
+    end : g_write
+
+    always_ff @(posedge clk) begin
+      for (int c = 0; c < Chunks; c++) begin
+        if (chunk_write[c]) begin
+          idle_q[c*FillLanes+:FillLanes] <= idle_fill;
+        end
+      end
+    end
+
+    assign idle_scratch[h] = idle_q;
+
+    if (HasHeat) begin : g_heat_scratch
+      slot_llr_t [IonSlots-1:0] heat_q;
+
+      always_ff @(posedge clk) begin
+        for (int c = 0; c < Chunks; c++) begin
+          if (chunk_write[c]) begin
+            heat_q[c*FillLanes+:FillLanes] <= heat_fill;
+          end
+        end
+      end
+
+      assign heat_scratch[h] = heat_q;
+    end : g_heat_scratch
+    else begin : g_no_heat_scratch
+      assign heat_scratch[h] = '0;
+    end : g_no_heat_scratch
+  end : g_half
+
+  // SLOT READS
+  // Every mechanism of a group reads the same half, so the half is selected once for all of them.
+  slot_llr_t [IonSlots-1:0] idle_view;
+  slot_llr_t [IonSlots-1:0] heat_view;
+
+  assign idle_view = idle_scratch[rd_half];
+  assign heat_view = heat_scratch[rd_half];
+
+  for (genvar l = 0; l < PriorLanes; l++) begin : g_read_lane
+    for (genvar m = 0; m < MechPerCol; m++) begin : g_read_mech
+      slot_llr_t idle;
+      slot_llr_t heat;
+
+      assign idle = idle_view[rd_slot[l][m]];
+      assign heat = heat_view[rd_slot[l][m]];
+      assign rd_idle_sign[l][m] = idle.sign;
+      assign rd_idle_mag[l][m] = idle.mag;
+      assign rd_idle_bad[l][m] = idle.bad;
+      assign rd_transport_sign[l][m] = heat.sign;
+      assign rd_transport_mag[l][m] = heat.mag;
+      assign rd_transport_bad[l][m] = heat.bad;
+    end : g_read_mech
+  end : g_read_lane
+
+  // PARITY REPORTS
+  // One report per cycle, the directory first, then the lowest slot of the schedule, PWL and
+  // heating checks.
+  logic    [FillLaneW-1:0] sched_bad_lane;
+  logic    [FillLaneW-1:0] pwl_bad_lane;
+  logic    [FillLaneW-1:0] heat_bad_lane;
+  logic                    report;
+  tbl_id_e                 report_table;
+  logic    [         15:0] report_entry;
+  logic                    parity_valid_q;
+  tbl_id_e                 parity_table_q;
+  logic    [         15:0] parity_entry_q;
+
+  always_comb begin
+    sched_bad_lane = '0;
+    pwl_bad_lane   = '0;
+    heat_bad_lane  = '0;
+    for (int i = FillLanes - 1; i >= 0; i--) begin
+      if (sched_bad[i]) begin
+        sched_bad_lane = FillLaneW'(i);
+      end
+      if (pwl_bad[i]) begin
+        pwl_bad_lane = FillLaneW'(i);
+      end
+      if (heat_bad[i]) begin
+        heat_bad_lane = FillLaneW'(i);
+      end
+    end
+  end
+
+  always_comb begin
+    report       = 1'b1;
+    report_table = TblSchedDir;
+    report_entry = 16'(dir_rd_sched_q);
+    if (dir_bad) begin
+      report_table = TblSchedDir;
+    end else if (stage_valid_q[1] && (sched_bad != '0)) begin
+      report_table = TblSched;
+      report_entry = 16'(SchedAddrW'(stage1_base_q + 16'(sched_bad_lane)));
+    end else if (stage_valid_q[2] && (pwl_bad != '0)) begin
+      report_table = TblPwl;
+      report_entry = 16'(stage2_pwl_index_q[pwl_bad_lane]);
+    end else if (stage_valid_q[2] && (heat_bad != '0)) begin
+      report_table = TblHeat;
+      report_entry = 16'(stage2_transports_q[heat_bad_lane]);
+    end else begin
+      report = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parity_valid_q <= 1'b0;
+    end else if (report || parity_valid_q) begin
+      parity_valid_q <= report;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (report) begin
+      parity_table_q <= report_table;
+      parity_entry_q <= report_entry;
+    end
+  end
+
+  assign parity_valid = parity_valid_q;
+  assign parity_table = parity_table_q;
+  assign parity_entry = parity_entry_q;
+
+endmodule
