@@ -389,6 +389,9 @@ def main():
         print(f"{case['name']}: {summary['records_per_iteration']} records, "
               f"{summary['cycles_per_iteration']} cycles per iteration, "
               f"{summary['stalls_inside_phases']} + {summary['stalls_at_seams']} stall cycles")
+    if not args.large:
+        import directed
+        directed.generate(args.out, args.only)
     return 0
 
 
