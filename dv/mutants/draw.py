@@ -40,7 +40,7 @@ CONTROL_WORDS = {
     "counts", "cnt", "ptr", "head", "tail", "busy", "done", "start", "stall", "full", "empty",
     "pending", "pend", "grant", "req", "ack", "kill", "stop", "abort", "hold", "fire", "free",
     "clear", "last", "first", "idle", "credit", "credits", "lock", "swap", "sel", "select",
-    "wait", "flush",
+    "wait", "flush", "end", "ends",
 }
 ENABLE_WORDS = {"en", "enable", "valid", "ready", "we", "wen", "ren", "stall", "kill", "start", "clear", "hold"}
 

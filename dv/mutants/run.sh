@@ -45,15 +45,17 @@ found=$(OLD=$old awk -v want="$line" '
   text == ENVIRON["OLD"] {
     distance = (NR > want) ? NR - want : want - NR
     if (best == "" || distance < best_distance) { best = NR; best_distance = distance }
+    count++
   }
-  END { print best }' "$copy/$file")
+  END { if (best != "") print best, count }' "$copy/$file")
 [ -n "$found" ] || verdict GONE "$file:$line no longer holds the old text"
+read -r found matches <<<"$found"
 OLD=$old NEW=$new awk -v at="$found" '
   NR == at { match($0, /^[ \t]*/); $0 = substr($0, 1, RLENGTH) ENVIRON["NEW"] }
   { print }' "$copy/$file" >"$copy/$file.mutant" && mv "$copy/$file.mutant" "$copy/$file"
 cmp -s "$root/$file" "$copy/$file" && verdict ERROR "mutation left $file unchanged"
 where="$file:$found"
-[ "$found" = "$line" ] || where="$where (drawn at $line)"
+[ "$found" = "$line" ] || where="$where (drawn at $line, nearest of $matches lines with its text)"
 
 # TEST
 built_with_error() {
