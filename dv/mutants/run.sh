@@ -15,6 +15,10 @@ result=$out/$id.result
 # Exit status: 0 killed, 1 survived, 2 row to drop, 3 error
 verdict() {
   printf '%s\t%s\t%s\n' "$id" "$1" "$2" | tee "$result"
+  for step in "$copy"/build/*/*/build.log "$copy"/build/*/*/run.log "$copy"/build/top/*.log; do
+    [ -f "$step" ] && { echo "== ${step#"$copy"/}"; cat "$step"; } >>"$log"
+  done
+  [ -n "${MUTANTS_KEEP:-}" ] || rm -rf "$copy"
   case $1 in
     KILLED) exit 0 ;;
     SURVIVED) exit 1 ;;
