@@ -62,36 +62,36 @@ module lbv_bp_engine
   localparam int unsigned PointerW = $clog2(BankDepth);
 
   // CONTROL
-  logic                                ctl_leg_start;
-  logic        [ AlphaW-1:0]           ctl_cnp_alpha;
-  logic        [  BetaW-1:0]           ctl_cnp_beta;
-  job_t                                eng_gs_job;
-  logic                                eng_gs_buf;
-  logic        [   LegW-1:0]           eng_gs_leg;
-  logic        [  IterW-1:0]           eng_gs_max_iter;
-  logic        [   RowW-1:0]           eng_conv_rows;
-  logic                                gs_eng_leg_done;
-  logic        [  IterW-1:0]           gs_eng_iterations;
-  logic                                gs_eng_graph_error;
-  logic                                gs_eng_parity_error;
-  logic                                conv_eng_converged;
-  logic                                pipe_ctl_iteration;
-  logic                                vnu_eng_parity_event;
-  logic        [       15:0]           vnu_eng_parity_entry;
-  logic                                eng_vnu_sweep_start;
-  logic        [    WordW:0]           eng_vnu_export_words;
-  logic                                eng_vnu_export_zero;
-  logic        [        1:0]           eng_vnu_export_sol;
-  logic        [    WordW:0]           eng_vnu_load_words;
-  logic                                eng_vnu_load_half;
-  logic                                vnu_eng_sweep_done;
-  logic signed [WeightW-1:0]           vnu_eng_weight;
-  logic                                ctl_busy;
-  logic                                ctl_window_done;
-  logic                                ctl_graph_error_done;
-  logic        [        1:0][ WordW:0] gs_eng_words;
-  logic        [        1:0][RowW-1:0] gs_eng_rows;
-  logic        [        1:0]           gs_eng_layout_error;
+  logic                                   ctl_leg_start;
+  logic        [ AlphaW-1:0]              ctl_cnp_alpha;
+  logic        [  BetaW-1:0]              ctl_cnp_beta;
+  job_t                                   eng_gs_job;
+  logic                                   eng_gs_buf;
+  logic        [   LegW-1:0]              eng_gs_leg;
+  logic        [  IterW-1:0]              eng_gs_max_iter;
+  logic        [WinRowW-1:0]              eng_conv_rows;
+  logic                                   gs_eng_leg_done;
+  logic        [  IterW-1:0]              gs_eng_iterations;
+  logic                                   gs_eng_graph_error;
+  logic                                   gs_eng_parity_error;
+  logic                                   conv_eng_converged;
+  logic                                   pipe_ctl_iteration;
+  logic                                   vnu_eng_parity_event;
+  logic        [       15:0]              vnu_eng_parity_entry;
+  logic                                   eng_vnu_sweep_start;
+  logic        [    WordW:0]              eng_vnu_export_words;
+  logic                                   eng_vnu_export_zero;
+  logic        [        1:0]              eng_vnu_export_sol;
+  logic        [    WordW:0]              eng_vnu_load_words;
+  logic                                   eng_vnu_load_half;
+  logic                                   vnu_eng_sweep_done;
+  logic signed [WeightW-1:0]              vnu_eng_weight;
+  logic                                   ctl_busy;
+  logic                                   ctl_window_done;
+  logic                                   ctl_graph_error_done;
+  logic        [        1:0][    WordW:0] gs_eng_words;
+  logic        [        1:0][WinRowW-1:0] gs_eng_rows;
+  logic        [        1:0]              gs_eng_layout_error;
 
   lbv_bp_engine_ctl #(
       .NumCtx   (NumCtx),
@@ -268,6 +268,7 @@ module lbv_bp_engine
   end
 
   logic [BenesBits-1:0] benes_wr_ctl;
+  bank_addr_t [NumBanks-1:0] eng_gs_wb_next_addr;  // bank addresses at t+18
   bank_addr_t [NumBanks-1:0] bank_wb;
 
   lbv_ram_1r1w #(
@@ -291,10 +292,14 @@ module lbv_bp_engine
       .wr_en  (gs_eng_issue_valid),
       .wr_addr(pipe_pointer),
       .wr_data(gs_eng_issue.bank),
-      .rd_en  (pipe_valid[BankTap-1]),
-      .rd_addr(pipe_pointer - PointerW'(BankTap - 1)),
-      .rd_data(bank_wb)
+      .rd_en  (pipe_valid[BankTap-2]),
+      .rd_addr(pipe_pointer - PointerW'(BankTap - 2)),
+      .rd_data(eng_gs_wb_next_addr)
   );
+
+  always_ff @(posedge clk) begin
+    if (pipe_valid[BankTap-1]) bank_wb <= eng_gs_wb_next_addr;
+  end
 
   // BANK SIDE AND READ NETWORK
   lane_rd_t [NumBanks-1:0] vnu_rdn_bank;

@@ -5,53 +5,53 @@ module lbv_bp_engine_ctl
     parameter int unsigned NumCtx    = 8,
     parameter int unsigned SlotWords = 160
 ) (
-    input  logic                                clk,
-    input  logic                                rst_n,
+    input  logic                                   clk,
+    input  logic                                   rst_n,
     // configuration
-    input  ctx_cfg_t    [ NumCtx-1:0]           regs_eng_cfg,
-    input  logic        [ AlphaW-1:0]           regs_eng_alpha,
-    input  logic        [  BetaW-1:0]           regs_eng_beta,
-    output logic        [ AlphaW-1:0]           ctl_cnp_alpha,
-    output logic        [  BetaW-1:0]           ctl_cnp_beta,
+    input  ctx_cfg_t    [ NumCtx-1:0]              regs_eng_cfg,
+    input  logic        [ AlphaW-1:0]              regs_eng_alpha,
+    input  logic        [  BetaW-1:0]              regs_eng_beta,
+    output logic        [ AlphaW-1:0]              ctl_cnp_alpha,
+    output logic        [  BetaW-1:0]              ctl_cnp_beta,
     // decode start and done
-    input  logic                                sch_eng_start_valid,
-    output logic                                sch_eng_start_ready,
-    input  job_t                                sch_eng_start_job,
-    input  logic                                sch_eng_start_half,
-    input  logic                                sch_eng_start_buf,
-    input  logic        [        1:0]           sch_eng_start_sol,
-    output logic                                eng_sch_done_valid,
-    output dec_sum_t                            eng_sch_done_sum,
+    input  logic                                   sch_eng_start_valid,
+    output logic                                   sch_eng_start_ready,
+    input  job_t                                   sch_eng_start_job,
+    input  logic                                   sch_eng_start_half,
+    input  logic                                   sch_eng_start_buf,
+    input  logic        [        1:0]              sch_eng_start_sol,
+    output logic                                   eng_sch_done_valid,
+    output dec_sum_t                               eng_sch_done_sum,
     // window layout
-    input  logic        [        1:0][ WordW:0] gs_eng_words,
-    input  logic        [        1:0][RowW-1:0] gs_eng_rows,
-    input  logic        [        1:0]           gs_eng_layout_error,
+    input  logic        [        1:0][    WordW:0] gs_eng_words,
+    input  logic        [        1:0][WinRowW-1:0] gs_eng_rows,
+    input  logic        [        1:0]              gs_eng_layout_error,
     // leg
-    output logic                                ctl_leg_start,
-    output job_t                                eng_gs_job,
-    output logic                                eng_gs_buf,
-    output logic        [   LegW-1:0]           eng_gs_leg,
-    output logic        [  IterW-1:0]           eng_gs_max_iter,
-    output logic        [   RowW-1:0]           eng_conv_rows,
-    input  logic                                gs_eng_leg_done,
-    input  logic                                gs_eng_graph_error,
-    input  logic                                gs_eng_parity_error,
-    input  logic                                conv_eng_converged,
-    input  logic                                pipe_ctl_iteration,
-    input  logic                                vnu_eng_parity_event,
+    output logic                                   ctl_leg_start,
+    output job_t                                   eng_gs_job,
+    output logic                                   eng_gs_buf,
+    output logic        [   LegW-1:0]              eng_gs_leg,
+    output logic        [  IterW-1:0]              eng_gs_max_iter,
+    output logic        [WinRowW-1:0]              eng_conv_rows,
+    input  logic                                   gs_eng_leg_done,
+    input  logic                                   gs_eng_graph_error,
+    input  logic                                   gs_eng_parity_error,
+    input  logic                                   conv_eng_converged,
+    input  logic                                   pipe_ctl_iteration,
+    input  logic                                   vnu_eng_parity_event,
     // sweep
-    output logic                                eng_vnu_sweep_start,
-    output logic        [    WordW:0]           eng_vnu_export_words,
-    output logic                                eng_vnu_export_zero,
-    output logic        [        1:0]           eng_vnu_export_sol,
-    output logic        [    WordW:0]           eng_vnu_load_words,
-    output logic                                eng_vnu_load_half,
-    input  logic                                vnu_eng_sweep_done,
-    input  logic signed [WeightW-1:0]           vnu_eng_weight,
+    output logic                                   eng_vnu_sweep_start,
+    output logic        [    WordW:0]              eng_vnu_export_words,
+    output logic                                   eng_vnu_export_zero,
+    output logic        [        1:0]              eng_vnu_export_sol,
+    output logic        [    WordW:0]              eng_vnu_load_words,
+    output logic                                   eng_vnu_load_half,
+    input  logic                                   vnu_eng_sweep_done,
+    input  logic signed [WeightW-1:0]              vnu_eng_weight,
     // state for events
-    output logic                                ctl_busy,
-    output logic                                ctl_window_done,
-    output logic                                ctl_graph_error_done
+    output logic                                   ctl_busy,
+    output logic                                   ctl_window_done,
+    output logic                                   ctl_graph_error_done
 );
 
   typedef enum logic [2:0] {
@@ -65,15 +65,15 @@ module lbv_bp_engine_ctl
 
   // Window waiting in the start slot or holding the banks.
   typedef struct packed {
-    job_t             job;
-    logic             buffer;
-    logic [1:0]       sol;
-    logic             decode;        // not aborted and the layout fits
-    logic [WordW:0]   export_words;
-    logic             export_zero;
-    logic [RowW-1:0]  rows;
-    logic [IterW-1:0] max_iter;
-    dec_sum_t         summary;
+    job_t               job;
+    logic               buffer;
+    logic [1:0]         sol;
+    logic               decode;        // not aborted and the layout fits
+    logic [WordW:0]     export_words;
+    logic               export_zero;
+    logic [WinRowW-1:0] rows;
+    logic [IterW-1:0]   max_iter;
+    dec_sum_t           summary;
   } window_t;
 
   localparam logic [WordW:0] SlotWordsW = (WordW + 1)'(SlotWords);
@@ -190,13 +190,10 @@ module lbv_bp_engine_ctl
         if ((state == StLeg || state == StDrain) && vnu_eng_parity_event) begin
           current.summary.parity_error <= 1'b1;
         end
-        // A graph error can only come from a group issued after a converging one,
-        // whose results are dropped, so convergence clears it.
         if (state == StDrain && drain_count == DrainW'(1)) begin
-          current.summary.converged   <= conv_eng_converged;
-          current.summary.graph_error <= current.summary.graph_error && !conv_eng_converged;
-          current.summary.iterations  <= iterations;
-          current.summary.weight      <= vnu_eng_weight;
+          current.summary.converged  <= conv_eng_converged;
+          current.summary.iterations <= iterations;
+          current.summary.weight     <= vnu_eng_weight;
         end
       end
     end

@@ -123,15 +123,14 @@ module tb_engine;
     int rows;
   } group_t;
 
-  row_t       rows_of      [ Templates] [       $];
-  group_t     groups_of    [ Templates] [       $];
+  row_t       rows_of      [ Templates] [$];
+  group_t     groups_of    [ Templates] [$];
   int         words_of     [ Templates];
   int         cs_words_of  [ Templates];
   int         rec_base_of  [ Templates];
   int         rec_count_of [ Templates];
   int         record_count;
   graph_rec_t records      [NumRecords];
-  int         dest_of      [NumRecords] [NumBanks];
 
   function automatic int random_in(input int low, input int high);
     return low + $urandom_range(high - low, 0);
@@ -326,7 +325,6 @@ module tb_engine;
           lane_used[next_lane] = 1'b1;
         end
         rec.benes = route(dest);
-        for (int b = 0; b < NumBanks; b++) dest_of[record_count][b] = dest[b];
         rec.group_last = (r == grp.records - 1);
         records[record_count] = rec;
         record_count++;
@@ -389,8 +387,6 @@ module tb_engine;
 
   // MODEL
   int gamma_of[NumBanks];
-  int dbg_post[SlotWords][NumBanks];
-  bit dbg_taken = 0;
   int MaxIter = 6;
   int report_limit = 4;
 
@@ -414,6 +410,8 @@ module tb_engine;
     bit converged;
     int iterations;
     bit decision[SlotWords][NumBanks];
+    int final_post[SlotWords][NumBanks];
+    bit final_tag[SlotWords][NumBanks];
   } window_t;
 
   function automatic int sat(input int value, input int limit);
@@ -591,16 +589,6 @@ module tb_engine;
               end
             end
             if (count == total_rows) converged = 1'b1;
-            if (!dbg_taken) begin
-              dbg_taken = 1;
-              dbg_post  = post;
-              foreach (order[o]) begin
-                row_t rw;
-                rw = rows_of[t][order[o]];
-                $display("model row cnp %0d half %0d pair %b edges %0d det %0d syn %b", rw.cnp,
-                         rw.half, rw.pair, rw.edges, rw.det, win.det[j][rw.det]);
-              end
-            end
           end
         end while (any && !converged);
       end
@@ -608,7 +596,11 @@ module tb_engine;
     win.converged  = converged;
     win.iterations = iterations;
     for (int w = 0; w < SlotWords; w++) begin
-      for (int b = 0; b < NumBanks; b++) win.decision[w][b] = (post[w][b] < 0);
+      for (int b = 0; b < NumBanks; b++) begin
+        win.decision[w][b]   = (post[w][b] < 0);
+        win.final_post[w][b] = post[w][b];
+        win.final_tag[w][b]  = tag[w][b];
+      end
     end
   endtask
 
@@ -764,6 +756,45 @@ module tb_engine;
     beta = '1;
     started++;
   endtask
+
+  // POSTERIORS AT THE END OF EACH LEG
+  // Every bank word of the window is compared with the model once the
+  // pipeline has drained, so a write-back that should have been dropped is
+  // seen even when it leaves the sign alone.
+  localparam logic [2:0] StateExport = 3'd5;
+  int post_errors = 0;
+  int post_checks = 0;
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_probe
+    always @(posedge clk) begin
+      if (rst_n && u_dut.u_ctl.state == StateExport && u_dut.u_ctl.current.decode) begin
+        for (int w = 0; w < windows[done_count].words; w++) begin
+          post_word_t stored;
+          stored = u_dut.u_post_mem.g_bank[b].u_ram.mem[w];
+          post_checks++;
+          if (int'($signed(
+                  stored.post
+              )) != windows[done_count].final_post[w][b] ||
+                  stored.tag != windows[done_count].final_tag[w][b]) begin
+            post_errors++;
+            if (post_errors < report_limit)
+              $error(
+                  "window %0d bank %0d word %0d: P %0d tag %b expected %0d tag %b",
+                  done_count,
+                  b,
+                  w,
+                  int'($signed(
+                      stored.post
+                  )),
+                  stored.tag,
+                  windows[done_count].final_post[w][b],
+                  windows[done_count].final_tag[w][b]
+              );
+          end
+        end
+      end
+    end
+  end
 
   // COVERAGE OF THE RUN
   int killed_records = 0;
@@ -951,6 +982,11 @@ module tb_engine;
     $display(
         "killed records %0d, starts while idle %0d, legs whose issue ran past the kept iterations %0d",
         killed_records, idle_starts, late_iterations);
+    $display("posterior words compared %0d, mismatches %0d", post_checks, post_errors);
+    if (post_errors != 0 || post_checks == 0) begin
+      errors++;
+      $error("posteriors at the end of a leg differ from the model");
+    end
     if (killed_records == 0 || idle_starts < 2) begin
       errors++;
       $error("the run missed the kill or the idle start");
@@ -960,7 +996,7 @@ module tb_engine;
     $finish;
   end
 
-  // DEBUG
+  // ISSUE TRACE (+debug)
   bit debug = 0;
   initial debug = $test$plusargs("debug");
 
@@ -972,70 +1008,6 @@ module tb_engine;
       if (records[i].benes == u_dut.gs_eng_issue.benes) id = i;
       $display("%0t issue record %0d first %b parity %b", $time, id,
                u_dut.gs_eng_issue.flags.first_iter, u_dut.gs_eng_issue.flags.iter_parity);
-    end
-  end
-
-  int debug_records = 0;
-  int debug_writes = 0;
-  always @(posedge clk) begin
-    if (debug && u_dut.pipe_valid[19] && debug_writes < 1) begin
-      debug_writes++;
-      for (int b = 0; b < NumBanks; b++) begin
-        if (records[0].bank[b].valid)
-          $display(
-              "write bank %0d word %0d: kill %b en %b P_new %0d, model %0d (lane %0d q %0d r %0d)",
-              b,
-              u_dut.bank_wb[b].word,
-              u_dut.pipe_kill[19],
-              u_dut.vnu_pm_wr_en[b],
-              int'($signed(
-                  u_dut.post_wb[b]
-              )),
-              dbg_post[records[0].bank[b].word][b],
-              dest_of[0][b],
-              0,
-              0
-          );
-      end
-    end
-    if (debug && u_dut.pipe_valid[14] && debug_writes < 1) begin
-      for (int l = 0; l < NumLanes; l++)
-      if (u_dut.cnp_vnu_lane_valid[l])
-        $display(
-            "lane %0d: q %0d r %0d sign %b",
-            l,
-            int'($signed(
-                u_dut.cnp_vnu_q[l]
-            )),
-            int'($signed(
-                u_dut.cnp_vnu_r[l]
-            )),
-            u_dut.cnp_vnu_sign[l]
-        );
-    end
-  end
-  always @(posedge clk) begin
-    if (debug && u_dut.pipe_valid[6] && debug_records < 1) begin
-      debug_records++;
-      for (int b = 0; b < NumBanks; b++) begin
-        int l;
-        l = dest_of[0][b];
-        if (records[0].bank[b].valid)
-          $display(
-              "bank %0d word %0d -> lane %0d: valid %b P' %0d sign %b, prior %0d",
-              b,
-              records[0].bank[b].word,
-              l,
-              u_dut.rdn_cnp_lane[l].valid,
-              int'($signed(
-                  u_dut.rdn_cnp_lane[l].post
-              )),
-              u_dut.rdn_cnp_lane[l].sign_stored,
-              windows[0].prior[records[0].bank[b].word][b]
-          );
-      end
-      for (int l = 0; l < NumLanes; l++)
-      if (u_dut.rdn_cnp_lane[l].valid) $display("valid lane %0d", l);
     end
   end
 
