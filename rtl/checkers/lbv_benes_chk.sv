@@ -55,10 +55,11 @@ module lbv_benes_chk
   ));
 
   // PERMUTATION
+  // Case equality, so that unknown data on unused banks folds the same way on both sides.
   a_fold_kept :
   assert property (@(posedge clk) disable iff (!rst_n) valid_s3 |-> fold(
       benes_dst_data
-  ) == fold_s3);
+  ) === fold_s3);
 
 endmodule
 
