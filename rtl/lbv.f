@@ -11,6 +11,7 @@ rtl/lbv_ingest.sv
 rtl/lbv_sched.sv
 rtl/lbv_boxplus.sv
 rtl/lbv_prior_gen_lane.sv
+rtl/lbv_prior_gen_sched.sv
 rtl/lbv_prior_gen.sv
 rtl/lbv_hazard_sb.sv
 rtl/lbv_graph_store_seq.sv
