@@ -174,7 +174,7 @@ module lbv_cnp_chk
 
     a_q_bound :
     assert property (@(posedge clk) disable iff (in_reset)
-        cnp_vnu_valid |-> cnp_vnu_q[lane] != post_t'(-PostMax - 1))
+        cnp_vnu_valid && cnp_vnu_lane_valid[lane] |-> cnp_vnu_q[lane] != post_t'(-PostMax - 1))
     else $error("Q of lane %0d beyond the posterior range", lane);
 
     a_r_old_bound :

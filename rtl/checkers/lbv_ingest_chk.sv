@@ -41,9 +41,11 @@ module lbv_ingest_chk
   // Checking starts on the first edge after reset. The ports in reset are
   // checked by the testbench, because sampling the asynchronous reset on the
   // clock here would mix its synchronous and asynchronous use.
-  logic live;
+  // The start value covers a power-on from random state, where the
+  // synchronized reset may start low and show no falling edge.
+  logic live = 1'b0;
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       live <= 1'b0;
     end else begin

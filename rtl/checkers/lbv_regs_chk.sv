@@ -24,7 +24,15 @@ module lbv_regs_chk
   // READY AND VALID IN RESET
   // Sampled on the clock: the reset is asynchronous, so a combinational check would see the
   // flops in the middle of clearing.
-  assert property (@(posedge clk) !rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_arready &&
+  // Judged from the second edge in reset, as a power-on from random state may
+  // show no falling edge of the synchronized reset.
+  bit armed = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) armed <= 1'b1;
+  end
+
+  assert property (@(posedge clk) armed && !rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_arready &&
                    !s_axil_bvalid && !s_axil_rvalid && !irq && !regs_all_tbl_valid)
   else $error("an output is active in reset");
 

@@ -23,7 +23,16 @@ module lbv_top_chk
 );
 
   // OUTPUTS IN RESET
-  assert property (@(posedge clk) !rst_n_sync |-> !s_axis_syn_tready && !m_axis_res_tvalid &&
+  // Judged from the second edge in reset: after a power-on from random state
+  // the synchronized reset may start low with no falling edge, so the flops
+  // clear only at the first edge.
+  bit armed = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n_sync) armed <= 1'b1;
+  end
+
+  assert property (@(posedge clk) armed && !rst_n_sync |-> !s_axis_syn_tready && !m_axis_res_tvalid &&
                    !s_axil_awready && !s_axil_wready && !s_axil_arready && !s_axil_bvalid &&
                    !s_axil_rvalid && !m_axi_arvalid && !irq)
   else $error("a valid, ready or interrupt output is high in reset");
