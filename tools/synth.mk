@@ -1,0 +1,113 @@
+syn_default_goal := $(.DEFAULT_GOAL)
+
+# ASAP7 SLOW CORNER
+SYN_PLATFORM ?= $(FLOW_HOME)/platforms/asap7
+SYN_LIB_DIR := $(SYN_PLATFORM)/lib/NLDM
+SYN_LIBS := $(addprefix $(SYN_LIB_DIR)/asap7sc7p5t_,\
+  AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz \
+  SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz)
+SYN_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+# RUNS
+SYN_SDC := syn/lbv.sdc
+SYN_DIR = $(BUILD)/synth
+SYN_THREADS ?= $(JOBS)
+
+# Arrays over this size become macros, which are not mapped yet. Synthesis cuts
+# them to one word, so the logic around them is built and timed but their
+# address decode is not.
+SYN_MEM_BITS := 4096
+
+SYN_TEST_PARAMS := NumCtx=4 SlotWords=24 CsWords=64 NumRecords=128 \
+  MechEntries=4096 ObsEntries=1024 BndEntries=1024
+
+# Engine units synthesized alone, at their default sizes
+SYN_UNITS := cnp benes hazard_sb post_mem vnu graph_store
+SYN_FILES_cnp := lbv_ram_1r1w lbv_cnp
+SYN_FILES_benes := lbv_benes
+SYN_FILES_hazard_sb := lbv_ram_1r1w lbv_hazard_sb
+SYN_FILES_post_mem := lbv_ram_1r1w lbv_post_mem
+SYN_FILES_vnu := lbv_ram_1r1w lbv_vnu_legs lbv_vnu_sweep lbv_vnu
+SYN_FILES_graph_store := lbv_ram_1r1w lbv_ram_1rw lbv_hazard_sb lbv_graph_store_pool \
+  lbv_graph_store_load lbv_graph_store_seq lbv_graph_store_issue lbv_graph_store
+
+# Shipped file list without comments
+syn_top_files = $(shell sed -e 's|//.*||' rtl/lbv.f)
+
+# Worst setup path of one group, as slack, start, end and cells on the path.
+# $(1): from, $(2): to, $(3): group name, $(4): run folder
+syn_group = "report_checks -path_delay max -from $(1) -to $(2) -format full > $(4)/path_$(3).rpt"
+
+# Cells, area and the worst path of each group, with its logic depth in cells
+syn_summary = { cat $(1)/results.rpt && grep -h "FLOW-040" $(1)/synth.log && \
+  awk 'FNR == 1 { group = FILENAME; sub(/.*path_/, "", group); sub(/\.rpt$$/, "", group) } \
+       /^Startpoint/ { start = $$2; sub(/,$$/, "", start); from[group] = start } \
+       /^Endpoint/ { end = $$2; sub(/,$$/, "", end); to[group] = end; slack[group] = $$4 } \
+       / -> / { depth[group]++ } \
+       END { split("reg2reg in2reg reg2out in2out", groups, " "); \
+             for (i = 1; i <= 4; i++) { g = groups[i]; \
+               if (g in slack) printf "%-8s slack %10s  depth %3d  %s -> %s\n", g, slack[g], depth[g], from[g], to[g]; \
+               else printf "%-8s no path\n", g } }' \
+      $(1)/path_reg2reg.rpt $(1)/path_in2reg.rpt $(1)/path_reg2out.rpt $(1)/path_in2out.rpt && \
+  echo "failing endpoints $$(grep -c '^Endpoint' $(1)/failing.rpt)"; }
+
+# One synthesis run. $(1): top module, $(2): sources, $(3): parameters, $(4): run folder
+define SYN_RUN
+	@mkdir -p $(4)
+	printf '%s\n' $(2) > $(4)/files.f
+	$(GATESYN) -e "set_thread_count $(SYN_THREADS)" \
+	  "read_liberty {$(SYN_LIBS)}" \
+	  "set_dont_use {$(SYN_DONT_USE)}" \
+	  "set_memory_limit -mock $(SYN_MEM_BITS)" \
+	  "set_design_rules -same_polarity" \
+	  "set_reset_inputs rst_n" \
+	  "read_rtl -top $(1) $(addprefix -parameter ,$(3)) $(2)" \
+	  "read_sdc $(SYN_SDC)" \
+	  "synthesize" \
+	  "write_netlist $(4)/$(1).v" \
+	  "report_results > $(4)/results.rpt" \
+	  "report_checks -path_delay max -group_count 5 -format full > $(4)/setup.rpt" \
+	  "report_checks -path_delay min -format full > $(4)/hold.rpt" \
+	  "report_checks -path_delay max -group_count 100000 -slack_max 0 -format end > $(4)/failing.rpt" \
+	  $(call syn_group,[all_registers],[all_registers],reg2reg,$(4)) \
+	  $(call syn_group,[all_inputs -no_clocks],[all_registers],in2reg,$(4)) \
+	  $(call syn_group,[all_registers],[all_outputs],reg2out,$(4)) \
+	  $(call syn_group,[all_inputs -no_clocks],[all_outputs],in2out,$(4)) \
+	  "puts \"worst setup slack [worst_slack -max] ps\"" \
+	  "if {[worst_slack -max] < 0} { puts {negative setup slack}; exit 1 }" \
+	  > $(4)/synth.log 2>&1; \
+	status=$$?; \
+	$(call syn_summary,$(4)) > $(4)/timing.txt || status=1; \
+	cat $(4)/timing.txt; \
+	if grep -q "FLOW-040.* missed by" $(4)/synth.log; then echo "setup missed by the layout estimate"; status=1; fi; \
+	test $$status -eq 0 || { grep -h "ERROR\|negative setup" $(4)/synth.log | head -20; exit 1; }
+endef
+
+.PHONY: synth synth-test synth-units $(addprefix synth-,$(SYN_UNITS))
+
+# Full-size block
+synth:
+	@test -f rtl/lbv.f || { echo "synth: rtl/lbv.f is missing"; exit 1; }
+	$(call SYN_RUN,lbv_top,$(syn_top_files),,$(SYN_DIR)/top)
+
+# Block at the test build sizes
+synth-test:
+	@test -f rtl/lbv.f || { echo "synth-test: rtl/lbv.f is missing"; exit 1; }
+	$(call SYN_RUN,lbv_top,$(syn_top_files),$(SYN_TEST_PARAMS),$(SYN_DIR)/top_test)
+
+# Engine units alone. Every unit runs, and the target fails if any of them failed.
+synth-units:
+	@failed=""; \
+	for unit in $(SYN_UNITS); do \
+	  $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) synth-$$unit || failed="$$failed $$unit"; \
+	done; \
+	test -z "$$failed" || { echo "synth-units: failed:$$failed"; exit 1; }
+
+define syn_unit_rule
+synth-$(1):
+	$$(call SYN_RUN,lbv_$(1),rtl/lbv_pkg.sv $(addprefix rtl/,$(addsuffix .sv,$(SYN_FILES_$(1)))),,$(SYN_DIR)/$(1))
+endef
+$(foreach unit,$(SYN_UNITS),$(eval $(call syn_unit_rule,$(unit))))
+
+# Including this file leaves the default goal as it was
+.DEFAULT_GOAL := $(syn_default_goal)
