@@ -1,0 +1,28 @@
+# CLOCK (times in ps and loads in fF, as in the cell libraries)
+set clock_period 2222
+create_clock -name clk -period $clock_period [get_ports clk]
+
+# Margin for jitter and skew until the clock tree is built
+set_clock_uncertainty -setup 60 [get_clocks clk]
+set_clock_uncertainty -hold 20 [get_clocks clk]
+
+# PORTS
+# Each port is given a third of the cycle outside the block at most, and a
+# short minimum for hold.
+set data_inputs [delete_from_list [all_inputs -no_clocks] [get_ports rst_n]]
+set_input_delay -clock clk -max [expr {0.33 * $clock_period}] $data_inputs
+set_input_delay -clock clk -min 40 $data_inputs
+set_output_delay -clock clk -max [expr {0.33 * $clock_period}] [all_outputs]
+set_output_delay -clock clk -min 10 [all_outputs]
+
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 2.0 [all_outputs]
+
+# RESET
+# The reset net is unbuffered before placement, so the reset port and the
+# asynchronous clear pins are left untimed until then. Paths from the
+# synchronized reset into data logic are still timed.
+set_input_delay -clock clk -max [expr {0.33 * $clock_period}] [get_ports rst_n]
+set_input_delay -clock clk -min 40 [get_ports rst_n]
+set_false_path -from [get_ports rst_n]
+set_false_path -to [all_registers -async_pins]
