@@ -27,7 +27,7 @@ $(foreach r,$(MUTANT_ROWS),$(eval $(MUTANTS_DIR)/$(word 1,$(subst :, ,$(r))).res
 # user coverage. A run that fails still leaves its status, so one report lists them all.
 COV_DIR := $(BUILD)/coverage
 COV_FLAGS := --coverage-line --coverage-user
-COV_TOP_ARGS ?= dv/model/lbv_model_all.c -CFLAGS "-std=gnu99 -O2"
+COV_TOP_ARGS = $(CURDIR)/$(MODEL_LIB)  # as in the top-level build of the test target
 COV_TOP_NAMES := $(foreach t,$(TOP_TESTS),$(word 1,$(subst %, ,$(t))))
 COV_TOP_BUILDS := $(sort 111 $(TB_BUILDS))
 COV_STATUS := $(UNIT_TESTS:%=$(COV_DIR)/unit.%.status) $(COV_TOP_BUILDS:%=$(COV_DIR)/tb.%.status) \
@@ -49,7 +49,7 @@ $(COV_DIR)/unit.%.status: FORCE
 	  echo "fail: tb_$* failed, see $(COV_DIR)/unit/$*/run.log"; \
 	fi > $@
 
-$(COV_DIR)/tb.%.status: FORCE
+$(COV_DIR)/tb.%.status: $(MODEL_LIB) FORCE
 	@mkdir -p $(COV_DIR)/tb/$*
 	@if [ ! -f dv/tb/tb.f ]; then \
 	  echo "fail: no top-level testbench (dv/tb/tb.f)"; \
