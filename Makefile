@@ -6,6 +6,7 @@ SEED ?= 1
 PYTHON ?= python3
 
 include tools/tools.mk
+include tools/synth.mk
 
 RTL_F := rtl/lbv.f
 CHK_F := rtl/lbv_chk.f
@@ -23,7 +24,7 @@ CFLAGS_MODEL := -std=c99 -O2 -Wall -Wextra
 UNIT_TESTS := $(sort $(notdir $(patsubst %/tb.f,%,$(wildcard dv/unit/*/tb.f))))
 TOP_TESTS := $(shell test -f dv/tests/top_tests.txt && grep -v '^\#' dv/tests/top_tests.txt | grep -v '^ *$$' | tr ' ' '%')
 
-.PHONY: all lint test elab unit top model-selftest gen-selftest cases model ler clean help
+.PHONY: all lint test elab unit top model-selftest gen-selftest cases model ler perf clean help
 
 all: lint test elab
 
@@ -104,6 +105,14 @@ $(foreach t,$(TOP_TESTS),$(eval $(call top_rule,$(t))))
 cases:
 	$(PYTHON) dv/gen/make_cases.py
 
+# Edge utilization, cycles per iteration and engine idle cycles over 32 windows
+# from 4 contexts, read from the block's counters at the end of the run.
+perf: $(BUILD)/tb/111/Vtb_top
+	@mkdir -p $(BUILD)/perf
+	$(BUILD)/tb/111/Vtb_top +test=case +case=dv/tests/cases/bb72_four_contexts +seed=3 > $(BUILD)/perf/four_contexts.log 2>&1 \
+	  || { tail -30 $(BUILD)/perf/four_contexts.log; exit 1; }
+	@grep -E "^counter|utilization|per iteration|^PASS" $(BUILD)/perf/four_contexts.log
+
 $(BUILD)/model/bp_double: dv/model/bp_double.c $(MODEL_LIB)
 	gcc $(CFLAGS_MODEL) -DLBVM_MAIN -o $@ $< $(MODEL_LIB) -lm
 
@@ -139,3 +148,5 @@ clean:
 	rm -rf $(BUILD)
 
 FORCE:
+
+include dv/targets.mk
