@@ -477,6 +477,9 @@ module tb_top #(
     int unsigned table_id = '1;
     int unsigned entry = '1;
     int unsigned word = '1;
+    int unsigned delay_percent = host.delay_percent;
+    // Table loads run without host delays, except under the backpressure test
+    if (test_name != "backpressure") host.delay_percent = 0;
     foreach (test_case.tbl_id[i]) begin
       if (test_case.tbl_id[i] != table_id) begin
         table_id = test_case.tbl_id[i];
@@ -498,8 +501,9 @@ module tb_top #(
         word = 0;
         entry++;
       end
-      if (control.stop) return;
+      if (control.stop) break;
     end
+    host.delay_percent = delay_percent;
     $display("[%0d] %0d table words written", control.cycle, test_case.tbl_id.size());
   endtask
 
@@ -660,9 +664,53 @@ module tb_top #(
     $display(
         "results: %0d converged, %0d truncated, %0d aborted, %0d graph error, %0d parity error",
         res_flags[0], res_flags[1], res_flags[2], res_flags[3], res_flags[4]);
+    report_counters();
     if (control.errors != 0) $fatal(1, "FAIL %s: %0d errors", test_name, control.errors);
     $display("PASS %s", test_name);
     $finish;
+  endtask
+
+  // Performance counters, printed for the measurement targets
+  task automatic report_counters();
+    string names[11] = '{
+        "DECODE_CYCLES",
+        "RECORDS",
+        "EDGES",
+        "STALLS",
+        "IDLE_PRIOR",
+        "IDLE_INGEST",
+        "IDLE_CARRY",
+        "FIRST_PRIOR",
+        "WINDOWS",
+        "ITERATIONS",
+        "RESULTS"
+    };
+    int unsigned addrs[11] = '{
+        'h048,
+        'h04C,
+        'h050,
+        'h054,
+        'h058,
+        'h05C,
+        'h060,
+        'h064,
+        'h068,
+        'h06C,
+        'h040
+    };
+    int unsigned value[11];
+    foreach (addrs[i]) begin
+      host.read(addrs[i], value[i]);
+      $display("counter %s %0d", names[i], value[i]);
+    end
+    if (value[0] != 0)
+      $display(
+          "edge utilization %0.1f%% over %0d decode cycles",
+          100.0 * real'(value[2]) / (128.0 * real'(value[0])),
+          value[0]
+      );
+    if (value[9] != 0)
+      $display("decode cycles per iteration %0.1f", real'(value[0]) / real'(value[9]));
   endtask
 
   // STREAM CHANGES PER TEST
