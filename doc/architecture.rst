@@ -264,7 +264,13 @@ lbv_prior_gen
      - mechanism parity error
 
 The prior buffer has two physically separate halves of ``SlotWords`` words of
-128 priors. A decode reads the half its start names.
+128 priors. A decode reads the half its start names. For each window round the
+slot fill reads the round's schedule 32 ion slots per cycle into one half of a
+double-buffered slot scratch, forming idle LLRs through the PWL table and
+transport LLRs through the heating table, while the lanes merge the previous
+round from the other half. A fill is skipped when a round has the same
+schedule ID as the last round filled in the same window. Round 0 of every
+window is filled.
 
 lbv_bp_engine
 ~~~~~~~~~~~~~
@@ -318,10 +324,15 @@ Inside the engine:
   iteration limit, a graph error or ``conv_gs_stop``. It reports
   ``gs_eng_leg_done`` with the iterations run and the graph error, and
   ``gs_eng_words`` (the window's total block words) for the sweep.
-- ``lbv_hazard_sb`` holds a pending bit per slot. ``gs_sb_check`` gives the
-  next group's bank addresses (two records); ``sb_gs_clear`` says that none is
-  pending or that every pending one is written in this cycle. Issue sets bits,
-  and ``eng_sb_wr`` (the write stage's bank addresses) clears them.
+- ``lbv_hazard_sb`` holds a pending bit per slot. ``gs_sb_check_addr`` gives
+  the waiting group's bank addresses (two records), and ``sb_gs_clear`` says
+  that its first record may enter the issue register in the next cycle, which
+  may be the cycle of its last blocking write. The issue register
+  (``gs_sb_issue_*``) sets bits and the write stage (``eng_sb_wr_*``) clears
+  them. Because the decision is taken a cycle ahead, the scoreboard keeps the
+  issued bank addresses for ``LatPipe - 1`` cycles to know the next cycle's
+  writes. The engine already forms its write-stage addresses at t+18, so this
+  copy can go once the two are connected.
 - ``lbv_post_mem`` has 128 banks of ``post_word_t``, one read and one write per
   bank per cycle, with same-word forwarding from write to read.
 - ``lbv_benes`` is one network, instantiated for reads (banks to lanes) and
@@ -336,7 +347,14 @@ Inside the engine:
   restart values.
 - ``lbv_conv`` takes the flips, the row results and the delayed row controls
   at t+15, credits rows, raises ``conv_gs_stop`` at a converging group end and
-  kills the write-back of every later record of the leg.
+  kills the write-back of every later record of the leg. The engine counts
+  iterations at t+15 on kept records, because up to 15 records can issue after
+  the converging group.
+- The memory value M is written at t+2, when it is formed. The scoreboard
+  keeps the next read of the slot at t+19 or later, so this is exact.
+- Engine events are registered. ``decode_cycle`` is high from the cycle after
+  a start is taken until the engine is idle again, and ``window`` counts
+  decoded windows only.
 
 lbv_sol_store
 ~~~~~~~~~~~~~

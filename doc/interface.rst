@@ -364,7 +364,7 @@ is kept, and the hard decisions at that point are the leg's solution. Every
 row has then been checked against exactly those decisions, so H e equals the
 window's syndrome. A leg that has not converged by the end of its iteration
 limit ends there. ``iterations`` counts each iteration that issued at least one
-group.
+group whose result was kept.
 
 Legs and the committed solution
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -635,8 +635,9 @@ Schedule tables (tables 7 to 10)
 A schedule table entry holds idle ticks (15:0) and transport count (23:16) of
 one ion slot. Directory entry s holds the schedule's first entry (15:0) and
 its number of ion slots (24:16); ion slot i of schedule s is entry
-``first + i``, and a slot at or beyond the count reads as zero ticks and zero
-transports. A PWL entry holds ``llr`` (7:0) and ``slope`` (15:8), both signed.
+``first + i``, taken modulo the table size, and a slot at or beyond the count
+reads as zero ticks and zero transports. A schedule ID is taken modulo the
+directory size. A PWL entry holds ``llr`` (7:0) and ``slope`` (15:8), both signed.
 A heating entry holds its LLR in bits 7:0.
 
 Table banks
@@ -867,7 +868,8 @@ is refused (the bit stays clear, ``STATUS.config_error`` and
 ``IRQ_STATUS.config_refused`` are set) unless 1 <= W <= 32, 1 <= C <= W,
 1 <= M <= 512, ``W * ceil(M/64) <= 64``, P is 2 or 3 and the iteration limit is
 at least 1. Clearing enable closes the context as an abort does. ``ALPHA_BETA``
-and ``RELAY`` are sampled at the start of each window's decode.
+and ``RELAY`` are sampled at the start of each window's decode, and
+``PWL_SHIFT`` at the start of its prior generation.
 
 Interrupt
 ~~~~~~~~~
