@@ -25,8 +25,9 @@ STALE_ENTRY = 4095 | (255 << 16)  # idle ticks and transports of a schedule entr
 POSITIONS = 2 * dem.NUM_POSITIONS
 
 
-def position_index(start, end, odd=False):
-    return dem.position(start, end) + (dem.NUM_POSITIONS if odd else 0)
+def position_index(start, end):
+    """Position-map index of an even round."""
+    return dem.position(start, end)
 
 
 # TABLE SET OF ONE CASE
@@ -189,7 +190,7 @@ class Experiment:
         for r, column in forced:
             probs[r][column] = 1.0
         self.shot = noise.sample(bench.physical, probs, rng)
-        self.bench, self.ctx, self.rounds, self.sched_ids = bench, ctx, rounds, list(sched_ids)
+        self.ctx, self.rounds, self.sched_ids = ctx, rounds, list(sched_ids)
         self.end = end  # final, truncated (a bad packet follows) or aborted (an abort follows)
         self.sent = rounds if sent is None else sent
 
