@@ -79,10 +79,9 @@ double lbvm_boxplus_exact(double a, double b)
 }
 
 /* SCHEDULE LOOKUP */
-static void ion_slot(int sched, int slot, int *ticks, int *transports)
+static void ion_slot(int sched, int slot, int *ticks, int *transports, int *parity_error)
 {
-  int parity_error = 0;
-  uint32_t directory = lbvm_table_read(TBL_SCHED_DIR, (unsigned)sched, 0, &parity_error);
+  uint32_t directory = lbvm_table_read(TBL_SCHED_DIR, (unsigned)sched, 0, parity_error);
   unsigned first = directory & 0xFFFFu;
   int count = (int)((directory >> 16) & 0x1FFu);
   uint32_t entry;
@@ -90,14 +89,13 @@ static void ion_slot(int sched, int slot, int *ticks, int *transports)
   *ticks = 0;
   *transports = 0;
   if (slot >= count) return;
-  entry = lbvm_table_read(TBL_SCHED, (first + (unsigned)slot) & 0xFFFFu, 0, &parity_error);
+  entry = lbvm_table_read(TBL_SCHED, (first + (unsigned)slot) & 0xFFFFu, 0, parity_error);
   *ticks = (int)(entry & 0xFFFFu);
   *transports = (int)((entry >> 16) & 0xFFu);
 }
 
-static int idle_llr(int ticks)
+static int idle_llr(int ticks, int *parity_error)
 {
-  int parity_error = 0;
   int shift = (int)(lbvm.pwl_shift & 0xFu);
   int step = ticks >> shift;
   uint32_t entry;
@@ -105,27 +103,26 @@ static int idle_llr(int ticks)
   int slope;
 
   if (step > 63) {
-    entry = lbvm_table_read(TBL_PWL, 63, 0, &parity_error);
+    entry = lbvm_table_read(TBL_PWL, 63, 0, parity_error);
     return lbvm_sat8(lbvm_llr8(entry) + lbvm_signed(entry >> 8, 8));
   }
-  entry = lbvm_table_read(TBL_PWL, (unsigned)step, 0, &parity_error);
+  entry = lbvm_table_read(TBL_PWL, (unsigned)step, 0, parity_error);
   llr = lbvm_llr8(entry);
   slope = lbvm_signed(entry >> 8, 8);
   return lbvm_sat8(llr + lbvm_floor_shift(slope * (ticks & ((1 << shift) - 1)), shift));
 }
 
-static double idle_llr_exact(int ticks)
+static double idle_llr_exact(int ticks, int *parity_error)
 {
-  int parity_error = 0;
   int shift = (int)(lbvm.pwl_shift & 0xFu);
   int step = ticks >> shift;
   uint32_t entry;
 
   if (step > 63) {
-    entry = lbvm_table_read(TBL_PWL, 63, 0, &parity_error);
+    entry = lbvm_table_read(TBL_PWL, 63, 0, parity_error);
     return (double)(lbvm_llr8(entry) + lbvm_signed(entry >> 8, 8));
   }
-  entry = lbvm_table_read(TBL_PWL, (unsigned)step, 0, &parity_error);
+  entry = lbvm_table_read(TBL_PWL, (unsigned)step, 0, parity_error);
   return lbvm_llr8(entry) +
          lbvm_signed(entry >> 8, 8) * (double)(ticks & ((1 << shift) - 1)) / (double)(1 << shift);
 }
@@ -151,11 +148,11 @@ int lbvm_prior_slot(int col_entry, int sched, int *parity_error)
     if (kind == 1) {
       llr = lbvm_llr8((uint32_t)arg);
     } else if (kind == 2) {
-      ion_slot(sched, arg, &ticks, &transports);
-      llr = idle_llr(ticks);
+      ion_slot(sched, arg, &ticks, &transports, parity_error);
+      llr = idle_llr(ticks, parity_error);
     } else {
       if (!lbvm.has_heat) continue;
-      ion_slot(sched, arg, &ticks, &transports);
+      ion_slot(sched, arg, &ticks, &transports, parity_error);
       llr = lbvm_llr8(lbvm_table_read(TBL_HEAT, (unsigned)transports, 0, parity_error));
     }
     prior = have ? lbvm_boxplus(prior, llr) : llr;
@@ -164,11 +161,10 @@ int lbvm_prior_slot(int col_entry, int sched, int *parity_error)
   return prior;
 }
 
-double lbvm_prior_slot_exact(int col_entry, int sched)
+double lbvm_prior_slot_exact(int col_entry, int sched, int *parity_error)
 {
-  int parity_error = 0;
-  uint32_t word0 = lbvm_table_read(TBL_MECH, (unsigned)col_entry, 0, &parity_error);
-  uint32_t word1 = lbvm_table_read(TBL_MECH, (unsigned)col_entry, 1, &parity_error);
+  uint32_t word0 = lbvm_table_read(TBL_MECH, (unsigned)col_entry, 0, parity_error);
+  uint32_t word1 = lbvm_table_read(TBL_MECH, (unsigned)col_entry, 1, parity_error);
   uint64_t bits = ((uint64_t)word1 << 32) | word0;
   int have = 0;
   double prior = 127.0;
@@ -185,12 +181,12 @@ double lbvm_prior_slot_exact(int col_entry, int sched)
     if (kind == 1) {
       llr = lbvm_llr8((uint32_t)arg);
     } else if (kind == 2) {
-      ion_slot(sched, arg, &ticks, &transports);
-      llr = idle_llr_exact(ticks);
+      ion_slot(sched, arg, &ticks, &transports, parity_error);
+      llr = idle_llr_exact(ticks, parity_error);
     } else {
       if (!lbvm.has_heat) continue;
-      ion_slot(sched, arg, &ticks, &transports);
-      llr = lbvm_llr8(lbvm_table_read(TBL_HEAT, (unsigned)transports, 0, &parity_error));
+      ion_slot(sched, arg, &ticks, &transports, parity_error);
+      llr = lbvm_llr8(lbvm_table_read(TBL_HEAT, (unsigned)transports, 0, parity_error));
     }
     prior = have ? lbvm_boxplus_exact(prior, llr) : llr;
     have = 1;

@@ -221,11 +221,11 @@ void lbvm_engine_fixed(struct lbvm_engine *engine, const struct lbvm_window *win
   struct fixed_state *state = (struct fixed_state *)calloc(1, sizeof(struct fixed_state));
   size_t slots = (size_t)graph->total_words * NUM_BANKS + 1;
   size_t keys = (size_t)NUM_CNPS * (size_t)lbvm.cs_words * 2 + 2;
-  int parity_error = 0;
   int round;
   int word;
   int bank;
 
+  engine->parity_error = 0;
   state->graph = graph;
   state->slots = graph->total_words * NUM_BANKS;
   state->alpha = legs->alpha;
@@ -246,7 +246,8 @@ void lbvm_engine_fixed(struct lbvm_engine *engine, const struct lbvm_window *win
     for (word = 0; word < graph->words[round]; word++)
       for (bank = 0; bank < NUM_BANKS; bank++)
         state->prior[(graph->base[round] + word) * NUM_BANKS + bank] =
-            lbvm_prior_slot(graph->col_base[round] + NUM_BANKS * word + bank, window->sched[round], &parity_error);
+            lbvm_prior_slot(graph->col_base[round] + NUM_BANKS * word + bank, window->sched[round],
+                            &engine->parity_error);
 
   engine->state = state;
   engine->load = fixed_load;
@@ -285,6 +286,7 @@ void lbvm_decode_window(struct lbvm_window *window, const struct lbvm_legs *legs
     lbvm_engine_double(&engine, window, legs);
   else
     lbvm_engine_fixed(&engine, window, legs);
+  if (engine.parity_error) dec->parity_error = 1;
   candidate = (uint8_t *)calloc(slots + 1, 1);
 
   for (leg = 0; leg < legs->count; leg++) {
@@ -341,7 +343,7 @@ void lbvm_decode_window(struct lbvm_window *window, const struct lbvm_legs *legs
         dec->weight = weight;
         have_best = 1;
       }
-      if (leg == 0 || solutions >= legs->solutions) break;
+      if (solutions >= legs->solutions) break;
     } else if (!have_best) {
       memcpy(dec->decision, candidate, slots);
     }

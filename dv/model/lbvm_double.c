@@ -205,6 +205,7 @@ void lbvm_engine_double(struct lbvm_engine *engine, const struct lbvm_window *wi
   int word;
   int bank;
 
+  engine->parity_error = 0;
   state->graph = graph;
   state->slots = graph->total_words * NUM_BANKS;
   state->alpha = legs->alpha / 16.0;
@@ -225,7 +226,8 @@ void lbvm_engine_double(struct lbvm_engine *engine, const struct lbvm_window *wi
     for (word = 0; word < graph->words[round]; word++)
       for (bank = 0; bank < NUM_BANKS; bank++)
         state->prior[(graph->base[round] + word) * NUM_BANKS + bank] =
-            lbvm_prior_slot_exact(graph->col_base[round] + NUM_BANKS * word + bank, window->sched[round]);
+            lbvm_prior_slot_exact(graph->col_base[round] + NUM_BANKS * word + bank, window->sched[round],
+                                  &engine->parity_error);
 
   engine->state = state;
   engine->load = double_load;

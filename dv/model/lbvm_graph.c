@@ -205,10 +205,11 @@ void lbvm_graph_build(struct lbvm_graph *graph, const struct lbvm_context *conte
     next_record[round] = 0;
   }
   graph->total_words = graph->base[window->rounds];
-  if (graph->total_words > lbvm.slot_words) {
-    graph->overflow = 1;
-    return;
-  }
+  if (graph->total_words > lbvm.slot_words) graph->overflow = 1;
+  for (round = 0; round < window->rounds; round++)
+    if (tmpl[round].rec_base + tmpl[round].rec_count > lbvm.num_records) graph->overflow = 1;
+  if (window->rounds * ((window->dets + 63) / 64) > MAX_DET_BEATS) graph->overflow = 1;
+  if (graph->overflow) return;
 
   build.slot_mark = (int *)calloc((size_t)graph->total_words * NUM_BANKS + 1, sizeof(int));
   for (phase = 0; phase < graph->phases && !graph->error; phase++) {
@@ -222,13 +223,18 @@ void lbvm_graph_build(struct lbvm_graph *graph, const struct lbvm_context *conte
 
         if (at >= tmpl[round].rec_count) continue;
         records[0] = lbvm_record(tmpl[round].rec_base + at);
-        if (!records[0]->group_last && at + 1 < tmpl[round].rec_count) {
+        if (records[0]->parity_error) graph->parity_error = 1;
+        if (!records[0]->group_last) {
+          if (at + 1 >= tmpl[round].rec_count) {
+            graph->error = 1;
+            break;
+          }
           records[1] = lbvm_record(tmpl[round].rec_base + at + 1);
+          if (records[1]->parity_error) graph->parity_error = 1;
           count = 2;
         }
         next_record[round] = at + count;
         issued = 1;
-        if (records[0]->parity_error || (count == 2 && records[1]->parity_error)) graph->parity_error = 1;
         if (group_has_error(&build, round, records, count)) {
           graph->error = 1;
           break;

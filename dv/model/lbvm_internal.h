@@ -29,6 +29,7 @@ extern "C" {
 #define RING_ROUNDS 64 /* rounds kept per context, indexed by round mod 64 */
 #define MAX_RESULT_BEATS 16400 /* header, flips and 2 x 32 rounds x 255 words */
 #define GRAPH_REC_WORDS 81
+#define MAX_DET_BEATS 64 /* detector beats of one window */
 
 /* TABLE IDS */
 enum {
@@ -165,7 +166,7 @@ struct lbvm_graph {
   int cs_base[MAX_ROUNDS + 1];
   int total_words;
   long row_count;
-  int overflow; /* blocks need more words than the build holds */
+  int overflow; /* flagged before decode: words, record pool or detector beats */
   int error;    /* a graph error stops issue after the listed groups */
   int parity_error;
   int num_groups;
@@ -356,7 +357,7 @@ void lbvm_benes_lanes(const uint8_t *control, uint8_t *lane_bank);
 
 /* PRIORS */
 int lbvm_prior_slot(int col_entry, int sched, int *parity_error);
-double lbvm_prior_slot_exact(int col_entry, int sched);
+double lbvm_prior_slot_exact(int col_entry, int sched, int *parity_error);
 
 /* GRAPH */
 int lbvm_position(int round, int rounds, int exp_first, int exp_last);
@@ -367,6 +368,7 @@ void lbvm_graph_free(struct lbvm_graph *graph);
 /* DECODE */
 struct lbvm_engine {
   void *state;
+  int parity_error; /* a word behind a merged prior failed parity */
   void (*load)(void *state);
   void (*restart)(void *state, const int *gamma);
   void (*use_gamma)(void *state, const int *gamma);

@@ -169,7 +169,8 @@ static void record_decode(int index, struct lbvm_record *record)
   record->group_last = (int)field(words, 2584, 1);
 }
 
-/* A record beyond the build's pool reads as all zero. */
+/* A record beyond the build's pool reads as all zero. The graph checks keep
+   a window from reaching one. */
 const struct lbvm_record *lbvm_record(int index)
 {
   if (index < 0 || index >= lbvm.num_records) index = lbvm.num_records;

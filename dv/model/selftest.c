@@ -689,6 +689,235 @@ static void test_registers(void)
   }
 }
 
+/* GRAPH ERRORS */
+static void set_group_last(int index, int group_last)
+{
+  uint32_t record[GRAPH_REC_WORDS];
+  int bank;
+
+  memset(record, 0, sizeof(record));
+  for (bank = index; bank < index + 2; bank++) set_bits(record, 11 * bank + 10, 1, 1);
+  set_bits(record, 2240 + 0, 9, (uint32_t)index);
+  set_bits(record, 2240 + 9, 9, (uint32_t)index);
+  set_bits(record, 2240 + 18, 1, 1);
+  set_bits(record, 2240 + 19, 1, 1);
+  set_bits(record, 2240 + 20, 1, 1);
+  set_bits(record, 2584, 1, (uint32_t)group_last);
+  table_entry(TBL_GRAPH, index, record, GRAPH_REC_WORDS);
+}
+
+static void set_template(int rec_base, int rec_count, int words)
+{
+  uint32_t entry[2];
+  entry[0] = (uint32_t)rec_base | ((uint32_t)rec_count << 10) | ((uint32_t)words << 20) | (2u << 28);
+  entry[1] = 2u << 8;
+  table_entry(TBL_TMPL_DIR, 0, entry, 2);
+}
+
+static int all_zero(const uint8_t *decision, int slots)
+{
+  int slot;
+  for (slot = 0; slot < slots; slot++)
+    if (decision[slot]) return 0;
+  return 1;
+}
+
+static void test_graph_errors(void)
+{
+  struct lbvm_window *window;
+  struct lbvm_legs legs;
+  struct lbvm_decode *dec;
+
+  /* the last record of the template has group_last clear */
+  lbvm_init(4, 24, 64, 128, 1, 1, 1);
+  load_tiny_graph(0);
+  set_group_last(1, 0);
+  enable_ctx(0, 1, 1, 2, 5);
+  send_round(0, 1, 1, 0, 0x3);
+  window = lbvm.ctx[0].head;
+  dec = &window->dec;
+  check_value(window->graph.num_groups, 1, "tail: the group before the open tail issues");
+  check(dec->decoded && dec->graph_error && !dec->converged, "tail: graph_error, not converged");
+  check(dec->iterations == 1 && dec->legs == 1, "tail: one iteration of one leg");
+  check(dec->decision[1] == 1 && dec->decision[0] == 0 && dec->decision[2] == 0,
+        "tail: decisions of row 0 as they stand");
+
+  /* a one-record template whose record opens a group issues nothing */
+  set_template(1, 1, 1);
+  send_round(0, 1, 1, 0, 0x3);
+  dec = &lbvm.ctx[0].tail->dec;
+  check(dec->graph_error && dec->iterations == 0 && dec->legs == 1, "tail: no group issued, no iteration counted");
+
+  /* records beyond the pool */
+  lbvm_init(4, 24, 64, 128, 1, 1, 1);
+  load_tiny_graph(0);
+  set_template(126, 2, 1);
+  enable_ctx(0, 1, 1, 2, 5);
+  send_round(0, 1, 1, 0, 0x3);
+  dec = &lbvm.ctx[0].head->dec;
+  check(!dec->graph_error && dec->decoded, "pool: records up to the last of the pool decode");
+  set_template(127, 2, 1);
+  send_round(0, 1, 1, 0, 0x3);
+  dec = &lbvm.ctx[0].tail->dec;
+  check(dec->graph_error && !dec->decoded && !dec->converged, "pool: record beyond the pool, not decoded");
+  check(dec->iterations == 0 && dec->legs == 0, "pool: zero iterations and legs");
+  check(all_zero(dec->decision, NUM_BANKS), "pool: all-zero decisions");
+
+  /* blocks beyond the build's words */
+  set_template(0, 2, 25);
+  send_round(0, 1, 1, 0, 0x3);
+  dec = &lbvm.ctx[0].tail->dec;
+  check(dec->graph_error && !dec->decoded && dec->iterations == 0 && dec->legs == 0, "words: 25 of 24, not decoded");
+  check(all_zero(dec->decision, 25 * NUM_BANKS), "words: all-zero decisions");
+
+  /* more than 64 detector beats */
+  set_template(0, 2, 1);
+  window = (struct lbvm_window *)calloc(1, sizeof(struct lbvm_window));
+  lbvm.ctx[1].cfg0 = (8u << 8) | (8u << 16) | (2u << 24);
+  lbvm.ctx[1].cfg1 = 512u | (5u << 16);
+  window->rounds = 8;
+  window->commit = 8;
+  window->dets = 512;
+  window->exp_first = 1;
+  window->exp_last = 1;
+  lbvm_graph_build(&window->graph, &lbvm.ctx[1], window);
+  check(!window->graph.overflow && window->graph.num_groups == 16, "beats: 64 detector beats decode");
+  lbvm_graph_free(&window->graph);
+  window->rounds = 9;
+  window->commit = 9;
+  window->dets = 449;
+  lbvm_graph_build(&window->graph, &lbvm.ctx[1], window);
+  lbvm_legs_sample(&legs, &lbvm.ctx[1]);
+  lbvm_decode_window(window, &legs);
+  check(window->graph.overflow && window->dec.graph_error && !window->dec.decoded, "beats: 72 detector beats refused");
+  check(window->dec.iterations == 0 && window->dec.legs == 0, "beats: zero iterations and legs");
+  lbvm_window_free(window);
+}
+
+/* RELAY LEGS */
+static void test_relay_solutions(void)
+{
+  uint32_t words[33];
+  struct lbvm_decode *dec;
+  int word;
+
+  lbvm_init(4, 24, 64, 128, 1, 1, 1);
+  load_tiny_graph(0);
+  for (word = 0; word < 32; word++) words[word] = 0;
+  words[32] = 5;
+  table_entry(TBL_LEG, 1, words, 33);
+  enable_ctx(0, 1, 1, 2, 5);
+
+  lbvm_reg_write(REG_RELAY, 0x111);
+  send_round(0, 1, 1, 0, 0x3);
+  dec = &lbvm.ctx[0].tail->dec;
+  check(dec->converged && dec->legs == 1 && dec->iterations == 2, "relay: one solution wanted, leg 0 ends it");
+
+  lbvm_reg_write(REG_RELAY, 0x121);
+  send_round(0, 1, 1, 0, 0x3);
+  dec = &lbvm.ctx[0].tail->dec;
+  check(dec->converged && dec->legs == 2 && dec->iterations == 4, "relay: two solutions wanted, leg 1 runs");
+  check(dec->decision[1] == 1 && dec->decision[0] == 0, "relay: committed solution");
+
+  lbvm_reg_write(REG_RELAY, 0x021);
+  send_round(0, 1, 1, 0, 0x3);
+  dec = &lbvm.ctx[0].tail->dec;
+  check(dec->converged && dec->legs == 1 && dec->iterations == 2, "relay: disabled relay runs leg 0 only");
+}
+
+/* PARITY OF THE SCHEDULE PATH */
+static void corrupt(int table_id, int entry)
+{
+  lbvm.table[table_id].data[(size_t)entry * (size_t)lbvm.table[table_id].words] ^= 0x80000000u;
+}
+
+static int prior_parity(int col_entry, int *prior)
+{
+  int parity_error = 0;
+  *prior = lbvm_prior_slot(col_entry, 0, &parity_error);
+  return parity_error;
+}
+
+static void test_schedule_parity(void)
+{
+  uint32_t words[2];
+  int prior;
+
+  lbvm_init(4, 24, 64, 128, 1, 1, 1);
+  load_tiny_graph(0);
+  words[1] = 0;
+  words[0] = 0u | (1u << 16);
+  table_entry(TBL_SCHED_DIR, 0, words, 1);
+  words[0] = 0u | (2u << 16);
+  table_entry(TBL_SCHED, 0, words, 1);
+  words[0] = 30;
+  table_entry(TBL_PWL, 0, words, 1);
+  words[0] = 40;
+  table_entry(TBL_HEAT, 2, words, 1);
+
+  /* Mechanism entries 210 to 213 lie outside the one-word block of the
+     window decoded below, so they reach only the direct prior checks. */
+  words[0] = (2u << 8) | 0u;
+  table_entry(TBL_MECH, 210, words, 2);
+  words[0] = (1u << 8) | 20u;
+  table_entry(TBL_MECH, 211, words, 2);
+  words[0] = (3u << 8) | 0u;
+  table_entry(TBL_MECH, 212, words, 2);
+  words[0] = (2u << 8) | 1u;
+  table_entry(TBL_MECH, 213, words, 2);
+
+  check(!prior_parity(210, &prior) && prior == 30, "parity: idle prior from the PWL table");
+  check(!prior_parity(212, &prior) && prior == 40, "parity: transport prior from the heating table");
+
+  corrupt(TBL_SCHED_DIR, 0);
+  check(prior_parity(210, &prior) && prior == 30, "parity: directory entry behind an idle prior");
+  check(prior_parity(213, &prior), "parity: directory entry read for a slot beyond the count");
+  check(!prior_parity(211, &prior), "parity: static prior uses no directory entry");
+  corrupt(TBL_SCHED_DIR, 0);
+
+  corrupt(TBL_SCHED, 0);
+  check(prior_parity(210, &prior), "parity: schedule entry below the count");
+  check(prior_parity(212, &prior), "parity: schedule entry behind a transport prior");
+  check(!prior_parity(213, &prior), "parity: slot at the count reads no schedule entry");
+  corrupt(TBL_SCHED, 0);
+
+  corrupt(TBL_PWL, 0);
+  check(prior_parity(210, &prior) && prior == 30, "parity: PWL entry used");
+  check(!prior_parity(212, &prior), "parity: PWL entry unused by a transport prior");
+  corrupt(TBL_PWL, 0);
+
+  corrupt(TBL_HEAT, 2);
+  check(prior_parity(212, &prior), "parity: heating entry used");
+  check(!prior_parity(210, &prior), "parity: heating entry unused by an idle prior");
+  lbvm.has_heat = 0;
+  check(!prior_parity(212, &prior) && prior == 127, "parity: no heating term, transport skipped");
+  lbvm.has_heat = 1;
+  corrupt(TBL_HEAT, 2);
+  corrupt(TBL_HEAT, 3);
+  check(!prior_parity(212, &prior), "parity: bad heating entry that no prior uses");
+  corrupt(TBL_HEAT, 3);
+
+  /* the window that merged the bad word reports it */
+  words[0] = (1u << 8) | 20u;
+  words[0] |= ((2u << 8) | 0u) << 10;
+  table_entry(TBL_MECH, 0, words, 2);
+  enable_ctx(0, 1, 1, 2, 5);
+  send_round(0, 1, 1, 0, 0x3);
+  check(!lbvm.ctx[0].tail->dec.parity_error, "parity: clean window");
+  corrupt(TBL_PWL, 0);
+  send_round(0, 1, 1, 0, 0x3);
+  check(lbvm.ctx[0].tail->dec.parity_error, "parity: window flagged by its PWL entry");
+  corrupt(TBL_PWL, 0);
+  corrupt(TBL_SCHED, 0);
+  send_round(0, 1, 1, 0, 0x3);
+  check(lbvm.ctx[0].tail->dec.parity_error, "parity: window flagged by its schedule entry");
+  corrupt(TBL_SCHED, 0);
+  corrupt(TBL_HEAT, 2);
+  send_round(0, 1, 1, 0, 0x3);
+  check(!lbvm.ctx[0].tail->dec.parity_error, "parity: window without a transport prior ignores the heating table");
+  corrupt(TBL_HEAT, 2);
+}
+
 int main(void)
 {
   test_numbers();
@@ -701,6 +930,9 @@ int main(void)
   test_bad_packets();
   test_abort();
   test_registers();
+  test_graph_errors();
+  test_relay_solutions();
+  test_schedule_parity();
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
