@@ -437,54 +437,68 @@ module lbv_prior_gen_sched
 
   // SLOT SCRATCH
   // Two halves of 256 slots held in flops, so that all 64 mechanism reads of a cycle are served.
-  slot_llr_t [1:0][IonSlots-1:0] idle_scratch;
-  slot_llr_t [1:0][IonSlots-1:0] heat_scratch;
+  // Every mechanism of a group reads the same half, so the half is selected once for all of them.
+  logic      [Chunks-1:0] chunk_write;
+  slot_llr_t              idle_low_q  [IonSlots];  // half 0
+  slot_llr_t              idle_high_q [IonSlots];  // half 1
+  slot_llr_t              idle_view   [IonSlots];
+  slot_llr_t              heat_view   [IonSlots];
 
-  for (genvar h = 0; h < 2; h++) begin : g_half
-    slot_llr_t [IonSlots-1:0] idle_q;
-    logic      [  Chunks-1:0] chunk_write;
+  for (genvar c = 0; c < Chunks; c++) begin : g_write
+    assign chunk_write[c] = stage_valid_q[Stages] && (stage_chunk_q[Stages] == ChunkW'(c));
+  end : g_write
 
-    for (genvar c = 0; c < Chunks; c++) begin : g_write
-      assign chunk_write[c] = stage_valid_q[Stages] && (half_q == 1'(h)) &&
-          (stage_chunk_q[Stages] == ChunkW'(c));
-    end : g_write
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < Chunks; c++) begin
+      for (int i = 0; i < FillLanes; i++) begin
+        if (chunk_write[c] && !half_q) begin
+          idle_low_q[c*FillLanes+i] <= idle_fill[i];
+        end
+        if (chunk_write[c] && half_q) begin
+          idle_high_q[c*FillLanes+i] <= idle_fill[i];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < IonSlots; s++) begin
+      idle_view[s] = rd_half ? idle_high_q[s] : idle_low_q[s];
+    end
+  end
+
+  if (HasHeat) begin : g_heat_scratch
+    slot_llr_t heat_low_q [IonSlots];
+    slot_llr_t heat_high_q[IonSlots];
 
     always_ff @(posedge clk) begin
       for (int c = 0; c < Chunks; c++) begin
-        if (chunk_write[c]) begin
-          idle_q[c*FillLanes+:FillLanes] <= idle_fill;
+        for (int i = 0; i < FillLanes; i++) begin
+          if (chunk_write[c] && !half_q) begin
+            heat_low_q[c*FillLanes+i] <= heat_fill[i];
+          end
+          if (chunk_write[c] && half_q) begin
+            heat_high_q[c*FillLanes+i] <= heat_fill[i];
+          end
         end
       end
     end
 
-    assign idle_scratch[h] = idle_q;
-
-    if (HasHeat) begin : g_heat_scratch
-      slot_llr_t [IonSlots-1:0] heat_q;
-
-      always_ff @(posedge clk) begin
-        for (int c = 0; c < Chunks; c++) begin
-          if (chunk_write[c]) begin
-            heat_q[c*FillLanes+:FillLanes] <= heat_fill;
-          end
-        end
+    always_comb begin
+      for (int s = 0; s < IonSlots; s++) begin
+        heat_view[s] = rd_half ? heat_high_q[s] : heat_low_q[s];
       end
-
-      assign heat_scratch[h] = heat_q;
-    end : g_heat_scratch
-    else begin : g_no_heat_scratch
-      assign heat_scratch[h] = '0;
-    end : g_no_heat_scratch
-  end : g_half
+    end
+  end : g_heat_scratch
+  else begin : g_no_heat_scratch
+    always_comb begin
+      for (int s = 0; s < IonSlots; s++) begin
+        heat_view[s] = '0;
+      end
+    end
+  end : g_no_heat_scratch
 
   // SLOT READS
-  // Every mechanism of a group reads the same half, so the half is selected once for all of them.
-  slot_llr_t [IonSlots-1:0] idle_view;
-  slot_llr_t [IonSlots-1:0] heat_view;
-
-  assign idle_view = idle_scratch[rd_half];
-  assign heat_view = heat_scratch[rd_half];
-
   for (genvar l = 0; l < PriorLanes; l++) begin : g_read_lane
     for (genvar m = 0; m < MechPerCol; m++) begin : g_read_mech
       slot_llr_t idle;

@@ -543,6 +543,30 @@ module tb_prior_gen;
     end
   endtask
 
+  // One process runs every job and reads its half back, so that the job tasks are elaborated
+  // once rather than at every call.
+  job_t request_job;
+  bit   request_half;
+  bit   request_overlap;
+  bit   request_valid = 0;
+
+  initial begin
+    forever begin
+      wait (request_valid);
+      run_job(request_job, request_half, request_overlap);
+      check_half(request_half);
+      request_valid = 0;
+    end
+  end
+
+  task automatic job_and_check(input job_t job, input bit half, input bit overlap_read);
+    request_job = job;
+    request_half = half;
+    request_overlap = overlap_read;
+    request_valid = 1;
+    wait (!request_valid);
+  endtask
+
   // BOX-PLUS CELL, EVERY PAIR OF OPERANDS
   logic bp_a_sign = 0, bp_b_sign = 0, bp_sign;
   mag_t bp_a_mag = 0, bp_b_mag = 0, bp_mag;
@@ -752,8 +776,7 @@ module tb_prior_gen;
       job_t job;
       pwl_shift = 4'(shifts[k%shifts.size()]);
       job = (k % 2 == 0) ? random_job(max_rounds) : run_length_job(max_rounds);
-      run_job(job, 1'(k % 2), k > 0);
-      check_half(1'(k % 2));
+      job_and_check(job, 1'(k % 2), k > 0);
     end
   endtask
 
@@ -793,8 +816,7 @@ module tb_prior_gen;
             cfg[c].pos_map[4*p+:4] = (((p >= 9) ? 1 : 0) ^ (shift % 2)) ? 4'd12 : 4'd0;
           end
         end
-        run_job(job, 1'(shift % 2), 1);
-        check_half(1'(shift % 2));
+        job_and_check(job, 1'(shift % 2), 1);
       end
     end
     // Slopes of -1 only, where the floor differs from truncation toward zero.
@@ -821,25 +843,71 @@ module tb_prior_gen;
     job = random_job(6);
     for (int r = 0; r < MaxRounds; r++) job.sched[r] = 8'd5;
     pwl_shift = 4'd3;
-    run_job(job, 0, 1);
-    check_half(0);
+    job_and_check(job, 0, 1);
     for (int e = 0; e < 33; e++)
       write_sched((dir_first[5] + e) % SchedEntries, random_ticks(), $urandom_range(0, 255), 0);
     for (int k = 0; k < PwlEntries; k++) write_pwl(k, random_arg(), random_slope(), 0);
     for (int k = 0; k < HeatEntries; k++) write_heat(k, random_arg(), 0);
-    run_job(job, 1, 1);
-    check_half(1);
+    job_and_check(job, 1, 1);
     pwl_shift = 4'd0;
-    run_job(job, 0, 1);
-    check_half(0);
+    job_and_check(job, 0, 1);
     write_dir(5, $urandom_range(0, SchedEntries - 1), 256, 0);
-    run_job(job, 1, 1);
-    check_half(1);
+    job_and_check(job, 1, 1);
   endtask
 
+  // Three windows, the first on one schedule in every round.
+  task automatic parity_jobs(input int sched);
+    for (int k = 0; k < 3; k++) begin
+      job_t job;
+      pwl_shift = 4'($urandom_range(0, 15));
+      job = (k == 1) ? run_length_job(12) : random_job(12);
+      if (k == 0) begin
+        for (int r = 0; r < MaxRounds; r++) job.sched[r] = 8'(sched);
+      end
+      job_and_check(job, 1'(k % 2), 1);
+    end
+  endtask
+
+  // One bad word in one table at a time, read through idle-only and then transport-only lists,
+  // then bad words in every table at once with random lists and a few bad mechanism entries.
+  // Schedule 1 has no slots, so its every slot reads PWL entry 0 or 63 and heating entry 0.
   task automatic test_schedule_parity();
-    for (int k = 0; k < 4; k++) begin
-      // A few bad words in each schedule table, rewritten clean afterwards.
+    random_pos_maps(9);
+    for (int lists = 2; lists <= 3; lists++) begin
+      single_kind_entries(lists);
+      for (int table_case = 0; table_case < 4; table_case++) begin
+        int id;
+        int entry;
+        int pwl_entry;
+        case (table_case)
+          0: begin
+            id = $urandom_range(0, NumSchedules - 1);
+            write_dir(id, dir_first[id], dir_count[id], 1);
+            parity_jobs(id);
+            write_dir(id, dir_first[id], dir_count[id], 0);
+          end
+          1: begin
+            id = 0;
+            entry = (dir_first[id] + $urandom_range(0, dir_count[id] - 1)) % SchedEntries;
+            write_sched(entry, sched_ticks[entry], sched_transports[entry], 1);
+            parity_jobs(id);
+            write_sched(entry, sched_ticks[entry], sched_transports[entry], 0);
+          end
+          2: begin
+            pwl_entry = (lists == 2) ? 0 : 63;
+            write_pwl(pwl_entry, pwl_llr[pwl_entry], pwl_slope[pwl_entry], 1);
+            parity_jobs(1);
+            write_pwl(pwl_entry, pwl_llr[pwl_entry], pwl_slope[pwl_entry], 0);
+          end
+          default: begin
+            write_heat(0, heat_llr[0], 1);
+            parity_jobs(1);
+            write_heat(0, heat_llr[0], 0);
+          end
+        endcase
+      end
+    end
+    for (int k = 0; k < 3; k++) begin
       int bad_dir;
       int bad_pwl;
       int bad_heat;
@@ -848,9 +916,9 @@ module tb_prior_gen;
       bad_pwl  = $urandom_range(0, PwlEntries - 1);
       bad_heat = $urandom_range(0, HeatEntries - 1);
       for (int i = 0; i < 6; i++) bad_sched.push_back($urandom_range(0, SchedEntries - 1));
-      if (k != 1) write_dir(bad_dir, dir_first[bad_dir], dir_count[bad_dir], 1);
-      if (k != 2) write_pwl(bad_pwl, pwl_llr[bad_pwl], pwl_slope[bad_pwl], 1);
-      if (k != 3) write_heat(bad_heat, heat_llr[bad_heat], 1);
+      write_dir(bad_dir, dir_first[bad_dir], dir_count[bad_dir], 1);
+      write_pwl(bad_pwl, pwl_llr[bad_pwl], pwl_slope[bad_pwl], 1);
+      write_heat(bad_heat, heat_llr[bad_heat], 1);
       foreach (bad_sched[i]) begin
         write_sched(bad_sched[i], sched_ticks[bad_sched[i]], sched_transports[bad_sched[i]], 1);
       end
@@ -889,8 +957,7 @@ module tb_prior_gen;
       job_t job;
       job = random_job(8);
       if (k < 4) job.ctx = 3'(k);
-      run_job(job, 1'(k % 2), k > 0);
-      check_half(1'(k % 2));
+      job_and_check(job, 1'(k % 2), k > 0);
     end
 
     // Rounds whose templates have no words, and a window that needs more words than the build holds.
@@ -902,15 +969,13 @@ module tb_prior_gen;
       job.ctx = 1;
       job.rounds = 6;
       job.flags = '0;
-      run_job(job, 0, 0);
-      check_half(0);
+      job_and_check(job, 0, 0);
       for (int c = 0; c < NumCtx; c++) begin
         for (int p = 0; p < NumPositions; p++) cfg[c].pos_map[4*p+:4] = 4'(2 + (p % 2));
       end
       job.ctx = 2;
       job.rounds = 32;
-      run_job(job, 1, 1);
-      check_half(1);
+      job_and_check(job, 1, 1);
     end
 
     // Random lists rewritten over the same entries, with bad parity on a few.
@@ -920,8 +985,7 @@ module tb_prior_gen;
       for (int j = 0; j < 4; j++) begin
         job_t job;
         job = random_job(12);
-        run_job(job, 1'(j % 2), 1);
-        check_half(1'(j % 2));
+        job_and_check(job, 1'(j % 2), 1);
       end
     end
     foreach (entry_bad[e]) entry_bad[e] = 0;
@@ -941,8 +1005,7 @@ module tb_prior_gen;
       job_t job;
       job = (k < 4) ? random_job(1) : run_length_job(1);
       job.rounds = 6'(SlotWords);
-      run_job(job, 1'(k % 2), 1);
-      check_half(1'(k % 2));
+      job_and_check(job, 1'(k % 2), 1);
     end
     set_templates();
 
@@ -980,8 +1043,7 @@ module tb_prior_gen;
     begin
       job_t job;
       job = run_length_job(8);
-      run_job(job, 0, 0);
-      check_half(0);
+      job_and_check(job, 0, 0);
     end
 
     $display("%0d checks, %0d cycles", checks, cycle);
