@@ -141,22 +141,12 @@ module lbv_graph_store_load
   assign load_issue_det = det_q;
 
   // LAYOUT WALK
-  // One round per cycle: its template from the position map, then the running sums of block
-  // words, check-state words, rows and detector beats.
+  // One round per cycle in two stages: the round's template from the position map, then the
+  // running sums of block words, check-state words, rows and detector beats.
   logic [RoundCntW-1:0] walk_round_q;
-  logic [WordSumW-1:0] word_sum_q;
-  logic [CsSumW-1:0] cs_sum_q;
-  logic [RowSumW-1:0] row_sum_q;
-  logic [BeatW-1:0] beat_sum_q;
-  logic record_over_q;
   logic [NumPositions*TmplW-1:0] pos_map;
   logic [4:0] walk_position;
   logic [TmplW-1:0] walk_index;
-  logic [WordW-1:0] walk_words;
-  logic [CsSlotW-1:0] walk_cs_words;
-  logic [RowW-1:0] walk_rows;
-  logic [RecW-1:0] walk_rec_base;
-  logic [RecW:0] walk_rec_end;
 
   assign walk_done = (walk_round_q == rounds_q) || (walk_round_q == RoundCntW'(MaxRounds));
   assign pos_map = (int'(ctx_q) < NumCtx) ? regs_gs_cfg[ctx_q].pos_map : '0;
@@ -164,34 +154,68 @@ module lbv_graph_store_load
       walk_round_q[RoundIdxW-1:0], rounds_q, exp_first_q, exp_last_q
   );
   assign walk_index = pos_template(pos_map, walk_position);
-  assign walk_words = regs_gs_tmpl[walk_index].words;
-  assign walk_cs_words = regs_gs_tmpl[walk_index].cs_words;
-  assign walk_rows = regs_gs_tmpl[walk_index].rows;
-  assign walk_rec_base = regs_gs_tmpl[walk_index].rec_base;
-  assign walk_rec_end = {1'b0, walk_rec_base} + {1'b0, regs_gs_tmpl[walk_index].rec_count};
+
+  // Template stage
+  logic tmpl_valid_q;
+  logic [RoundIdxW-1:0] tmpl_round_q;
+  logic [TmplW-1:0] tmpl_index_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      walk_round_q  <= '0;
+      walk_round_q <= '0;
+      tmpl_valid_q <= 1'b0;
+      tmpl_round_q <= '0;
+      tmpl_index_q <= '0;
+    end else if (accept) begin
+      walk_round_q <= '0;
+      tmpl_valid_q <= 1'b0;
+    end else begin
+      tmpl_valid_q <= busy_q && !walk_done;
+      if (busy_q && !walk_done) begin
+        walk_round_q <= walk_round_q + 1'b1;
+        tmpl_round_q <= walk_round_q[RoundIdxW-1:0];
+        tmpl_index_q <= walk_index;
+      end
+    end
+  end
+
+  // Sum stage
+  logic [WordSumW-1:0] word_sum_q;
+  logic [CsSumW-1:0] cs_sum_q;
+  logic [RowSumW-1:0] row_sum_q;
+  logic [BeatW-1:0] beat_sum_q;
+  logic record_over_q;
+  logic [WordW-1:0] tmpl_words;
+  logic [CsSlotW-1:0] tmpl_cs_words;
+  logic [RowW-1:0] tmpl_rows;
+  logic [RecW-1:0] tmpl_rec_base;
+  logic [RecW:0] tmpl_rec_end;
+
+  assign tmpl_words = regs_gs_tmpl[tmpl_index_q].words;
+  assign tmpl_cs_words = regs_gs_tmpl[tmpl_index_q].cs_words;
+  assign tmpl_rows = regs_gs_tmpl[tmpl_index_q].rows;
+  assign tmpl_rec_base = regs_gs_tmpl[tmpl_index_q].rec_base;
+  assign tmpl_rec_end = {1'b0, tmpl_rec_base} + {1'b0, regs_gs_tmpl[tmpl_index_q].rec_count};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       word_sum_q    <= '0;
       cs_sum_q      <= '0;
       row_sum_q     <= '0;
       beat_sum_q    <= '0;
       record_over_q <= 1'b0;
     end else if (accept) begin
-      walk_round_q  <= '0;
       word_sum_q    <= '0;
       cs_sum_q      <= '0;
       row_sum_q     <= '0;
       beat_sum_q    <= '0;
       record_over_q <= 1'b0;
-    end else if (busy_q && !walk_done) begin
-      walk_round_q  <= walk_round_q + 1'b1;
-      word_sum_q    <= word_sum_q + WordSumW'(walk_words);
-      cs_sum_q      <= cs_sum_q + CsSumW'(walk_cs_words);
-      row_sum_q     <= row_sum_q + RowSumW'(walk_rows);
+    end else if (tmpl_valid_q) begin
+      word_sum_q    <= word_sum_q + WordSumW'(tmpl_words);
+      cs_sum_q      <= cs_sum_q + CsSumW'(tmpl_cs_words);
+      row_sum_q     <= row_sum_q + RowSumW'(tmpl_rows);
       beat_sum_q    <= beat_sum_q + BeatW'(bpr_q);
-      record_over_q <= record_over_q || (int'(walk_rec_end) > NumRecords);
+      record_over_q <= record_over_q || (int'(tmpl_rec_end) > NumRecords);
     end
   end
 
@@ -206,13 +230,13 @@ module lbv_graph_store_load
   always_ff @(posedge clk) begin
     for (int b = 0; b < 2; b++) begin
       for (int j = 0; j < MaxRounds; j++) begin
-        if (busy_q && !walk_done && (buf_q == 1'(b)) && (walk_round_q == RoundCntW'(j))) begin
+        if (tmpl_valid_q && (buf_q == 1'(b)) && (tmpl_round_q == RoundIdxW'(j))) begin
           base_q[b][j]     <= word_sum_q[WordW-1:0];
-          words_q[b][j]    <= walk_words;
+          words_q[b][j]    <= tmpl_words;
           cs_base_q[b][j]  <= cs_sum_q[CsSlotW-1:0];
           det_beat_q[b][j] <= beat_sum_q;
-          rec_base_q[b][j] <= walk_rec_base;
-          rec_end_q[b][j]  <= walk_rec_end[RecW-1:0];
+          rec_base_q[b][j] <= tmpl_rec_base;
+          rec_end_q[b][j]  <= tmpl_rec_end[RecW-1:0];
         end
       end
     end
@@ -228,7 +252,7 @@ module lbv_graph_store_load
   // TOTALS AND LAYOUT ERROR
   logic layout_error;
 
-  assign finish = busy_q && walk_done && (received_q == beats_q);
+  assign finish = busy_q && walk_done && !tmpl_valid_q && (received_q == beats_q);
   assign layout_error = (word_sum_q > WordSumW'(SlotWords)) || (cs_sum_q > CsSumW'(CsWords))
                         || (row_sum_q > RowSumW'(RowMax)) || record_over_q || beats_over_q
                         || (rounds_q == '0) || (rounds_q > RoundCntW'(MaxRounds));

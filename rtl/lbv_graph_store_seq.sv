@@ -41,6 +41,7 @@ module lbv_graph_store_seq
   logic second_q;
   logic [MaxRounds-1:0] active_q;
   logic [MaxRounds-1:0][RecW-1:0] cursor_q;
+  logic [MaxRounds-1:0] last_q;  // the cursor names the round's last record
   logic [1:0] phases;
 
   // P of 0 or 1 runs every round in one phase
@@ -82,14 +83,12 @@ module lbv_graph_store_seq
 
   // CURRENT RECORD
   logic [RecW-1:0] record;
-  logic [RecW-1:0] record_next;
   logic round_ends;
   logic group_end;
   logic emit;
 
   assign record = cursor_q[round_q];
-  assign record_next = record + 1'b1;
-  assign round_ends = (record_next == leg_rec_end[round_q]);
+  assign round_ends = last_q[round_q];
   assign seq_pool_gl_addr = record;
   assign group_end = second_q || pool_seq_gl || round_ends;
   assign emit = (state_q == SeqRun) && fetch_ready;
@@ -200,14 +199,17 @@ module lbv_graph_store_seq
   end
 
   // ROUND CURSORS
-  // A round's cursor returns to its first record when its phase starts; only the rounds of
-  // the running phase move.
+  // A round's cursor returns to its first record when its last record is fetched, so it is
+  // ready for the round's next phase. Each cursor also keeps whether it names the round's last
+  // record, to keep the end compare off the path from round_q.
   always_ff @(posedge clk) begin
     for (int j = 0; j < MaxRounds; j++) begin
-      if ((state_q == SeqPhase) || (phase_ends && next_rounds[j])) begin
+      if ((state_q == SeqPhase) || (emit && (round_q == RoundIdxW'(j)) && last_q[j])) begin
         cursor_q[j] <= leg_rec_base[j];
+        last_q[j]   <= (leg_rec_base[j] + 1'b1 == leg_rec_end[j]);
       end else if (emit && (round_q == RoundIdxW'(j))) begin
-        cursor_q[j] <= record_next;
+        cursor_q[j] <= cursor_q[j] + 1'b1;
+        last_q[j]   <= (cursor_q[j] + RecW'(2) == leg_rec_end[j]);
       end
     end
   end
