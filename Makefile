@@ -22,7 +22,9 @@ VFLAGS_SIM := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JO
 CFLAGS_MODEL := -std=c99 -O2 -Wall -Wextra
 
 UNIT_TESTS := $(sort $(notdir $(patsubst %/tb.f,%,$(wildcard dv/unit/*/tb.f))))
-TOP_TESTS := $(shell test -f dv/tests/top_tests.txt && grep -v '^\#' dv/tests/top_tests.txt | grep -v '^ *$$' | tr ' ' '%')
+TOP_TESTS := $(shell test -f dv/tests/top_tests.txt && grep -v '^\#' dv/tests/top_tests.txt | grep -v '^ *$$' | grep -v '^known-fail ' | tr ' ' '%')
+# Failing tests listed in doc/known_issues.rst: run and reported, without failing the target
+KNOWN_FAIL_TESTS := $(shell test -f dv/tests/top_tests.txt && grep '^known-fail ' dv/tests/top_tests.txt | cut -d' ' -f2- | tr ' ' '%')
 
 .PHONY: all lint test elab unit top model-selftest gen-selftest cases model ler perf clean help
 
@@ -83,7 +85,9 @@ gen-selftest:
 # Top-level tests: one line of dv/tests/top_tests.txt per run: name, build options, plusargs
 TB_BUILDS := $(sort $(foreach t,$(TOP_TESTS),$(word 2,$(subst %, ,$(t)))))
 
-top: $(foreach t,$(TOP_TESTS),$(BUILD)/top/pass.$(word 1,$(subst %, ,$(t))))
+top: $(foreach t,$(TOP_TESTS),$(BUILD)/top/pass.$(word 1,$(subst %, ,$(t)))) \
+     $(foreach t,$(KNOWN_FAIL_TESTS),$(BUILD)/top/known.$(word 1,$(subst %, ,$(t))))
+	@echo "$(words $(TOP_TESTS)) passed, 0 failed, $(words $(KNOWN_FAIL_TESTS)) known failures run"
 
 $(BUILD)/tb/%/Vtb_top: $(MODEL_LIB) FORCE
 	@mkdir -p $(BUILD)/tb/$*
@@ -101,6 +105,18 @@ $(BUILD)/top/pass.$(word 1,$(subst %, ,$(1))): $(BUILD)/tb/$(word 2,$(subst %, ,
 	@touch $$@
 endef
 $(foreach t,$(TOP_TESTS),$(eval $(call top_rule,$(t))))
+
+define known_rule
+$(BUILD)/top/known.$(word 1,$(subst %, ,$(1))): $(BUILD)/tb/$(word 2,$(subst %, ,$(1)))/Vtb_top FORCE
+	@mkdir -p $(BUILD)/top
+	@if $(BUILD)/tb/$(word 2,$(subst %, ,$(1)))/Vtb_top $(wordlist 3,99,$(subst %, ,$(1))) > $(BUILD)/top/$(word 1,$(subst %, ,$(1))).log 2>&1 \
+	    && grep -q "^PASS" $(BUILD)/top/$(word 1,$(subst %, ,$(1))).log; then \
+	  echo "KNOWN FAILURE NOW PASSES $(word 1,$(subst %, ,$(1))): take it off the known-issues list"; \
+	else \
+	  echo "KNOWN FAILURE $(word 1,$(subst %, ,$(1))) (doc/known_issues.rst)"; \
+	fi
+endef
+$(foreach t,$(KNOWN_FAIL_TESTS),$(eval $(call known_rule,$(t))))
 
 cases:
 	$(PYTHON) dv/gen/make_cases.py

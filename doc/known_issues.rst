@@ -7,12 +7,63 @@ feature not yet built, with its reason.
 Features not yet built
 ----------------------
 
-- Relay controller (legs 1 to 4, weights, solution selection): not built yet; every window runs leg 0.
-- Schedule-driven priors (schedule table and directory, PWL and heating tables, shadow banks): not built yet; idle and transport mechanisms are skipped.
-- Deadline ordering, structural-update state: not built yet; the scheduler takes the oldest job.
-- DMA and descriptor queue: not built yet; ``m_axi`` is tied off and tables are written through the indirect window only.
-- Correction-vector output: not built yet.
-- Mapping of the RAM wrappers to the ASAP7 macros: not built yet; every wrapper is the behavioural array.
-- Coverage, formal, mutant, synthesis and layout targets: not run yet.
-- Table banks, swaps and the structural-update grant (interface specification, Table banks): specified, not built yet; a table write during traffic is accepted unchecked.
-- ``IDLE_CARRY`` counts nothing: the ingest does not yet tell the scheduler that a context's next window waits for its carry.
+- Relay controller (legs 1 to 4, restart sweep, solution weight, best and
+  candidate buffers): not built. Every window runs leg 0, so ``RELAY.enable``
+  has no effect yet.
+- Table banks, swaps and the structural-update grant (interface
+  specification, Table banks): specified, not built. Every table has one bank,
+  and a table write during traffic is accepted unchecked.
+- Deadline ordering in the scheduler: not built. The scheduler takes the
+  oldest job among free contexts.
+- DMA and descriptor queue: not built. ``m_axi`` is tied off (``arvalid`` low,
+  ``rready`` high) and tables are written through the indirect window only.
+- Mapping of the RAM wrappers to the ASAP7 macros: not built. Every wrapper is
+  the behavioural array, so synthesis builds flops for small arrays and cuts
+  large ones.
+
+Failing tests
+-------------
+
+These run in ``make test`` and are reported without failing it.
+
+- ``dir_memory_sign`` and ``dir_memory_sign_bp`` (case ``memory_sign``): need
+  relay legs 1 and 2, which are not built.
+- ``dir_relay_all_fail`` and ``dir_relay_all_fail_noheat`` (case
+  ``relay_all_fail``): need relay legs 1 to 4, which are not built.
+
+Missed targets
+--------------
+
+- Clock: synthesis at the slow corner misses 2,222 ps on the full-size top
+  (worst -189 ps, from ``s_axis_syn_tdata`` into the ingest's event queue) and
+  at the test sizes (worst -224 ps in the ingest's window former), and the
+  graph store's loader misses by -40 ps. ``doc/synthesis.rst`` lists the
+  paths; ``make synth`` and ``make synth-test`` measured them. The scoreboard's
+  one-cycle issue loop fails alone (-562 ps) but not inside the top.
+- Edge utilization: 9.3% measured by ``make perf`` on the four-context
+  [[72,12,6]] case (windows of 4 rounds, mostly stalls and sweeps), against
+  the target of 85% on a full-size graph, which has not been measured. The
+  graph compiler reaches a lane fill of at most 75% on that code, because at
+  most 12 of its 36 rows per round are disjoint.
+- Zero-wait target: measured only on the four-context [[72,12,6]] case, not
+  on the 2,048-column graph, and ``IDLE_CARRY`` counts nothing because the
+  ingest does not yet tell the scheduler that a context's next window waits
+  for its carry.
+- Coverage (90% of lines and branches): not yet met or not yet measured in
+  full; see the coverage target's report.
+
+Weaknesses
+----------
+
+- The hazard scoreboard keeps its own copy of the issued bank addresses for
+  ``LatPipe - 1`` cycles (a 32 x 1,152-bit RAM), although the engine already
+  forms the same addresses at t+18. Connecting the two removes the copy.
+- The reference model does not predict ``TBL_ERR`` or
+  ``IRQ_STATUS.parity_error``, and does not flag a window for bad parity in
+  the leg table or the commit tables. Tests use no bad-parity words at the top
+  level.
+- The ``row_shapes`` case never converges, in the fixed-point model and in
+  double-precision BP alike, because most of its columns have degree one, so
+  its checks of convergence are weak.
+- Windows stopped by a graph error end in their first iteration, so the check
+  of their partial hard decisions is weak.

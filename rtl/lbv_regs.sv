@@ -59,7 +59,8 @@ module lbv_regs
     input events_t                  cmt_regs_events,
     input events_t                  sch_regs_events,
     input logic                     pg_regs_parity_valid,
-    input logic        [      15:0] pg_regs_parity_entry
+    input logic        [      15:0] pg_regs_parity_entry,
+    input tbl_id_e                  pg_regs_parity_table
 );
 
   // REGISTER MAP
@@ -591,7 +592,7 @@ module lbv_regs
       first_table = cmt_regs_events.parity_table;
       first_entry = cmt_regs_events.parity_entry;
     end else begin
-      first_table = TblMech;
+      first_table = pg_regs_parity_table;
       first_entry = pg_regs_parity_entry;
     end
   end

@@ -9,6 +9,8 @@ module lbv_top
     parameter int unsigned MechEntries = 32768,
     parameter int unsigned ObsEntries = 4096,
     parameter int unsigned BndEntries = 4096,
+    parameter int unsigned SchedEntries = 65536,
+    parameter int unsigned NumSchedules = 256,
     parameter bit HasRelay = 1'b1,
     parameter bit HasHeat = 1'b1,
     parameter bit HasCorr = 1'b1
@@ -99,6 +101,7 @@ module lbv_top
   events_t                        sch_regs_events;
   logic                           pg_regs_parity_valid;
   logic        [            15:0] pg_regs_parity_entry;
+  tbl_id_e                        pg_regs_parity_table;
 
   // JOBS, RING AND CARRIES
   logic                           ing_sch_job_valid;
@@ -219,7 +222,8 @@ module lbv_top
       .cmt_regs_events         (cmt_regs_events),
       .sch_regs_events         (sch_regs_events),
       .pg_regs_parity_valid    (pg_regs_parity_valid),
-      .pg_regs_parity_entry    (pg_regs_parity_entry)
+      .pg_regs_parity_entry    (pg_regs_parity_entry),
+      .pg_regs_parity_table    (pg_regs_parity_table)
   );
 
   lbv_ingest #(
@@ -292,9 +296,12 @@ module lbv_top
   );
 
   lbv_prior_gen #(
-      .NumCtx     (NumCtx),
-      .SlotWords  (SlotWords),
-      .MechEntries(MechEntries)
+      .NumCtx      (NumCtx),
+      .SlotWords   (SlotWords),
+      .MechEntries (MechEntries),
+      .SchedEntries(SchedEntries),
+      .NumSchedules(NumSchedules),
+      .HasHeat     (HasHeat)
   ) u_prior_gen (
       .clk                 (clk),
       .rst_n               (rst_n_sync),
@@ -314,7 +321,8 @@ module lbv_top
       .eng_pg_rd_word      (eng_pg_rd_word),
       .pg_eng_rd_prior     (pg_eng_rd_prior),
       .pg_regs_parity_valid(pg_regs_parity_valid),
-      .pg_regs_parity_entry(pg_regs_parity_entry)
+      .pg_regs_parity_entry(pg_regs_parity_entry),
+      .pg_regs_parity_table(pg_regs_parity_table)
   );
 
   lbv_bp_engine #(

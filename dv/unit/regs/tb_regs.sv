@@ -76,7 +76,8 @@ module tb_regs;
       .cmt_regs_events(cmt_events),
       .sch_regs_events(sch_events),
       .pg_regs_parity_valid(pg_parity_valid),
-      .pg_regs_parity_entry(pg_parity_entry)
+      .pg_regs_parity_entry(pg_parity_entry),
+      .pg_regs_parity_table(TblMech)
   );
 
   int errors = 0;
