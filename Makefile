@@ -26,9 +26,12 @@ TOP_TESTS := $(shell test -f dv/tests/top_tests.txt && grep -v '^\#' dv/tests/to
 # Failing tests listed in doc/known_issues.rst: run and reported, without failing the target
 KNOWN_FAIL_TESTS := $(shell test -f dv/tests/top_tests.txt && grep '^known-fail ' dv/tests/top_tests.txt | cut -d' ' -f2- | tr ' ' '%')
 
-.PHONY: all lint test elab unit top model-selftest gen-selftest cases model ler perf clean help
+.PHONY: all ci lint test elab unit top model-selftest gen-selftest cases model ler perf clean help
 
 all: lint test elab
+
+# What CI runs: see the README
+ci: lint test elab formal mutants
 
 help:
 	@echo "lint test elab: the CI targets; cases: regenerate test cases; model: Murphi models"

@@ -24,7 +24,7 @@ known-issues list says otherwise.
      - Rows are credited at write-back when satisfied and flip-free. Any flip
        or unsatisfied row resets the count, and the write-backs of later
        groups are cancelled once the count completes.
-     - pending
+     - ``tb_conv`` (a flip in the last counted row), ``top_last_row_flip``, the pipeline model
    * - DR2
      - The memory term changes the sign of P at the first read of an
        iteration. Comparing P_new with P' misses the flip, so convergence is
@@ -32,7 +32,7 @@ known-issues list says otherwise.
      - high
      - The stored sign travels beside P' through the read network, and a
        flip compares P_new with the stored sign.
-     - pending
+     - ``tb_vnu`` (stored sign beside P'); the top-level ``dir_memory_sign`` needs the relay and is a known failure
    * - DR3
      - With C = W the carry for round W returns before that round arrives and
        is overwritten when the round is written.
@@ -40,7 +40,7 @@ known-issues list says otherwise.
      - A per-context carry buffer tagged with target rounds, applied when the
        round is in the ring or as it is written. The next window waits for
        its carry.
-     - pending
+     - ``top_bb72_c_eq_w``, ``top_bb72_c_w_minus_1``, ``tb_ingest`` (carries before and after their round)
    * - DR4
      - An idle context never reaches a window start and pins the old bank.
        A swap pushed after a load can take effect mid-load.
@@ -65,21 +65,21 @@ known-issues list says otherwise.
        round truncates the experiment with a flagged last window, and the
        context then accepts only a first-round header. A host abort flushes
        with flagged results.
-     - pending
+     - ``top_bad_packets``, ``top_bad_packets_c_eq_w``, ``top_one_round_bad_packets``, ``tb_ingest``, the window model
    * - DR7
      - Passes in ascending round order read each column several times within
        the pipeline latency, so an iteration takes about 1,984 cycles.
      - critical
      - Rounds are interleaved group by group within P phases, and the graph
        compiler keeps a reuse distance of L and reports the stalls left.
-     - pending
+     - the graph compiler's reuse and stall report (``make cases``) and ``make perf`` on the reduced graph; the full-size graph is not yet measured
    * - DR8
      - Rows of 8 edges take a whole 16-lane processor cycle, and utilization
        falls to about 25%.
      - high
      - Each processor carries two rows of up to 8 edges as two 8-lane halves
        sharing one check-state word.
-     - pending
+     - ``tb_cnp`` (paired short rows), ``top_row_shapes``
    * - DR9
      - Serial prior generation is slower than a one-iteration decode on the
        2,048-column graph, so the BP array waits.
@@ -87,23 +87,23 @@ known-issues list says otherwise.
      - Slot fill 32 per cycle, double-buffered and overlapped with the merge,
        skipped when the schedule repeats. Idle counting starts at the first
        decode.
-     - not built yet (known issues)
+     - slot fill built and tested in ``tb_prior_gen``; ``make perf`` measures zero idle cycles on the four-context case, not yet on the 2,048-column graph
    * - DR10
      - At M = 1,024 five templates need 1,280 records against a pool of 512.
      - high
      - M is capped at 512 and the pool holds 768 records.
-     - pending
+     - ``tb_regs`` (M above 512 refused); the load of five full-degree templates is not yet tested
    * - DR11
      - 24 rounds of 680 columns fit 16,384 columns but need 18,432 aligned
        slots.
      - medium
      - 160 words per bank (20,480 slots).
-     - pending
+     - ``top_bb144`` (216 columns per round)
    * - DR12
      - 256 schedules of 256 slots need 65,536 entries per bank.
      - medium
      - 65,536 schedule entries per bank.
-     - not built yet (known issues)
+     - the full-size schedule table elaborates (``make lint``, ``make elab``); no test at 256 schedules yet
    * - R1
      - Two contexts select bank A. Context 0 swaps to B and the host loads A
        while context 1 is between windows. Context 1's next window latches A
@@ -120,7 +120,7 @@ known-issues list says otherwise.
      - high
      - Windows and carries carry an experiment tag, and a carry whose
        experiment has ended is discarded.
-     - pending
+     - ``tb_ingest`` (stale carry discarded), ``top_stale_carry``, ``top_stale_carry_abort``, the window model
    * - R3
      - A group of two records completes the count at its first record, and
        the second record of the same group then flips a column of a 32-edge
@@ -129,7 +129,7 @@ known-issues list says otherwise.
      - high
      - Completion is decided only at the end of a group, after its last
        record.
-     - pending
+     - ``tb_conv`` (a flip in the second record after a completed count), ``top_last_row_flip``
    * - R4
      - A window of one round is both window start and experiment end, but the
        position table offers only one of them, so the decoder uses a graph
@@ -137,4 +137,4 @@ known-issues list says otherwise.
      - medium
      - The position of a round has a start kind and an end kind, so a
        one-round window has its own entry.
-     - pending
+     - ``top_one_round_windows``, ``top_hp_small``
