@@ -247,7 +247,7 @@ package tb_pkg;
     local function bit blank_line(string line);
       for (int i = 0; i < line.len(); i++) begin
         if (line[i] == "#") return 1;
-        if (line[i] != " " && line[i] != "\t" && line[i] != "\n" && line[i] != "\r") return 0;
+        if (line[i] != " " && line[i] != "\t" && line[i] != "\n" && line[i] != 8'd13) return 0;
       end
       return 1;
     endfunction
