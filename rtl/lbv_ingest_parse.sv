@@ -85,7 +85,7 @@ module lbv_ingest_parse
   logic         [   RoundW-1:0]              pkt_round_q;
   logic         [   SchedW-1:0]              pkt_sched_q;
   logic         [     BprW-1:0]              pkt_bpr_q;
-  logic         [          5:0]              pkt_dets_low_q;
+  logic         [         63:0]              pkt_mask_q;
   logic         [RoundCntW-1:0]              pkt_rounds_q;
   logic         [RoundCntW-1:0]              pkt_commit_q;
   logic         [     BprW-1:0]              beat_q;
@@ -97,6 +97,7 @@ module lbv_ingest_parse
   logic         [  EvtPtrW-1:0]              evt_wr_ptr_q;
   logic         [  EvtPtrW-1:0]              evt_rd_ptr_q;
   logic         [    EvtPtrW:0]              evt_count_q;
+  evt_t                                      evt_head_q;
   logic                                      evt_full;
 
   // HEADER CHECKS
@@ -104,9 +105,13 @@ module lbv_ingest_parse
   logic         [  CtxIdxW-1:0]              hdr_idx;
   logic                                      hdr_enabled;
   logic                                      hdr_new;
-  logic                                      hdr_trunc;
   ingest_err_e                               hdr_code;
   logic         [     BprW-1:0]              hdr_bpr;
+  logic         [         63:0]              hdr_mask;
+  logic         [   NumCtx-1:0]              hdr_hit;
+  logic         [   NumCtx-1:0]              hdr_ctx_new;
+  logic         [   NumCtx-1:0]              hdr_ctx_close;
+  ingest_err_e  [   NumCtx-1:0]              hdr_ctx_code;
 
   assign hdr = syn_hdr_t'(s_axis_syn_tdata);
 
@@ -115,25 +120,42 @@ module lbv_ingest_parse
   assign hdr_idx = hdr.ctx[CtxIdxW-1:0];
   assign hdr_enabled = (32'(hdr.ctx) < NumCtx) && regs_ing_cfg[hdr_idx].enable;
   assign hdr_bpr = BprW'(({1'b0, regs_ing_cfg[hdr_idx].dets} + 11'd63) >> 6);
+  assign hdr_mask = (regs_ing_cfg[hdr_idx].dets[5:0] == '0) ? '1 :
+                    ((64'd1 << regs_ing_cfg[hdr_idx].dets[5:0]) - 64'd1);
+
+  // The checks run against every context at once and the header's context
+  // picks one, so the beat does not first select the context state.
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      hdr_hit[c] = (32'(hdr.ctx) == c);
+      hdr_ctx_code[c] = ErrNone;
+      hdr_ctx_new[c] = 1'b0;
+      if (!regs_ing_cfg[c].enable) begin
+        hdr_ctx_code[c] = ErrCtxDisabled;
+      end else if (!open_q[c]) begin
+        if (hdr.first_round && (hdr.round == '0)) begin
+          hdr_ctx_new[c] = 1'b1;
+        end else begin
+          hdr_ctx_code[c] = ErrSequence;
+        end
+      end else if (hdr.first_round) begin
+        hdr_ctx_code[c] = ErrFirstMid;
+      end else if (hdr.round != expected_q[c]) begin
+        hdr_ctx_code[c] = ErrSequence;
+      end
+      hdr_ctx_close[c] = regs_ing_cfg[c].enable && open_q[c] &&
+                         (hdr.first_round || (hdr.round != expected_q[c]) || s_axis_syn_tlast);
+    end
+  end
 
   always_comb begin
-    hdr_code  = ErrNone;
-    hdr_new   = 1'b0;
-    hdr_trunc = 1'b0;
-    if (!hdr_enabled) begin
-      hdr_code = ErrCtxDisabled;
-    end else if (!open_q[hdr_idx]) begin
-      if (hdr.first_round && (hdr.round == '0)) begin
-        hdr_new = 1'b1;
-      end else begin
-        hdr_code = ErrSequence;
+    hdr_code = hdr_enabled ? ErrNone : ErrCtxDisabled;
+    hdr_new  = 1'b0;
+    for (int c = 0; c < NumCtx; c++) begin
+      if (hdr_hit[c]) begin
+        hdr_code = hdr_ctx_code[c];
+        hdr_new  = hdr_ctx_new[c];
       end
-    end else if (hdr.first_round) begin
-      hdr_code  = ErrFirstMid;
-      hdr_trunc = 1'b1;
-    end else if (hdr.round != expected_q[hdr_idx]) begin
-      hdr_code  = ErrSequence;
-      hdr_trunc = 1'b1;
     end
   end
 
@@ -197,7 +219,7 @@ module lbv_ingest_parse
   assign pay_bad = pay_short || pay_long;
 
   assign push_round = pay_clean && !pkt_aborted_q;
-  assign push_trunc = (hdr_bad && hdr_trunc) || (hdr_short && !hdr_new) ||
+  assign push_trunc = (hdr_fire && |(hdr_hit & hdr_ctx_close)) ||
                       (pay_bad && !pkt_first_q && !pkt_aborted_q);
   assign push_abort = abort_any && !evt_full;
 
@@ -225,9 +247,9 @@ module lbv_ingest_parse
     if (push_abort) begin
       push_evt.aborted = 1'b1;
       push_evt.ctx = CtxW'(abort_idx);
-    end else if (push_trunc) begin
+    end else if (!push_round) begin
       push_evt.trunc = 1'b1;
-      if (hdr_fire) begin
+      if (state_q == StIdle) begin
         push_evt.ctx = hdr.ctx;
       end
     end
@@ -236,19 +258,19 @@ module lbv_ingest_parse
   // PARSER STATE
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q        <= StIdle;
-      pkt_idx_q      <= '0;
-      pkt_ctx_q      <= '0;
-      pkt_first_q    <= 1'b0;
-      pkt_final_q    <= 1'b0;
-      pkt_round_q    <= '0;
-      pkt_sched_q    <= '0;
-      pkt_bpr_q      <= '0;
-      pkt_dets_low_q <= '0;
-      pkt_rounds_q   <= '0;
-      pkt_commit_q   <= '0;
-      pkt_aborted_q  <= 1'b0;
-      beat_q         <= '0;
+      state_q       <= StIdle;
+      pkt_idx_q     <= '0;
+      pkt_ctx_q     <= '0;
+      pkt_first_q   <= 1'b0;
+      pkt_final_q   <= 1'b0;
+      pkt_round_q   <= '0;
+      pkt_sched_q   <= '0;
+      pkt_bpr_q     <= '0;
+      pkt_mask_q    <= '0;
+      pkt_rounds_q  <= '0;
+      pkt_commit_q  <= '0;
+      pkt_aborted_q <= 1'b0;
+      beat_q        <= '0;
     end else begin
       if (hdr_fire) begin
         pkt_aborted_q <= regs_ing_abort[hdr_idx];
@@ -256,17 +278,17 @@ module lbv_ingest_parse
         pkt_aborted_q <= 1'b1;
       end
       if (hdr_fire) begin
-        pkt_idx_q      <= hdr_idx;
-        pkt_ctx_q      <= hdr.ctx;
-        pkt_first_q    <= hdr_new;
-        pkt_final_q    <= hdr.final_round;
-        pkt_round_q    <= hdr.round;
-        pkt_sched_q    <= hdr.sched;
-        pkt_bpr_q      <= hdr_bpr;
-        pkt_dets_low_q <= regs_ing_cfg[hdr_idx].dets[5:0];
-        pkt_rounds_q   <= regs_ing_cfg[hdr_idx].rounds;
-        pkt_commit_q   <= regs_ing_cfg[hdr_idx].commit;
-        beat_q         <= '0;
+        pkt_idx_q    <= hdr_idx;
+        pkt_ctx_q    <= hdr.ctx;
+        pkt_first_q  <= hdr_new;
+        pkt_final_q  <= hdr.final_round;
+        pkt_round_q  <= hdr.round;
+        pkt_sched_q  <= hdr.sched;
+        pkt_bpr_q    <= hdr_bpr;
+        pkt_mask_q   <= hdr_mask;
+        pkt_rounds_q <= regs_ing_cfg[hdr_idx].rounds;
+        pkt_commit_q <= regs_ing_cfg[hdr_idx].commit;
+        beat_q       <= '0;
         if (s_axis_syn_tlast) begin
           state_q <= StIdle;
         end else if (hdr_code != ErrNone) begin
@@ -314,17 +336,14 @@ module lbv_ingest_parse
           end
         end
 
-        // bad header
-        if (hdr_bad && (hdr_idx == CtxIdxW'(c)) && (32'(hdr.ctx) < NumCtx)) begin
-          last_error_q[c] <= hdr_code;
-          if (hdr_trunc) begin
-            open_q[c]     <= 1'b0;
-            expected_q[c] <= '0;
+        // bad or short header
+        if (hdr_fire && hdr_hit[c]) begin
+          if (hdr_ctx_code[c] != ErrNone) begin
+            last_error_q[c] <= hdr_ctx_code[c];
+          end else if (s_axis_syn_tlast) begin
+            last_error_q[c] <= ErrLength;
           end
-        end
-        if (hdr_short && (hdr_idx == CtxIdxW'(c))) begin
-          last_error_q[c] <= ErrLength;
-          if (!hdr_new) begin
+          if (hdr_ctx_close[c]) begin
             open_q[c]     <= 1'b0;
             expected_q[c] <= '0;
           end
@@ -374,11 +393,9 @@ module lbv_ingest_parse
   // STAGING BUFFERS
   // Bits at or above M in the last beat are cleared here, so the ring holds
   // only real detectors.
-  logic [63:0] last_mask;
   logic [63:0] stage_wr_data;
 
-  assign last_mask = (pkt_dets_low_q == '0) ? '1 : ((64'd1 << pkt_dets_low_q) - 64'd1);
-  assign stage_wr_data = pay_last ? (s_axis_syn_tdata & last_mask) : s_axis_syn_tdata;
+  assign stage_wr_data = pay_last ? (s_axis_syn_tdata & pkt_mask_q) : s_axis_syn_tdata;
 
   lbv_ram_1r1w #(
       .Depth(16),
@@ -441,14 +458,39 @@ module lbv_ingest_parse
     end
   end
 
+  // The free slot at the write pointer is written in every cycle and counts
+  // only when pushed, which keeps the header checks off the write enables. The
+  // head is kept in its own register, a copy of the entry at the read pointer,
+  // so the ring starts its cycle from a register.
+  logic evt_mem_wr;
+  logic [EvtPtrW-1:0] evt_rd_ptr_next;
+  evt_t evt_head_stay;
+  evt_t evt_head_next;
+
+  assign evt_mem_wr = !evt_full;
+  assign evt_rd_ptr_next = evt_rd_ptr_q + 1'b1;
+  assign evt_head_stay = (evt_count_q == '0) ? push_evt : evt_head_q;
+  assign evt_head_next = (evt_mem_wr && (evt_wr_ptr_q == evt_rd_ptr_next)) ? push_evt :
+                                                                             evt_mem_q[evt_rd_ptr_next];
+
   always_ff @(posedge clk) begin
-    if (evt_push) begin
+    if (evt_mem_wr) begin
       evt_mem_q[evt_wr_ptr_q] <= push_evt;
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evt_head_q <= '0;
+    end else if (ring_parse_evt_pop) begin
+      evt_head_q <= evt_head_next;
+    end else begin
+      evt_head_q <= evt_head_stay;
+    end
+  end
+
   evt_t head;
-  assign head = evt_mem_q[evt_rd_ptr_q];
+  assign head = evt_head_q;
   assign parse_ring_evt_valid = (evt_count_q != '0);
   assign parse_ring_evt_trunc = head.trunc;
   assign parse_ring_evt_abort = head.aborted;

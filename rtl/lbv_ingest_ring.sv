@@ -89,6 +89,7 @@ module lbv_ingest_ring
   // Pointers carry one wrap bit so that a full ring differs from an empty one.
   logic   [NumCtx-1:0][  RingAddrW:0]      wr_ptr_q;
   logic   [NumCtx-1:0][  RingAddrW:0]      free_ptr_q;
+  logic   [NumCtx-1:0][  RingAddrW:0]      used_q;  // write minus free pointer
   logic   [NumCtx-1:0][RingAddrW-1:0]      slot_q;
   logic   [NumCtx-1:0][          3:0][7:0] cbuf_valid_q;  // early carries per round mod 4 and beat
   logic   [NumCtx-1:0][         15:0]      tag_live_q;  // experiments whose frees still count
@@ -112,7 +113,7 @@ module lbv_ingest_ring
   logic commit_last;
 
   assign evt_idx = parse_ring_evt_ctx[CtxIdxW-1:0];
-  assign evt_used = wr_ptr_q[evt_idx] - free_ptr_q[evt_idx];
+  assign evt_used = used_q[evt_idx];
   assign evt_room = ({1'b0, evt_used} + (RingAddrW + 2)'(parse_ring_evt_bpr)) <=
                     (RingAddrW + 2)'(RingCap);
   assign commit_busy = (beat_q != '0);
@@ -229,7 +230,10 @@ module lbv_ingest_ring
 
   assign prev_rd_en = sel_commit && !parse_ring_evt_first;
   assign prev_addr_s0 = {evt_idx, commit_beat};
-  assign cbuf_rd_en = (sel_commit && commit_use_cbuf) || carry_cbuf_rmw;
+  // A carry reads its early-carry word whether or not it is added there, which
+  // keeps the window lookup off the read enable. Stage 1 uses the word only
+  // for an accumulation.
+  assign cbuf_rd_en = (sel_commit && commit_use_cbuf) || sel_carry;
   assign cbuf_addr_s0 = sel_commit ? {evt_idx, commit_slot, commit_beat} :
                                      {carry_idx, carry_slot, carry_q.beat};
 
@@ -405,7 +409,7 @@ module lbv_ingest_ring
 
   assign free_idx = sch_ing_free.ctx[CtxIdxW-1:0];
   assign free_delta = sch_ing_free.upto - free_ptr_q[free_idx][RingAddrW-1:0];
-  assign free_used = wr_ptr_q[free_idx] - free_ptr_q[free_idx];
+  assign free_used = used_q[free_idx];
   assign free_ok = sch_ing_free_valid && tag_live_q[free_idx][sch_ing_free.exp_tag] &&
                    ({1'b0, free_delta} <= free_used);
 
@@ -413,16 +417,26 @@ module lbv_ingest_ring
     if (!rst_n) begin
       wr_ptr_q     <= '0;
       free_ptr_q   <= '0;
+      used_q       <= '0;
       slot_q       <= '0;
       cbuf_valid_q <= '0;
       tag_live_q   <= '0;
     end else begin
       for (int c = 0; c < NumCtx; c++) begin
         logic evt_here;
-        evt_here = (evt_idx == CtxIdxW'(c));
+        logic free_here;
+        logic [RingAddrW:0] used_add;
+        logic [RingAddrW:0] used_sub;
+        evt_here  = (evt_idx == CtxIdxW'(c));
+        free_here = free_ok && (free_idx == CtxIdxW'(c));
+        used_add  = (commit_last && evt_here) ? (RingAddrW + 1)'(parse_ring_evt_bpr) : '0;
+        used_sub  = free_here ? (RingAddrW + 1)'(free_delta) : '0;
 
-        if (free_ok && (free_idx == CtxIdxW'(c))) begin
+        if (free_here) begin
           free_ptr_q[c] <= free_ptr_q[c] + (RingAddrW + 1)'(free_delta);
+        end
+        if (free_here || (commit_last && evt_here)) begin
+          used_q[c] <= used_q[c] + used_add - used_sub;
         end
 
         if (sel_commit && evt_here && commit_use_cbuf) begin
@@ -452,6 +466,7 @@ module lbv_ingest_ring
         if (sel_abort && evt_here) begin
           cbuf_valid_q[c] <= '0;
           free_ptr_q[c]   <= wr_ptr_q[c];
+          used_q[c]       <= '0;
           tag_live_q[c]   <= '0;
         end
       end

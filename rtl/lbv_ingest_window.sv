@@ -92,6 +92,12 @@ module lbv_ingest_window
   logic [NumCtx-1:0][RoundCntW-1:0] win_commit;
   logic [NumCtx-1:0]                ready_next;
   logic [NumCtx-1:0]                ready_q;
+  logic [NumCtx-1:0][RoundCntW-1:0] rounds_q;
+  logic [NumCtx-1:0][RoundCntW-1:0] commit_q;
+  logic [NumCtx-1:0][RingAddrW-1:0] step_q;  // commit in ring beats, full window
+  logic [NumCtx-1:0][RingAddrW-1:0] step_last_q;  // commit in ring beats, last window
+  logic [NumCtx-1:0]                last_q;
+  logic [NumCtx-1:0]                trunc_q;
   logic [NumCtx-1:0]                take_mask;
 
   always_comb begin
@@ -128,6 +134,21 @@ module lbv_ingest_window
     end
   end
 
+  // The window shape is registered with the ready vector and a take uses the
+  // registered copy. A window that is ready keeps its shape into the next
+  // cycle, because later arrivals leave a full window full and none arrive
+  // after the final round or a truncation.
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NumCtx; c++) begin
+      rounds_q[c] <= win_rounds[c];
+      commit_q[c] <= win_commit[c];
+      step_q[c] <= RingAddrW'(cur_exp[c].commit * cur_exp[c].bpr);
+      step_last_q[c] <= RingAddrW'(RoundCntW'(present[c]) * cur_exp[c].bpr);
+      last_q[c] <= form_last[c];
+      trunc_q[c] <= form_last[c] && cur_exp[c].trunc;
+    end
+  end
+
   assign win_issue_ready = ready_q;
 
   // SELECTED WINDOW
@@ -143,30 +164,43 @@ module lbv_ingest_window
     win_issue_tag             = cur_exp[take_idx].tag;
     win_issue_seq             = seq_q[take_idx];
     win_issue_start           = cur_start_q[take_idx];
-    win_issue_rounds          = win_rounds[take_idx];
-    win_issue_commit          = win_commit[take_idx];
+    win_issue_rounds          = rounds_q[take_idx];
+    win_issue_commit          = commit_q[take_idx];
     win_issue_base            = cur_base_q[take_idx];
     win_issue_slot            = cur_slot_q[take_idx];
     win_issue_bpr             = cur_exp[take_idx].bpr;
     win_issue_flags.aborted   = cur_exp[take_idx].aborted;
-    win_issue_flags.truncated = form_last[take_idx] && cur_exp[take_idx].trunc;
+    win_issue_flags.truncated = trunc_q[take_idx];
     win_issue_flags.exp_first = cur_first_q[take_idx];
-    win_issue_flags.exp_last  = form_last[take_idx];
+    win_issue_flags.exp_last  = last_q[take_idx];
   end
 
   // CARRY LOOKUP
-  logic [CtxIdxW-1:0] qry_idx;
-  logic [ RoundW-1:0] qry_offset;
+  // The offset is formed for every context and the carry's context picks the
+  // answer, so the context select is not in front of the subtraction.
+  logic [CtxIdxW-1:0]             qry_idx;
+  logic [ NumCtx-1:0][RoundW-1:0] qry_offset;
+  logic [ NumCtx-1:0]             qry_in_range;
+  logic [ NumCtx-1:0]             qry_present;
   assign qry_idx = ring_win_qry_ctx;
-  assign qry_offset = ring_win_qry_round - cur_start_q[qry_idx];
+
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      qry_offset[c] = ring_win_qry_round - cur_start_q[c];
+      qry_in_range[c] = (qry_offset[c] < RoundW'(3));
+      qry_present[c]  = cur_idx_q[c] ?
+          (qry_offset[c] < (exp_q[c][1].arrived - cur_start_q[c])) :
+          (qry_offset[c] < (exp_q[c][0].arrived - cur_start_q[c]));
+    end
+  end
 
   assign win_ring_qry_live = carry_wait_q[qry_idx] && cur_exp[qry_idx].valid &&
                              !cur_exp[qry_idx].aborted && (cur_exp[qry_idx].tag == ring_win_qry_tag);
-  assign win_ring_qry_in_range = (qry_offset < RoundW'(3));
-  assign win_ring_qry_present = (qry_offset < present[qry_idx]);
+  assign win_ring_qry_in_range = qry_in_range[qry_idx];
+  assign win_ring_qry_present = qry_present[qry_idx];
   assign win_ring_qry_ended = cur_exp[qry_idx].final_seen || cur_exp[qry_idx].trunc ||
                               cur_exp[qry_idx].aborted;
-  assign win_ring_qry_offset = qry_offset[1:0];
+  assign win_ring_qry_offset = qry_offset[qry_idx][1:0];
   assign win_ring_qry_base = cur_base_q[qry_idx];
   assign win_ring_qry_bpr = cur_exp[qry_idx].bpr;
 
@@ -197,7 +231,16 @@ module lbv_ingest_window
         win_parse_exp_done[c] <= 1'b0;
 
         // cursor
-        if (exp_switch[c]) begin
+        // A take is tested first. Its window was ready a cycle earlier, so the
+        // experiment can neither switch nor finish in the cycle of the take.
+        if (take) begin
+          cur_start_q[c]  <= cur_start_q[c] + RoundW'(commit_q[c]);
+          cur_base_q[c]   <= cur_base_q[c] + (last_q[c] ? step_last_q[c] : step_q[c]);
+          cur_slot_q[c]   <= cur_slot_q[c] + RingAddrW'(commit_q[c]);
+          cur_first_q[c]  <= 1'b0;
+          seq_q[c]        <= seq_q[c] + 1'b1;
+          carry_wait_q[c] <= !last_q[c] && !cur_exp[c].aborted;
+        end else if (exp_switch[c]) begin
           cur_idx_q[c]    <= !cur_idx_q[c];
           cur_start_q[c]  <= '0;
           cur_base_q[c]   <= exp_q[c][!cur_idx_q[c]].base;
@@ -207,13 +250,6 @@ module lbv_ingest_window
         end else if (exp_finished[c]) begin
           exp_q[c][cur_idx_q[c]].valid <= 1'b0;
           win_parse_exp_done[c] <= 1'b1;
-        end else if (take) begin
-          cur_start_q[c]  <= cur_start_q[c] + RoundW'(win_commit[c]);
-          cur_base_q[c]   <= cur_base_q[c] + RingAddrW'(win_commit[c] * cur_exp[c].bpr);
-          cur_slot_q[c]   <= cur_slot_q[c] + RingAddrW'(win_commit[c]);
-          cur_first_q[c]  <= 1'b0;
-          seq_q[c]        <= seq_q[c] + 1'b1;
-          carry_wait_q[c] <= !form_last[c] && !cur_exp[c].aborted;
         end
 
         if (ring_win_carry_done_valid && (done_idx == CtxIdxW'(c))) begin
