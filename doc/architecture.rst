@@ -258,10 +258,10 @@ lbv_prior_gen
      - out
      - ``llr_t [NumBanks]``
      - priors of that word, one cycle later
-   * - ``pg_regs_parity_valid``, ``pg_regs_parity_entry``
+   * - ``pg_regs_parity_valid``, ``pg_regs_parity_entry``, ``pg_regs_parity_table``
      - out
-     - pulse, 16
-     - mechanism parity error
+     - pulse, 16, ``tbl_id_e``
+     - parity error in a mechanism list or a schedule table
 
 The prior buffer has two physically separate halves of ``SlotWords`` words of
 128 priors. A decode reads the half its start names. For each window round the
@@ -453,3 +453,13 @@ Memories
    * - column commit, observable, boundary
      - 32,768 x 33, 4,096 x 7, 4,096 x 12
      - ``lbv_ram_1r1w``
+   * - schedule table, directory
+     - 65,536 x 25, 256 x 26
+     - ``lbv_ram_1r1w``, the table in 32 banks so that one read gives 32
+       ion slots
+   * - PWL and heating tables, slot scratch
+     - 1,088 bits, 2,304 bits, 2 x 256 slots
+     - flops, because 32 lookups and 64 mechanism reads happen per cycle
+   * - scoreboard address copy
+     - 32 x 1,152
+     - ``lbv_ram_1r1w`` (see the known issues)
