@@ -34,12 +34,12 @@ These run in ``make test`` and are reported without failing it.
 Missed targets
 --------------
 
-- Clock: synthesis at the slow corner misses 2,222 ps on the full-size top
-  (worst -189 ps, from ``s_axis_syn_tdata`` into the ingest's event queue) and
-  at the test sizes (worst -224 ps in the ingest's window former), and the
-  graph store's loader misses by -40 ps. ``doc/synthesis.rst`` lists the
-  paths; ``make synth`` and ``make synth-test`` measured them. The scoreboard's
-  one-cycle issue loop fails alone (-562 ps) but not inside the top.
+- Clock: after two attempts the block does not close at 2,222 ps. The best
+  figures are those of the second attempt in ``doc/synthesis.rst``: ``make
+  synth-test`` fails by -152 ps in the schedule path of the prior generator,
+  and ``make synth-graph_store`` by -83 ps from the write-stage ports through
+  the scoreboard clear into the issue registers. ``make synth`` at full size
+  (-189 ps in the first attempt) was not rerun after the ingest fixes.
 - Edge utilization: 9.3% measured by ``make perf`` on the four-context
   [[72,12,6]] case (windows of 4 rounds, mostly stalls and sweeps), against
   the target of 85% on a full-size graph, which has not been measured. The

@@ -266,3 +266,29 @@ Reading the results
 - The layout estimate meets the clock at the top level because it buffers
   the wide nets that the netlist timing leaves alone. Both must show positive
   slack before the target passes.
+
+Second attempt
+--------------
+
+The ingest and the graph store were then changed at the paths above: the
+ingest checks a header against every context at once and starts its window
+and ring cycles from registers, and the graph store's loader walks the window
+in two stages while its sequencer keeps a last-record flag per round. Runs on
+the changed units gave these results.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Result
+   * - ``make synth-test``
+     - no failing endpoint in the ingest (worst input path +127 ps); the run
+       still fails with 1,204 endpoints, worst -152 ps in the schedule path of
+       the prior generator (``u_prior_gen.u_sched``, idle LLR and parity
+       registers)
+   * - ``make synth-graph_store``
+     - the loader and sequencer paths pass (worst register path +53 ps); the
+       unit still fails by -83 ps on the path from the write-stage ports
+       through the scoreboard clear into the issue registers
+
+``make synth`` was not rerun at full size after these changes.
