@@ -70,8 +70,10 @@ built_with_error() {
 if [ "$test" = top ]; then
   list=$copy/dv/tests/top_tests.txt
   [ -f "$copy/dv/tb/tb.f" ] || verdict ERROR "no top-level testbench (dv/tb/tb.f)"
-  [ -f "$list" ] && grep -qv '^ *\(#\|$\)' "$list" || verdict ERROR "no top-level test in dv/tests/top_tests.txt"
-  for build in $(grep -v '^ *\(#\|$\)' "$list" | awk '{ print $2 }' | sort -u); do
+  tests=$(grep -v -e '^ *#' -e '^ *$' -e '^known-fail ' "$list" 2>/dev/null)
+  [ -n "${TOP_TEST:-}" ] && tests=$(awk -v name="$TOP_TEST" '$1 == name' <<<"$tests")
+  [ -n "$tests" ] || verdict ERROR "no top-level test${TOP_TEST:+ $TOP_TEST} in dv/tests/top_tests.txt"
+  for build in $(awk '{ print $2 }' <<<"$tests" | sort -u); do
     if ! timeout "$limit" make -C "$copy" BUILD=build JOBS="$jobs" "build/tb/$build/Vtb_top" >>"$log" 2>&1; then
       built_with_error "$copy/build/tb/$build/build.log" && verdict NOBUILD "$where: $(grep -m1 %Error "$copy/build/tb/$build/build.log")"
       verdict ERROR "top-level build $build failed outside $file (see $log)"
@@ -83,7 +85,10 @@ if [ "$test" = top ]; then
   status=$?
   [ $status -eq 0 ] && verdict SURVIVED "$where: top-level tests pass"
   [ $status -eq 124 ] && verdict KILLED "$where: timed out after ${limit}s"
-  verdict KILLED "$where: $(grep -m1 -h -E '%Error|%Fatal|FAIL|no PASS' "$copy"/build/top/*.log 2>/dev/null)"
+  for name in $(awk '{ print $1 }' <<<"$tests"); do
+    detail=$(grep -m1 -E '%Error|%Fatal' "$copy/build/top/$name.log" 2>/dev/null) && break
+  done
+  verdict KILLED "$where: ${detail:+$name: }${detail:-a top-level test failed, see $log}"
 fi
 
 [ -f "$copy/dv/unit/$test/tb.f" ] || verdict ERROR "no unit test dv/unit/$test"
