@@ -49,8 +49,12 @@ Missed targets
   on the 2,048-column graph, and ``IDLE_CARRY`` counts nothing because the
   ingest does not yet tell the scheduler that a context's next window waits
   for its carry.
-- Coverage (90% of lines and branches): not yet met or not yet measured in
-  full; see the coverage target's report.
+- Coverage: ``make coverage`` measured 97.8% of lines and 98.1% of branches
+  on ``rtl/`` over the unit tests and the 42 passing top-level tests, but it
+  is not yet in CI, and the checkers hold no cover points, so the test plan's
+  cover points are not measured.
+- Formal: only the hazard scoreboard has a proof. The proof of job-queue
+  ordering is not written yet.
 
 Weaknesses
 ----------
