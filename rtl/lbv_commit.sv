@@ -16,7 +16,9 @@ module lbv_commit
 
     input  logic           sch_cmt_start_valid,
     output logic           sch_cmt_start_ready,
+    /* verilator lint_off UNUSEDSIGNAL */  // the table bank is not read at commit
     input  job_t           sch_cmt_start_job,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  dec_sum_t       sch_cmt_start_sum,
     input  logic     [1:0] sch_cmt_start_sol,
     output logic           cmt_sch_done,

@@ -11,7 +11,9 @@ module lbv_commit_walk
     input logic rst_n,
 
     input logic    regs_all_tbl_valid,
+    /* verilator lint_off UNUSEDSIGNAL */  // commit tables have one bank
     input tbl_wr_t regs_all_tbl,
+    /* verilator lint_on UNUSEDSIGNAL */
     input tmpl_dir_t [MaxTemplates-1:0] regs_cmt_tmpl,
 
     // window to walk

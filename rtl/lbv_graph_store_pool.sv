@@ -7,7 +7,9 @@ module lbv_graph_store_pool
 ) (
     input  logic                                     clk,
     input  logic                                     regs_all_tbl_valid,
+    /* verilator lint_off UNUSEDSIGNAL */  // the graph pool has one bank
     input  tbl_wr_t                                  regs_all_tbl,
+    /* verilator lint_on UNUSEDSIGNAL */
     // record read, data one cycle later
     output logic                                     pool_busy,
     input  logic                                     issue_pool_rd_en,

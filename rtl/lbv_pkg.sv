@@ -208,6 +208,7 @@ package lbv_pkg;
     logic [BprW-1:0]      bpr;
     job_flags_t           flags;
     logic [DeadlineW-1:0] deadline;
+    logic                 tbl_bank;  // bank of the banked tables, latched at formation
     logic [MaxRounds-1:0][SchedW-1:0] sched;  // schedule ID of each round
   } job_t;
 
@@ -292,12 +293,58 @@ package lbv_pkg;
 
   typedef struct packed {
     tbl_id_e      table_id;
+    logic         bank;  // banked tables only
     logic [15:0]  entry;
     logic [6:0]   word;  // 32-bit word inside the entry
     logic         last;  // last word of the entry: the entry is written
     logic [31:0]  data;
     logic         parity;  // even parity over data
   } tbl_wr_t;
+
+  // DESCRIPTOR QUEUE AND DMA
+  localparam int unsigned DescDepth = 16;
+  localparam int unsigned DmaMaxBurst = 256;  // beats, never across 4 KB
+  localparam int unsigned DmaMaxOutstanding = 2;  // bursts
+  localparam int unsigned DmaBeatFifo = 32;  // 128-bit beats
+
+  typedef enum logic [1:0] {
+    DescNone = 2'd0,
+    DescLoad = 2'd1,
+    DescSwap = 2'd2
+  } desc_kind_e;
+
+  typedef enum logic [1:0] {
+    DescStatusNone    = 2'd0,
+    DescStatusDone    = 2'd1,
+    DescStatusError   = 2'd2,
+    DescStatusRefused = 2'd3
+  } desc_status_e;
+
+  typedef struct packed {
+    logic [1:0]        kind;  // desc_kind_e, any other value is refused
+    logic [4:0]        table_id;
+    logic              bank;
+    logic [MaxCtx-1:0] ctx_mask;  // swap
+    logic [15:0]       first;  // first entry of a load
+    logic [15:0]       count;  // entries of a load
+    logic [31:0]       addr;  // source byte address of a load, 16-byte aligned
+    logic [15:0]       seq;
+  } desc_t;
+
+  // A load handed from the queue to the DMA, already checked
+  typedef struct packed {
+    tbl_id_e     table_id;
+    logic        bank;
+    logic [15:0] first;
+    logic [6:0]  entry_words;  // 32-bit words per entry
+    logic [23:0] total_words;
+    logic [31:0] addr;
+  } dma_req_t;
+
+  typedef struct packed {
+    desc_status_e status;
+    logic [15:0]  seq;
+  } desc_done_t;
 
   // STATUS EVENTS (units to registers, one cycle each)
   typedef struct packed {
@@ -313,6 +360,9 @@ package lbv_pkg;
     logic       first_prior;  // one cycle of the first window's prior latency
     logic       window;
     logic       iteration;
+    logic [LegW-1:0] legs;  // legs run by a window, with its window event
+    logic       unconverged;  // with the window event
+    logic       dma_beat;
     logic       graph_error;
     logic       parity_error;
     tbl_id_e    parity_table;

@@ -12,7 +12,9 @@ module lbv_prior_gen_sched
 
     // table writes
     input logic    regs_all_tbl_valid,
+    /* verilator lint_off UNUSEDSIGNAL */  // bank bit taken once the tables are banked
     input tbl_wr_t regs_all_tbl,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // job start
     input logic       job_start,

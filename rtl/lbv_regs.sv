@@ -441,6 +441,7 @@ module lbv_regs
     if (tbl_accept) begin
       tbl_q <= '{
           table_id: tbl_id_e'(tbl_sel_q),
+          bank: 1'b0,
           entry: tbl_entry_q,
           word: tbl_word_q,
           last: tbl_last,

@@ -5,7 +5,9 @@ module lbv_vnu_legs
     input  logic                   clk,
     input  logic                   rst_n,
     input  logic                   regs_all_tbl_valid,
+    /* verilator lint_off UNUSEDSIGNAL */  // bank bit taken once the leg table is banked
     input  tbl_wr_t                regs_all_tbl,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                   eng_vnu_leg_start,
     input  logic    [    LegW-1:0] eng_vnu_leg,
     output gamma_t  [NumBanks-1:0] legs_vnu_gamma,
