@@ -168,6 +168,20 @@ when a first-round packet commits. A window of an experiment after the
 first is issued for decode only once the carry of the window before it has been
 applied (see Carries).
 
+Scheduling
+~~~~~~~~~~
+
+A window's deadline is the value of a free-running 32-bit cycle count (0 at
+reset) when its sequence number is assigned, plus the context's ``BUDGET``,
+modulo 2^32. Deadline a is earlier than b when ``(a - b) mod 2^32`` is at
+least 2^31. The next window to enter prior generation is the earliest-deadline
+window among the contexts' oldest waiting windows, ties going to the lower
+context. A context's windows enter in their own order, so each context's
+results keep their order. When the oldest window of the context in decode
+waits for that decode's carry, another context's window goes first. The order
+of results between contexts follows from this rule but is timing-dependent,
+so the reference model does not predict it.
+
 Result packets
 --------------
 
@@ -380,8 +394,8 @@ leg table, each restarting from the previous leg's posteriors, until
 ``RELAY.solutions`` converged legs have been found (leg 0 counts) or the legs
 run out. ``RELAY.legs`` above 4 is taken as 4 and ``RELAY.solutions`` of 0 as 1. The weight of a converged
 leg's solution is the sum of the priors of the slots whose decision is 1 (a
-signed sum). The lightest converged solution is committed, the earliest on a
-tie. Decoding stops once ``RELAY.solutions`` converged legs have been found or
+signed sum, held in 24 bits, which the sizes keep from overflowing). The
+lightest converged solution is committed, the earliest on a tie. Decoding stops once ``RELAY.solutions`` converged legs have been found or
 the legs run out. If no leg converged, the last leg's decisions are committed
 and ``converged`` is clear. A leg with an iteration limit of 0 runs no
 iteration but counts in ``legs``.
@@ -644,24 +658,58 @@ Table banks
 ~~~~~~~~~~~
 
 The schedule table, its directory, the PWL and heating tables and the leg
-table have two banks each. Each context selects one bank, and each window
-latches its context's selection when it is formed and keeps it for its whole
-life. A swap request names a context and a bank and travels through the
-descriptor queue behind the loads pushed before it. It takes effect at the
-context's next window start, or at once when the context has no window queued
-or in flight. A swap pushed after a load that ended in error is refused.
+table are banked: each has bank 0 and bank 1, and a write names its bank
+(``TBL_SEL.bank``, or the descriptor's bank). Each context selects one bank for
+all five tables (``TBLBANK``), bank 0 after reset. A window latches its
+context's selection in the cycle its window sequence number is assigned, and
+uses that bank for its whole life: prior generation, every relay leg and
+commit. A window formed in the same cycle as a swap takes the old selection.
 
-A bank is in use while any enabled context selects it, any pending swap names
-it, or any window in flight holds it. A load into a bank in use is refused
-whole before any of its words is written, and raises
-``IRQ_STATUS.table_refused``. A context therefore keeps its complete old tables
-until its own swap.
+A swap is a descriptor (see Descriptor queue). It names a set of contexts and a
+bank, and runs in queue order behind the loads pushed before it. When it runs,
+each named context selects the bank from the next cycle on, so every window
+formed afterwards uses it and every window formed before keeps its own. A
+swap is refused when a load into its bank ended in error after the last load
+into that bank that completed without one. A swap is never held pending, so
+it never keeps a bank in use.
 
-The graph records, template directory, mechanism lists and commit tables are
-structural and have one bank. They are written only while the host holds a
-structural update: admission of new windows stops, and the grant follows once
-every window in flight has drained. A structural write outside the grant is
-refused whole.
+A bank is in use while an enabled context selects it or a window holds it. A
+window holds its bank from the cycle its sequence number is assigned until the
+last beat of its result is sent (an aborted window included). A load into a
+bank in use is refused whole before any of its words is written, with
+``IRQ_STATUS.table_refused``. A context therefore keeps its complete old
+tables until its own swap. The usual table rewrite under traffic is: load the
+bank that no context selects, then swap the contexts to it.
+
+Structural updates
+~~~~~~~~~~~~~~~~~~
+
+The graph records, template directory, mechanism lists, column commit entries
+and observable and boundary lists are structural and have one bank. They are
+written only while the structural update is granted. The host sets
+``CTRL.struct_update`` to request it. The scheduler then starts no new window
+(no prior generation, decode or commit of a window that had not started), the
+windows already started run to their results, and ``GSTATUS.struct_grant``
+rises once none is left in prior generation, decode or commit. Clearing
+``CTRL.struct_update`` ends the grant in the next cycle, unless a load into a
+structural table is running, in which case the grant ends when that load
+ends. Admission then resumes.
+
+While the update is requested the ingest goes on accepting rounds and forming
+windows, which wait in the scheduler's queue. Once the ring is full,
+``tready`` falls as usual. A structural write outside the grant is refused
+whole with ``IRQ_STATUS.table_refused``: a window write is dropped, and a
+descriptor load is refused before any word is written.
+
+Writes that are refused
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A ``TBL_DATA`` write is dropped, with ``IRQ_STATUS.table_refused``, when it
+targets a banked table's bank in use, a structural table outside the grant, or
+any table while a descriptor load runs (the DMA owns the table bus for the
+whole load). ``TBL_WORD`` and ``TBL_ENTRY`` still advance as for a write that
+is taken, so a host sequence stays aligned. The entry being staged is not
+stored, because its words did not all arrive.
 
 Registers
 ---------
@@ -693,7 +741,7 @@ registers of contexts the build does not have read as zero and ignore writes.
      - ``CTRL``
      - RW
      - 0
-     - 0 ``corr_out``
+     - 0 ``corr_out``, 1 ``struct_update``
    * - 0x00C
      - ``ALPHA_BETA``
      - RW
@@ -703,7 +751,7 @@ registers of contexts the build does not have read as zero and ignore writes.
      - ``IRQ_STATUS``
      - W1C
      - 0
-     - 0 ingest_error, 1 parity_error, 2 graph_error, 3 table_refused, 4 config_refused, 5 dma_error
+     - 0 ingest_error, 1 parity_error, 2 graph_error, 3 table_refused, 4 config_refused, 5 dma_error, 6 desc_done, 7 desc_full
    * - 0x014
      - ``IRQ_ENABLE``
      - RW
@@ -723,7 +771,7 @@ registers of contexts the build does not have read as zero and ignore writes.
      - ``TBL_SEL``
      - RW
      - 0
-     - 4:0 table id
+     - 4:0 table id, 8 bank
    * - 0x024
      - ``TBL_ENTRY``
      - RW
@@ -744,6 +792,11 @@ registers of contexts the build does not have read as zero and ignore writes.
      - RO
      - 0
      - 4:0 table, 15:8 count (saturating), 31:16 entry of the first error since the count was cleared; a write clears it
+   * - 0x034
+     - ``GSTATUS``
+     - RO
+     - 0
+     - 0 ``struct_grant``, 1 a descriptor runs, 12:8 descriptors waiting (0 to 16), 20:16 completions waiting (0 to 16)
    * - 0x040
      - ``RESULTS``
      - RO
@@ -804,6 +857,46 @@ registers of contexts the build does not have read as zero and ignore writes.
      - RO
      - 0
      - iterations run
+   * - 0x070
+     - ``LEGS``
+     - RO
+     - 0
+     - legs run, over every decoded window
+   * - 0x074
+     - ``UNCONVERGED``
+     - RO
+     - 0
+     - decoded windows committed without a converged leg
+   * - 0x078
+     - ``DMA_BEATS``
+     - RO
+     - 0
+     - read data beats taken on ``m_axi``
+   * - 0x080
+     - ``DESC0``
+     - RW
+     - 0
+     - 1:0 kind (1 load, 2 swap), 12:8 table id, 16 bank, 31:24 context set of a swap
+   * - 0x084
+     - ``DESC1``
+     - RW
+     - 0
+     - 15:0 first entry, 31:16 entries of a load
+   * - 0x088
+     - ``DESC2``
+     - RW
+     - 0
+     - source byte address of a load
+   * - 0x08C
+     - ``DESC_PUSH``
+     - WO
+     -
+     - any write pushes ``DESC0`` to ``DESC2`` as one descriptor
+   * - 0x090
+     - ``DESC_DONE``
+     - RO
+     - 0
+     - oldest completion, removed by the read: 31 valid, 29:28 status (1 done, 2 error, 3 refused), 15:0 descriptor number
 
 Counters wrap at 2^32 and are cleared by reset only.
 
@@ -861,6 +954,11 @@ Counters wrap at 2^32 and are cleared by reset only.
      - RO
      - 0
      - 15:0 next window sequence number, 19:16 experiment tag
+   * - 0x24
+     - ``TBLBANK``
+     - RO
+     - 0
+     - 0 bank of the banked tables selected by the context
 
 Writes to ``CFG0`` (other than the enable bit), ``CFG1``, ``BUDGET`` and the
 position maps are ignored while the context is enabled. Setting the enable bit
@@ -870,6 +968,51 @@ is refused (the bit stays clear, ``STATUS.config_error`` and
 at least 1. Clearing enable closes the context as an abort does. ``ALPHA_BETA``
 and ``RELAY`` are sampled at the start of each window's decode, and
 ``PWL_SHIFT`` at the start of its prior generation.
+
+Descriptor queue
+~~~~~~~~~~~~~~~~
+
+A write to ``DESC_PUSH`` copies ``DESC0`` to ``DESC2`` into the descriptor queue
+and gives the descriptor the next number of a 16-bit count of accepted pushes,
+0 after reset. The queue holds 16 descriptors besides the one running. A push
+into a full queue is dropped, takes no number, and sets
+``IRQ_STATUS.desc_full``. Descriptors run one at a time in push order.
+
+Each descriptor ends with one completion (its number and a status) in a
+completion queue of 16, and sets ``IRQ_STATUS.desc_done``. ``DESC_DONE`` reads
+the oldest completion and removes it, and reads 0 when there is none. A
+descriptor does not start while the completion queue is full, so no completion
+is lost.
+
+A load reads ``entries x words per entry`` 32-bit words from the source
+address upward and writes them as table entries ``first`` onward, in order,
+word 0 of each entry first. It is refused before any word is written when the
+kind or table id is unknown, the entry count is zero, the address is not a
+multiple of 16, ``first + entries`` passes the table's size in the build, the
+table is banked and its bank is in use, or the table is structural and the
+structural update is not granted. A refused load sets
+``IRQ_STATUS.table_refused``. A read error ends the load with status error
+and ``IRQ_STATUS.dma_error``. The words taken before the error stay written,
+so a banked table's bank is then marked failed (see Table banks), and a
+structural table must be loaded again.
+
+A swap completes with status done, or refused as Table banks says. Contexts
+of the set that the build does not have are ignored.
+
+DMA
+~~~
+
+The DMA reads with INCR bursts of 16-byte beats (``arsize`` 4) of up to 256
+beats that never cross a 4 KB boundary, with at most two bursts outstanding.
+The last beat of a load may be partly used; its unused words are read and
+dropped. The table bus takes one 32-bit word per cycle, so a load runs at one
+beat every four cycles once the DMA's 32-beat buffer is full, and ``rready``
+falls while the buffer is full. On an error response (SLVERR or DECERR) on any
+beat the DMA writes no further word of that load, takes every beat still due
+on its outstanding bursts with ``rready`` high, and issues no new burst.
+``arvalid`` is never raised before the first load after reset. A reset with
+bursts outstanding drops them: the subordinate is reset with the block, and
+beats that arrive later are not expected.
 
 Interrupt
 ~~~~~~~~~
@@ -889,7 +1032,13 @@ Concurrent requests
    * - two rows of different groups on one column
      - the later row reads the earlier row's result
    * - a table write and a window that uses the table
-     - refused whole while the bank is in use (see Table banks); until banks and the structural grant are built, tests load tables only while no window is in flight
+     - refused whole while the bank is in use, or outside the structural grant (see Table banks and Structural updates)
+   * - a ``TBL_DATA`` write and a descriptor load
+     - the load wins; the write is dropped with ``table_refused``
+   * - a swap and the formation of a window of a named context
+     - a window formed in the swap's cycle keeps the old bank
+   * - clearing ``struct_update`` and a structural load
+     - the grant ends when the load ends
    * - a carry and the arrival of its target round
      - the carry is applied either way, before the round is decoded
    * - an abort and a window in decode
