@@ -26,7 +26,7 @@ TOP_TESTS := $(shell test -f dv/tests/top_tests.txt && grep -v '^\#' dv/tests/to
 # Failing tests listed in doc/known_issues.rst: run and reported, without failing the target
 KNOWN_FAIL_TESTS := $(shell test -f dv/tests/top_tests.txt && grep '^known-fail ' dv/tests/top_tests.txt | cut -d' ' -f2- | tr ' ' '%')
 
-.PHONY: all ci lint test elab unit top model-selftest gen-selftest cases model ler perf clean help
+.PHONY: all ci lint test elab unit top model-selftest gen-selftest cases model ler perf macro-sim clean help
 
 all: lint test elab
 
@@ -37,13 +37,38 @@ help:
 	@echo "lint test elab: the CI targets; cases: regenerate test cases; model: Murphi models"
 
 # LINT
-lint: $(addprefix $(BUILD)/lint/ok.,$(OPTIONS))
+lint: $(addprefix $(BUILD)/lint/ok.,$(OPTIONS)) $(BUILD)/lint/ok.macros
 
 $(BUILD)/lint/ok.%: $(RTL_F) FORCE
 	@mkdir -p $(dir $@)
 	$(VERILATOR) --lint-only -Wall -Wno-DECLFILENAME $(call opt_gparams,$*) -f $(RTL_F) --top-module lbv_top
 	slang --top lbv_top $(call opt_gparams,$*) -f $(RTL_F)
 	@touch $@
+
+# The default build with the large arrays mapped to the platform's macros
+MACRO_FLAGS := +define+LBV_ASAP7_MACROS -f rtl/lbv_asap7.f -f dv/asap7/macros.f
+
+$(BUILD)/lint/ok.macros: $(RTL_F) FORCE
+	@mkdir -p $(dir $@)
+	$(VERILATOR) --lint-only -Wall -Wno-DECLFILENAME $(MACRO_FLAGS) -f $(RTL_F) --top-module lbv_top
+	slang --top lbv_top -DLBV_ASAP7_MACROS -f $(RTL_F) -f rtl/lbv_asap7.f -f dv/asap7/macros.f
+	@touch $@
+
+# Top-level tests on the macro-mapped build, outside CI
+MACRO_TESTS := top_smoke top_bb144 top_reset top_abort
+
+macro-sim: $(MODEL_LIB)
+	@mkdir -p $(BUILD)/macro
+	$(VERILATOR) $(VFLAGS_SIM) $(MACRO_FLAGS) -f dv/tb/tb.f $(CURDIR)/$(MODEL_LIB) \
+	  --top-module tb_top -Mdir $(BUILD)/macro/tb > $(BUILD)/macro/build.log 2>&1 \
+	  || { tail -30 $(BUILD)/macro/build.log; exit 1; }
+	@for t in $(MACRO_TESTS); do \
+	  args=$$(awk -v t=$$t '$$1 == t { for (i = 3; i <= NF; i++) printf "%s ", $$i }' dv/tests/top_tests.txt); \
+	  [ -n "$$args" ] || { echo "macro-sim: $$t is not in dv/tests/top_tests.txt"; exit 1; }; \
+	  $(BUILD)/macro/tb/Vtb_top $$args > $(BUILD)/macro/$$t.log 2>&1 && grep -q "^PASS" $(BUILD)/macro/$$t.log \
+	    || { echo "FAIL macro $$t"; tail -20 $(BUILD)/macro/$$t.log; exit 1; }; \
+	  echo "PASS macro $$t"; \
+	done
 
 # ELABORATION IN SYNTHESIS
 elab: $(addprefix $(BUILD)/elab/ok.,$(OPTIONS))

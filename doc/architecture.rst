@@ -419,6 +419,23 @@ drives ``irq``.
 Memories
 --------
 
+Every memory sits behind ``lbv_ram_1r1w`` or ``lbv_ram_1rw``. An array of up to
+4,096 bits is built from flip-flops. With ``LBV_ASAP7_MACROS`` defined (the
+synthesis and layout flow, file list ``rtl/lbv_asap7.f``) a larger array is
+tiled from the platform's macros by ``lbv_ram_1r1w_macro`` and
+``lbv_ram_1rw_macro``:
+
+- 1R1W arrays use the 32 x 46, 64 x 64 or 128 x 64 register files, picked by
+  depth, with the write mask held at all ones.
+- 1RW arrays use the 64 x 256 or 256 x 256 RAMs, or the 2,048 x 39 RAM for deep
+  narrow arrays.
+- The wrapper holds the last word read, because a macro output is undefined
+  after a cycle without a read.
+
+The platform ships no simulation models of these macros, so ``dv/asap7`` holds
+our own behavioural models. ``make macro-sim`` runs top-level tests on the
+mapped build.
+
 .. list-table::
    :header-rows: 1
 

@@ -17,9 +17,6 @@ Features not yet built
   oldest job among free contexts.
 - DMA and descriptor queue: not built. ``m_axi`` is tied off (``arvalid`` low,
   ``rready`` high) and tables are written through the indirect window only.
-- Mapping of the RAM wrappers to the ASAP7 macros: not built. Every wrapper is
-  the behavioural array, so synthesis builds flops for small arrays and cuts
-  large ones.
 
 Failing tests
 -------------
