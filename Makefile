@@ -19,6 +19,15 @@ opt_gparams = -GHasRelay=$(word 1,$(call split3,$(1))) -GHasHeat=$(word 2,$(call
 VERILATOR ?= verilator
 VFLAGS_SIM := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) -O2 \
               --x-assign unique --x-initial unique
+
+# The test builds also count line, branch and cover-point coverage, so that the
+# coverage target merges the data of the test runs instead of running them again.
+COVERAGE ?= 1
+ifeq ($(COVERAGE),1)
+VFLAGS_SIM += --coverage-line --coverage-user
+unit_cov = +verilator+coverage+file+$(BUILD)/unit/$(1)/coverage.dat
+top_cov = +verilator+coverage+file+$(BUILD)/top/$(1).dat
+endif
 CFLAGS_MODEL := -std=c99 -O2 -Wall -Wextra
 
 UNIT_TESTS := $(sort $(notdir $(patsubst %/tb.f,%,$(wildcard dv/unit/*/tb.f))))
@@ -26,12 +35,12 @@ TOP_TESTS := $(shell test -f dv/tests/top_tests.txt && grep -v '^\#' dv/tests/to
 # Failing tests listed in doc/known_issues.rst: run and reported, without failing the target
 KNOWN_FAIL_TESTS := $(shell test -f dv/tests/top_tests.txt && grep '^known-fail ' dv/tests/top_tests.txt | cut -d' ' -f2- | tr ' ' '%')
 
-.PHONY: all ci lint test elab unit top model-selftest gen-selftest cases model ler perf macro-sim clean help
+.PHONY: all ci lint test sim elab unit top model-selftest gen-selftest cases model ler perf macro-sim clean help
 
 all: lint test elab
 
 # What CI runs: see the README
-ci: lint test elab formal mutants
+ci: lint test sim elab formal mutants coverage
 
 help:
 	@echo "lint test elab: the CI targets; cases: regenerate test cases; model: Murphi models"
@@ -87,7 +96,7 @@ $(BUILD)/unit/pass.%: FORCE
 	@mkdir -p $(BUILD)/unit/$*
 	$(VERILATOR) $(VFLAGS_SIM) -f dv/unit/$*/tb.f --top-module tb_$* -Mdir $(BUILD)/unit/$* > $(BUILD)/unit/$*/build.log 2>&1 \
 	  || { tail -30 $(BUILD)/unit/$*/build.log; exit 1; }
-	$(BUILD)/unit/$*/Vtb_$* +verilator+seed+$(SEED) > $(BUILD)/unit/$*/run.log 2>&1 || { tail -30 $(BUILD)/unit/$*/run.log; exit 1; }
+	$(BUILD)/unit/$*/Vtb_$* +verilator+seed+$(SEED) $(call unit_cov,$*) > $(BUILD)/unit/$*/run.log 2>&1 || { tail -30 $(BUILD)/unit/$*/run.log; exit 1; }
 	@grep -q "^PASS tb_$*" $(BUILD)/unit/$*/run.log || { echo "no PASS line in tb_$*"; tail -30 $(BUILD)/unit/$*/run.log; exit 1; }
 	@echo "PASS unit $*"
 	@touch $@
@@ -126,7 +135,8 @@ $(BUILD)/tb/%/Vtb_top: $(MODEL_LIB) FORCE
 define top_rule
 $(BUILD)/top/pass.$(word 1,$(subst %, ,$(1))): $(BUILD)/tb/$(word 2,$(subst %, ,$(1)))/Vtb_top
 	@mkdir -p $(BUILD)/top
-	$(BUILD)/tb/$(word 2,$(subst %, ,$(1)))/Vtb_top $(wordlist 3,99,$(subst %, ,$(1))) > $(BUILD)/top/$(word 1,$(subst %, ,$(1))).log 2>&1 \
+	$(BUILD)/tb/$(word 2,$(subst %, ,$(1)))/Vtb_top $(wordlist 3,99,$(subst %, ,$(1))) \
+	  $(call top_cov,$(word 1,$(subst %, ,$(1)))) > $(BUILD)/top/$(word 1,$(subst %, ,$(1))).log 2>&1 \
 	  || { tail -30 $(BUILD)/top/$(word 1,$(subst %, ,$(1))).log; exit 1; }
 	@grep -q "^PASS" $(BUILD)/top/$(word 1,$(subst %, ,$(1))).log || { echo "no PASS line"; exit 1; }
 	@echo "PASS top $(word 1,$(subst %, ,$(1)))"
@@ -145,6 +155,23 @@ $(BUILD)/top/known.$(word 1,$(subst %, ,$(1))): $(BUILD)/tb/$(word 2,$(subst %, 
 	fi
 endef
 $(foreach t,$(KNOWN_FAIL_TESTS),$(eval $(call known_rule,$(t))))
+
+# Top-level tests in the simulator, beside their Verilator runs of the test target
+SIM_TESTS := top_smoke top_reset top_bad_packets top_abort top_build_000 top_build_101
+MODEL_C := $(MODEL_SRC)
+
+sim: $(SIM_TESTS:%=$(BUILD)/sim/pass.%)
+	@echo "$(words $(SIM_TESTS)) top-level tests passed in the simulator"
+
+define sim_rule
+$(BUILD)/sim/pass.$(word 1,$(subst %, ,$(1))): FORCE
+	@mkdir -p $(BUILD)/sim
+	$$(call SIM_TOP,$(call opt_gparams,$(word 2,$(subst %, ,$(1)))),$(wordlist 3,99,$(subst %, ,$(1))),$(BUILD)/sim/$(word 1,$(subst %, ,$(1))).log)
+	@grep -q "^PASS" $(BUILD)/sim/$(word 1,$(subst %, ,$(1))).log || { echo "no PASS line"; exit 1; }
+	@echo "PASS sim $(word 1,$(subst %, ,$(1)))"
+	@touch $$@
+endef
+$(foreach t,$(filter $(addsuffix \%%,$(SIM_TESTS)),$(TOP_TESTS)),$(eval $(call sim_rule,$(t))))
 
 cases:
 	$(PYTHON) dv/gen/make_cases.py

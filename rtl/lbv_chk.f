@@ -12,3 +12,4 @@ rtl/checkers/lbv_sched_chk.sv
 rtl/checkers/lbv_sol_store_chk.sv
 rtl/checkers/lbv_top_chk.sv
 rtl/checkers/lbv_vnu_chk.sv
+rtl/checkers/lbv_top_cov.sv

@@ -119,7 +119,14 @@ for kind in line branch user; do
     echo "coverage $kind: below $minimum%"
     failed=1
   fi
+  # Every cover point of the test plan must be hit, or be excluded with a reason.
+  if [ "$kind" = user ] && { [ "$total" -eq 0 ] || [ "$hit" -lt "$total" ]; }; then
+    echo "coverage: $((total - hit)) of $total cover points missed"
+    failed=1
+  fi
 done
+# Missed cover points, by source line
+awk '/^C / && /\001t\002user/ && / 0$/' "$dir/rtl.dat" | sed -n 's/.*\001f\002\([^\001]*\)\001l\002\([0-9]*\).*/coverage: cover point missed at \1:\2/p' | sort -u
 for annotated in "$dir"/annotated/*; do
   missed=$(grep -c '^%' "$annotated")
   [ "$missed" -eq 0 ] || echo "coverage: $missed lines with uncovered points in $annotated"

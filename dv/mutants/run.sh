@@ -74,14 +74,14 @@ if [ "$test" = top ]; then
   [ -n "${TOP_TEST:-}" ] && tests=$(awk -v name="$TOP_TEST" '$1 == name' <<<"$tests")
   [ -n "$tests" ] || verdict ERROR "no top-level test${TOP_TEST:+ $TOP_TEST} in dv/tests/top_tests.txt"
   for build in $(awk '{ print $2 }' <<<"$tests" | sort -u); do
-    if ! timeout "$limit" make -C "$copy" BUILD=build JOBS="$jobs" "build/tb/$build/Vtb_top" >>"$log" 2>&1; then
+    if ! timeout "$limit" make -C "$copy" BUILD=build COVERAGE=0 JOBS="$jobs" "build/tb/$build/Vtb_top" >>"$log" 2>&1; then
       built_with_error "$copy/build/tb/$build/build.log" && verdict NOBUILD "$where: $(grep -m1 %Error "$copy/build/tb/$build/build.log")"
       verdict ERROR "top-level build $build failed outside $file (see $log)"
     fi
   done
   target=top
   [ -n "${TOP_TEST:-}" ] && target=build/top/pass.$TOP_TEST
-  timeout "$limit" make -C "$copy" BUILD=build JOBS="$jobs" "$target" >>"$log" 2>&1
+  timeout "$limit" make -C "$copy" BUILD=build COVERAGE=0 JOBS="$jobs" "$target" >>"$log" 2>&1
   status=$?
   [ $status -eq 0 ] && verdict SURVIVED "$where: top-level tests pass"
   [ $status -eq 124 ] && verdict KILLED "$where: timed out after ${limit}s"
@@ -92,7 +92,7 @@ if [ "$test" = top ]; then
 fi
 
 [ -f "$copy/dv/unit/$test/tb.f" ] || verdict ERROR "no unit test dv/unit/$test"
-timeout "$limit" make -C "$copy" BUILD=build JOBS="$jobs" "build/unit/pass.$test" >>"$log" 2>&1
+timeout "$limit" make -C "$copy" BUILD=build COVERAGE=0 JOBS="$jobs" "build/unit/pass.$test" >>"$log" 2>&1
 status=$?
 run_log=$copy/build/unit/$test/run.log
 [ $status -eq 0 ] && verdict SURVIVED "$where: tb_$test passes"

@@ -770,7 +770,7 @@ module tb_engine;
       if (rst_n && u_dut.u_ctl.state == StateExport && u_dut.u_ctl.current.decode) begin
         for (int w = 0; w < windows[done_count].words; w++) begin
           post_word_t stored;
-          stored = u_dut.u_post_mem.g_bank[b].u_ram.mem[w];
+          stored = u_dut.u_post_mem.g_bank[b].u_ram.g_flops.mem[w];
           post_checks++;
           if (int'($signed(
                   stored.post
