@@ -2,6 +2,7 @@ rtl/checkers/lbv_benes_chk.sv
 rtl/checkers/lbv_cnp_chk.sv
 rtl/checkers/lbv_commit_chk.sv
 rtl/checkers/lbv_conv_chk.sv
+rtl/checkers/lbv_dma_chk.sv
 rtl/checkers/lbv_graph_store_chk.sv
 rtl/checkers/lbv_hazard_sb_chk.sv
 rtl/checkers/lbv_ingest_chk.sv

@@ -96,11 +96,14 @@ module lbv_dma
   logic err_q;
   logic fifo_full_q;
 
-  assign m_axi_rready = rst_n && busy_q && (err_q || !fifo_full_q);
+  // Room is reserved for every beat asked for, so the buffer is full only when no beat is due,
+  // and rready is high whenever a beat can arrive, during an error drain as well.
+  assign m_axi_rready = rst_n && !fifo_full_q;
   assign r_take = m_axi_rvalid && m_axi_rready;
   assign r_error = r_take && m_axi_rresp[1];
 
-  // Once an error is seen the load writes nothing more, but its remaining beats are still taken.
+  // Once an error is seen the load writes nothing more, but its remaining beats are still taken
+  // into the buffer and left there.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       err_q <= 1'b0;
@@ -120,7 +123,7 @@ module lbv_dma
   logic [    BurstW-1:0] left_capped;
   logic                  burst_issue;
 
-  assign plan_start = busy_q && !plan_valid_q && !err_q && (beats_left_q != '0);
+  assign plan_start = !plan_valid_q && (beats_left_q != '0);
   assign page_room = BurstW'(PageBeats) - BurstW'(next_addr_q[BeatBytesW+:PageBeatW]);
   assign left_capped = (beats_left_q >= BeatCountW'(BurstBeats)) ? BurstW'(BurstBeats)
                                                                  : BurstW'(beats_left_q);
@@ -212,8 +215,6 @@ module lbv_dma
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       credits_q <= FifoCountW'(DmaBeatFifo);
-    end else if (req_take) begin
-      credits_q <= FifoCountW'(DmaBeatFifo);
     end else if (burst_issue || fifo_rd_en) begin
       credits_q <= credits_q + FifoCountW'(fifo_rd_en)
                    - (burst_issue ? FifoCountW'(plan_len_q) : '0);
@@ -230,16 +231,11 @@ module lbv_dma
   logic [FifoCountW-1:0] fifo_count_next;
   logic [     BeatW-1:0] fifo_rd_data;
 
-  assign fifo_wr_en = r_take && !m_axi_rresp[1] && !err_q;
+  assign fifo_wr_en = r_take;
   assign fifo_count_next = fifo_count_q + FifoCountW'(fifo_wr_en) - FifoCountW'(fifo_rd_en);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wr_ptr_q     <= '0;
-      rd_ptr_q     <= '0;
-      fifo_count_q <= '0;
-      fifo_full_q  <= 1'b0;
-    end else if (req_take) begin
       wr_ptr_q     <= '0;
       rd_ptr_q     <= '0;
       fifo_count_q <= '0;
@@ -267,7 +263,8 @@ module lbv_dma
 
   // WORD SPLIT
   // The RAM's read register holds the beat being split; the next beat is read in the cycle
-  // its last used word leaves, so words follow each other without a gap.
+  // its last used word leaves, so words follow each other without a gap. After an error the
+  // buffer is still read out and its beats dropped, so every load leaves it empty.
   logic                  rd_valid_q;
   logic [     LaneW-1:0] lane_q;
   logic [WordCountW-1:0] words_left_q;
@@ -277,21 +274,22 @@ module lbv_dma
   logic                  word_load;
   logic                  final_word;
   logic                  entry_end;
+  logic                  beat_drop;
   logic                  beat_used;
   logic [   WordW32-1:0] lane_data;
 
-  assign out_free   = !dma_tbl_valid || dma_tbl_ready;
-  assign word_load  = rd_valid_q && !err_q && out_free;
+  assign out_free = !dma_tbl_valid || dma_tbl_ready;
+  assign word_load = rd_valid_q && !err_q && !r_error && out_free;
   assign final_word = (words_left_q == WordCountW'(1));
-  assign entry_end  = (word_q == load_q.last_word);
-  assign beat_used  = word_load && ((lane_q == LaneW'(LanesPerBeat - 1)) || final_word);
-  assign fifo_rd_en = (fifo_count_q != '0) && !err_q && (!rd_valid_q || beat_used);
-  assign lane_data  = fifo_rd_data[lane_q*WordW32+:WordW32];
+  assign entry_end = (word_q == load_q.last_word);
+  assign beat_drop = rd_valid_q && err_q;
+  assign beat_used  = (word_load && ((lane_q == LaneW'(LanesPerBeat - 1)) || final_word))
+                      || beat_drop;
+  assign fifo_rd_en = (fifo_count_q != '0) && (!rd_valid_q || beat_used);
+  assign lane_data = fifo_rd_data[lane_q*WordW32+:WordW32];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_valid_q <= 1'b0;
-    end else if (req_take) begin
       rd_valid_q <= 1'b0;
     end else if (fifo_rd_en || beat_used) begin
       rd_valid_q <= fifo_rd_en;
@@ -300,17 +298,22 @@ module lbv_dma
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lane_q       <= '0;
+      lane_q <= '0;
+    end else if (word_load || beat_drop) begin
+      lane_q <= beat_used ? '0 : lane_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       words_left_q <= '0;
       entry_q      <= '0;
       word_q       <= '0;
     end else if (req_take) begin
-      lane_q       <= '0;
       words_left_q <= dq_dma_req.total_words;
       entry_q      <= dq_dma_req.first;
       word_q       <= '0;
     end else if (word_load) begin
-      lane_q       <= lane_q + 1'b1;
       words_left_q <= words_left_q - 1'b1;
       entry_q      <= entry_q + EntryW'(entry_end);
       word_q       <= entry_end ? '0 : word_q + 1'b1;
@@ -353,13 +356,15 @@ module lbv_dma
   assign dma_tbl = tbl_q;
 
   // COMPLETION
-  // An errored load ends once every beat it asked for is in and the word on the bus is taken.
+  // An errored load ends once every beat it asked for is in and dropped, and the word on the bus
+  // is taken.
   logic done_valid_q;
   logic done_error_q;
   logic beat_pulse_q;
 
   assign complete = busy_q && ((tbl_take && tbl_final_q)
-                               || (err_q && (due_q == '0) && !tbl_valid_q));
+                               || (err_q && (due_q == '0) && (fifo_count_q == '0) && !rd_valid_q
+                                   && !tbl_valid_q));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
