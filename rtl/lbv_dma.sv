@@ -102,8 +102,8 @@ module lbv_dma
   assign r_take = m_axi_rvalid && m_axi_rready;
   assign r_error = r_take && m_axi_rresp[1];
 
-  // Once an error is seen the load writes nothing more, but its remaining beats are still taken
-  // into the buffer and left there.
+  // Once an error is seen the load writes nothing more, and its remaining beats are taken and
+  // dropped.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       err_q <= 1'b0;
@@ -157,8 +157,7 @@ module lbv_dma
   end
 
   // BURST ISSUE
-  // A burst goes out only when the buffer has room for every beat it asks for, so rready stays
-  // high unless the table side stalls.
+  // A burst goes out only when the buffer has a free slot for every beat it asks for.
   logic [  FifoCountW-1:0] credits_q;
   logic [  FifoCountW-1:0] due_q;
   logic [OutstandingW-1:0] outstanding_q;
