@@ -3,6 +3,7 @@ rtl/lbv_ram_1r1w.sv
 rtl/lbv_ram_1rw.sv
 rtl/lbv_reset_sync.sv
 rtl/lbv_regs.sv
+rtl/lbv_dma.sv
 rtl/lbv_ingest_parse.sv
 rtl/lbv_ingest_ring.sv
 rtl/lbv_ingest_window.sv
