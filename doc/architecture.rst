@@ -416,6 +416,71 @@ the per-context configuration (``ctx_cfg_t``), ``alpha``, ``beta``,
 ``corr_out``, the relay settings and ``PWL_SHIFT``, and the counters, and
 drives ``irq``.
 
+lbv_dma
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``dq_dma_req_valid/ready``, ``dq_dma_req``
+     - in
+     - ``dma_req_t``
+     - a load from the descriptor queue, already checked
+   * - ``dma_dq_done_valid``, ``dma_dq_done_error``
+     - out
+     - pulse, 1
+     - the load has ended, and whether a read error ended it
+   * - ``dma_tbl_valid/ready``, ``dma_tbl``
+     - out
+     - ``tbl_wr_t``
+     - table writes, one 32-bit word per cycle
+   * - ``dma_regs_beat``
+     - out
+     - pulse
+     - one read data beat taken, for ``DMA_BEATS``
+   * - ``m_axi_ar*``, ``m_axi_r*``
+     - out/in
+     - 128
+     - AXI4 read channels
+
+The DMA runs one load at a time, and can take the next request in the cycle of
+the completion pulse. A load of N words reads ``ceil(N/4)`` beats from the
+source address upward and writes the words as entries ``first`` onward, word 0
+of each entry first. The unused words of a partly used last beat are dropped.
+
+Bursts are INCR of 16-byte beats. A burst ends at the end of the load, at the
+next 4 KB boundary or after 16 beats, whichever comes first. The length is
+planned one cycle ahead of the issue from the registered address (256 minus
+address bits 11:4, compared with the beats left), and the first ``arvalid``
+comes in the third cycle after the request is taken. We cap bursts at 16 beats
+because a burst is issued only when the buffer has a free slot for each of its
+beats, and two outstanding bursts of 16 fill the 32 slots. The specification
+allows up to 256. Because room is reserved for every beat asked for, the buffer
+holds 32 beats only when no beat is due, and ``rready`` is low only then.
+
+The buffer is 32 beats of 128 bits in ``lbv_ram_1r1w``. At 4,096 bits it is at
+the limit up to which synthesis builds the wrapper from flops. The wrapper's
+read register holds the beat being split into words, and the next beat is read
+in the cycle the last used word of the current one leaves, so table words
+follow each other without a gap. The table word and its parity are registered
+before ``dma_tbl``.
+
+The table bus takes one word per cycle, so a long load runs at one beat every
+four cycles. In the unit test a load of 4,096 words took 4,105 cycles from the
+request to the completion, with a table word in every cycle between the first
+and the last.
+
+On SLVERR or DECERR the DMA writes no further word, from the cycle of the
+errored beat on. A word already offered on ``dma_tbl`` stays until it is taken.
+No burst is issued after the error. The beats still due are taken with
+``rready`` high and, with the beats already buffered, dropped. The completion
+reports the error once every beat is in and the buffer is empty. A reset drops
+the outstanding bursts with the rest of the state.
+
 Memories
 --------
 
@@ -460,6 +525,9 @@ Memories
    * - PWL and heating tables, slot scratch
      - 1,088 bits, 2,304 bits, 2 x 256 slots
      - flops, because 32 lookups and 64 mechanism reads happen per cycle
+   * - DMA beat buffer
+     - 32 x 128
+     - ``lbv_ram_1r1w``, built from flops at 4,096 bits
    * - scoreboard address copy
      - 32 x 1,152
      - ``lbv_ram_1r1w`` (see the known issues)

@@ -15,8 +15,10 @@ Features not yet built
   and a table write during traffic is accepted unchecked.
 - Deadline ordering in the scheduler: not built. The scheduler takes the
   oldest job among free contexts.
-- DMA and descriptor queue: not built. ``m_axi`` is tied off (``arvalid`` low,
-  ``rready`` high) and tables are written through the indirect window only.
+- Descriptor queue: not built. ``lbv_top`` holds the DMA's request low and
+  leaves its table writes, completions and beat events unconnected, so
+  ``m_axi`` issues no read and tables are written through the indirect window
+  only.
 - Mapping of the RAM wrappers to the ASAP7 macros: not built. Every wrapper is
   the behavioural array, so synthesis builds flops for small arrays and cuts
   large ones.
@@ -40,6 +42,10 @@ Missed targets
   and ``make synth-graph_store`` by -83 ps from the write-stage ports through
   the scoreboard clear into the issue registers. ``make synth`` at full size
   (-189 ps in the first attempt) was not rerun after the ingest fixes.
+- Table load rate: the requirement of one ``m_axi`` beat per cycle into the
+  tables is not met. The table bus carries one 32-bit word per cycle, so a
+  load runs at one 128-bit beat every four cycles (4,096 words in 4,105 cycles
+  in the DMA unit test).
 - Edge utilization: 9.3% measured by ``make perf`` on the four-context
   [[72,12,6]] case (windows of 4 rounds, mostly stalls and sweeps), against
   the target of 85% on a full-size graph, which has not been measured. The
