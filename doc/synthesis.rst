@@ -52,7 +52,7 @@ Targets
      - test build
    * - ``make synth-<unit>``, ``make synth-units``
      - ``lbv_cnp``, ``lbv_benes``, ``lbv_hazard_sb``, ``lbv_post_mem``,
-       ``lbv_vnu``, ``lbv_graph_store``, each alone
+       ``lbv_vnu``, ``lbv_graph_store``, ``lbv_dma``, each alone
      - default parameters
 
 A run fails when the netlist timing or the layout estimate of synthesis shows
@@ -292,3 +292,32 @@ the changed units gave these results.
        through the scoreboard clear into the issue registers
 
 ``make synth`` was not rerun at full size after these changes.
+
+DMA
+---
+
+``make synth-dma`` was run on the sources at commit 1fc71b2. The DMA meets the
+clock alone, with the usual port budgets.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cells
+     - Registers
+     - Area
+     - Netlist slack
+     - Layout estimate
+     - Failing endpoints
+   * - 15,993
+     - 4,488
+     - 2,383
+     - +110
+     - +21
+     - 0
+
+The beat buffer is 4,096 of the registers. The worst path runs from
+``m_axi_rvalid`` through the error check and the burst issue into
+``credits_q`` (17 cells), and the worst register path is the address increment
+(``next_addr_q``, +628 ps, 32 cells). Synthesis reported that the clock leaves
+this unit much room and spent the spare time on area, which is why the layout
+estimate is close to zero.

@@ -112,6 +112,7 @@ module tb_dma;
   int last_take = -1;
   int first_beat = -1;
   int last_beat = -1;
+  int first_ar = -1;
   int dones = 0;
   bit last_done_error = 1'b0;
   int last_load_cycles = 0;
@@ -153,6 +154,7 @@ module tb_dma;
     last_take = -1;
     first_beat = -1;
     last_beat = -1;
+    first_ar = -1;
   endfunction
 
   // SUBORDINATE
@@ -200,6 +202,7 @@ module tb_dma;
         fail("read address withdrawn or changed before arready");
       end
       if (m_axi_arvalid) begin
+        if (first_ar < 0) first_ar = cycle;
         if (!load_active) fail("arvalid with no load running");
         if (m_axi_arsize != 3'd4 || m_axi_arburst != 2'b01 || m_axi_araddr[3:0] != 0) begin
           fail(
@@ -379,8 +382,9 @@ module tb_dma;
       fail($sformatf("rate: beats spread over %0d cycles", last_beat_span));
     if (last_load_cycles > words + 40)
       fail($sformatf("rate: load took %0d cycles for %0d words", last_load_cycles, words));
-    $display("rate: %0d words in %0d cycles, %0d beats in %0d cycles", words, last_load_cycles,
-             words / 4, last_beat_span);
+    $display(
+        "rate: %0d words in %0d cycles, %0d beats in %0d cycles, first arvalid %0d cycles after the request",
+        words, last_load_cycles, words / 4, last_beat_span, first_ar - req_cycle);
   endtask
 
   task automatic case_long();
