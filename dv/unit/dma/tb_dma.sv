@@ -1,4 +1,3 @@
-// DMA test: loads from an AXI4 memory model against table words computed here from memory.
 module tb_dma;
   import lbv_pkg::*;
 
@@ -176,6 +175,8 @@ module tb_dma;
   int beat_pulses = 0;
   int bursts_taken = 0;
   int page_splits = 0;
+  int full_cycles = 0;
+  int error_beats = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -234,6 +235,8 @@ module tb_dma;
       if (error_before && bursts.size() > 0 && !m_axi_rready) begin
         fail("rready low while beats of an errored load are due");
       end
+      if (!m_axi_rready) full_cycles++;
+      if (m_axi_rvalid && m_axi_rready && m_axi_rresp[1]) error_beats++;
       if (m_axi_rvalid && m_axi_rready) begin
         beats_taken++;
         if (first_beat < 0) first_beat = cycle;
@@ -543,8 +546,11 @@ module tb_dma;
     if (dones != loads_run) begin
       fail($sformatf("%0d completions for %0d checked loads", dones, loads_run));
     end
+    // The buffer must have filled, so that rready was seen low.
+    if (full_cycles == 0) fail("the beat buffer never filled");
     $display("%0d loads, %0d completions, %0d bursts, %0d beats, %0d page splits", loads_run,
              dones, bursts_taken, beats_taken, page_splits);
+    $display("%0d cycles with the buffer full, %0d error beats", full_cycles, error_beats);
     if (errors == 0) begin
       $display("PASS tb_dma");
     end else begin
