@@ -36,8 +36,8 @@ module lbv_dma
 
   localparam int unsigned AddrW = 32;
   localparam int unsigned BeatW = 128;
-  localparam int unsigned WordW32 = 32;
-  localparam int unsigned LanesPerBeat = BeatW / WordW32;
+  localparam int unsigned TblDataW = 32;
+  localparam int unsigned LanesPerBeat = BeatW / TblDataW;
   localparam int unsigned LaneW = $clog2(LanesPerBeat);
   localparam int unsigned BeatBytesW = $clog2(BeatW / 8);  // 4: arsize and address alignment
   localparam int unsigned PageBeats = 4096 / (BeatW / 8);
@@ -275,7 +275,7 @@ module lbv_dma
   logic                  entry_end;
   logic                  beat_drop;
   logic                  beat_used;
-  logic [   WordW32-1:0] lane_data;
+  logic [  TblDataW-1:0] lane_data;
 
   assign out_free = !dma_tbl_valid || dma_tbl_ready;
   assign word_load = rd_valid_q && !err_q && !r_error && out_free;
@@ -285,7 +285,7 @@ module lbv_dma
   assign beat_used  = (word_load && ((lane_q == LaneW'(LanesPerBeat - 1)) || final_word))
                       || beat_drop;
   assign fifo_rd_en = (fifo_count_q != '0) && (!rd_valid_q || beat_used);
-  assign lane_data = fifo_rd_data[lane_q*WordW32+:WordW32];
+  assign lane_data = fifo_rd_data[lane_q*TblDataW+:TblDataW];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
