@@ -73,7 +73,8 @@ module tb_dma;
   end
 
   // MEMORY
-  // Every 32-bit word holds a hash of its byte address; some beats answer with an error.
+  // Every 32-bit word holds a hash of its byte address. Beats listed in resp_at answer with an
+  // error.
   logic [1:0] resp_at[logic [31:0]];
 
   function automatic logic [31:0] mem_word(input logic [31:0] byte_addr);
