@@ -26,7 +26,8 @@ Conventions
 - Pulses are one cycle wide.
 - Ports are named ``source_destination_meaning`` with the unit short names
   ``ing``, ``sch``, ``pg``, ``eng``, ``gs``, ``sb``, ``cnp``, ``vnu``, ``conv``,
-  ``pm``, ``sol``, ``cmt``, ``regs``, ``dq`` (descriptor queue), ``dma``, ``top``.
+  ``pm``, ``sol``, ``cmt``, ``regs``, ``dq`` (descriptor queue), ``dma``,
+  ``top``.
 - Every unit takes ``clk`` and the synchronized ``rst_n``.
 - Table owners watch ``regs_all_tbl_valid`` with ``regs_all_tbl`` (``tbl_wr_t``)
   and take the writes whose ``table_id`` is theirs. Each stores the parity
