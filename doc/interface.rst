@@ -1002,12 +1002,13 @@ of the set that the build does not have are ignored.
 DMA
 ~~~
 
-The DMA reads with INCR bursts of 16-byte beats (``arsize`` 4) of up to 256
+The DMA reads with INCR bursts of 16-byte beats (``arsize`` 4) of up to 16
 beats that never cross a 4 KB boundary, with at most two bursts outstanding.
-The last beat of a load may be partly used; its unused words are read and
-dropped. The table bus takes one 32-bit word per cycle, so a load runs at one
-beat every four cycles once the DMA's 32-beat buffer is full, and ``rready``
-falls while the buffer is full. On an error response (SLVERR or DECERR) on any
+A burst is issued only when the DMA's 32-beat buffer has room for all of its
+beats, so ``rready`` stays high while beats are due. The last beat of a load
+may be partly used, and its unused words are read and dropped. The table bus
+takes one 32-bit word per cycle, so a long load runs at one beat every four
+cycles. On an error response (SLVERR or DECERR) on any
 beat the DMA writes no further word of that load, takes every beat still due
 on its outstanding bursts with ``rready`` high, and issues no new burst.
 ``arvalid`` is never raised before the first load after reset. A reset with
