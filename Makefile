@@ -26,7 +26,7 @@ TOP_TESTS := $(shell test -f dv/tests/top_tests.txt && grep -v '^\#' dv/tests/to
 # Failing tests listed in doc/known_issues.rst: run and reported, without failing the target
 KNOWN_FAIL_TESTS := $(shell test -f dv/tests/top_tests.txt && grep '^known-fail ' dv/tests/top_tests.txt | cut -d' ' -f2- | tr ' ' '%')
 
-.PHONY: all ci lint test elab unit top model-selftest gen-selftest cases model ler perf clean help
+.PHONY: all ci lint test elab unit top model-selftest gen-selftest cases model ler clean help
 
 all: lint test elab
 
@@ -124,14 +124,6 @@ $(foreach t,$(KNOWN_FAIL_TESTS),$(eval $(call known_rule,$(t))))
 cases:
 	$(PYTHON) dv/gen/make_cases.py
 
-# Edge utilization, cycles per iteration and engine idle cycles over 32 windows
-# from 4 contexts, read from the block's counters at the end of the run.
-perf: $(BUILD)/tb/111/Vtb_top
-	@mkdir -p $(BUILD)/perf
-	$(BUILD)/tb/111/Vtb_top +test=case +case=dv/tests/cases/bb72_four_contexts +seed=3 > $(BUILD)/perf/four_contexts.log 2>&1 \
-	  || { tail -30 $(BUILD)/perf/four_contexts.log; exit 1; }
-	@grep -E "^counter|utilization|per iteration|^PASS" $(BUILD)/perf/four_contexts.log
-
 $(BUILD)/model/bp_double: dv/model/bp_double.c $(MODEL_LIB)
 	gcc $(CFLAGS_MODEL) -DLBVM_MAIN -o $@ $< $(MODEL_LIB) -lm
 
@@ -169,3 +161,4 @@ clean:
 FORCE:
 
 include dv/targets.mk
+include dv/perf.mk

@@ -15,7 +15,15 @@ module tb_top #(
 );
   import tb_pkg::*;
 
-  // TEST BUILD
+  // BUILD SIZE
+  // The full-size build leaves the block's size parameters at their defaults.
+`ifdef TB_FULL_SIZE
+  localparam int unsigned NumCtx = lbv_pkg::MaxCtx;
+  localparam int unsigned SlotWords = lbv_pkg::MaxSlotWords;
+  localparam int unsigned CsWords = lbv_pkg::MaxCsWords;
+  localparam int unsigned NumRecords = lbv_pkg::MaxRecords;
+`define TB_SIZE_PARAMS
+`else
   localparam int unsigned NumCtx = 4;
   localparam int unsigned SlotWords = 24;
   localparam int unsigned CsWords = 64;
@@ -23,6 +31,15 @@ module tb_top #(
   localparam int unsigned MechEntries = 4096;
   localparam int unsigned ObsEntries = 1024;
   localparam int unsigned BndEntries = 1024;
+`define TB_SIZE_PARAMS \
+      .NumCtx(NumCtx), \
+      .SlotWords(SlotWords), \
+      .CsWords(CsWords), \
+      .NumRecords(NumRecords), \
+      .MechEntries(MechEntries), \
+      .ObsEntries(ObsEntries), \
+      .BndEntries(BndEntries),
+`endif
 
   // CLOCK AND RESET
   logic clk = 1'b0;
@@ -48,13 +65,7 @@ module tb_top #(
   logic irq;
 
   lbv_top #(
-      .NumCtx(NumCtx),
-      .SlotWords(SlotWords),
-      .CsWords(CsWords),
-      .NumRecords(NumRecords),
-      .MechEntries(MechEntries),
-      .ObsEntries(ObsEntries),
-      .BndEntries(BndEntries),
+      `TB_SIZE_PARAMS
       .HasRelay(HasRelay),
       .HasHeat(HasHeat),
       .HasCorr(HasCorr)
@@ -665,6 +676,7 @@ module tb_top #(
         "results: %0d converged, %0d truncated, %0d aborted, %0d graph error, %0d parity error",
         res_flags[0], res_flags[1], res_flags[2], res_flags[3], res_flags[4]);
     report_counters();
+    if ($test$plusargs("perf")) report_perf();
     if (control.errors != 0) $fatal(1, "FAIL %s: %0d errors", test_name, control.errors);
     $display("PASS %s", test_name);
     $finish;
@@ -712,6 +724,8 @@ module tb_top #(
     if (value[9] != 0)
       $display("decode cycles per iteration %0.1f", real'(value[0]) / real'(value[9]));
   endtask
+
+  `include "tb_perf.svh"
 
   // STREAM CHANGES PER TEST
   task automatic inject_bad_packets(tb_case test_case, ref tb_item stream[$]);
