@@ -24,6 +24,11 @@ CASES = [
      "build": FULL_BUILD, "observables": 8,
      "about": "Full-size graph: windows of 8 rounds of 512 detectors and 2,048 columns (16,384 columns, "
               "4,096 detectors), rows of 24 and 32 edges, columns of degree 8."},
+    {"name": "full_size_tiles", "l": 16, "m": 32, "terms_seed": 5, "W": 8, "C": 4, "P": 2, "contexts": 1,
+     "experiments": [24, 23], "parity_split": True, "packing": "tiles", "idle_scale": 2.5, "seed": 1103,
+     "build": FULL_BUILD, "observables": 8,
+     "about": "The full-size graph with every group full (eight rows in two records) and odd rounds on "
+              "their own templates: five templates of 128 records, 640 of the pool's 768."},
     {"name": "cols2048", "l": 8, "m": 16, "terms_seed": 7, "W": 4, "C": 2, "P": 2, "contexts": 4,
      "experiments": [18], "parity_split": False, "idle_scale": 0.25, "seed": 1202,
      "build": make_cases.TEST_BUILD, "observables": 6,
@@ -220,12 +225,84 @@ def placement(code, odd):
     return compiler.Placement(slots)
 
 
-def compile_templates(model, code, width, phases, parity_split, positions):
+def tiles(code):
+    """Groups of eight checks, one per residue x mod 8 with y = x mod 8, and their translates."""
+    groups = []
+    for shift_x in range(0, code.l, 8):
+        for shift_y in range(code.m):
+            groups.append([((i + shift_x) % code.l) * code.m + (i + shift_y) % code.m for i in range(8)])
+    return groups
+
+
+def tile_order(code, groups, interleave, latency, tries=40, seed=1):
+    """Greedy orders that keep groups sharing a qubit apart, the fastest of several draws kept."""
+    qubits = [set().union(*(code.support[c] for c in group)) for group in groups]
+    gap = -(-latency // (2 * interleave))
+    rng = np.random.default_rng(seed)
+    best = None
+    for _ in range(tries):
+        jitter = rng.random(len(groups))
+        order, pending = [], list(range(len(groups)))
+        while pending:
+            def nearest(g):
+                for back, other in enumerate(reversed(order[-gap:])):
+                    if qubits[g] & qubits[other]:
+                        return back
+                return gap
+            pick = max(pending, key=lambda g: (nearest(g), jitter[g]))
+            order.append(pick)
+            pending.remove(pick)
+        cost = issue_cycles([qubits[g] for g in order], interleave, latency)
+        if best is None or cost < best[0]:
+            best = (cost, order)
+    return [groups[g] for g in best[1]]
+
+
+def issue_cycles(qubit_sets, interleave, latency):
+    """One round's issue time under the scoreboard rule, with qubits standing for their columns."""
+    write_at = {}
+    cycle = 0
+    for qubits in qubit_sets:
+        cycle = max([cycle] + [write_at.get(q, 0) for q in qubits])
+        for q in qubits:
+            write_at[q] = cycle + 1 + latency
+        cycle += 2 * interleave
+    return cycle
+
+
+def tiled_template(template, own, prev, groups):
+    """Every group full: eight rows of disjoint banks in two records."""
+    rows = []
+    for i, edges in enumerate(template.rows):
+        placed = [(o, c, (own if o == 0 else prev).word(c), (own if o == 0 else prev).bank(c)) for o, c in edges]
+        rows.append(compiler.Row(i, placed))
+    packed = []
+    cs_load = [0] * compiler.NUM_CNP
+    for members in groups:
+        group = compiler.Group()
+        for check in members:
+            if not group.try_add(rows[check], cs_load):
+                raise RuntimeError(f"check {check} does not fit its group")
+        compiler.processor_load(group, cs_load)
+        packed.append(group)
+    cs_load = [0] * compiler.NUM_CNP
+    for group in packed:
+        compiler.assign_check_state(group, cs_load)
+        group.records[-1].group_last = True
+    records = [record for group in packed for record in group.records]
+    for record in records:
+        record.control = compiler.route_record(record)
+    return compiler.Compiled(template, own, records, [len(g.records) for g in packed], max(cs_load),
+                             own.words(template.block_size))
+
+
+def compile_templates(model, code, width, phases, parity_split, positions, packing="compiler"):
     latency = compiler.pipeline_latency()
     interleave = max(1, -(-width // phases))
     even = placement(code, False)
     odd = placement(code, True) if parity_split else even
     compiled, index_of, position_map = [], {}, {}
+    order = None
     for parity in (0, 1) if parity_split else (0,):
         own, prev = (even, odd) if parity == 0 else (odd, even)
         for pos in positions:
@@ -235,7 +312,12 @@ def compile_templates(model, code, width, phases, parity_split, positions):
             key = compiler.signature(template, own, prev)
             if key not in index_of:
                 index_of[key] = len(compiled)
-                compiled.append(compiler.compile_template(template, own, prev, interleave, latency))
+                if packing == "tiles":
+                    if order is None:
+                        order = tile_order(code, tiles(code), interleave, latency)
+                    compiled.append(tiled_template(template, own, prev, order))
+                else:
+                    compiled.append(compiler.compile_template(template, own, prev, interleave, latency))
             position_map[pos + parity * dem.NUM_POSITIONS] = index_of[key]
     for pos in range(dem.NUM_POSITIONS):
         if parity_split and pos // 3 != dem.START_INTERIOR and pos in position_map:
@@ -304,7 +386,8 @@ def generate(case, root):
             shapes.add((count, start == 0, last))
     positions = sorted({pos for count, first, last in shapes
                         for pos in dem.window_positions(count, first, last)})
-    tset = compile_templates(model, code, width, phases, case["parity_split"], positions)
+    tset = compile_templates(model, code, width, phases, case["parity_split"], positions,
+                             case.get("packing", "compiler"))
 
     images = tables.template_images(tset, tables.Images())
     tables.schedule_images(idle, transport, ion_slots, images)
