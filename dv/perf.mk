@@ -15,27 +15,47 @@ $(TB_FULL): $(MODEL_LIB) FORCE
 # counters over AXI4-Lite. A missed target fails the make target.
 PERF_DIR := $(BUILD)/perf
 
-# Engine idle cycles over 32 back-to-back 2,048-column windows from 4 contexts
+# Engine idle cycles over 32 back-to-back 2,048-column windows from 4
+# contexts, with the case's own noise and with every detector cleared, so
+# that each window converges in one iteration.
 perf: $(BUILD)/tb/111/Vtb_top
 	@mkdir -p $(PERF_DIR)
-	$(BUILD)/tb/111/Vtb_top +test=case +case=dv/tests/cases/cols2048 +seed=3 +perf > $(PERF_DIR)/cols2048.log 2>&1 \
-	  || { tail -30 $(PERF_DIR)/cols2048.log; exit 1; }
-	@grep -E "^perf|^PASS" $(PERF_DIR)/cols2048.log
-	@awk '/^perf idle_prior/ { found = 1; \
-	    printf "engine idle: %d waiting for priors, %d for detectors, %d for carries (target 0); first prior %d cycles\n", \
-	      $$3, $$5, $$7, $$9; \
-	    exit ($$3 + $$5 + $$7 != 0) } END { if (!found) exit 1 }' $(PERF_DIR)/cols2048.log
+	@failed=0; \
+	for test in case zero_syndrome; do \
+	  log=$(PERF_DIR)/cols2048_$$test.log; \
+	  echo "$(BUILD)/tb/111/Vtb_top +test=$$test +case=dv/tests/cases/cols2048 +seed=3 +perf"; \
+	  $(BUILD)/tb/111/Vtb_top +test=$$test +case=dv/tests/cases/cols2048 +seed=3 +perf > $$log 2>&1 \
+	    || { tail -30 $$log; exit 1; }; \
+	  grep -E "^perf|^PASS" $$log; \
+	  awk -v name=$$test '/^perf idle_prior/ { found = 1; \
+	      printf "%s: engine idle %d cycles for priors, %d for detectors, %d for carries (target 0), first prior %d cycles\n", \
+	        name, $$3, $$5, $$7, $$9; \
+	      bad = $$3 + $$5 + $$7 != 0 } END { exit (!found || bad) }' $$log || failed=1; \
+	done; \
+	exit $$failed
 
-# Edge utilization and cycles per iteration on the full-size graph, written
-# from fixed seeds into the build folder
-$(PERF_DIR)/cases/full_size/stream.txt: dv/gen/perf_cases.py dv/gen/compiler.py dv/gen/tables.py
-	$(PYTHON) dv/gen/perf_cases.py --out $(PERF_DIR)/cases --only full_size
+# Edge utilization and cycles per iteration on the full-size graph, as the
+# compiler packs it and with every group full. The cases are written from
+# fixed seeds into the build folder.
+PERF_FULL_CASES := full_size full_size_tiles
 
-perf-full: $(TB_FULL) $(PERF_DIR)/cases/full_size/stream.txt
-	$(TB_FULL) +test=case +case=$(PERF_DIR)/cases/full_size +seed=1 +perf +max_cycles=50000000 \
-	  > $(PERF_DIR)/full_size.log 2>&1 || { tail -30 $(PERF_DIR)/full_size.log; exit 1; }
-	@grep -E "^perf|^PASS" $(PERF_DIR)/full_size.log
-	@awk '/^perf edge_utilization/ { u = $$3 } /^perf cycles_per_iteration/ { c = $$3 } \
-	  END { if (u == "" || c == "") exit 1; \
-	    printf "edge utilization %.1f%% (target at least 85%%), %.0f cycles per iteration (target about 1,100)\n", u, c; \
-	    exit (u < 85) }' $(PERF_DIR)/full_size.log
+perf-full: $(PERF_FULL_CASES:%=$(PERF_DIR)/%.log)
+	@failed=0; \
+	for name in $(PERF_FULL_CASES); do \
+	  grep -E "^perf|^PASS" $(PERF_DIR)/$$name.log; \
+	  awk -v name=$$name '/^perf edge_utilization/ { u = $$3 } /^perf cycles_per_iteration/ { c = $$3 } \
+	    END { if (u == "" || c == "") { print name ": no figures"; exit 1 } \
+	      printf "%s: edge utilization %.1f%% (target at least 85%%), %.0f cycles per iteration (target about 1,100)\n", \
+	        name, u, c; \
+	      exit (u < 85) }' $(PERF_DIR)/$$name.log || failed=1; \
+	done; \
+	exit $$failed
+
+$(PERF_DIR)/%.log: $(TB_FULL) $(PERF_DIR)/cases/%/stream.txt
+	$(TB_FULL) +test=case +case=$(PERF_DIR)/cases/$* +seed=1 +perf +max_cycles=50000000 \
+	  > $@.run 2>&1 || { tail -30 $@.run; exit 1; }
+	@mv $@.run $@
+
+$(PERF_DIR)/cases/%/stream.txt: dv/gen/perf_cases.py dv/gen/compiler.py dv/gen/tables.py
+	$(PYTHON) dv/gen/perf_cases.py --out $(PERF_DIR)/cases --only $*
+.PRECIOUS: $(PERF_DIR)/cases/%/stream.txt
