@@ -72,7 +72,7 @@ known-issues list says otherwise.
      - critical
      - Rounds are interleaved group by group within P phases, and the graph
        compiler keeps a reuse distance of L and reports the stalls left.
-     - the graph compiler's reuse and stall report (``make cases``) and ``make perf`` on the reduced graph; the full-size graph is not yet measured
+     - the graph compiler's reuse and stall report (``make cases``, and ``case.txt`` of the throughput cases); ``make perf-full`` on the full-size graph, which misses the utilization target (known issues)
    * - DR8
      - Rows of 8 edges take a whole 16-lane processor cycle, and utilization
        falls to about 25%.
@@ -87,18 +87,18 @@ known-issues list says otherwise.
      - Slot fill 32 per cycle, double-buffered and overlapped with the merge,
        skipped when the schedule repeats. Idle counting starts at the first
        decode.
-     - slot fill built and tested in ``tb_prior_gen``; ``make perf`` measures zero idle cycles on the four-context case, not yet on the 2,048-column graph
+     - slot fill built and tested in ``tb_prior_gen``; ``make perf`` measures zero idle cycles over 32 windows of the 2,048-column case ``cols2048``, also with every window converging in one iteration; ``top_cols2048``
    * - DR10
      - At M = 1,024 five templates need 1,280 records against a pool of 512.
      - high
      - M is capped at 512 and the pool holds 768 records.
-     - ``tb_regs`` (M above 512 refused); the load of five full-degree templates is not yet tested
+     - ``tb_regs`` (M above 512 refused); ``make perf-full`` loads five templates of 128 records at M = 512 (``full_size_tiles``, 640 records) and decodes windows that use all five against the model
    * - DR11
      - 24 rounds of 680 columns fit 16,384 columns but need 18,432 aligned
        slots.
      - medium
      - 160 words per bank (20,480 slots).
-     - ``top_bb144`` (216 columns per round)
+     - ``top_bb144`` (216 columns per round); ``make perf-full`` decodes windows of 16,384 columns (128 words) on the full-size build, but no window above 128 words has run yet
    * - DR12
      - 256 schedules of 256 slots need 65,536 entries per bank.
      - medium

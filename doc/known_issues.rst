@@ -40,15 +40,57 @@ Missed targets
   and ``make synth-graph_store`` by -83 ps from the write-stage ports through
   the scoreboard clear into the issue registers. ``make synth`` at full size
   (-189 ps in the first attempt) was not rerun after the ingest fixes.
-- Edge utilization: 9.3% measured by ``make perf`` on the four-context
-  [[72,12,6]] case (windows of 4 rounds, mostly stalls and sweeps), against
-  the target of 85% on a full-size graph, which has not been measured. The
-  graph compiler reaches a lane fill of at most 75% on that code, because at
-  most 12 of its 36 rows per round are disjoint.
-- Zero-wait target: measured only on the four-context [[72,12,6]] case, not
-  on the 2,048-column graph, and ``IDLE_CARRY`` counts nothing because the
-  ingest does not yet tell the scheduler that a context's next window waits
-  for its carry.
+- Edge utilization and cycles per iteration: ``make perf-full`` measured
+  75.2% and 1,189 cycles on ``full_size`` (the graph compiler's packing, two
+  contexts, 20 windows) and 75.8% and 1,139 cycles on ``full_size_tiles``
+  (every group full, one context, 10 windows), against at least 85% and
+  about 1,100. Every result matched the reference model. The cycles go as
+  follows, as shares of ``DECODE_CYCLES``:
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Case
+       - Issue
+       - Hazard stalls
+       - Sweeps and leg ends
+       - Lane fill of the issued records
+     * - ``full_size``
+       - 95.9%
+       - 1.6%
+       - 2.6%
+       - 78.4%
+     * - ``full_size_tiles``
+       - 79.5%
+       - 15.7%
+       - 4.8%
+       - 95.3%
+
+  The compiler keeps the columns of a round 19 cycles apart by leaving
+  groups partly filled (158 records per round where 128 suffice). Filling
+  every group moves the loss into hazard stalls instead (178 cycles per
+  iteration, 168 inside phases and 22 at seams in the compiler's model).
+  With W = 8 and P = 2 a round's next group issues 8 cycles after its last,
+  while a write becomes readable 20 cycles after issue, and nearly every pair
+  of groups of a full-degree round at M = 512 shares a column. The
+  compiler's model of ``full_size_tiles`` gives 81.7% per interior iteration
+  at ``LatPipe`` = 19, 86.3% at 15 and 88.7% at 13. Reaching the target
+  therefore needs full groups from the compiler together with a shorter loop
+  from issue to a readable write, or an issue order that returns to a round
+  less often than every 8 cycles.
+- Priors wait for the carry with one context: on ``full_size_tiles``
+  ``IDLE_PRIOR`` counted 9,185 cycles over 9 window switches, about the
+  1,049 cycles of ``FIRST_PRIOR`` each time. A window's job is formed only
+  once the previous window's carry is applied, so its prior generation starts
+  after the previous decode ends, and each switch also runs an export-only
+  and a load-only sweep (282 cycles per window outside issue and stalls,
+  against 162 with two contexts). Priors do not depend on the carry, so
+  forming the job before it and holding only the detector load would hide
+  them. With two contexts (``full_size``) the count is 0.
+- Zero-wait target: ``make perf`` measured 0 idle cycles waiting for priors,
+  detectors and carries over the 32 windows of the 2,048-column case, but
+  ``IDLE_CARRY`` counts nothing because the ingest does not yet tell the
+  scheduler that a context's next window waits for its carry.
 - Coverage: ``make coverage`` measured 97.8% of lines and 98.1% of branches
   on ``rtl/`` over the unit tests and the 42 passing top-level tests, but it
   is not yet in CI, and the checkers hold no cover points, so the test plan's
@@ -71,3 +113,11 @@ Weaknesses
   its checks of convergence are weak.
 - Windows stopped by a graph error end in their first iteration, so the check
   of their partial hard decisions is weak.
+- With the graph compiler's packing a full-degree template at M = 512 takes
+  158 records, so five such templates (790 records) would not fit the pool of
+  768. ``full_size`` therefore uses one template set for both round parities.
+  Only ``full_size_tiles`` loads five templates of 128 records.
+- No window above 128 slot words has been decoded, so the 160 words per bank
+  of DR11 are not yet exercised beyond 128.
+- The full-size build simulates at about 300 cycles per second, so ``make
+  perf-full`` takes about 20 minutes and stays outside CI.
