@@ -344,10 +344,8 @@ def round_probs(model, pos, idle, transport):
 
 
 def sample(model, positions, probs, rng):
-    flips, detectors = [], []
-    for j, pos in enumerate(positions):
-        block = (rng.random(len(probs[j])) < probs[j]).astype(np.uint8)
-        flips.append(block)
+    flips = [(rng.random(len(p)) < p).astype(np.uint8) for p in probs]
+    detectors = []
     for j, pos in enumerate(positions):
         template = model.template(pos)
         bits = np.zeros(model.checks, dtype=np.uint8)
