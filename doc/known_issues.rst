@@ -44,7 +44,8 @@ Missed targets
   75.2% and 1,189 cycles on ``full_size`` (the graph compiler's packing, two
   contexts, 20 windows) and 75.8% and 1,139 cycles on ``full_size_tiles``
   (every group full, one context, 10 windows), against at least 85% and
-  about 1,100. Every result matched the reference model. The cycles go as
+  about 1,100, so the target fails. Every result matched the reference
+  model. The cycles go as
   follows, as shares of ``DECODE_CYCLES``:
 
   .. list-table::
@@ -120,4 +121,4 @@ Weaknesses
 - No window above 128 slot words has been decoded, so the 160 words per bank
   of DR11 are not yet exercised beyond 128.
 - The full-size build simulates at about 300 cycles per second, so ``make
-  perf-full`` takes about 20 minutes and stays outside CI.
+  perf-full`` takes about 15 minutes with ``-j2`` and stays outside CI.
