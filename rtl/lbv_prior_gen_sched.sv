@@ -61,6 +61,8 @@ module lbv_prior_gen_sched
   localparam int unsigned TransW = 8;
   localparam int unsigned CountW = 9;
   localparam int unsigned ProductW = LlrW + TicksW;
+  localparam int unsigned FracHalfW = TicksW / 2;
+  localparam int unsigned PartialW = LlrW + FracHalfW;
 
   typedef struct packed {
     logic              parity;
@@ -288,12 +290,14 @@ module lbv_prior_gen_sched
 
   // PIPELINE CONTROL
   // Stage 1 has the schedule words, stage 2 the table indices, stage 3 the PWL and heating
-  // entries, stage 4 the slope product; the slot LLRs are written at the end of stage 4.
-  localparam int unsigned Stages = 4;
+  // entries, stage 4 the two halves of the slope product and stage 5 the product; the slot
+  // LLRs are written at the end of stage 5.
+  localparam int unsigned Stages = 5;
 
   logic [  Stages:1]             stage_valid_q;
   logic [  Stages:1][ChunkW-1:0] stage_chunk_q;
   logic [TicksW-1:0]             stage1_base_q;
+  logic [TicksW-1:0]             stage2_base_q;  // for a schedule parity report
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -358,6 +362,7 @@ module lbv_prior_gen_sched
 
   always_ff @(posedge clk) begin
     if (stage_valid_q[1]) begin
+      stage2_base_q       <= stage1_base_q;
       stage2_sched_bad_q  <= sched_bad;
       stage2_pwl_index_q  <= pwl_index;
       stage2_frac_q       <= frac;
@@ -366,15 +371,19 @@ module lbv_prior_gen_sched
   end
 
   // STAGE 2: PWL AND HEATING LOOKUP
-  logic [FillLanes-1:0]             pwl_bad;
-  logic [FillLanes-1:0]             heat_bad;
+  logic [FillLanes-1:0]              pwl_bad;
+  logic [FillLanes-1:0]              heat_bad;
 
-  llr_t [FillLanes-1:0]             stage3_llr_q;
-  llr_t [FillLanes-1:0]             stage3_slope_q;
-  logic [FillLanes-1:0][TicksW-1:0] stage3_frac_q;
-  llr_t [FillLanes-1:0]             stage3_heat_q;
-  logic [FillLanes-1:0]             stage3_idle_bad_q;
-  logic [FillLanes-1:0]             stage3_heat_bad_q;
+  llr_t [FillLanes-1:0]              stage3_llr_q;
+  llr_t [FillLanes-1:0]              stage3_slope_q;
+  logic [FillLanes-1:0][ TicksW-1:0] stage3_frac_q;
+  llr_t [FillLanes-1:0]              stage3_heat_q;
+  logic [FillLanes-1:0]              stage3_idle_bad_q;
+  logic [FillLanes-1:0]              stage3_heat_bad_q;
+  logic [FillLanes-1:0]              stage3_pwl_word_bad_q;  // for a PWL parity report
+  logic [FillLanes-1:0]              stage3_heat_word_bad_q;  // for a heating parity report
+  logic [FillLanes-1:0][PwlIdxW-1:0] stage3_pwl_index_q;
+  logic [FillLanes-1:0][ TransW-1:0] stage3_transports_q;
 
   for (genvar i = 0; i < FillLanes; i++) begin : g_lookup
     pwl_word_t  pwl;
@@ -387,40 +396,79 @@ module lbv_prior_gen_sched
 
     always_ff @(posedge clk) begin
       if (stage_valid_q[2]) begin
-        stage3_llr_q[i]      <= (pwl.llr == llr_t'(-128)) ? llr_t'(-LlrMax) : pwl.llr;
-        stage3_slope_q[i]    <= pwl.slope;
-        stage3_frac_q[i]     <= stage2_frac_q[i];
-        stage3_heat_q[i]     <= heat.llr;
-        stage3_idle_bad_q[i] <= dir_bad_q || stage2_sched_bad_q[i] || pwl_bad[i];
-        stage3_heat_bad_q[i] <= dir_bad_q || stage2_sched_bad_q[i] || heat_bad[i];
+        stage3_llr_q[i]           <= (pwl.llr == llr_t'(-128)) ? llr_t'(-LlrMax) : pwl.llr;
+        stage3_slope_q[i]         <= pwl.slope;
+        stage3_frac_q[i]          <= stage2_frac_q[i];
+        stage3_heat_q[i]          <= heat.llr;
+        stage3_idle_bad_q[i]      <= dir_bad_q || stage2_sched_bad_q[i] || pwl_bad[i];
+        stage3_heat_bad_q[i]      <= dir_bad_q || stage2_sched_bad_q[i] || heat_bad[i];
+        stage3_pwl_word_bad_q[i]  <= pwl_bad[i];
+        stage3_heat_word_bad_q[i] <= heat_bad[i];
+        stage3_pwl_index_q[i]     <= stage2_pwl_index_q[i];
+        stage3_transports_q[i]    <= stage2_transports_q[i];
       end
     end
   end : g_lookup
 
-  // STAGE 3: SLOPE TIMES FRACTION
-  logic [FillLanes-1:0][ProductW-1:0] stage4_product_q;
+  // STAGE 3: SLOPE TIMES EACH HALF OF THE FRACTION
+  logic [FillLanes-1:0][PartialW-1:0] stage4_low_q;
+  logic [FillLanes-1:0][PartialW-1:0] stage4_high_q;
   llr_t [FillLanes-1:0]               stage4_llr_q;
   llr_t [FillLanes-1:0]               stage4_heat_q;
   logic [FillLanes-1:0]               stage4_idle_bad_q;
   logic [FillLanes-1:0]               stage4_heat_bad_q;
 
-  for (genvar i = 0; i < FillLanes; i++) begin : g_product
-    logic signed [ProductW-1:0] product;
+  for (genvar i = 0; i < FillLanes; i++) begin : g_partial
+    logic signed [ FracHalfW:0] frac_low;
+    logic signed [ FracHalfW:0] frac_high;
+    logic signed [PartialW-1:0] low;
+    logic signed [PartialW-1:0] high;
 
-    assign product = $signed(stage3_slope_q[i]) * $signed({1'b0, stage3_frac_q[i]});
+    assign frac_low = {1'b0, stage3_frac_q[i][FracHalfW-1:0]};
+    assign frac_high = {1'b0, stage3_frac_q[i][TicksW-1:FracHalfW]};
+    assign low = $signed(stage3_slope_q[i]) * frac_low;
+    assign high = $signed(stage3_slope_q[i]) * frac_high;
 
     always_ff @(posedge clk) begin
       if (stage_valid_q[3]) begin
-        stage4_product_q[i]  <= product;
+        stage4_low_q[i]      <= low;
+        stage4_high_q[i]     <= high;
         stage4_llr_q[i]      <= stage3_llr_q[i];
         stage4_heat_q[i]     <= stage3_heat_q[i];
         stage4_idle_bad_q[i] <= stage3_idle_bad_q[i];
         stage4_heat_bad_q[i] <= stage3_heat_bad_q[i];
       end
     end
+  end : g_partial
+
+  // STAGE 4: SLOPE TIMES FRACTION
+  logic [FillLanes-1:0][ProductW-1:0] stage5_product_q;
+  llr_t [FillLanes-1:0]               stage5_llr_q;
+  llr_t [FillLanes-1:0]               stage5_heat_q;
+  logic [FillLanes-1:0]               stage5_idle_bad_q;
+  logic [FillLanes-1:0]               stage5_heat_bad_q;
+
+  for (genvar i = 0; i < FillLanes; i++) begin : g_product
+    logic signed [ProductW-1:0] high;
+    logic signed [ProductW-1:0] low;
+    logic signed [ProductW-1:0] product;
+
+    assign high = ProductW'($signed(stage4_high_q[i]));
+    assign low = ProductW'($signed(stage4_low_q[i]));
+    assign product = (high <<< FracHalfW) + low;
+
+    always_ff @(posedge clk) begin
+      if (stage_valid_q[4]) begin
+        stage5_product_q[i]  <= product;
+        stage5_llr_q[i]      <= stage4_llr_q[i];
+        stage5_heat_q[i]     <= stage4_heat_q[i];
+        stage5_idle_bad_q[i] <= stage4_idle_bad_q[i];
+        stage5_heat_bad_q[i] <= stage4_heat_bad_q[i];
+      end
+    end
   end : g_product
 
-  // STAGE 4: INTERPOLATION AND SATURATION
+  // STAGE 5: INTERPOLATION AND SATURATION
   slot_llr_t [FillLanes-1:0] idle_fill;
   /* verilator lint_off UNUSEDSIGNAL */  // read only by the heating scratch
   slot_llr_t [FillLanes-1:0] heat_fill;
@@ -431,10 +479,10 @@ module lbv_prior_gen_sched
     logic signed [15:0] sum;
 
     // The arithmetic shift is the floor of the division by 2^S.
-    assign term = 16'($signed(stage4_product_q[i]) >>> shift_q);
-    assign sum = 16'($signed(stage4_llr_q[i])) + term;
-    assign idle_fill[i] = to_sign_mag(stage4_idle_bad_q[i], sat_llr(sum));
-    assign heat_fill[i] = to_sign_mag(stage4_heat_bad_q[i], stage4_heat_q[i]);
+    assign term = 16'($signed(stage5_product_q[i]) >>> shift_q);
+    assign sum = 16'($signed(stage5_llr_q[i])) + term;
+    assign idle_fill[i] = to_sign_mag(stage5_idle_bad_q[i], sat_llr(sum));
+    assign heat_fill[i] = to_sign_mag(stage5_heat_bad_q[i], stage5_heat_q[i]);
   end : g_interp
 
   // SLOT SCRATCH
@@ -519,7 +567,8 @@ module lbv_prior_gen_sched
 
   // PARITY REPORTS
   // One report per cycle, the directory first, then the lowest slot of the schedule, PWL and
-  // heating checks.
+  // heating checks. Each check is reported from the stage after it, so that the lookup and the
+  // lane search are not in one cycle.
   logic    [FillLaneW-1:0] sched_bad_lane;
   logic    [FillLaneW-1:0] pwl_bad_lane;
   logic    [FillLaneW-1:0] heat_bad_lane;
@@ -535,13 +584,13 @@ module lbv_prior_gen_sched
     pwl_bad_lane   = '0;
     heat_bad_lane  = '0;
     for (int i = FillLanes - 1; i >= 0; i--) begin
-      if (sched_bad[i]) begin
+      if (stage2_sched_bad_q[i]) begin
         sched_bad_lane = FillLaneW'(i);
       end
-      if (pwl_bad[i]) begin
+      if (stage3_pwl_word_bad_q[i]) begin
         pwl_bad_lane = FillLaneW'(i);
       end
-      if (heat_bad[i]) begin
+      if (stage3_heat_word_bad_q[i]) begin
         heat_bad_lane = FillLaneW'(i);
       end
     end
@@ -553,15 +602,15 @@ module lbv_prior_gen_sched
     report_entry = 16'(dir_rd_sched_q);
     if (dir_bad) begin
       report_table = TblSchedDir;
-    end else if (stage_valid_q[1] && (sched_bad != '0)) begin
+    end else if (stage_valid_q[2] && (stage2_sched_bad_q != '0)) begin
       report_table = TblSched;
-      report_entry = 16'(SchedAddrW'(stage1_base_q + 16'(sched_bad_lane)));
-    end else if (stage_valid_q[2] && (pwl_bad != '0)) begin
+      report_entry = 16'(SchedAddrW'(stage2_base_q + 16'(sched_bad_lane)));
+    end else if (stage_valid_q[3] && (stage3_pwl_word_bad_q != '0)) begin
       report_table = TblPwl;
-      report_entry = 16'(stage2_pwl_index_q[pwl_bad_lane]);
-    end else if (stage_valid_q[2] && (heat_bad != '0)) begin
+      report_entry = 16'(stage3_pwl_index_q[pwl_bad_lane]);
+    end else if (stage_valid_q[3] && (stage3_heat_word_bad_q != '0)) begin
       report_table = TblHeat;
-      report_entry = 16'(stage2_transports_q[heat_bad_lane]);
+      report_entry = 16'(stage3_transports_q[heat_bad_lane]);
     end else begin
       report = 1'b0;
     end
