@@ -145,6 +145,10 @@ module lbv_bp_engine
   issue_rec_t                gs_eng_issue;
   logic                      eng_gs_wb_valid;
   bank_addr_t [NumBanks-1:0] eng_gs_wb_addr;
+  logic                      eng_gs_wb_valid_t18;
+  bank_addr_t [NumBanks-1:0] eng_gs_wb_addr_t18;
+  logic                      eng_gs_wb_valid_t17;
+  bank_addr_t [NumBanks-1:0] eng_gs_wb_addr_t17;
   logic                      conv_gs_stop;
   logic                      gs_eng_stall;
   logic                      gs_eng_record;
@@ -191,6 +195,10 @@ module lbv_bp_engine
       .gs_eng_issue       (gs_eng_issue),
       .eng_gs_wb_valid    (eng_gs_wb_valid),
       .eng_gs_wb_addr     (eng_gs_wb_addr),
+      .eng_gs_wb_valid_t18(eng_gs_wb_valid_t18),
+      .eng_gs_wb_addr_t18 (eng_gs_wb_addr_t18),
+      .eng_gs_wb_valid_t17(eng_gs_wb_valid_t17),
+      .eng_gs_wb_addr_t17 (eng_gs_wb_addr_t17),
       .conv_gs_stop       (conv_gs_stop),
       .gs_eng_stall       (gs_eng_stall),
       .gs_eng_record      (gs_eng_record),
@@ -268,7 +276,6 @@ module lbv_bp_engine
   end
 
   logic [BenesBits-1:0] benes_wr_ctl;
-  bank_addr_t [NumBanks-1:0] eng_gs_wb_next_addr;  // bank addresses at t+18
   bank_addr_t [NumBanks-1:0] bank_wb;
 
   lbv_ram_1r1w #(
@@ -292,14 +299,19 @@ module lbv_bp_engine
       .wr_en  (gs_eng_issue_valid),
       .wr_addr(pipe_pointer),
       .wr_data(gs_eng_issue.bank),
-      .rd_en  (pipe_valid[BankTap-2]),
-      .rd_addr(pipe_pointer - PointerW'(BankTap - 2)),
-      .rd_data(eng_gs_wb_next_addr)
+      .rd_en  (pipe_valid[BankTap-3]),
+      .rd_addr(pipe_pointer - PointerW'(BankTap - 3)),
+      .rd_data(eng_gs_wb_addr_t17)
   );
 
+  // The scoreboard looks two writes ahead, so the addresses leave the buffer at t+17.
   always_ff @(posedge clk) begin
-    if (pipe_valid[BankTap-1]) bank_wb <= eng_gs_wb_next_addr;
+    if (pipe_valid[BankTap-2]) eng_gs_wb_addr_t18 <= eng_gs_wb_addr_t17;
+    if (pipe_valid[BankTap-1]) bank_wb <= eng_gs_wb_addr_t18;
   end
+
+  assign eng_gs_wb_valid_t17 = pipe_valid[BankTap-2];
+  assign eng_gs_wb_valid_t18 = pipe_valid[BankTap-1];
 
   // BANK SIDE AND READ NETWORK
   lane_rd_t [NumBanks-1:0] vnu_rdn_bank;

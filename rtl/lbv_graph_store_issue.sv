@@ -40,6 +40,10 @@ module lbv_graph_store_issue
     output issue_rec_t                                                  gs_eng_issue,
     input  logic                                                        eng_gs_wb_valid,
     input  bank_addr_t [     NumBanks-1:0]                              eng_gs_wb_addr,
+    input  logic                                                        eng_gs_wb_valid_t18,
+    input  bank_addr_t [     NumBanks-1:0]                              eng_gs_wb_addr_t18,
+    input  logic                                                        eng_gs_wb_valid_t17,
+    input  bank_addr_t [     NumBanks-1:0]                              eng_gs_wb_addr_t17,
     input  logic                                                        conv_gs_stop,
     // events
     output logic                                                        gs_eng_stall,
@@ -304,10 +308,13 @@ module lbv_graph_store_issue
 
   // RECORD FIFO
   // Fetch runs on credit, counting the records still in the two stages above, so the issue
-  // decision never reaches back into the fetch path.
+  // decision never reaches back into the fetch path. The two entries after the head have
+  // pointers of their own, because the scoreboard's lookup reads them.
   entry_t [FifoDepth-1:0] fifo_q;
   logic [PtrW-1:0] wr_ptr_q;
   logic [PtrW-1:0] rd_ptr_q;
+  logic [PtrW-1:0] rd_ptr_next_q;
+  logic [PtrW-1:0] rd_ptr_after_q;
   logic [PtrW-1:0] rd_ptr_next;
   logic [CountW-1:0] count_q;
   logic push;
@@ -318,7 +325,7 @@ module lbv_graph_store_issue
   endfunction
 
   assign push = p_valid_q && !flush;
-  assign rd_ptr_next = ptr_inc(rd_ptr_q);
+  assign rd_ptr_next = rd_ptr_next_q;
   assign fetch_ready = running_q && !flush && !pool_busy
                        && ((count_q + CountW'(r_valid_q) + CountW'(p_valid_q)) < CountW'(FifoDepth));
 
@@ -330,27 +337,39 @@ module lbv_graph_store_issue
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wr_ptr_q <= '0;
-      rd_ptr_q <= '0;
-      count_q  <= '0;
+      wr_ptr_q       <= '0;
+      rd_ptr_q       <= '0;
+      rd_ptr_next_q  <= PtrW'(1);
+      rd_ptr_after_q <= PtrW'(2);
+      count_q        <= '0;
     end else if (flush) begin
-      wr_ptr_q <= '0;
-      rd_ptr_q <= '0;
-      count_q  <= '0;
+      wr_ptr_q       <= '0;
+      rd_ptr_q       <= '0;
+      rd_ptr_next_q  <= PtrW'(1);
+      rd_ptr_after_q <= PtrW'(2);
+      count_q        <= '0;
     end else begin
       if (push) wr_ptr_q <= ptr_inc(wr_ptr_q);
-      if (pop) rd_ptr_q <= rd_ptr_next;
+      if (pop) begin
+        rd_ptr_q       <= rd_ptr_next_q;
+        rd_ptr_next_q  <= rd_ptr_after_q;
+        rd_ptr_after_q <= ptr_inc(rd_ptr_after_q);
+      end
       count_q <= count_q + CountW'(push) - CountW'(pop);
     end
   end
 
-  // HEAD GROUP
+  // HEAD GROUP AND THE GROUP AFTER IT
   entry_t head;
   bank_addr_t [NumBanks-1:0] head_next_bank;
   logic head_next_error;
   logic head_two;
   logic head_ready;
   logic head_error;
+  logic follow_two;
+  logic follow_ready;
+  logic follow_error;
+  bank_addr_t [NumBanks-1:0] follow_next_bank;
 
   assign head = fifo_q[rd_ptr_q];
   assign head_next_bank = fifo_q[rd_ptr_next].rec.bank;
@@ -359,42 +378,75 @@ module lbv_graph_store_issue
   assign head_ready = (count_q != '0) && (!head_two || (count_q >= CountW'(2)));
   assign head_error = head.error || (head_two && head_next_error);
 
+  assign follow_two = !fifo_q[rd_ptr_next].rec.flags.group_last;
+  assign follow_ready = (count_q >= CountW'(2)) && (!follow_two || (count_q >= CountW'(3)));
+  assign follow_next_bank = fifo_q[rd_ptr_after_q].rec.bank;
+  assign follow_error = fifo_q[rd_ptr_next].error || (follow_two && fifo_q[rd_ptr_after_q].error);
+
   // HAZARD CHECK
   // A group issues as a whole: its second record follows in the next cycle without a check.
   logic second_q;
   logic boundary;
+  logic head_waiting;
   logic check_valid;
   logic sb_clear;
   logic issue_first;
   logic issue_second;
-  bank_addr_t [1:0][NumBanks-1:0] check_addr;
 
   assign boundary = running_q && !second_q;
-  assign check_valid = boundary && head_ready && !conv_gs_stop && !head_error;
+  assign head_waiting = boundary && head_ready && !head_error;
+  assign check_valid = head_waiting && !conv_gs_stop;
   assign issue_first = check_valid && sb_clear;
   assign issue_second = running_q && second_q;
   assign pop = issue_first || issue_second;
 
+  // The scoreboard looks up the group of the next cycle's check one cycle early. That is the
+  // group after the head once the head's last record leaves in this cycle, and the head
+  // itself otherwise. A group that breaks a graph rule is never checked, so it is not looked
+  // up. A group that was not in the FIFO in the cycle before its first check loses one cycle.
+  // The choice leaves out the stop from convergence, which flushes the lookup anyway, so that
+  // the stop does not reach the lookup's slot selection.
+  logic lookup_follow;
+  logic ahead_valid;
+  bank_addr_t [1:0][NumBanks-1:0] ahead_addr;
+
+  assign lookup_follow = issue_second || (sb_clear && !head_two);
+
   always_comb begin
-    check_addr[0] = head.rec.bank;
-    check_addr[1] = head_next_bank;
-    if (!head_two) begin
-      for (int b = 0; b < NumBanks; b++) check_addr[1][b].valid = 1'b0;
+    if (lookup_follow) begin
+      ahead_valid   = !flush && follow_ready && !follow_error;
+      ahead_addr[0] = fifo_q[rd_ptr_next].rec.bank;
+      ahead_addr[1] = follow_next_bank;
+      if (!follow_two) begin
+        for (int b = 0; b < NumBanks; b++) ahead_addr[1][b].valid = 1'b0;
+      end
+    end else begin
+      ahead_valid   = !flush && head_ready && !head_error;
+      ahead_addr[0] = head.rec.bank;
+      ahead_addr[1] = head_next_bank;
+      if (!head_two) begin
+        for (int b = 0; b < NumBanks; b++) ahead_addr[1][b].valid = 1'b0;
+      end
     end
   end
 
   lbv_hazard_sb #(
       .SlotWords(SlotWords)
   ) u_hazard_sb (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .gs_sb_check_valid(check_valid),
-      .gs_sb_check_addr (check_addr),
-      .sb_gs_clear      (sb_clear),
-      .gs_sb_issue_valid(gs_eng_issue_valid),
-      .gs_sb_issue_addr (gs_eng_issue.bank),
-      .eng_sb_wr_valid  (eng_gs_wb_valid),
-      .eng_sb_wr_addr   (eng_gs_wb_addr)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .gs_sb_ahead_valid (ahead_valid),
+      .gs_sb_ahead_addr  (ahead_addr),
+      .gs_sb_next_valid  (pop && !eng_gs_leg_start),
+      .gs_sb_next_addr   (head.rec.bank),
+      .gs_sb_check_valid (head_waiting),
+      .sb_gs_clear       (sb_clear),
+      .gs_sb_issue_valid (gs_eng_issue_valid),
+      .gs_sb_issue_addr  (gs_eng_issue.bank),
+      .eng_sb_wr_valid   (eng_gs_wb_valid),
+      .eng_sb_wr_addr    (eng_gs_wb_addr),
+      .eng_sb_ahead_valid({eng_gs_wb_valid_t17, eng_gs_wb_valid_t18}),
+      .eng_sb_ahead_addr ({eng_gs_wb_addr_t17, eng_gs_wb_addr_t18})
   );
 
   // LEG END

@@ -8,69 +8,34 @@ module lbv_hazard_sb
 ) (
     input  logic                              clk,
     input  logic                              rst_n,
+    // group to be checked in the next cycle (cycle t - 1)
+    input  logic                              gs_sb_ahead_valid,
+    input  bank_addr_t [      1:0][Banks-1:0] gs_sb_ahead_addr,
+    // record entering the issue register at the end of this cycle
+    input  logic                              gs_sb_next_valid,
+    input  bank_addr_t [Banks-1:0]            gs_sb_next_addr,
     // group waiting at the head of issue
     input  logic                              gs_sb_check_valid,
-    input  bank_addr_t [      1:0][Banks-1:0] gs_sb_check_addr,
     output logic                              sb_gs_clear,
     // record on the issue register (cycle t)
     input  logic                              gs_sb_issue_valid,
     input  bank_addr_t [Banks-1:0]            gs_sb_issue_addr,
-    // write stage (cycle t + Latency)
+    // write stage (cycle t + Latency) and the writes of the two cycles after it
     input  logic                              eng_sb_wr_valid,
-    input  bank_addr_t [Banks-1:0]            eng_sb_wr_addr
+    input  bank_addr_t [Banks-1:0]            eng_sb_wr_addr,
+    input  logic       [      1:0]            eng_sb_ahead_valid,
+    input  bank_addr_t [      1:0][Banks-1:0] eng_sb_ahead_addr
 );
 
-  localparam int unsigned Depth = 1 << $clog2(Latency);
-  localparam int unsigned AddrW = $clog2(Depth);
-  localparam int unsigned AheadLag = Latency - 2;
-  localparam int unsigned LineW = Banks * $bits(bank_addr_t);
   localparam int unsigned IndexW = (SlotWords > 1) ? $clog2(SlotWords) : 1;
 
   if (Latency < 3) begin : g_latency_check
     $error("lbv_hazard_sb needs Latency >= 3");
   end
 
-  // WRITE LOOK-AHEAD
-  // A released group must leave issue in the cycle of the last write it waits for, so the
-  // decision one cycle earlier needs the slots written in the next cycle. The write stage
-  // arrives one cycle too late for that, so the issued addresses are kept for Latency - 1
-  // cycles here. The fixed pipeline makes them equal to the next write-stage addresses.
-  logic [AddrW-1:0] line_ptr_q;
-  logic [Latency-2:0] line_valid_q;
-  logic [LineW-1:0] line_rd_data;
-  bank_addr_t [Banks-1:0] ahead_addr;
-  logic ahead_valid;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      line_ptr_q   <= '0;
-      line_valid_q <= '0;
-    end else begin
-      line_ptr_q   <= line_ptr_q + 1'b1;
-      line_valid_q <= {line_valid_q[Latency-3:0], gs_sb_issue_valid};
-    end
-  end
-
-  lbv_ram_1r1w #(
-      .Depth(Depth),
-      .Width(LineW)
-  ) u_line (
-      .clk    (clk),
-      .wr_en  (gs_sb_issue_valid),
-      .wr_addr(line_ptr_q),
-      .wr_data(gs_sb_issue_addr),
-      .rd_en  (1'b1),
-      .rd_addr(line_ptr_q - AddrW'(AheadLag)),
-      .rd_data(line_rd_data)
-  );
-
-  assign ahead_addr  = line_rd_data;
-  assign ahead_valid = line_valid_q[Latency-2];
-
   // SLOT DECODE
   logic [Banks-1:0][SlotWords-1:0] set_hit;
   logic [Banks-1:0][SlotWords-1:0] wr_hit;
-  logic [Banks-1:0][SlotWords-1:0] ahead_hit;
 
   always_comb begin
     for (int b = 0; b < Banks; b++) begin
@@ -79,7 +44,6 @@ module lbv_hazard_sb
                         && (gs_sb_issue_addr[b].word == WordW'(w));
         wr_hit[b][w] = eng_sb_wr_valid && eng_sb_wr_addr[b].valid
                        && (eng_sb_wr_addr[b].word == WordW'(w));
-        ahead_hit[b][w] = ahead_valid && ahead_addr[b].valid && (ahead_addr[b].word == WordW'(w));
       end
     end
   end
@@ -106,27 +70,60 @@ module lbv_hazard_sb
     end
   end
 
-  // GROUP CHECK
-  // A slot blocks the next cycle's issue unless its write is in this cycle or the next one.
-  // The record on the issue register is not in pending_q yet and blocks on its own.
-  logic [Banks-1:0][SlotWords-1:0] blocked;
-  logic [1:0][Banks-1:0] record_hit;
+  // LOOK-AHEAD CHECK
+  // The group checked in cycle c is looked up in c - 1, so that the slot selection and the
+  // wide OR end in a register. It may enter the issue register in c + 1, so a pending slot
+  // whose write falls in c - 1, c or c + 1 does not block it. Those writes are the write
+  // stage and the two taps before it. Records issued in c - 1 and c are not pending yet and
+  // are compared directly. The record entering the issue register is known late in the
+  // cycle, so its valid is applied after the OR.
+  logic [1:0][Banks-1:0] ahead_hit;
+  logic [1:0][Banks-1:0] next_hit;
+
+  function automatic logic names_word(input logic valid, input bank_addr_t entry,
+                                      input logic [WordW-1:0] word);
+    return valid && entry.valid && (entry.word == word);
+  endfunction
 
   always_comb begin
-    for (int b = 0; b < Banks; b++) begin
-      for (int w = 0; w < SlotWords; w++) begin
-        blocked[b][w] = (pending_q[b][w] && !wr_hit[b][w] && !ahead_hit[b][w]) || set_hit[b][w];
-      end
-    end
     for (int r = 0; r < 2; r++) begin
       for (int b = 0; b < Banks; b++) begin
-        record_hit[r][b] = gs_sb_check_addr[r][b].valid
-                           && (int'(gs_sb_check_addr[r][b].word) < SlotWords)
-                           && blocked[b][gs_sb_check_addr[r][b].word[IndexW-1:0]];
+        bank_addr_t entry;
+        logic pending;
+        logic written;
+        logic issued;
+        entry = gs_sb_ahead_addr[r][b];
+        pending = (int'(entry.word) < SlotWords) && pending_q[b][entry.word[IndexW-1:0]];
+        written = names_word(eng_sb_wr_valid, eng_sb_wr_addr[b], entry.word) ||
+            names_word(eng_sb_ahead_valid[0], eng_sb_ahead_addr[0][b], entry.word) ||
+            names_word(eng_sb_ahead_valid[1], eng_sb_ahead_addr[1][b], entry.word);
+        issued = names_word(gs_sb_issue_valid, gs_sb_issue_addr[b], entry.word);
+        ahead_hit[r][b] = entry.valid && ((pending && !written) || issued);
+        next_hit[r][b] = entry.valid && names_word(1'b1, gs_sb_next_addr[b], entry.word);
       end
     end
   end
 
-  assign sb_gs_clear = gs_sb_check_valid && !(|record_hit);
+  logic ahead_valid_q;
+  logic ahead_blocked_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ahead_valid_q <= 1'b0;
+    end else begin
+      ahead_valid_q <= gs_sb_ahead_valid;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ahead_blocked_q <= 1'b0;
+    end else if (gs_sb_ahead_valid) begin
+      ahead_blocked_q <= (|ahead_hit) || (gs_sb_next_valid && (|next_hit));
+    end
+  end
+
+  // A group that was not looked up in the cycle before waits one cycle for its lookup.
+  assign sb_gs_clear = gs_sb_check_valid && ahead_valid_q && !ahead_blocked_q;
 
 endmodule

@@ -9,18 +9,21 @@ module lbv_hazard_sb_chk
 ) (
     input logic                                  clk,
     input logic                                  rst_n,
+    input logic                                  gs_sb_ahead_valid,
+    input bank_addr_t [      1:0][    Banks-1:0] gs_sb_ahead_addr,
+    input logic                                  gs_sb_next_valid,
+    input bank_addr_t [Banks-1:0]                gs_sb_next_addr,
     input logic                                  gs_sb_check_valid,
-    input bank_addr_t [      1:0][    Banks-1:0] gs_sb_check_addr,
     input logic                                  sb_gs_clear,
     input logic                                  gs_sb_issue_valid,
     input bank_addr_t [Banks-1:0]                gs_sb_issue_addr,
     input logic                                  eng_sb_wr_valid,
     input bank_addr_t [Banks-1:0]                eng_sb_wr_addr,
+    input logic       [      1:0]                eng_sb_ahead_valid,
+    input bank_addr_t [      1:0][    Banks-1:0] eng_sb_ahead_addr,
     input logic       [Banks-1:0][SlotWords-1:0] pending_q,
     input logic       [Banks-1:0][SlotWords-1:0] set_hit,
-    input logic       [Banks-1:0][SlotWords-1:0] wr_hit,
-    input logic                                  ahead_valid,
-    input bank_addr_t [Banks-1:0]                ahead_addr
+    input logic       [Banks-1:0][SlotWords-1:0] wr_hit
 );
 
   localparam int unsigned AgeW = $clog2(Latency + 2);
@@ -92,20 +95,20 @@ module lbv_hazard_sb_chk
   // NO READ BEFORE WRITE
   // A record issued in cycle t reads in t and writes in t + Latency, so it must share no slot
   // with the records issued in the Latency - 1 cycles before it.
-  logic [Latency-2:0] history_valid_q;
-  bank_addr_t [Latency-2:0][Banks-1:0] history_addr_q;
+  logic [Latency-1:0] history_valid_q;
+  bank_addr_t [Latency-1:0][Banks-1:0] history_addr_q;
   logic stale_read;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       history_valid_q <= '0;
     end else begin
-      history_valid_q <= {history_valid_q[Latency-3:0], gs_sb_issue_valid};
+      history_valid_q <= {history_valid_q[Latency-2:0], gs_sb_issue_valid};
     end
   end
 
   always_ff @(posedge clk) begin
-    history_addr_q <= {history_addr_q[Latency-3:0], gs_sb_issue_addr};
+    history_addr_q <= {history_addr_q[Latency-2:0], gs_sb_issue_addr};
   end
 
   always_comb begin
@@ -119,15 +122,41 @@ module lbv_hazard_sb_chk
   assert property (@(posedge clk) disable iff (!rst_n) !stale_read)
   else $error("hazard_sb: record reads a slot whose write is still in flight");
 
-  // WRITE STAGE AGAINST THE LOOK-AHEAD
+  // WRITE STAGE AND ITS TAPS AGAINST THE ISSUED RECORDS
+  // The look-ahead trusts the engine's delay line, so every tap must carry the record issued
+  // that many cycles earlier.
   assert property (@(posedge clk) disable iff (!rst_n)
-      ahead_valid |=> eng_sb_wr_valid && records_equal(
-      eng_sb_wr_addr, $past(ahead_addr)
-  ))
+      (eng_sb_wr_valid == history_valid_q[Latency-1])
+      && (!eng_sb_wr_valid || records_equal(
+      eng_sb_wr_addr, history_addr_q[Latency-1]
+  )))
   else $error("hazard_sb: write stage differs from the record issued %0d cycles earlier", Latency);
 
-  assert property (@(posedge clk) disable iff (!rst_n) !ahead_valid |=> !eng_sb_wr_valid)
-  else $error("hazard_sb: write stage without an issued record %0d cycles earlier", Latency);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (eng_sb_ahead_valid[0] == history_valid_q[Latency-2])
+      && (!eng_sb_ahead_valid[0]
+          || records_equal(
+      eng_sb_ahead_addr[0], history_addr_q[Latency-2]
+  )))
+  else $error("hazard_sb: first write tap differs from the issued record");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (eng_sb_ahead_valid[1] == history_valid_q[Latency-3])
+      && (!eng_sb_ahead_valid[1]
+          || records_equal(
+      eng_sb_ahead_addr[1], history_addr_q[Latency-3]
+  )))
+  else $error("hazard_sb: second write tap differs from the issued record");
+
+  // The record announced for the issue register arrives there in the next cycle.
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gs_sb_next_valid |=> gs_sb_issue_valid && records_equal(
+      gs_sb_issue_addr, $past(gs_sb_next_addr)
+  ))
+  else $error("hazard_sb: issued record differs from the one announced");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !gs_sb_next_valid |=> !gs_sb_issue_valid)
+  else $error("hazard_sb: record issued without being announced");
 
   // PROGRESS
   // Nothing issues while a group waits, so its last blocking write is at most Latency - 1
@@ -140,8 +169,8 @@ module lbv_hazard_sb_chk
   else $error("hazard_sb: clear without a group");
 
   // The two records of a group never name one slot.
-  assert property (@(posedge clk) disable iff (!rst_n) gs_sb_check_valid |-> !records_overlap(
-      gs_sb_check_addr[0], gs_sb_check_addr[1]
+  assert property (@(posedge clk) disable iff (!rst_n) gs_sb_ahead_valid |-> !records_overlap(
+      gs_sb_ahead_addr[0], gs_sb_ahead_addr[1]
   ))
   else $error("hazard_sb: both records of a group name one slot");
 
@@ -152,19 +181,22 @@ bind lbv_hazard_sb lbv_hazard_sb_chk #(
     .Banks    (Banks),
     .Latency  (Latency)
 ) u_hazard_sb_chk (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .gs_sb_check_valid(gs_sb_check_valid),
-    .gs_sb_check_addr (gs_sb_check_addr),
-    .sb_gs_clear      (sb_gs_clear),
-    .gs_sb_issue_valid(gs_sb_issue_valid),
-    .gs_sb_issue_addr (gs_sb_issue_addr),
-    .eng_sb_wr_valid  (eng_sb_wr_valid),
-    .eng_sb_wr_addr   (eng_sb_wr_addr),
-    .pending_q        (pending_q),
-    .set_hit          (set_hit),
-    .wr_hit           (wr_hit),
-    .ahead_valid      (ahead_valid),
-    .ahead_addr       (ahead_addr)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .gs_sb_ahead_valid (gs_sb_ahead_valid),
+    .gs_sb_ahead_addr  (gs_sb_ahead_addr),
+    .gs_sb_next_valid  (gs_sb_next_valid),
+    .gs_sb_next_addr   (gs_sb_next_addr),
+    .gs_sb_check_valid (gs_sb_check_valid),
+    .sb_gs_clear       (sb_gs_clear),
+    .gs_sb_issue_valid (gs_sb_issue_valid),
+    .gs_sb_issue_addr  (gs_sb_issue_addr),
+    .eng_sb_wr_valid   (eng_sb_wr_valid),
+    .eng_sb_wr_addr    (eng_sb_wr_addr),
+    .eng_sb_ahead_valid(eng_sb_ahead_valid),
+    .eng_sb_ahead_addr (eng_sb_ahead_addr),
+    .pending_q         (pending_q),
+    .set_hit           (set_hit),
+    .wr_hit            (wr_hit)
 );
 /* verilator lint_on SYNCASYNCNET */

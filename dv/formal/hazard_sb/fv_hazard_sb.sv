@@ -51,46 +51,91 @@ module fv_hazard_sb
   end
 
   // ISSUE MODEL
-  // One group waits at the head; a two-record group issues its records in consecutive cycles.
-  logic head_valid_q;
-  logic head_two_q;
-  record_t [1:0] head_addr_q;
+  // Two groups wait in order: the head and the group after it. A two-record group issues its
+  // records in consecutive cycles. As in the graph store, the group of the next cycle's check
+  // is looked up one cycle early: the group after the head once the head's last record
+  // leaves, the head otherwise.
+  logic [1:0] queue_valid_q;
+  logic [1:0] queue_two_q;
+  logic [1:0] queue_seen_q;  // in the queue in the cycle before
+  record_t [1:0][1:0] queue_addr_q;
   logic second_q;
   logic out_valid_q;
   record_t out_addr_q;
   logic check_valid;
   logic sb_clear;
+  logic pop;
+  logic ahead_valid;
+  record_t [1:0] ahead_addr;
+  logic next_valid;
+  record_t next_addr;
 
-  assign check_valid = head_valid_q && !second_q;
+  assign check_valid = queue_valid_q[0] && !second_q;
+  assign pop = second_q || (check_valid && sb_clear);
+  assign next_valid = pop;
+  assign next_addr = second_q ? queue_addr_q[0][1] : queue_addr_q[0][0];
+
+  always @(*) begin
+    if (pop) begin
+      ahead_valid = queue_valid_q[1] && !(!second_q && queue_two_q[0]);
+      ahead_addr  = queue_addr_q[1];
+    end else begin
+      ahead_valid = queue_valid_q[0];
+      ahead_addr  = queue_addr_q[0];
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head_valid_q <= 1'b0;
-      head_two_q   <= 1'b0;
-      second_q     <= 1'b0;
-      out_valid_q  <= 1'b0;
-      head_addr_q  <= '0;
-      out_addr_q   <= '0;
+      queue_valid_q <= '0;
+      queue_two_q   <= '0;
+      queue_seen_q  <= '0;
+      queue_addr_q  <= '0;
+      second_q      <= 1'b0;
+      out_valid_q   <= 1'b0;
+      out_addr_q    <= '0;
     end else begin
-      logic head_free;
-      head_free = !head_valid_q;
-      out_valid_q <= 1'b0;
+      logic [1:0] valid;
+      logic [1:0] two;
+      logic [1:0] seen;
+      record_t [1:0][1:0] addr;
+      logic done;
+      valid = queue_valid_q;
+      two   = queue_two_q;
+      seen  = 2'b11;
+      addr  = queue_addr_q;
+      done  = 1'b0;
+      out_valid_q <= pop;
+      out_addr_q  <= next_addr;
       if (second_q) begin
-        out_valid_q <= 1'b1;
-        out_addr_q  <= head_addr_q[1];
-        second_q    <= 1'b0;
-        head_free = 1'b1;
+        second_q <= 1'b0;
+        done = 1'b1;
       end else if (check_valid && sb_clear) begin
-        out_valid_q <= 1'b1;
-        out_addr_q  <= head_addr_q[0];
-        if (head_two_q) second_q <= 1'b1;
-        else head_free = 1'b1;
+        if (queue_two_q[0]) second_q <= 1'b1;
+        else done = 1'b1;
       end
-      if (head_free) begin
-        head_valid_q <= new_valid;
-        head_two_q   <= new_two;
-        head_addr_q  <= new_addr;
+      if (done) begin
+        valid = {1'b0, valid[1]};
+        two   = {1'b0, two[1]};
+        addr  = {addr[1], addr[1]};
       end
+      if (new_valid && !valid[1]) begin
+        if (!valid[0]) begin
+          valid[0] = 1'b1;
+          two[0]   = new_two;
+          seen[0]  = 1'b0;
+          addr[0]  = new_addr;
+        end else begin
+          valid[1] = 1'b1;
+          two[1]   = new_two;
+          seen[1]  = 1'b0;
+          addr[1]  = new_addr;
+        end
+      end
+      queue_valid_q <= valid;
+      queue_two_q   <= two;
+      queue_seen_q  <= seen;
+      queue_addr_q  <= addr;
     end
   end
 
@@ -109,20 +154,31 @@ module fv_hazard_sb
     end
   end
 
+  logic [1:0] wr_ahead_valid;
+  record_t [1:0] wr_ahead_addr;
+
+  assign wr_ahead_valid = {pipe_valid_q[Latency-3], pipe_valid_q[Latency-2]};
+  assign wr_ahead_addr  = {pipe_addr_q[Latency-3], pipe_addr_q[Latency-2]};
+
   lbv_hazard_sb #(
       .SlotWords(SlotWords),
       .Banks    (Banks),
       .Latency  (Latency)
   ) u_dut (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .gs_sb_check_valid(check_valid),
-      .gs_sb_check_addr (head_addr_q),
-      .sb_gs_clear      (sb_clear),
-      .gs_sb_issue_valid(out_valid_q),
-      .gs_sb_issue_addr (out_addr_q),
-      .eng_sb_wr_valid  (pipe_valid_q[Latency-1]),
-      .eng_sb_wr_addr   (pipe_addr_q[Latency-1])
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .gs_sb_ahead_valid (ahead_valid),
+      .gs_sb_ahead_addr  (ahead_addr),
+      .gs_sb_next_valid  (next_valid),
+      .gs_sb_next_addr   (next_addr),
+      .gs_sb_check_valid (check_valid),
+      .sb_gs_clear       (sb_clear),
+      .gs_sb_issue_valid (out_valid_q),
+      .gs_sb_issue_addr  (out_addr_q),
+      .eng_sb_wr_valid   (pipe_valid_q[Latency-1]),
+      .eng_sb_wr_addr    (pipe_addr_q[Latency-1]),
+      .eng_sb_ahead_valid(wr_ahead_valid),
+      .eng_sb_ahead_addr (wr_ahead_addr)
   );
 
   // EXPECTED VALUES FROM THE PIPELINE MODEL
@@ -137,9 +193,9 @@ module fv_hazard_sb
     end
     clear_expected = 1'b1;
     for (int r = 0; r < 2; r++) begin
-      if (out_valid_q && overlap(head_addr_q[r], out_addr_q)) clear_expected = 1'b0;
+      if (out_valid_q && overlap(queue_addr_q[0][r], out_addr_q)) clear_expected = 1'b0;
       for (int k = 0; k < Latency - 2; k++) begin
-        if (pipe_valid_q[k] && overlap(head_addr_q[r], pipe_addr_q[k])) clear_expected = 1'b0;
+        if (pipe_valid_q[k] && overlap(queue_addr_q[0][r], pipe_addr_q[k])) clear_expected = 1'b0;
       end
     end
     for (int b = 0; b < Banks; b++) begin
@@ -194,8 +250,10 @@ module fv_hazard_sb
     if (started && rst_n) begin
       // no record reads a slot whose write is still in flight
       assert (!stale_read);
-      // a group is released exactly when its last write is in the next cycle or earlier
-      if (check_valid) assert (sb_clear == clear_expected);
+      // a group looked up in the cycle before is released exactly when its last write is in
+      // the next cycle or earlier, and a group new to the queue waits one cycle
+      if (check_valid && queue_seen_q[0]) assert (sb_clear == clear_expected);
+      if (check_valid && !queue_seen_q[0]) assert (!sb_clear);
       assert (!sb_clear || check_valid);
       // nothing is set twice
       assert (!set_twice);
@@ -208,7 +266,8 @@ module fv_hazard_sb
       // reachability
       cover (check_valid && sb_clear && (wait_q == 4'(Latency - 1)));
       cover (|(u_dut.set_hit & u_dut.pending_q & u_dut.wr_hit));
-      cover (check_valid && head_two_q && sb_clear && (wait_q != 0));
+      cover (check_valid && queue_two_q[0] && sb_clear && (wait_q != 0));
+      cover (check_valid && sb_clear && $past(check_valid && sb_clear && !queue_two_q[0]));
     end
   end
 

@@ -13,11 +13,10 @@ prove: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
-read_slang --top fv_hazard_sb lbv_pkg.sv lbv_ram_1r1w.sv lbv_hazard_sb.sv fv_hazard_sb.sv
+read_slang --top fv_hazard_sb lbv_pkg.sv lbv_hazard_sb.sv fv_hazard_sb.sv
 prep -top fv_hazard_sb
 
 [files]
 ../../../rtl/lbv_pkg.sv
-../../../rtl/lbv_ram_1r1w.sv
 ../../../rtl/lbv_hazard_sb.sv
 fv_hazard_sb.sv

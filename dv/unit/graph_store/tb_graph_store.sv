@@ -43,6 +43,10 @@ module tb_graph_store;
   issue_rec_t gs_eng_issue;
   logic eng_gs_wb_valid;
   bank_addr_t [NumBanks-1:0] eng_gs_wb_addr;
+  logic eng_gs_wb_valid_t18;
+  bank_addr_t [NumBanks-1:0] eng_gs_wb_addr_t18;
+  logic eng_gs_wb_valid_t17;
+  bank_addr_t [NumBanks-1:0] eng_gs_wb_addr_t17;
   logic conv_gs_stop;
   logic gs_eng_stall;
   logic gs_eng_record;
@@ -89,6 +93,10 @@ module tb_graph_store;
       .gs_eng_issue       (gs_eng_issue),
       .eng_gs_wb_valid    (eng_gs_wb_valid),
       .eng_gs_wb_addr     (eng_gs_wb_addr),
+      .eng_gs_wb_valid_t18(eng_gs_wb_valid_t18),
+      .eng_gs_wb_addr_t18 (eng_gs_wb_addr_t18),
+      .eng_gs_wb_valid_t17(eng_gs_wb_valid_t17),
+      .eng_gs_wb_addr_t17 (eng_gs_wb_addr_t17),
       .conv_gs_stop       (conv_gs_stop),
       .gs_eng_stall       (gs_eng_stall),
       .gs_eng_record      (gs_eng_record),
@@ -903,7 +911,11 @@ module tb_graph_store;
     end
   end
   assign eng_gs_wb_valid = wb_valid_line[LatPipe-1];
-  assign eng_gs_wb_addr  = wb_addr_line[LatPipe-1];
+  assign eng_gs_wb_addr = wb_addr_line[LatPipe-1];
+  assign eng_gs_wb_valid_t18 = wb_valid_line[LatPipe-2];
+  assign eng_gs_wb_addr_t18 = wb_addr_line[LatPipe-2];
+  assign eng_gs_wb_valid_t17 = wb_valid_line[LatPipe-3];
+  assign eng_gs_wb_addr_t17 = wb_addr_line[LatPipe-3];
   always @(posedge clk) begin
     if (rst_n) begin
       if (gs_eng_issue_valid) begin

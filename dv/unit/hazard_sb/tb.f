@@ -1,5 +1,4 @@
 rtl/lbv_pkg.sv
-rtl/lbv_ram_1r1w.sv
 rtl/lbv_hazard_sb.sv
 rtl/checkers/lbv_hazard_sb_chk.sv
 dv/unit/hazard_sb/tb_hazard_sb.sv

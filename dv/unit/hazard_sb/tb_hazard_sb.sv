@@ -19,28 +19,38 @@ module tb_hazard_sb;
   logic clk = 1'b0;
   logic rst_n = 1'b0;
 
+  logic gs_sb_ahead_valid;
+  bank_addr_t [1:0][Banks-1:0] gs_sb_ahead_addr;
+  logic gs_sb_next_valid;
+  bank_addr_t [Banks-1:0] gs_sb_next_addr;
   logic gs_sb_check_valid;
-  bank_addr_t [1:0][Banks-1:0] gs_sb_check_addr;
   logic sb_gs_clear;
   logic gs_sb_issue_valid;
   bank_addr_t [Banks-1:0] gs_sb_issue_addr;
   logic eng_sb_wr_valid;
   bank_addr_t [Banks-1:0] eng_sb_wr_addr;
+  logic [1:0] eng_sb_ahead_valid;
+  bank_addr_t [1:0][Banks-1:0] eng_sb_ahead_addr;
 
   lbv_hazard_sb #(
       .SlotWords(SlotWords),
       .Banks    (Banks),
       .Latency  (Latency)
   ) u_dut (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .gs_sb_check_valid(gs_sb_check_valid),
-      .gs_sb_check_addr (gs_sb_check_addr),
-      .sb_gs_clear      (sb_gs_clear),
-      .gs_sb_issue_valid(gs_sb_issue_valid),
-      .gs_sb_issue_addr (gs_sb_issue_addr),
-      .eng_sb_wr_valid  (eng_sb_wr_valid),
-      .eng_sb_wr_addr   (eng_sb_wr_addr)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .gs_sb_ahead_valid (gs_sb_ahead_valid),
+      .gs_sb_ahead_addr  (gs_sb_ahead_addr),
+      .gs_sb_next_valid  (gs_sb_next_valid),
+      .gs_sb_next_addr   (gs_sb_next_addr),
+      .gs_sb_check_valid (gs_sb_check_valid),
+      .sb_gs_clear       (sb_gs_clear),
+      .gs_sb_issue_valid (gs_sb_issue_valid),
+      .gs_sb_issue_addr  (gs_sb_issue_addr),
+      .eng_sb_wr_valid   (eng_sb_wr_valid),
+      .eng_sb_wr_addr    (eng_sb_wr_addr),
+      .eng_sb_ahead_valid(eng_sb_ahead_valid),
+      .eng_sb_ahead_addr (eng_sb_ahead_addr)
   );
 
   always #5 clk = ~clk;
@@ -146,10 +156,39 @@ module tb_hazard_sb;
   endfunction
 
   // ISSUE AND WRITE-STAGE DRIVER
+  // The head group and the group after it are both visible to the look-ahead, as in the
+  // FIFO of the graph store. A group put straight into an empty head was not looked up in
+  // the cycle before and must wait one cycle.
   group_t head;
   bit head_valid = 1'b0;
+  bit head_seen = 1'b0;
   bit second_next = 1'b0;
+  group_t follow;
+  bit follow_valid = 1'b0;
   int gap_left = 0;
+  int lookup_misses = 0;
+
+  // copies of the driver state for the look-ahead, which depends on this cycle's clear
+  logic drive_second;
+  logic drive_head_valid;
+  logic drive_head_two;
+  record_t [1:0] drive_head_addr;
+  logic drive_follow_valid;
+  record_t [1:0] drive_follow_addr;
+  logic drive_pop;
+
+  always_comb begin
+    drive_pop = drive_second || (gs_sb_check_valid && sb_gs_clear);
+    gs_sb_next_valid = drive_pop;
+    gs_sb_next_addr = drive_second ? drive_head_addr[1] : drive_head_addr[0];
+    if (drive_pop) begin
+      gs_sb_ahead_valid = drive_follow_valid && (drive_second || !drive_head_two);
+      gs_sb_ahead_addr  = drive_follow_addr;
+    end else begin
+      gs_sb_ahead_valid = drive_head_valid;
+      gs_sb_ahead_addr  = drive_head_addr;
+    end
+  end
   int waited = 0;
   int issued_groups = 0;
   int issued_records = 0;
@@ -173,6 +212,10 @@ module tb_hazard_sb;
       if (gs_sb_check_valid) begin
         bit expected;
         expected = model_clear(head, cycle);
+        if (expected && !head_seen) begin
+          expected = 1'b0;
+          lookup_misses++;
+        end
         if (sb_gs_clear !== expected) begin
           fail($sformatf("clear %0b, model expects %0b", sb_gs_clear, expected));
         end
@@ -249,12 +292,25 @@ module tb_hazard_sb;
       end
 
       // next group
-      if (!head_valid && (groups.size() != 0)) begin
+      head_seen = head_valid;
+      if (!head_valid && follow_valid) begin
+        head = follow;
+        head_valid = 1'b1;
+        head_seen = 1'b1;
+        follow_valid = 1'b0;
+      end
+      if (!follow_valid && (groups.size() != 0)) begin
         if (gap_left == 0) gap_left = groups[0].gap + 1;
         gap_left--;
         if (gap_left == 0) begin
-          head = groups.pop_front();
-          head_valid = 1'b1;
+          if (!head_valid) begin
+            head = groups.pop_front();
+            head_valid = 1'b1;
+            head_seen = 1'b0;
+          end else begin
+            follow = groups.pop_front();
+            follow_valid = 1'b1;
+          end
         end
       end
 
@@ -262,9 +318,20 @@ module tb_hazard_sb;
       gs_sb_issue_addr <= issue_record;
       eng_sb_wr_valid <= written.valid;
       eng_sb_wr_addr <= written.valid ? written.record : empty_record();
+      for (int k = 0; k < 2; k++) begin
+        eng_sb_ahead_valid[k] <= flight[Latency-1-k].valid;
+        eng_sb_ahead_addr[k] <= flight[Latency-1-k].valid ? flight[Latency-1-k].record :
+            empty_record();
+      end
       gs_sb_check_valid <= head_valid && !second_next;
-      gs_sb_check_addr[0] <= head.record[0];
-      gs_sb_check_addr[1] <= head.record[1];
+      drive_second <= second_next;
+      drive_head_valid <= head_valid;
+      drive_head_two <= head.two;
+      drive_head_addr[0] <= head.record[0];
+      drive_head_addr[1] <= head.record[1];
+      drive_follow_valid <= follow_valid;
+      drive_follow_addr[0] <= follow.record[0];
+      drive_follow_addr[1] <= follow.record[1];
       cycle++;
     end
   end
@@ -288,7 +355,7 @@ module tb_hazard_sb;
   task automatic wait_drained();
     int guard;
     guard = 0;
-    while ((groups.size() != 0) || head_valid || second_next) begin
+    while ((groups.size() != 0) || head_valid || follow_valid || second_next) begin
       @(posedge clk);
       guard++;
       if (guard > MaxCycles) begin
@@ -373,11 +440,18 @@ module tb_hazard_sb;
 
   initial begin
     gs_sb_check_valid = 1'b0;
-    gs_sb_check_addr = '0;
     gs_sb_issue_valid = 1'b0;
     gs_sb_issue_addr = '0;
     eng_sb_wr_valid = 1'b0;
     eng_sb_wr_addr = '0;
+    eng_sb_ahead_valid = '0;
+    eng_sb_ahead_addr = '0;
+    drive_second = 1'b0;
+    drive_head_valid = 1'b0;
+    drive_head_two = 1'b0;
+    drive_head_addr = '0;
+    drive_follow_valid = 1'b0;
+    drive_follow_addr = '0;
     for (int s = 0; s < NumSlots; s++) begin
       write_at[s] = 0;
       touches[s]  = 0;
@@ -418,7 +492,8 @@ module tb_hazard_sb;
     end
     $display("tb_hazard_sb: %0d groups, %0d records, %0d stall cycles, longest wait %0d",
              issued_groups, issued_records, stall_cycles, max_wait);
-    $display("tb_hazard_sb: %0d directed timing checks", timing_checks);
+    $display("tb_hazard_sb: %0d directed timing checks, %0d groups not looked up in time",
+             timing_checks, lookup_misses);
     if (errors != 0) $fatal(1, "FAIL tb_hazard_sb: %0d errors", errors);
     $display("PASS tb_hazard_sb");
     $finish;
