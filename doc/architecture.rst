@@ -56,7 +56,8 @@ Pipeline timing
 ---------------
 
 Issue to bank write is ``LatPipe`` = 19 cycles, fixed. A record issued in
-cycle t moves as follows.
+cycle t moves as follows. The first record of a group is looked up two cycles
+before it issues.
 
 .. list-table::
    :header-rows: 1
@@ -64,18 +65,24 @@ cycle t moves as follows.
    * - Cycle
      - Step
      - Unit
+   * - t-2
+     - group looked up against the pending bits; result registered
+     - ``lbv_graph_store``, ``lbv_hazard_sb``
+   * - t-1
+     - group checked at the head of issue; clear from the registered lookup
+     - ``lbv_graph_store``, ``lbv_hazard_sb``
    * - t
      - record and row control leave issue; pending bits set
      - ``lbv_graph_store``, ``lbv_hazard_sb``
-   * - t+4
-     - check-state read (R_old ready at t+6)
-     - ``lbv_cnp``
    * - t+1
      - posterior, tag and memory value read from the banks (write forwarded)
      - ``lbv_post_mem``, ``lbv_vnu``
    * - t+3
      - memory term applied, P' and stored sign per bank
      - ``lbv_vnu``
+   * - t+4
+     - check-state read (R_old ready at t+6)
+     - ``lbv_cnp``
    * - t+6
      - P' and stored sign on the lanes
      - ``lbv_benes`` (read)
@@ -86,18 +93,26 @@ cycle t moves as follows.
    * - t+15
      - P_new and flip per lane; convergence decides, later records killed
      - ``lbv_vnu``, ``lbv_conv``
+   * - t+17
+     - bank addresses out of the engine's delay buffer, seen by the
+       scoreboard as the writes of two cycles later
+     - ``lbv_bp_engine``, ``lbv_hazard_sb``
    * - t+18
-     - P_new on the banks
-     - ``lbv_benes`` (write)
+     - P_new on the banks; bank addresses seen as the next cycle's writes
+     - ``lbv_benes`` (write), ``lbv_hazard_sb``
    * - t+19
      - bank write; pending bits clear; a read of the same word in this cycle
        gets the new value
      - ``lbv_post_mem``, ``lbv_hazard_sb``
 
 Only issue ever waits. A group whose reads meet a pending slot is held, and is
-released in the cycle of the last such write. The bank addresses, the kill
-bit and the iteration tag of each record travel in the engine's delay line to
-the write stage, so the graph RAM is read once per record.
+released in the cycle of the last such write. Groups without a hazard issue
+back to back, one record per cycle. A group that reaches the head of issue
+without having been in the record FIFO in the cycle before waits one extra
+cycle for its lookup, which happens only when the FIFO has run dry (at a leg
+start, for example). The bank addresses, the kill bit and the iteration tag of
+each record travel in the engine's delay line to the write stage, so the graph
+RAM is read once per record.
 
 Units and their ports
 ---------------------
@@ -324,15 +339,20 @@ Inside the engine:
   iteration limit, a graph error or ``conv_gs_stop``. It reports
   ``gs_eng_leg_done`` with the iterations run and the graph error, and
   ``gs_eng_words`` (the window's total block words) for the sweep.
-- ``lbv_hazard_sb`` holds a pending bit per slot. ``gs_sb_check_addr`` gives
-  the waiting group's bank addresses (two records), and ``sb_gs_clear`` says
-  that its first record may enter the issue register in the next cycle, which
-  may be the cycle of its last blocking write. The issue register
+- ``lbv_hazard_sb`` holds a pending bit per slot. The issue register
   (``gs_sb_issue_*``) sets bits and the write stage (``eng_sb_wr_*``) clears
-  them. Because the decision is taken a cycle ahead, the scoreboard keeps the
-  issued bank addresses for ``LatPipe - 1`` cycles to know the next cycle's
-  writes. The engine already forms its write-stage addresses at t+18, so this
-  copy can go once the two are connected.
+  them. The group checked in cycle c is looked up in c-1, so that the slot
+  selection and the OR over its 256 bank entries end in a register. The graph
+  store names that group in ``gs_sb_ahead_*``: the group after the head when
+  the head's last record leaves in c-1, the head otherwise. A slot blocks the
+  group when it is pending and not written in c-1, c or c+1, or when the
+  record on the issue register or the record entering it (``gs_sb_next_*``)
+  names it. The writes of c and c+1 are the engine's delay-line taps at t+18
+  and t+17 (``eng_sb_ahead_*``). In c, ``sb_gs_clear`` says that the group's
+  first record may enter the issue register in the next cycle, which may be
+  the cycle of its last blocking write. It is the registered lookup gated by
+  the check, so no path runs from the pending bits to the issue register in
+  one cycle.
 - ``lbv_post_mem`` has 128 banks of ``post_word_t``, one read and one write per
   bank per cycle, with same-word forwarding from write to read.
 - ``lbv_benes`` is one network, instantiated for reads (banks to lanes) and
@@ -460,6 +480,3 @@ Memories
    * - PWL and heating tables, slot scratch
      - 1,088 bits, 2,304 bits, 2 x 256 slots
      - flops, because 32 lookups and 64 mechanism reads happen per cycle
-   * - scoreboard address copy
-     - 32 x 1,152
-     - ``lbv_ram_1r1w`` (see the known issues)

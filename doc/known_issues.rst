@@ -59,9 +59,6 @@ Missed targets
 Weaknesses
 ----------
 
-- The hazard scoreboard keeps its own copy of the issued bank addresses for
-  ``LatPipe - 1`` cycles (a 32 x 1,152-bit RAM), although the engine already
-  forms the same addresses at t+18. Connecting the two removes the copy.
 - The reference model does not predict ``TBL_ERR`` or
   ``IRQ_STATUS.parity_error``, and does not flag a window for bad parity in
   the leg table or the commit tables. Tests use no bad-parity words at the top
