@@ -292,3 +292,125 @@ the changed units gave these results.
        through the scoreboard clear into the issue registers
 
 ``make synth`` was not rerun at full size after these changes.
+
+Scoreboard look-ahead and prior generator stages
+------------------------------------------------
+
+We then took the remaining engine paths apart. The scoreboard now looks up the
+group of the next cycle's check one cycle early and registers the result, so
+the slot selection and the 256-way OR end in a register and the clear is a
+register gated by the check (see the architecture note). Its private copy of
+the issued bank addresses is gone, and the write look-ahead comes from the
+engine's bank-address delay buffer at t+17 and t+18. The prior generator
+splits the slope product over two stages and reports a table parity error
+from the stage after the check that found it.
+
+On the parent commit (3b5e591), ``make synth-test`` failed by -63.9 ps at 12
+endpoints, all in the prior generator: the PWL parity report
+(``stage2_pwl_index_q`` to ``parity_entry_q``) and the slope product
+(``stage3_slope_q`` to ``stage4_product_q``). The runs below are for the
+sources at commit 5bca138.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Cells
+     - Registers
+     - Area
+     - Netlist slack
+     - Layout estimate
+     - Failing endpoints
+   * - ``make synth``
+     - 2,638,357
+     - 594,210
+     - 379,321
+     - -130
+     - +3
+     - 24
+   * - ``make synth-test``
+     - 1,430,261
+     - 289,822
+     - 204,749
+     - -65
+     - +16
+     - 199
+   * - ``make synth-cnp``
+     - 11,523
+     - 2,699
+     - 1,597
+     - +41
+     - +234
+     - 0
+   * - ``make synth-benes``
+     - 32,431
+     - 5,378
+     - 4,489
+     - +628
+     - +307
+     - 0
+   * - ``make synth-hazard_sb``
+     - 124,605
+     - 20,482
+     - 18,602
+     - +258
+     - +262
+     - 0
+   * - ``make synth-post_mem``
+     - 840,319
+     - 228,224
+     - 122,850
+     - +346
+     - +653
+     - 0
+   * - ``make synth-vnu``
+     - 899,424
+     - 222,273
+     - 127,245
+     - +62
+     - +32
+     - 0
+   * - ``make synth-graph_store``
+     - 328,974
+     - 60,627
+     - 47,804
+     - -39
+     - +16
+     - 11
+
+What the runs show:
+
+- The scoreboard alone meets the clock. Its worst path runs from the
+  look-ahead address port through the slot selection and the OR into
+  ``ahead_blocked_q`` (+258 ps under the port budget, 20 cells), and its worst
+  register path from the pending bits to the same register (+1,205 ps, 21
+  cells). Without the address copy it has 36,000 fewer cells and 3,600 square
+  micrometres less area.
+- A first version chose the looked-up group with the stop from convergence
+  among its inputs, and ``make synth-graph_store`` failed by -68.5 ps on the
+  path from the ``conv_gs_stop`` port through that choice into the lookup.
+  The choice now leaves the stop out, the record entering the issue register
+  is applied after the OR, and the two FIFO entries after the head have
+  pointers of their own. The results above are for that version.
+- In the test build no endpoint of the scoreboard, the issue registers or the
+  prior generator fails. The layout estimate's latest path is the lookup, from
+  the record FIFO's read pointer to ``ahead_blocked_q``, with 16 ps to spare.
+- The test build now fails in the ingest, on paths that were not changed and
+  had no failing endpoint in the run on the parent commit:
+  ``u_parse.evt_head_q`` to ``u_window.exp_q`` (-64.6 ps, 133 endpoints),
+  ``u_window.cur_idx_q`` to ``u_ring.cbuf_valid_q`` (-16.5 ps, 2) and
+  ``u_window.cur_idx_q`` to the ring RAM's read register (-5.5 ps, 64).
+- The graph store alone fails only in its issue sequencer, from
+  ``u_seq.round_q`` through the round's cursor and the pool's group-last bit
+  to ``u_seq.active_q`` (-38.9 ps at 11 endpoints, 30 cells), and by -5.9 ps
+  from the table bus port to the same registers. The sequencer was not
+  changed, and its worst path passed at +53 ps in the second attempt.
+- At full size every failing endpoint is in one group, from the scheduler's
+  ring-free output ``u_sched.sch_ing_free`` to the ring's count of used beats
+  ``u_ingest.u_ring.used_q`` (-130.3 ps at 24 endpoints, 31 cells through two
+  adders). That path was not changed here. The ingest's input paths, which
+  failed the first full-size run, now pass (worst +126 ps). The layout
+  estimate meets the clock with 3 ps to spare, and its latest path is the
+  scoreboard lookup from the record FIFO's read pointer to
+  ``ahead_blocked_q``, so the lookup has little margin left at 160 words per
+  bank.
