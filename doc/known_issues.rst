@@ -34,12 +34,18 @@ These run in ``make test`` and are reported without failing it.
 Missed targets
 --------------
 
-- Clock: after two attempts the block does not close at 2,222 ps. The best
-  figures are those of the second attempt in ``doc/synthesis.rst``: ``make
-  synth-test`` fails by -152 ps in the schedule path of the prior generator,
-  and ``make synth-graph_store`` by -83 ps from the write-stage ports through
-  the scoreboard clear into the issue registers. ``make synth`` at full size
-  (-189 ps in the first attempt) was not rerun after the ingest fixes.
+- Clock: the block does not yet close at 2,222 ps. At commit 5bca138 the
+  scoreboard and the prior generator meet the clock, but ``make synth`` fails
+  by -130.3 ps from the scheduler's ring-free output to the ingest ring's
+  used count (``u_sched.sch_ing_free`` to ``u_ingest.u_ring.used_q``), ``make
+  synth-test`` by -64.6 ps in the ingest window (``u_parse.evt_head_q`` to
+  ``u_window.exp_q``) and ``make synth-graph_store`` by -38.9 ps in the issue
+  sequencer (``u_seq.round_q`` to ``u_seq.active_q``). None of these paths
+  was touched by the scoreboard and prior generator changes, and the window
+  and sequencer paths passed in earlier runs, so they need margin of their
+  own. The scoreboard lookup meets
+  the full-size layout estimate with only 3 ps to spare. ``doc/synthesis.rst``
+  has the figures.
 - Edge utilization: 9.3% measured by ``make perf`` on the four-context
   [[72,12,6]] case (windows of 4 rounds, mostly stalls and sweeps), against
   the target of 85% on a full-size graph, which has not been measured. The
