@@ -285,7 +285,11 @@ double-buffered slot scratch, forming idle LLRs through the PWL table and
 transport LLRs through the heating table, while the lanes merge the previous
 round from the other half. A fill is skipped when a round has the same
 schedule ID as the last round filled in the same window. Round 0 of every
-window is filled.
+window is filled. The fill pipeline has five stages (schedule words, table
+indices, PWL and heating entries, the two halves of the slope product, the
+product), so a fill of 256 slots takes 13 cycles. A parity error in a
+schedule, PWL or heating word is reported from the stage after the check
+that finds it.
 
 lbv_bp_engine
 ~~~~~~~~~~~~~
