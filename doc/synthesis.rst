@@ -28,12 +28,14 @@ unit's worst register-to-register path.
 Memories
 --------
 
-The RAM wrappers are still behavioural arrays. An array of up to 4,096 bits is
-built from flip-flops, as it will be in the shipped netlist (a posterior bank
-holds 1,760 bits and a memory-value bank 1,600). A larger array will be a macro
-and is cut to one word for now. Its address decode is therefore neither built
-nor timed, and its read data leaves a flip-flop, which is faster than a macro
-output. Cells and area leave out every macro.
+Synthesis reads the RAM wrappers without ``LBV_ASAP7_MACROS``, so every array
+is the behavioural one. An array of up to 4,096 bits is built from flip-flops,
+as it will be in the shipped netlist (a posterior bank holds 1,760 bits and a
+memory-value bank 1,600). A larger array maps to the platform's macros in the
+layout flow (see the architecture note) and is cut to one word here. Its
+address decode is therefore neither built nor timed, and its read data leaves
+a flip-flop, which is faster than a macro output. Cells and area leave out
+every macro.
 
 Targets
 -------
