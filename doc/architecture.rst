@@ -171,6 +171,14 @@ lbv_sched
      - in
      - ``[NumCtx]`` pulse
      - host abort
+   * - ``regs_sch_struct_req``
+     - in
+     - level
+     - structural update requested
+   * - ``sch_regs_struct_grant``
+     - out
+     - level
+     - structural update granted, nothing in flight
    * - ``sch_pg_start_valid/ready``, ``sch_pg_start_job``, ``sch_pg_start_half``
      - out
      - ``job_t``, 1
@@ -221,6 +229,16 @@ yet), and as ``IDLE_INGEST`` while its priors are done and its detector load is
 not. Cycles in which a prepared window waits for a free solution buffer count
 in neither. ``FIRST_PRIOR`` counts the cycles from the first job's hand-over to
 its prior generation done.
+
+While ``regs_sch_struct_req`` is high, and for as long as the grant stays
+high, the scheduler picks no job. Jobs already picked run through
+preparation, decode and commit. The grant is registered and rises in the
+cycle after the scheduler holds no picked job, no job in preparation and no
+solution buffer. It falls in the cycle after the request falls, and picking
+resumes in the cycle after that. The registers must keep the request high
+until their last structural write is done. Jobs pushed meanwhile wait in
+their queues. Idle cycles in which no job is in preparation and admission is
+held count in no cause.
 
 The engine takes the next start when it begins the sweep that exports the
 window it has just decoded, so one sweep exports the old window and loads the

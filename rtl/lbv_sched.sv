@@ -15,6 +15,10 @@ module lbv_sched
     input  logic              ing_sch_carry_wait,
     input  logic [NumCtx-1:0] regs_sch_abort,
 
+    // structural update
+    input  logic regs_sch_struct_req,
+    output logic sch_regs_struct_grant,
+
     // prior generation
     output logic sch_pg_start_valid,
     input  logic sch_pg_start_ready,
@@ -176,6 +180,7 @@ module lbv_sched
   // The oldest head among contexts with no job in preparation or decode. The choice is
   // registered, then popped, and the job RAM output holds the job until its decode starts.
   logic  [    NumCtx-1:0] ctx_busy_q;
+  logic                   admit_hold;
   logic                   pick_valid_q;
   logic  [   CtxSelW-1:0] pick_ctx_q;
   logic                   prep_valid_q;
@@ -196,7 +201,7 @@ module lbv_sched
     end
   end
 
-  assign pick = node[1].valid && !pick_valid_q && !prep_valid_q;
+  assign pick = node[1].valid && !pick_valid_q && !prep_valid_q && !admit_hold;
   assign pop = pick_valid_q;
   assign pop_ctx = pick_ctx_q;
 
@@ -463,6 +468,22 @@ module lbv_sched
   assign sch_cmt_start_sol = cmt_ptr_q[SolW-1:0];
   assign cmt_take = sch_cmt_start_valid && sch_cmt_start_ready;
 
+  // STRUCTURAL UPDATE
+  // No pick while the update is requested or still granted. The grant comes a cycle after the
+  // last window in flight has sent its result, and nothing can enter in between.
+  logic drained;
+
+  assign admit_hold = regs_sch_struct_req || sch_regs_struct_grant;
+  assign drained = !pick_valid_q && !prep_valid_q && (alloc_ptr_q == free_ptr_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_regs_struct_grant <= 1'b0;
+    end else if (regs_sch_struct_req || sch_regs_struct_grant) begin
+      sch_regs_struct_grant <= regs_sch_struct_req && drained;
+    end
+  end
+
   // IDLE AND FIRST-PRIOR EVENTS
   logic    counting_q;
   logic    first_seen_q;
@@ -501,7 +522,9 @@ module lbv_sched
 
   always_comb begin
     events_d = '0;
-    events_d.idle_prior = engine_idle && ((prep_valid_q && !pg_done_q) || (!prep_valid_q && job_waiting));
+    // A window held back by a structural update waits for the host and counts in no cause.
+    events_d.idle_prior = engine_idle && ((prep_valid_q && !pg_done_q) ||
+        (!prep_valid_q && (pick_valid_q || ((queue_empty != '1) && !admit_hold))));
     events_d.idle_ingest = engine_idle && prep_valid_q && pg_done_q && !ld_done_q;
     events_d.idle_carry = engine_idle && !job_waiting && ing_sch_carry_wait;
     events_d.first_prior = first_prior_q;

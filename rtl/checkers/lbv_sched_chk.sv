@@ -48,7 +48,11 @@ module lbv_sched_chk
     input logic [NumCtx-1:0] queue_empty,
     input logic [NumCtx-1:0] queue_full,
     input logic pop,
-    input logic [$clog2(NumCtx)-1:0] pop_ctx
+    input logic [$clog2(NumCtx)-1:0] pop_ctx,
+    input logic pick,
+    input logic pick_valid_q,
+    input logic regs_sch_struct_req,
+    input logic sch_regs_struct_grant
 );
 
   // OFFERS HOLD UNTIL TAKEN
@@ -135,6 +139,31 @@ module lbv_sched_chk
                    sch_eng_start_valid |-> sch_eng_start_sol == alloc_ptr_q[1:0])
   else $error("decode start names a buffer out of turn");
 
+  // STRUCTURAL UPDATE
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   regs_sch_struct_req || sch_regs_struct_grant |-> !pick)
+  else $error("window admitted during a structural update");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   sch_regs_struct_grant |->
+                   !pick_valid_q && !prep_valid_q && (alloc_ptr_q == free_ptr_q))
+  else $error("structural grant with a window in flight");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   sch_regs_struct_grant |->
+                   !sch_pg_start_valid && !sch_eng_load_valid && !sch_eng_start_valid &&
+                   !sch_cmt_start_valid)
+  else $error("window started during a structural grant");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !regs_sch_struct_req |=> !sch_regs_struct_grant)
+  else $error("structural grant without a request");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   regs_sch_struct_req && !pick_valid_q && !prep_valid_q &&
+                   (alloc_ptr_q == free_ptr_q) |=> sch_regs_struct_grant)
+  else $error("structural grant withheld after the drain");
+
   // PER-CONTEXT ORDER AT COMMIT
   logic [NumCtx-1:0] seen_q;
   logic [NumCtx-1:0][SeqW-1:0] last_seq_q;
@@ -207,5 +236,9 @@ bind lbv_sched lbv_sched_chk #(
     .queue_empty(queue_empty),
     .queue_full(queue_full),
     .pop(pop),
-    .pop_ctx(pop_ctx)
+    .pop_ctx(pop_ctx),
+    .pick(pick),
+    .pick_valid_q(pick_valid_q),
+    .regs_sch_struct_req(regs_sch_struct_req),
+    .sch_regs_struct_grant(sch_regs_struct_grant)
 );

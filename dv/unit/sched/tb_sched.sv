@@ -13,6 +13,7 @@ module tb_sched;
   job_t job_data = '0;
   logic carry_wait = 0;
   logic [NumCtx-1:0] abort = '0;
+  logic struct_req = 0, struct_grant;
   logic pg_valid, pg_ready = 0, pg_half, pg_done = 0, pg_parity = 0;
   job_t pg_job;
   logic ld_valid, ld_ready = 0, ld_buf, loaded = 0;
@@ -40,6 +41,8 @@ module tb_sched;
       .ing_sch_job(job_data),
       .ing_sch_carry_wait(carry_wait),
       .regs_sch_abort(abort),
+      .regs_sch_struct_req(struct_req),
+      .sch_regs_struct_grant(struct_grant),
       .sch_pg_start_valid(pg_valid),
       .sch_pg_start_ready(pg_ready),
       .sch_pg_start_job(pg_job),
@@ -106,6 +109,8 @@ module tb_sched;
   int cm_min = 1, cm_max = 40;
   int ready_rate = 80;
   bit check_idle = 1;
+  int struct_rate = 0;  // structural requests per 10,000 cycles
+  int struct_min = 1, struct_max = 300;  // request length in cycles
 
   // JOB RECORDS
   // Every stamp is the cycle in which the transfer or pulse was on the wires, -1 before it.
@@ -147,6 +152,12 @@ module tb_sched;
   int starts_with_overlap = 0;
   int aborted_starts = 0;
   int skipped_starts = 0;
+  int struct_since = -1;  // first cycle of the running request
+  bit struct_req_prev = 0;
+  int struct_quiet = 0;  // cycles requested, drained and not yet granted
+  int struct_timer = 0;
+  int grants = 0;
+  int held_appear = 0;  // windows that waited through a request
 
   function automatic int key_of(input job_t j);
     return int'(j.ctx) * 65536 + int'(j.win_seq);
@@ -183,6 +194,16 @@ module tb_sched;
   function automatic void appear(input int key, input bit pick_seen = 1);
     if (recs[key].appear >= 0) return;
     recs[key].appear = cycle;
+    // Admission takes two cycles from the pick, and the pick stops with the request.
+    if (pick_seen && struct_since >= 0 && struct_since <= cycle - 3) begin
+      fail($sformatf(
+           "context %0d window %0d started during a structural request from %0d",
+           recs[key].job.ctx,
+           recs[key].job.win_seq,
+           struct_since
+           ));
+    end
+    if (struct_grant) fail("window started during a structural grant");
     if ($test$plusargs("trace")) begin
       $display("[%0d] appear ctx %0d seq %0d formed %0d aborted %0d", cycle, recs[key].job.ctx,
                recs[key].job.win_seq, recs[key].push, recs[key].job.flags.aborted);
@@ -281,6 +302,9 @@ module tb_sched;
     eng_queue.delete();
     first_push = -1;
     first_pg_done = -1;
+    struct_since = -1;
+    struct_req_prev = 0;
+    struct_quiet = 0;
   endfunction
 
   always @(posedge clk) begin
@@ -293,6 +317,19 @@ module tb_sched;
     bit ld_take;
     bit st_take;
     bit cm_take;
+
+    // STRUCTURAL REQUEST OF THIS CYCLE
+    if (struct_req) begin
+      if (struct_since < 0) struct_since = cycle;
+    end else begin
+      if (struct_since >= 0) begin
+        foreach (order[i]) begin
+          if (recs[order[i]].appear < 0 && recs[order[i]].push < struct_since) held_appear++;
+        end
+      end
+      struct_since = -1;
+    end
+    if (struct_grant && !struct_req_prev) fail("structural grant without a request");
 
     // TRANSFERS OF THIS CYCLE
     if (job_valid && job_ready) begin
@@ -507,7 +544,8 @@ module tb_sched;
         idle_ingest_expected += pending_events[1];
         idle_carry_expected += pending_events[2];
         first_prior_expected += pending_events[3];
-        pending_events[0] = engine_idle && ((prep && !prep_pg) || (!prep && waiting));
+        pending_events[0] = engine_idle && ((prep && !prep_pg) ||
+            (!prep && waiting && !struct_req && !struct_grant));
         pending_events[1] = engine_idle && prep && prep_pg && !prep_ld;
         pending_events[2] = engine_idle && !waiting && carry_wait;
         pending_events[3] = first_push >= 0 && first_push < cycle &&
@@ -525,7 +563,37 @@ module tb_sched;
       end
     end
 
+    // STRUCTURAL GRANT
+    begin
+      bit quiet;
+      quiet = pg_key < 0 && ld_key < 0 && eng_mode == EngIdle && cm_pending.size() == 0;
+      foreach (order[i]) begin
+        rec_t r;
+        r = recs[order[i]];
+        if (r.appear >= 0 && (r.cm_done < 0 || r.cm_done >= cycle)) quiet = 0;
+      end
+      if (struct_grant) begin
+        grants++;
+        if (!quiet) fail("structural grant with a window in flight");
+      end
+      if (struct_req && !struct_grant && quiet) begin
+        if (++struct_quiet > 6) fail("structural grant withheld after the drain");
+      end else begin
+        struct_quiet = 0;
+      end
+    end
+
     // NEXT CYCLE: INGEST AND HOST
+    struct_req_prev = struct_req;
+    if (struct_rate > 0) begin
+      if (struct_req) begin
+        if (struct_timer > 0) struct_timer--;
+        else struct_req <= 0;
+      end else if (rnd(0, 9999) < struct_rate) begin
+        struct_req <= 1;
+        struct_timer = rnd(struct_min, struct_max);
+      end
+    end
     if (!job_valid || job_ready) begin
       if (offered_jobs < jobs_to_send && rnd(0, 99) < job_rate) begin
         job_valid <= 1;
@@ -672,12 +740,12 @@ module tb_sched;
       check({phase, ": first prior latency"}, first_prior_seen, first_prior_expected);
     end
     $display(
-        "%s: %0d windows, %0d overlapped starts, %0d aborted, %0d skipped, %0d solution buffers at most, idle %0d/%0d/%0d, first prior %0d",
+        "%s: %0d windows, %0d overlapped starts, %0d aborted, %0d skipped, %0d solution buffers at most, idle %0d/%0d/%0d, first prior %0d, %0d grant cycles, %0d held windows",
         phase, order.size(), starts_with_overlap, aborted_starts, skipped_starts, sol_max,
-        idle_prior_seen, idle_ingest_seen, idle_carry_seen, first_prior_seen);
+        idle_prior_seen, idle_ingest_seen, idle_carry_seen, first_prior_seen, grants, held_appear);
   endtask
 
-  task automatic reset_all();
+  task automatic reset_all(input bit keep_struct = 0);
     @(negedge clk);
     rst_n = 0;
     job_valid = 0;
@@ -691,6 +759,7 @@ module tb_sched;
     cm_ready = 0;
     cm_done = 0;
     reset_env();
+    if (!keep_struct) struct_req = 0;
     idle_prior_expected = 0;
     idle_ingest_expected = 0;
     idle_carry_expected = 0;
@@ -709,7 +778,38 @@ module tb_sched;
     check("prior start in reset", pg_valid, 0);
     check("decode start in reset", st_valid, 0);
     check("commit start in reset", cm_valid, 0);
+    check("structural grant in reset", struct_grant, 0);
     rst_n = 1;
+  endtask
+
+  // Reset while an update is granted, with the request kept, then a job in the first cycle.
+  task automatic reset_mid_update();
+    int guard;
+    jobs_to_send = offered_jobs + 60;
+    repeat (400) @(posedge clk);
+    @(negedge clk);
+    struct_req = 1;
+    guard = 0;
+    while (!struct_grant && guard < 20_000) begin
+      @(negedge clk);
+      guard++;
+    end
+    check("grant after the drain", struct_grant, 1);
+    repeat (30) @(negedge clk);
+    reset_all(1);
+    job_valid = 1;
+    job_data = new_job(1);
+    offered_jobs = 1;
+    jobs_to_send = 1;
+    @(negedge clk);
+    check("job taken in the first cycle", recs.exists(key_of(job_data)), 1);
+    check("grant in the second cycle", struct_grant, 1);
+    repeat (50) @(negedge clk);
+    check("held window still waiting", recs[key_of(job_data)].appear, -1);
+    struct_req = 0;
+    @(negedge clk);
+    check("grant ends after the request", struct_grant, 0);
+    drain_and_check("reset in an update");
   endtask
 
   task automatic run_phase(input string name, input int jobs);
@@ -738,6 +838,18 @@ module tb_sched;
     job_rate = 90;
     run_phase("slow commit", 120);
     check("all solution buffers used", sol_max, 4);
+
+    // Structural requests of random length under traffic.
+    cm_min = 1;
+    cm_max = 40;
+    job_rate = 30;
+    struct_rate = 20;
+    struct_min = 50;
+    struct_max = 1500;
+    run_phase("structural updates", 300);
+    if (grants == 0 || held_appear == 0) fail("structural requests never granted or held a window");
+    struct_rate = 0;
+    reset_mid_update();
 
     // Host aborts and jobs formed aborted, with the idle accounting off.
     reset_all();
