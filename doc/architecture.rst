@@ -124,10 +124,18 @@ lbv_ingest
      - in
      - ``[NumCtx]`` pulse
      - host abort
+   * - ``regs_ing_tbl_bank``
+     - in
+     - ``[NumCtx]``
+     - bank of the banked tables each context selects
    * - ``ing_sch_job_valid/ready``, ``ing_sch_job``
      - out
      - ``job_t``
      - formed windows
+   * - ``ing_regs_form_valid``, ``ing_regs_form_bank``
+     - out
+     - pulse, 1
+     - a window took its sequence number, and the bank it holds
    * - ``eng_ing_rd_valid/ready``, ``eng_ing_rd_ctx``, ``eng_ing_rd_addr``
      - in
      - ``CtxW``, ``RingAddrW``
@@ -152,6 +160,12 @@ lbv_ingest
      - out
      - pulse
      - a packet was dropped
+
+The job builder takes one formed window at a time. In the cycle of the take
+the window gets its sequence number, latches its context's bit of
+``regs_ing_tbl_bank`` into ``job_t.tbl_bank`` and raises
+``ing_regs_form_valid`` with that bank, so a window formed in the cycle of a
+swap keeps the old bank.
 
 lbv_sched
 ~~~~~~~~~
@@ -179,6 +193,10 @@ lbv_sched
      - out
      - level
      - structural update granted, nothing in flight
+   * - ``sch_regs_win_done_valid``, ``sch_regs_win_done_bank``
+     - out
+     - pulse, 1
+     - a window's result was sent, and the bank it held
    * - ``sch_pg_start_valid/ready``, ``sch_pg_start_job``, ``sch_pg_start_half``
      - out
      - ``job_t``, 1
@@ -239,6 +257,12 @@ resumes in the cycle after that. The registers must keep the request high
 until their last structural write is done. Jobs pushed meanwhile wait in
 their queues. Idle cycles in which no job is in preparation and admission is
 held count in no cause.
+
+The scheduler raises ``sch_regs_win_done_valid`` in the cycle after
+``cmt_sch_done``, with the bank of the window just sent, aborted windows
+included. Every formed window therefore gives one formation event and one
+release, and the registers can count the windows that hold each bank. A bank
+stays held for one cycle past the last beat of its result.
 
 The engine takes the next start when it begins the sweep that exports the
 window it has just decoded, so one sweep exports the old window and loads the

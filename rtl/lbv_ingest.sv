@@ -16,6 +16,7 @@ module lbv_ingest
 
     input ctx_cfg_t [NumCtx-1:0] regs_ing_cfg,
     input logic     [NumCtx-1:0] regs_ing_abort,
+    input logic     [NumCtx-1:0] regs_ing_tbl_bank,
 
     output logic ing_sch_job_valid,
     input  logic ing_sch_job_ready,
@@ -36,7 +37,9 @@ module lbv_ingest
     input  carry_t cmt_ing_carry,
 
     output ctx_status_t [NumCtx-1:0] ing_regs_status,
-    output logic                     ing_regs_bad_packet
+    output logic                     ing_regs_bad_packet,
+    output logic                     ing_regs_form_valid,
+    output logic                     ing_regs_form_bank
 );
 
   localparam int unsigned CtxIdxW = (NumCtx > 1) ? $clog2(NumCtx) : 1;
@@ -273,6 +276,7 @@ module lbv_ingest
       .rst_n                  (rst_n),
       .ing_cycle              (cycle_q),
       .regs_ing_cfg           (regs_ing_cfg),
+      .regs_ing_tbl_bank      (regs_ing_tbl_bank),
       .win_issue_ready        (win_issue_ready),
       .issue_win_take_valid   (issue_win_take_valid),
       .issue_win_take_ctx     (issue_win_take_ctx),
@@ -290,7 +294,9 @@ module lbv_ingest
       .ring_issue_info_wr_data(ring_issue_info_wr_data),
       .ing_sch_job_valid      (ing_sch_job_valid),
       .ing_sch_job_ready      (ing_sch_job_ready),
-      .ing_sch_job            (ing_sch_job)
+      .ing_sch_job            (ing_sch_job),
+      .ing_regs_form_valid    (ing_regs_form_valid),
+      .ing_regs_form_bank     (ing_regs_form_bank)
   );
 
   // STATUS

@@ -10,6 +10,7 @@ module lbv_ingest_issue
 
     input logic     [DeadlineW-1:0] ing_cycle,
     input ctx_cfg_t [   NumCtx-1:0] regs_ing_cfg,
+    input logic     [   NumCtx-1:0] regs_ing_tbl_bank,
 
     // formed windows
     input  logic       [   NumCtx-1:0] win_issue_ready,
@@ -32,7 +33,11 @@ module lbv_ingest_issue
 
     output logic ing_sch_job_valid,
     input  logic ing_sch_job_ready,
-    output job_t ing_sch_job
+    output job_t ing_sch_job,
+
+    // window formed, with the bank it holds
+    output logic ing_regs_form_valid,
+    output logic ing_regs_form_bank
 );
 
   localparam int unsigned InfoAw = CtxIdxW + RingAddrW;
@@ -75,6 +80,10 @@ module lbv_ingest_issue
 
   assign issue_win_take_valid = (state_q == StIdle) && pick_any;
   assign issue_win_take_ctx   = pick_idx;
+
+  // The take assigns the sequence number, so the window latches its bank here.
+  assign ing_regs_form_valid  = issue_win_take_valid;
+  assign ing_regs_form_bank   = regs_ing_tbl_bank[pick_idx];
 
   // ROUND INFO
   logic                        info_rd_en;
@@ -135,6 +144,7 @@ module lbv_ingest_issue
             job_q.bpr         <= win_issue_bpr;
             job_q.flags       <= win_issue_flags;
             job_q.deadline    <= '0;
+            job_q.tbl_bank    <= regs_ing_tbl_bank[pick_idx];
             job_q.sched       <= '0;
             slot_q            <= win_issue_slot;
             rd_count_q        <= '0;

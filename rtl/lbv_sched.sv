@@ -19,6 +19,10 @@ module lbv_sched
     input  logic regs_sch_struct_req,
     output logic sch_regs_struct_grant,
 
+    // results sent, with the bank each window held
+    output logic sch_regs_win_done_valid,
+    output logic sch_regs_win_done_bank,
+
     // prior generation
     output logic sch_pg_start_valid,
     input  logic sch_pg_start_ready,
@@ -467,6 +471,22 @@ module lbv_sched
   assign sch_cmt_start_sum = cmt_sum;
   assign sch_cmt_start_sol = cmt_ptr_q[SolW-1:0];
   assign cmt_take = sch_cmt_start_valid && sch_cmt_start_ready;
+
+  // BANK RELEASE
+  // Registered, so a bank is held one cycle past the last beat of its window's result.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_regs_win_done_valid <= 1'b0;
+    end else if (cmt_sch_done || sch_regs_win_done_valid) begin
+      sch_regs_win_done_valid <= cmt_sch_done;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cmt_sch_done) begin
+      sch_regs_win_done_bank <= slot_job_q[free_ptr_q[SolW-1:0]].tbl_bank;
+    end
+  end
 
   // STRUCTURAL UPDATE
   // No pick while the update is requested or still granted. The grant comes a cycle after the

@@ -93,8 +93,13 @@ module lbv_top
   logic        [      NumCtx-1:0] regs_ing_abort;
   logic        [      NumCtx-1:0] regs_sch_abort;
   logic                           regs_sch_struct_req;
-  /* verilator lint_off UNUSEDSIGNAL */  // read by the registers once GSTATUS is built
+  logic        [      NumCtx-1:0] regs_ing_tbl_bank;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the registers once banks and GSTATUS are built
   logic                           sch_regs_struct_grant;
+  logic                           ing_regs_form_valid;
+  logic                           ing_regs_form_bank;
+  logic                           sch_regs_win_done_valid;
+  logic                           sch_regs_win_done_bank;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // STATUS AND EVENTS
@@ -170,8 +175,10 @@ module lbv_top
   // The ingest does not report windows held for their carry yet, so IDLE_CARRY stays at zero.
   assign ing_sch_carry_wait = 1'b0;
 
-  // The registers do not drive CTRL.struct_update yet: admission is never held.
+  // The registers do not drive CTRL.struct_update or TBLBANK yet: admission is never held and
+  // every window takes bank 0.
   assign regs_sch_struct_req = 1'b0;
+  assign regs_ing_tbl_bank = '0;
 
   // TABLE LOADS
   // The DMA is not built: no read is ever issued and any returning beat is taken.
@@ -244,6 +251,7 @@ module lbv_top
       .s_axis_syn_tlast   (s_axis_syn_tlast),
       .regs_ing_cfg       (regs_all_cfg),
       .regs_ing_abort     (regs_ing_abort),
+      .regs_ing_tbl_bank  (regs_ing_tbl_bank),
       .ing_sch_job_valid  (ing_sch_job_valid),
       .ing_sch_job_ready  (ing_sch_job_ready),
       .ing_sch_job        (ing_sch_job),
@@ -259,49 +267,53 @@ module lbv_top
       .cmt_ing_carry_ready(cmt_ing_carry_ready),
       .cmt_ing_carry      (cmt_ing_carry),
       .ing_regs_status    (ing_regs_status),
-      .ing_regs_bad_packet(ing_regs_bad_packet)
+      .ing_regs_bad_packet(ing_regs_bad_packet),
+      .ing_regs_form_valid(ing_regs_form_valid),
+      .ing_regs_form_bank (ing_regs_form_bank)
   );
 
   lbv_sched #(
       .NumCtx(NumCtx)
   ) u_sched (
-      .clk                  (clk),
-      .rst_n                (rst_n_sync),
-      .ing_sch_job_valid    (ing_sch_job_valid),
-      .ing_sch_job_ready    (ing_sch_job_ready),
-      .ing_sch_job          (ing_sch_job),
-      .ing_sch_carry_wait   (ing_sch_carry_wait),
-      .regs_sch_abort       (regs_sch_abort),
-      .regs_sch_struct_req  (regs_sch_struct_req),
-      .sch_regs_struct_grant(sch_regs_struct_grant),
-      .sch_pg_start_valid   (sch_pg_start_valid),
-      .sch_pg_start_ready   (sch_pg_start_ready),
-      .sch_pg_start_job     (sch_pg_start_job),
-      .sch_pg_start_half    (sch_pg_start_half),
-      .pg_sch_done          (pg_sch_done),
-      .pg_sch_done_parity   (pg_sch_done_parity),
-      .sch_eng_load_valid   (sch_eng_load_valid),
-      .sch_eng_load_ready   (sch_eng_load_ready),
-      .sch_eng_load_job     (sch_eng_load_job),
-      .sch_eng_load_buf     (sch_eng_load_buf),
-      .eng_sch_loaded       (eng_sch_loaded),
-      .sch_eng_start_valid  (sch_eng_start_valid),
-      .sch_eng_start_ready  (sch_eng_start_ready),
-      .sch_eng_start_job    (sch_eng_start_job),
-      .sch_eng_start_half   (sch_eng_start_half),
-      .sch_eng_start_buf    (sch_eng_start_buf),
-      .sch_eng_start_sol    (sch_eng_start_sol),
-      .eng_sch_done_valid   (eng_sch_done_valid),
-      .eng_sch_done_sum     (eng_sch_done_sum),
-      .sch_cmt_start_valid  (sch_cmt_start_valid),
-      .sch_cmt_start_ready  (sch_cmt_start_ready),
-      .sch_cmt_start_job    (sch_cmt_start_job),
-      .sch_cmt_start_sum    (sch_cmt_start_sum),
-      .sch_cmt_start_sol    (sch_cmt_start_sol),
-      .cmt_sch_done         (cmt_sch_done),
-      .sch_ing_free_valid   (sch_ing_free_valid),
-      .sch_ing_free         (sch_ing_free),
-      .sch_regs_events      (sch_regs_events)
+      .clk                    (clk),
+      .rst_n                  (rst_n_sync),
+      .ing_sch_job_valid      (ing_sch_job_valid),
+      .ing_sch_job_ready      (ing_sch_job_ready),
+      .ing_sch_job            (ing_sch_job),
+      .ing_sch_carry_wait     (ing_sch_carry_wait),
+      .regs_sch_abort         (regs_sch_abort),
+      .regs_sch_struct_req    (regs_sch_struct_req),
+      .sch_regs_struct_grant  (sch_regs_struct_grant),
+      .sch_regs_win_done_valid(sch_regs_win_done_valid),
+      .sch_regs_win_done_bank (sch_regs_win_done_bank),
+      .sch_pg_start_valid     (sch_pg_start_valid),
+      .sch_pg_start_ready     (sch_pg_start_ready),
+      .sch_pg_start_job       (sch_pg_start_job),
+      .sch_pg_start_half      (sch_pg_start_half),
+      .pg_sch_done            (pg_sch_done),
+      .pg_sch_done_parity     (pg_sch_done_parity),
+      .sch_eng_load_valid     (sch_eng_load_valid),
+      .sch_eng_load_ready     (sch_eng_load_ready),
+      .sch_eng_load_job       (sch_eng_load_job),
+      .sch_eng_load_buf       (sch_eng_load_buf),
+      .eng_sch_loaded         (eng_sch_loaded),
+      .sch_eng_start_valid    (sch_eng_start_valid),
+      .sch_eng_start_ready    (sch_eng_start_ready),
+      .sch_eng_start_job      (sch_eng_start_job),
+      .sch_eng_start_half     (sch_eng_start_half),
+      .sch_eng_start_buf      (sch_eng_start_buf),
+      .sch_eng_start_sol      (sch_eng_start_sol),
+      .eng_sch_done_valid     (eng_sch_done_valid),
+      .eng_sch_done_sum       (eng_sch_done_sum),
+      .sch_cmt_start_valid    (sch_cmt_start_valid),
+      .sch_cmt_start_ready    (sch_cmt_start_ready),
+      .sch_cmt_start_job      (sch_cmt_start_job),
+      .sch_cmt_start_sum      (sch_cmt_start_sum),
+      .sch_cmt_start_sol      (sch_cmt_start_sol),
+      .cmt_sch_done           (cmt_sch_done),
+      .sch_ing_free_valid     (sch_ing_free_valid),
+      .sch_ing_free           (sch_ing_free),
+      .sch_regs_events        (sch_regs_events)
   );
 
   lbv_prior_gen #(

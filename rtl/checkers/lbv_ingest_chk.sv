@@ -24,6 +24,9 @@ module lbv_ingest_chk
     input logic   cmt_ing_carry_ready,
     input carry_t cmt_ing_carry,
 
+    input logic ing_regs_form_valid,
+    input logic ing_regs_form_bank,
+
     // internal state
     input logic [       2:0]              evt_count,
     input logic                           evt_push,
@@ -111,6 +114,30 @@ module lbv_ingest_chk
       {commit_sel, carry_sel, trunc_sel, abort_sel}
   ));
 
+  // FORMATION EVENTS
+  // One event per job, ahead of the job's offer, and the job keeps the event's bank.
+  logic form_open_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      form_open_q <= 1'b0;
+    end else if (ing_regs_form_valid || (ing_sch_job_valid && ing_sch_job_ready)) begin
+      form_open_q <= ing_regs_form_valid;
+    end
+  end
+
+  a_form_one_at_a_time :
+  assert property (@(posedge clk) disable iff (!live) ing_regs_form_valid |-> !form_open_q);
+
+  a_job_after_form :
+  assert property (@(posedge clk) disable iff (!live) ing_sch_job_valid |-> form_open_q);
+
+  a_form_bank_kept :
+  assert property (@(posedge clk) disable iff (!live)
+                   ing_regs_form_valid |=> ing_sch_job.tbl_bank == $past(
+      ing_regs_form_bank
+  ));
+
   // PER-CONTEXT INVARIANTS
   for (genvar c = 0; c < NumCtx; c++) begin : g_ctx
     a_ring_bound :
@@ -141,6 +168,8 @@ bind lbv_ingest lbv_ingest_chk #(
     .cmt_ing_carry_valid(cmt_ing_carry_valid),
     .cmt_ing_carry_ready(cmt_ing_carry_ready),
     .cmt_ing_carry      (cmt_ing_carry),
+    .ing_regs_form_valid(ing_regs_form_valid),
+    .ing_regs_form_bank (ing_regs_form_bank),
     .evt_count          (u_parse.evt_count_q),
     .evt_push           (u_parse.evt_push),
     .evt_pop            (u_parse.ring_parse_evt_pop),

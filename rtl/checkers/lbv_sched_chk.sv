@@ -52,7 +52,8 @@ module lbv_sched_chk
     input logic pick,
     input logic pick_valid_q,
     input logic regs_sch_struct_req,
-    input logic sch_regs_struct_grant
+    input logic sch_regs_struct_grant,
+    input logic sch_regs_win_done_valid
 );
 
   // OFFERS HOLD UNTIL TAKEN
@@ -138,6 +139,15 @@ module lbv_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n)
                    sch_eng_start_valid |-> sch_eng_start_sol == alloc_ptr_q[1:0])
   else $error("decode start names a buffer out of turn");
+
+  // BANK RELEASE
+  assert property (@(posedge clk) disable iff (!rst_n) sch_regs_win_done_valid |-> $past(
+      cmt_sch_done
+  ))
+  else $error("bank released without a result");
+
+  assert property (@(posedge clk) disable iff (!rst_n) cmt_sch_done |=> sch_regs_win_done_valid)
+  else $error("result sent without a bank release");
 
   // STRUCTURAL UPDATE
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -240,5 +250,6 @@ bind lbv_sched lbv_sched_chk #(
     .pick(pick),
     .pick_valid_q(pick_valid_q),
     .regs_sch_struct_req(regs_sch_struct_req),
-    .sch_regs_struct_grant(sch_regs_struct_grant)
+    .sch_regs_struct_grant(sch_regs_struct_grant),
+    .sch_regs_win_done_valid(sch_regs_win_done_valid)
 );

@@ -55,6 +55,9 @@ module tb_ingest;
   carry_t                      cmt_ing_carry;
   ctx_status_t [   NumCtx-1:0] ing_regs_status;
   logic                        ing_regs_bad_packet;
+  logic        [   NumCtx-1:0] regs_ing_tbl_bank;
+  logic                        ing_regs_form_valid;
+  logic                        ing_regs_form_bank;
 
   lbv_ingest #(
       .NumCtx(NumCtx)
@@ -67,6 +70,7 @@ module tb_ingest;
       .s_axis_syn_tlast   (s_axis_syn_tlast),
       .regs_ing_cfg       (regs_ing_cfg),
       .regs_ing_abort     (regs_ing_abort),
+      .regs_ing_tbl_bank  (regs_ing_tbl_bank),
       .ing_sch_job_valid  (ing_sch_job_valid),
       .ing_sch_job_ready  (ing_sch_job_ready),
       .ing_sch_job        (ing_sch_job),
@@ -82,7 +86,9 @@ module tb_ingest;
       .cmt_ing_carry_ready(cmt_ing_carry_ready),
       .cmt_ing_carry      (cmt_ing_carry),
       .ing_regs_status    (ing_regs_status),
-      .ing_regs_bad_packet(ing_regs_bad_packet)
+      .ing_regs_bad_packet(ing_regs_bad_packet),
+      .ing_regs_form_valid(ing_regs_form_valid),
+      .ing_regs_form_bank (ing_regs_form_bank)
   );
 
   IngestModel model = new(NumCtx);
@@ -189,10 +195,77 @@ module tb_ingest;
   carry_t             stale_q           [$];
   int                 mk_delay;
 
+  // BANK SELECTION AND FORMATION EVENTS
+  // The selection changes at random every cycle. Each formation pulse is kept with the
+  // selection and the sequence numbers of its cycle and of the next one, and matched to the
+  // next job that leaves the ingest.
+  typedef struct {
+    longint cycle;
+    bit bank;
+    logic [NumCtx-1:0] selection;
+    logic [NumCtx-1:0][SeqW-1:0] seq_at;
+    logic [NumCtx-1:0][SeqW-1:0] seq_after;
+  } form_t;
+
+  form_t form_q[$];
+  bit form_after = 1'b0;
+  int forms_seen = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      form_q.delete();
+      form_after = 1'b0;
+    end else begin
+      if (form_after) begin
+        for (int c = 0; c < NumCtx; c++) form_q[$].seq_after[c] = ing_regs_status[c].win_seq;
+        form_after = 1'b0;
+      end
+      if (ing_regs_form_valid) begin
+        form_t f;
+        f.cycle = cycle;
+        f.bank = ing_regs_form_bank;
+        f.selection = regs_ing_tbl_bank;
+        for (int c = 0; c < NumCtx; c++) f.seq_at[c] = ing_regs_status[c].win_seq;
+        form_q.push_back(f);
+        form_after = 1'b1;
+        forms_seen++;
+      end
+    end
+    regs_ing_tbl_bank <= NumCtx'($urandom);
+  end
+
+  function automatic void check_form(job_t j);
+    form_t f;
+    int c = int'(j.ctx);
+    if (form_q.size() == 0 || (form_after && form_q.size() == 1)) begin
+      fail($sformatf("job ctx %0d seq %0d without a formation event", c, j.win_seq));
+      return;
+    end
+    f = form_q.pop_front();
+    if (f.bank != f.selection[c] || j.tbl_bank != f.selection[c])
+      fail($sformatf(
+           "job ctx %0d seq %0d: bank %0d, event bank %0d, selected %0d at its formation",
+           c,
+           j.win_seq,
+           j.tbl_bank,
+           f.bank,
+           f.selection[c]
+           ));
+    if (f.seq_at[c] != j.win_seq || f.seq_after[c] != SeqW'(j.win_seq + 1'b1))
+      fail($sformatf(
+           "job ctx %0d seq %0d: formation event with sequence %0d then %0d",
+           c,
+           j.win_seq,
+           f.seq_at[c],
+           f.seq_after[c]
+           ));
+  endfunction
+
   function automatic void check_job(job_t j, output pend_job_t p);
     int c = int'(j.ctx);
     WinModel w;
     p.job = j;
+    check_form(j);
     if (c >= NumCtx || model.ctx[c].wins.size() == 0) begin
       fail($sformatf("unexpected job ctx %0d seq %0d", c, j.win_seq));
       p.w = null;
@@ -525,6 +598,14 @@ module tb_ingest;
              cm.seq
              ));
     end
+    if (forms_seen != jobs_seen || form_q.size() != 0)
+      fail($sformatf(
+           "%s: %0d formation events for %0d jobs, %0d unmatched",
+           phase,
+           forms_seen,
+           jobs_seen,
+           form_q.size()
+           ));
     if (bad_pulses != model.bad_count)
       fail($sformatf("%s: %0d bad packets counted, expected %0d", phase, bad_pulses, model.bad_count
            ));

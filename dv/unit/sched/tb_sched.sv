@@ -14,6 +14,7 @@ module tb_sched;
   logic carry_wait = 0;
   logic [NumCtx-1:0] abort = '0;
   logic struct_req = 0, struct_grant;
+  logic win_done_valid, win_done_bank;
   logic pg_valid, pg_ready = 0, pg_half, pg_done = 0, pg_parity = 0;
   job_t pg_job;
   logic ld_valid, ld_ready = 0, ld_buf, loaded = 0;
@@ -43,6 +44,8 @@ module tb_sched;
       .regs_sch_abort(abort),
       .regs_sch_struct_req(struct_req),
       .sch_regs_struct_grant(struct_grant),
+      .sch_regs_win_done_valid(win_done_valid),
+      .sch_regs_win_done_bank(win_done_bank),
       .sch_pg_start_valid(pg_valid),
       .sch_pg_start_ready(pg_ready),
       .sch_pg_start_job(pg_job),
@@ -158,6 +161,9 @@ module tb_sched;
   int struct_timer = 0;
   int grants = 0;
   int held_appear = 0;  // windows that waited through a request
+  int release_cycle[$];  // commit done of each window whose bank is not yet released
+  bit release_bank[$];
+  int releases = 0;
 
   function automatic int key_of(input job_t j);
     return int'(j.ctx) * 65536 + int'(j.win_seq);
@@ -249,6 +255,7 @@ module tb_sched;
     j.flags.exp_last = 1'($urandom);
     j.flags.aborted = (rnd(0, 99) < ing_abort_rate);
     j.deadline = $urandom;
+    j.tbl_bank = 1'($urandom);
     for (int r = 0; r < MaxRounds; r++) j.sched[r] = 8'($urandom);
     return j;
   endfunction
@@ -305,6 +312,8 @@ module tb_sched;
     struct_since = -1;
     struct_req_prev = 0;
     struct_quiet = 0;
+    release_cycle.delete();
+    release_bank.delete();
   endfunction
 
   always @(posedge clk) begin
@@ -479,6 +488,19 @@ module tb_sched;
         k = cm_pending.pop_front();
         recs[k].cm_done = cycle;
         sol_busy[recs[k].sol] = 0;
+        release_cycle.push_back(cycle);
+        release_bank.push_back(recs[k].job.tbl_bank);
+      end
+    end
+
+    // Each result releases its window's bank in the next cycle.
+    if (win_done_valid) begin
+      releases++;
+      if (release_cycle.size() == 0) begin
+        fail("bank released with no result sent");
+      end else begin
+        check("bank release cycle", cycle, release_cycle.pop_front() + 1);
+        check("bank released", win_done_bank, release_bank.pop_front());
       end
     end
 
@@ -733,6 +755,8 @@ module tb_sched;
     end
     foreach (sol_busy[s])
       if (sol_busy[s]) fail($sformatf("%s: solution buffer %0d still held", phase, s));
+    if (release_cycle.size() != 0)
+      fail($sformatf("%s: %0d banks never released", phase, release_cycle.size()));
     if (check_idle) begin
       check({phase, ": idle cycles for priors"}, idle_prior_seen, idle_prior_expected);
       check({phase, ": idle cycles for detectors"}, idle_ingest_seen, idle_ingest_expected);
@@ -779,6 +803,7 @@ module tb_sched;
     check("decode start in reset", st_valid, 0);
     check("commit start in reset", cm_valid, 0);
     check("structural grant in reset", struct_grant, 0);
+    check("bank release in reset", win_done_valid, 0);
     rst_n = 1;
   endtask
 
@@ -874,7 +899,8 @@ module tb_sched;
     check_idle = 1;
     run_phase("after reset", 150);
 
-    $display("%0d checks, %0d cycles", checks, cycle);
+    if (releases == 0) fail("no bank was released");
+    $display("%0d checks, %0d cycles, %0d bank releases", checks, cycle, releases);
     if (errors != 0) $fatal(1, "FAIL tb_sched: %0d errors", errors);
     $display("PASS tb_sched");
     $finish;
