@@ -248,6 +248,27 @@ not. Cycles in which a prepared window waits for a free solution buffer count
 in neither. ``FIRST_PRIOR`` counts the cycles from the first job's hand-over to
 its prior generation done.
 
+Each context has a queue of ``JobDepth`` jobs (4). The job RAM holds the jobs,
+and flops hold each entry's deadline. The ingest stamps a job's deadline in
+the cycle of its take, from the free-running cycle count and the context's
+``BUDGET``. The pick runs in three registered steps:
+
+- the deadline of each context's oldest job, and whether it has one, are
+  registered;
+- a tree of three levels compares them in one cycle and the choice is
+  registered. A deadline is earlier when the top bit of its 32-bit difference
+  to the other is set, and the left branch of each node holds the lower
+  contexts and keeps a tie;
+- the chosen queue is popped and its job read from the RAM.
+
+One job at a time is in preparation, and the next pick waits until that job's
+decode has started. The head registers therefore never show a job that has
+already been popped. A context whose window is in decode can have its next job
+picked, because a job reaches the queue only after the carry it needs has been
+applied (see lbv_ingest). So when the oldest window of a context in decode
+waits for that decode's carry, the window is still in the ingest and another
+context's job is picked.
+
 While ``regs_sch_struct_req`` is high, and for as long as the grant stays
 high, the scheduler picks no job. Jobs already picked run through
 preparation, decode and commit. The grant is registered and rises in the

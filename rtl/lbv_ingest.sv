@@ -108,7 +108,7 @@ module lbv_ingest
 
   logic                                            ring_issue_info_wr_en;
   logic       [CtxIdxW+RingAddrW-1:0]              ring_issue_info_wr_addr;
-  logic       [ SchedW+DeadlineW-1:0]              ring_issue_info_wr_data;
+  logic       [           SchedW-1:0]              ring_issue_info_wr_data;
 
   // WINDOW STATE TO JOB BUILDER
   logic       [           NumCtx-1:0]              win_issue_ready;
@@ -166,7 +166,6 @@ module lbv_ingest
   ) u_ring (
       .clk                      (clk),
       .rst_n                    (rst_n),
-      .ing_cycle                (cycle_q),
       .parse_ring_evt_valid     (parse_ring_evt_valid),
       .ring_parse_evt_pop       (ring_parse_evt_pop),
       .parse_ring_evt_trunc     (parse_ring_evt_trunc),

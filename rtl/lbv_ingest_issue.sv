@@ -29,7 +29,7 @@ module lbv_ingest_issue
     // round info written at each round commit
     input logic                         ring_issue_info_wr_en,
     input logic [CtxIdxW+RingAddrW-1:0] ring_issue_info_wr_addr,
-    input logic [ SchedW+DeadlineW-1:0] ring_issue_info_wr_data,
+    input logic [           SchedW-1:0] ring_issue_info_wr_data,
 
     output logic ing_sch_job_valid,
     input  logic ing_sch_job_ready,
@@ -86,19 +86,16 @@ module lbv_ingest_issue
   assign ing_regs_form_bank   = regs_ing_tbl_bank[pick_idx];
 
   // ROUND INFO
-  logic                        info_rd_en;
-  logic [          InfoAw-1:0] info_rd_addr;
-  logic [SchedW+DeadlineW-1:0] info_rd_data;
-  logic [          SchedW-1:0] info_sched;
-  logic [       DeadlineW-1:0] info_stamp;
+  logic              info_rd_en;
+  logic [InfoAw-1:0] info_rd_addr;
+  logic [SchedW-1:0] info_rd_data;
 
-  assign info_rd_en = (state_q == StRead) && (rd_count_q != job_q.rounds);
+  assign info_rd_en   = (state_q == StRead) && (rd_count_q != job_q.rounds);
   assign info_rd_addr = {job_q.ctx[CtxIdxW-1:0], slot_q + RingAddrW'(rd_count_q)};
-  assign {info_stamp, info_sched} = info_rd_data;
 
   lbv_ram_1r1w #(
       .Depth(NumCtx * (1 << RingAddrW)),
-      .Width(SchedW + DeadlineW)
+      .Width(SchedW)
   ) u_info_ram (
       .clk    (clk),
       .wr_en  (ring_issue_info_wr_en),
@@ -127,8 +124,7 @@ module lbv_ingest_issue
         rd_index_q <= RoundIdxW'(rd_count_q);
       end
       if (rd_pend_q) begin
-        job_q.sched[rd_index_q] <= info_sched;
-        stamp_q <= info_stamp;
+        job_q.sched[rd_index_q] <= info_rd_data;
       end
 
       unique case (state_q)
@@ -148,6 +144,7 @@ module lbv_ingest_issue
             job_q.sched       <= '0;
             slot_q            <= win_issue_slot;
             rd_count_q        <= '0;
+            // the deadline counts from the take, which assigns the sequence number
             stamp_q           <= ing_cycle;
             rr_q              <= (pick_idx == CtxIdxW'(NumCtx - 1)) ? '0 : pick_idx + 1'b1;
             // an aborted window needs no schedule IDs

@@ -8,7 +8,6 @@ module lbv_ingest_ring
     input logic clk,
     input logic rst_n,
 
-    input logic [DeadlineW-1:0] ing_cycle,
 
     // events from the parser
     input  logic                 parse_ring_evt_valid,
@@ -77,7 +76,7 @@ module lbv_ingest_ring
     // round info (schedule ID and arrival cycle) for the job builder
     output logic                         ring_issue_info_wr_en,
     output logic [CtxIdxW+RingAddrW-1:0] ring_issue_info_wr_addr,
-    output logic [ SchedW+DeadlineW-1:0] ring_issue_info_wr_data
+    output logic [           SchedW-1:0] ring_issue_info_wr_data
 );
 
   localparam int unsigned RingAw = CtxIdxW + RingAddrW;
@@ -491,6 +490,6 @@ module lbv_ingest_ring
 
   assign ring_issue_info_wr_en = commit_last;
   assign ring_issue_info_wr_addr = {evt_idx, slot_q[evt_idx]};
-  assign ring_issue_info_wr_data = {ing_cycle, parse_ring_evt_sched};
+  assign ring_issue_info_wr_data = parse_ring_evt_sched;
 
 endmodule

@@ -66,32 +66,31 @@ module lbv_sched
   localparam int unsigned CtxSlots = 1 << CtxSelW;
   localparam int unsigned PtrW = (JobDepth > 1) ? $clog2(JobDepth) : 1;
   localparam int unsigned JobAddrW = CtxSelW + PtrW;
-  localparam int unsigned StampW = 8;  // arrival order, compared modulo 2^StampW
   localparam int unsigned SolBufs = 4;
   localparam int unsigned SolW = 2;
 
   typedef struct packed {
-    logic               valid;
-    logic [StampW-1:0]  stamp;
-    logic [CtxSelW-1:0] ctx;
+    logic                 valid;
+    logic [DeadlineW-1:0] deadline;
+    logic [CtxSelW-1:0]   ctx;
   } head_t;
 
-  function automatic head_t older(input head_t a, input head_t b);
-    logic [StampW-1:0] distance;
-    distance = a.stamp - b.stamp;
-    if (!a.valid) return b;
-    if (!b.valid) return a;
-    return distance[StampW-1] ? a : b;
+  // Deadlines compare modulo 2^32. Low holds the lower contexts and keeps a tie.
+  function automatic head_t earlier(input head_t low, input head_t high);
+    logic [DeadlineW-1:0] distance;
+    distance = high.deadline - low.deadline;
+    if (!high.valid) return low;
+    if (!low.valid) return high;
+    return distance[DeadlineW-1] ? high : low;
   endfunction
 
   // JOB QUEUES
   logic [NumCtx-1:0][PtrW:0] wr_ptr_q;
   logic [NumCtx-1:0][PtrW:0] rd_ptr_q;
   logic [NumCtx-1:0][JobDepth-1:0] entry_aborted_q;
-  logic [NumCtx-1:0][JobDepth-1:0][StampW-1:0] entry_stamp_q;
+  logic [NumCtx-1:0][JobDepth-1:0][DeadlineW-1:0] entry_deadline_q;
   logic [NumCtx-1:0] queue_empty;
   logic [NumCtx-1:0] queue_full;
-  logic [StampW-1:0] arrival_q;
   logic [CtxSelW-1:0] push_ctx;
   logic push;
   logic pop;
@@ -107,14 +106,6 @@ module lbv_sched
 
   assign ing_sch_job_ready = !queue_full[push_ctx];
   assign push = ing_sch_job_valid && ing_sch_job_ready;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      arrival_q <= '0;
-    end else if (push) begin
-      arrival_q <= arrival_q + 1'b1;
-    end
-  end
 
   for (genvar c = 0; c < NumCtx; c++) begin : g_queue
     logic push_here;
@@ -152,11 +143,9 @@ module lbv_sched
         end
       end
 
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          entry_stamp_q[c][e] <= '0;
-        end else if (push_entry) begin
-          entry_stamp_q[c][e] <= arrival_q;
+      always_ff @(posedge clk) begin
+        if (push_entry) begin
+          entry_deadline_q[c][e] <= ing_sch_job.deadline;
         end
       end
     end : g_entry
@@ -181,27 +170,44 @@ module lbv_sched
   );
 
   // PICK
-  // The oldest head among contexts with no job in preparation or decode. The choice is
-  // registered, then popped, and the job RAM output holds the job until its decode starts.
-  logic  [    NumCtx-1:0] ctx_busy_q;
-  logic                   admit_hold;
-  logic                   pick_valid_q;
-  logic  [   CtxSelW-1:0] pick_ctx_q;
-  logic                   prep_valid_q;
-  logic                   pick;
-  head_t [2*CtxSlots-1:1] node;
+  // The head deadlines are registered, then compared in a tree whose left branch holds the
+  // lower contexts, and the choice is registered and popped. The job RAM output then holds the
+  // job until its decode starts. A head register lags its queue by a cycle, which the pick
+  // never sees: after a pop no pick happens until the popped job's decode has started.
+  logic                                  admit_hold;
+  logic                                  pick_valid_q;
+  logic  [   CtxSelW-1:0]                pick_ctx_q;
+  logic                                  prep_valid_q;
+  logic                                  pick;
+  logic  [    NumCtx-1:0]                head_valid_q;
+  logic  [    NumCtx-1:0][DeadlineW-1:0] head_deadline_q;
+  head_t [2*CtxSlots-1:1]                node;
+
+  for (genvar c = 0; c < NumCtx; c++) begin : g_head
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        head_valid_q[c] <= 1'b0;
+      end else begin
+        head_valid_q[c] <= !queue_empty[c];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      head_deadline_q[c] <= entry_deadline_q[c][rd_ptr_q[c][PtrW-1:0]];
+    end
+  end : g_head
 
   always_comb begin
     for (int c = 0; c < CtxSlots; c++) begin
       node[CtxSlots+c] = '0;
       if (c < NumCtx) begin
-        node[CtxSlots+c].valid = !queue_empty[c] && !ctx_busy_q[c];
-        node[CtxSlots+c].stamp = entry_stamp_q[c][rd_ptr_q[c][PtrW-1:0]];
-        node[CtxSlots+c].ctx   = CtxSelW'(c);
+        node[CtxSlots+c].valid    = head_valid_q[c];
+        node[CtxSlots+c].deadline = head_deadline_q[c];
+        node[CtxSlots+c].ctx      = CtxSelW'(c);
       end
     end
     for (int n = CtxSlots - 1; n >= 1; n--) begin
-      node[n] = older(node[2*n], node[2*n+1]);
+      node[n] = earlier(node[2*n], node[2*n+1]);
     end
   end
 
@@ -438,25 +444,6 @@ module lbv_sched
       end
     end
   end : g_slot
-
-  // A context may prepare its next window once its previous one has left decode.
-  logic [CtxSelW-1:0] done_ctx;
-  assign done_ctx = CtxSelW'(slot_job_q[done_ptr_q[SolW-1:0]].ctx);
-
-  for (genvar c = 0; c < NumCtx; c++) begin : g_busy
-    logic set_busy;
-    logic clear_busy;
-    assign set_busy   = pick && (node[1].ctx == CtxSelW'(c));
-    assign clear_busy = eng_sch_done_valid && (done_ctx == CtxSelW'(c));
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        ctx_busy_q[c] <= 1'b0;
-      end else if (set_busy || clear_busy) begin
-        ctx_busy_q[c] <= set_busy;
-      end
-    end
-  end : g_busy
 
   // COMMIT
   dec_sum_t cmt_sum;

@@ -251,6 +251,15 @@ module tb_ingest;
            f.bank,
            f.selection[c]
            ));
+    if (j.deadline != DeadlineW'(f.cycle + model.cfg[c].budget))
+      fail($sformatf(
+           "job ctx %0d seq %0d: deadline %0d, expected %0d from formation at %0d",
+           c,
+           j.win_seq,
+           j.deadline,
+           DeadlineW'(f.cycle + model.cfg[c].budget),
+           f.cycle
+           ));
     if (f.seq_at[c] != j.win_seq || f.seq_after[c] != SeqW'(j.win_seq + 1'b1))
       fail($sformatf(
            "job ctx %0d seq %0d: formation event with sequence %0d then %0d",
@@ -309,7 +318,7 @@ module tb_ingest;
     end
     if (!w.may_abort) model.ctx[c].abort_seen = 0;
     if (!j.flags.aborted) begin
-      longint stamp = longint'(j.deadline) - model.cfg[c].budget;
+      longint stamp = longint'(DeadlineW'(j.deadline - DeadlineW'(model.cfg[c].budget)));
       for (int r = 0; r < w.rounds; r++) begin
         if (j.sched[r] != SchedW'(w.e.sched[w.start+r]))
           fail($sformatf("job ctx %0d seq %0d: schedule of round %0d", c, w.seq, r));
@@ -644,14 +653,15 @@ module tb_ingest;
     model.cfg[c].rounds = w;
     model.cfg[c].commit = cm;
     model.cfg[c].dets = m;
-    model.cfg[c].budget = budget + 100 * c;
+    // the last context's deadlines pass 2^32
+    model.cfg[c].budget = (c == NumCtx - 1) ? 64'hFFFF_FF00 + budget : budget + 100 * c;
     k.enable = en;
     k.rounds = RoundCntW'(w);
     k.commit = RoundCntW'(cm);
     k.dets = 10'(m);
     k.phases = 2'd2;
     k.max_iter = 8'd1;
-    k.budget = DeadlineW'(budget + 100 * c);
+    k.budget = DeadlineW'(model.cfg[c].budget);
     cfg_reg[c] = k;
   endtask
 

@@ -112,6 +112,13 @@ module tb_sched;
   int cm_min = 1, cm_max = 40;
   int ready_rate = 80;
   bit check_idle = 1;
+  typedef enum {
+    DeadlineBudget,   // formation cycle plus the context's budget, plus a base
+    DeadlineConstant  // every job the same
+  } deadline_mode_e;
+  deadline_mode_e deadline_mode = DeadlineBudget;
+  bit [31:0] deadline_base = 0;
+  bit [31:0] budget[NumCtx] = '{default: 2000};
   int struct_rate = 0;  // structural requests per 10,000 cycles
   int struct_min = 1, struct_max = 300;  // request length in cycles
 
@@ -147,7 +154,6 @@ module tb_sched;
   int ctx_order[NumCtx][$];
   int next_seq[NumCtx];
   int abort_at[NumCtx][$];
-  int ctx_last_busy[NumCtx];
   bit sol_busy[4];
   int sol_max = 0;
   int offered = 0;
@@ -155,6 +161,10 @@ module tb_sched;
   int starts_with_overlap = 0;
   int aborted_starts = 0;
   int skipped_starts = 0;
+  int overtakes = 0;  // picks ahead of an older job of another context
+  int overtakes_by_ctx[NumCtx];
+  int ties = 0;
+  int wrapped_picks = 0;  // picks whose deadline is past 2^32 from a later one
   int struct_since = -1;  // first cycle of the running request
   bit struct_req_prev = 0;
   int struct_quiet = 0;  // cycles requested, drained and not yet granted
@@ -192,48 +202,75 @@ module tb_sched;
     return 1;
   endfunction
 
+  // Deadline a is earlier than b when (a - b) mod 2^32 has its top bit set.
+  function automatic bit earlier(input bit [31:0] a, input bit [31:0] b);
+    bit [31:0] distance;
+    distance = a - b;
+    return distance[31];
+  endfunction
+
   // A job appears when it is first offered to the prior generator, the loader or, when it skips
-  // both, the engine. Older jobs of its context must have appeared, and older jobs of other
-  // contexts must have been held back by their context's previous window.
-  // A job that skips its preparation is first seen at its decode start, which may wait for a
-  // solution buffer long after the pick, so only the order inside its context is checked.
+  // both, the engine. Older jobs of its context must have appeared. The pick is two cycles
+  // before the appearance and sees the queues of the cycle before it, so every other context's
+  // oldest waiting job pushed five or more cycles earlier must have a later deadline, or an
+  // equal one and a higher context. A job that skips its preparation is first seen at its
+  // decode start, which may wait for a solution buffer long after the pick, so only the order
+  // inside its context is checked.
   function automatic void appear(input int key, input bit pick_seen = 1);
+    rec_t j;
     if (recs[key].appear >= 0) return;
     recs[key].appear = cycle;
+    j = recs[key];
+    if ($test$plusargs("trace")) begin
+      $display("[%0d] appear ctx %0d seq %0d formed %0d deadline %0d aborted %0d", cycle,
+               j.job.ctx, j.job.win_seq, j.push, j.job.deadline, j.job.flags.aborted);
+    end
     // Admission takes two cycles from the pick, and the pick stops with the request.
     if (pick_seen && struct_since >= 0 && struct_since <= cycle - 3) begin
       fail($sformatf(
            "context %0d window %0d started during a structural request from %0d",
-           recs[key].job.ctx,
-           recs[key].job.win_seq,
+           j.job.ctx,
+           j.job.win_seq,
            struct_since
            ));
     end
     if (struct_grant) fail("window started during a structural grant");
-    if ($test$plusargs("trace")) begin
-      $display("[%0d] appear ctx %0d seq %0d formed %0d aborted %0d", cycle, recs[key].job.ctx,
-               recs[key].job.win_seq, recs[key].push, recs[key].job.flags.aborted);
-    end
-    foreach (order[i]) begin
-      rec_t k;
-      if (order[i] == key) break;
-      k = recs[order[i]];
-      if (k.appear >= 0) continue;
-      if (k.job.ctx == recs[key].job.ctx) begin
-        fail($sformatf(
-             "context %0d window %0d overtaken by window %0d",
-             k.job.ctx,
-             k.job.win_seq,
-             recs[key].job.win_seq
-             ));
-      end else if (pick_seen && k.push <= cycle - 4 && ctx_last_busy[k.job.ctx] < cycle - 4) begin
-        fail($sformatf(
-             "older job of context %0d (formed %0d, last busy %0d) passed over for context %0d",
-             k.job.ctx,
-             k.push,
-             ctx_last_busy[k.job.ctx],
-             recs[key].job.ctx
-             ));
+    foreach (ctx_order[c]) begin
+      rec_t h;
+      int   hk;
+      hk = -1;
+      foreach (ctx_order[c][i]) begin
+        if (ctx_order[c][i] != key && recs[ctx_order[c][i]].appear < 0) begin
+          hk = ctx_order[c][i];
+          break;
+        end
+      end
+      if (hk < 0) continue;
+      h = recs[hk];
+      if (c == j.job.ctx) begin
+        if (h.job.win_seq < j.job.win_seq) begin
+          fail($sformatf(
+               "context %0d window %0d overtaken by window %0d", c, h.job.win_seq, j.job.win_seq));
+        end
+      end else if (pick_seen && h.push <= cycle - 5) begin
+        if (earlier(
+                h.job.deadline, j.job.deadline
+            ) || (h.job.deadline == j.job.deadline && c < j.job.ctx)) begin
+          fail($sformatf(
+               "context %0d window %0d (deadline %0d) passed over for context %0d (deadline %0d)",
+               c,
+               h.job.win_seq,
+               h.job.deadline,
+               j.job.ctx,
+               j.job.deadline
+               ));
+        end
+        if (h.push < j.push) begin
+          overtakes++;
+          overtakes_by_ctx[j.job.ctx]++;
+        end
+        if (h.job.deadline == j.job.deadline) ties++;
+        if (j.job.deadline > h.job.deadline) wrapped_picks++;
       end
     end
   endfunction
@@ -254,7 +291,10 @@ module tb_sched;
     j.flags.exp_first = 1'($urandom);
     j.flags.exp_last = 1'($urandom);
     j.flags.aborted = (rnd(0, 99) < ing_abort_rate);
-    j.deadline = $urandom;
+    case (deadline_mode)
+      DeadlineConstant: j.deadline = deadline_base;
+      default: j.deadline = deadline_base + 32'(cycle) + budget[ctx];
+    endcase
     j.tbl_bank = 1'($urandom);
     for (int r = 0; r < MaxRounds; r++) j.sched[r] = 8'($urandom);
     return j;
@@ -297,7 +337,6 @@ module tb_sched;
     order.delete();
     foreach (ctx_order[c]) ctx_order[c].delete();
     foreach (abort_at[c]) abort_at[c].delete();
-    foreach (ctx_last_busy[c]) ctx_last_busy[c] = -100;
     foreach (sol_busy[s]) sol_busy[s] = 0;
     pg_key = -1;
     ld_key = -1;
@@ -554,9 +593,6 @@ module tb_sched;
             prep_pg = r.pg_done >= 0 && r.pg_done < cycle;
             prep_ld = r.ld_done >= 0 && r.ld_done < cycle;
           end
-        end
-        if (r.appear >= 0 && r.appear <= cycle && (r.done < 0 || r.done >= cycle)) begin
-          ctx_last_busy[r.job.ctx] = cycle;
         end
       end
       engine_idle = (started > 0) && (started == finished) && !st_take;
@@ -864,6 +900,33 @@ module tb_sched;
     run_phase("slow commit", 120);
     check("all solution buffers used", sol_max, 4);
 
+    // Budgets that reorder the contexts.
+    cm_min   = 1;
+    cm_max   = 40;
+    job_rate = 60;
+    budget   = '{40000, 500, 12000, 3000};
+    run_phase("budgets", 300);
+
+    // A context on a tight budget overtakes older windows of the others.
+    budget = '{50000, 50000, 50000, 0};
+    run_phase("tight budget", 200);
+    if (overtakes_by_ctx[3] == 0) fail("the tight-budget context never overtook");
+
+    // Equal deadlines everywhere: the lower context goes first.
+    deadline_mode = DeadlineConstant;
+    deadline_base = 32'h0001_2345;
+    run_phase("equal deadlines", 200);
+    if (ties == 0) fail("no pick between equal deadlines");
+
+    // Deadlines that pass 2^32 during the phase.
+    deadline_mode = DeadlineBudget;
+    deadline_base = 32'hFFFF_FFFF - 32'(cycle) - 32'd8000;
+    budget = '{3000, 100, 9000, 20000};
+    run_phase("wrap-around", 300);
+    if (wrapped_picks == 0) fail("no pick across the wrap of the deadline");
+    deadline_base = 0;
+    budget = '{default: 2000};
+
     // Structural requests of random length under traffic.
     cm_min = 1;
     cm_max = 40;
@@ -900,7 +963,9 @@ module tb_sched;
     run_phase("after reset", 150);
 
     if (releases == 0) fail("no bank was released");
-    $display("%0d checks, %0d cycles, %0d bank releases", checks, cycle, releases);
+    $display(
+        "%0d checks, %0d cycles, %0d bank releases, %0d overtakes, %0d ties, %0d wrapped picks",
+        checks, cycle, releases, overtakes, ties, wrapped_picks);
     if (errors != 0) $fatal(1, "FAIL tb_sched: %0d errors", errors);
     $display("PASS tb_sched");
     $finish;
