@@ -132,6 +132,11 @@ lbv_ingest
      - out
      - ``job_t``
      - formed windows
+   * - ``ing_sch_carry_wait``
+     - out
+     - ``[NumCtx]``
+     - the context's next window has all its rounds and waits only for the
+       carry of the window before it
    * - ``ing_regs_form_valid``, ``ing_regs_form_bank``
      - out
      - pulse, 1
@@ -181,6 +186,10 @@ lbv_sched
      - in
      - ``job_t``
      - formed windows
+   * - ``ing_sch_carry_wait``
+     - in
+     - ``[NumCtx]``
+     - windows held in the ingest for their carry
    * - ``regs_sch_abort``
      - in
      - ``[NumCtx]`` pulse
@@ -245,7 +254,9 @@ decode start. An idle cycle counts as ``IDLE_PRIOR`` while a job waits and the
 job in preparation has not finished its priors (or none is in preparation
 yet), and as ``IDLE_INGEST`` while its priors are done and its detector load is
 not. Cycles in which a prepared window waits for a free solution buffer count
-in neither. ``FIRST_PRIOR`` counts the cycles from the first job's hand-over to
+in neither. An idle cycle counts as ``IDLE_CARRY`` while no job waits in the
+scheduler and ``ing_sch_carry_wait`` has a bit set. The ingest registers that
+vector, so it lags the carry by a cycle. ``FIRST_PRIOR`` counts the cycles from the first job's hand-over to
 its prior generation done.
 
 Each context has a queue of ``JobDepth`` jobs (4). The job RAM holds the jobs,

@@ -13,8 +13,6 @@ Features not yet built
 - Table banks, swaps and the structural-update grant (interface
   specification, Table banks): specified, not built. Every table has one bank,
   and a table write during traffic is accepted unchecked.
-- Deadline ordering in the scheduler: not built. The scheduler takes the
-  oldest job among free contexts.
 - DMA and descriptor queue: not built. ``m_axi`` is tied off (``arvalid`` low,
   ``rready`` high) and tables are written through the indirect window only.
 - Mapping of the RAM wrappers to the ASAP7 macros: not built. Every wrapper is
@@ -46,9 +44,7 @@ Missed targets
   graph compiler reaches a lane fill of at most 75% on that code, because at
   most 12 of its 36 rows per round are disjoint.
 - Zero-wait target: measured only on the four-context [[72,12,6]] case, not
-  on the 2,048-column graph, and ``IDLE_CARRY`` counts nothing because the
-  ingest does not yet tell the scheduler that a context's next window waits
-  for its carry.
+  on the 2,048-column graph.
 - Coverage: ``make coverage`` measured 97.8% of lines and 98.1% of branches
   on ``rtl/`` over the unit tests and the 42 passing top-level tests, but it
   is not yet in CI, and the checkers hold no cover points, so the test plan's

@@ -18,9 +18,10 @@ module lbv_ingest
     input logic     [NumCtx-1:0] regs_ing_abort,
     input logic     [NumCtx-1:0] regs_ing_tbl_bank,
 
-    output logic ing_sch_job_valid,
-    input  logic ing_sch_job_ready,
-    output job_t ing_sch_job,
+    output logic              ing_sch_job_valid,
+    input  logic              ing_sch_job_ready,
+    output job_t              ing_sch_job,
+    output logic [NumCtx-1:0] ing_sch_carry_wait,
 
     input  logic                 eng_ing_rd_valid,
     output logic                 eng_ing_rd_ready,
@@ -265,7 +266,8 @@ module lbv_ingest
       .win_issue_bpr            (win_issue_bpr),
       .win_issue_flags          (win_issue_flags),
       .win_parse_exp_done       (win_parse_exp_done),
-      .win_ing_seq              (win_ing_seq)
+      .win_ing_seq              (win_ing_seq),
+      .win_ing_carry_wait       (ing_sch_carry_wait)
   );
 
   lbv_ingest_issue #(

@@ -51,7 +51,8 @@ module lbv_ingest_window
     output job_flags_t                 win_issue_flags,
 
     output logic [NumCtx-1:0]           win_parse_exp_done,
-    output logic [NumCtx-1:0][SeqW-1:0] win_ing_seq
+    output logic [NumCtx-1:0][SeqW-1:0] win_ing_seq,
+    output logic [NumCtx-1:0]           win_ing_carry_wait
 );
 
   // An experiment as far as it has arrived. The window cursor walks the older
@@ -150,6 +151,19 @@ module lbv_ingest_window
   end
 
   assign win_issue_ready = ready_q;
+
+  // CARRY WAIT
+  // A window whose rounds are all in waits only for the carry of the window before it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      win_ing_carry_wait <= '0;
+    end else begin
+      for (int c = 0; c < NumCtx; c++) begin
+        win_ing_carry_wait[c] <= cur_exp[c].valid && (form_normal[c] || form_last[c]) &&
+                                 carry_wait_q[c] && !cur_exp[c].aborted;
+      end
+    end
+  end
 
   // SELECTED WINDOW
   logic [CtxIdxW-1:0] take_idx;

@@ -12,7 +12,7 @@ module lbv_sched
     input  logic              ing_sch_job_valid,
     output logic              ing_sch_job_ready,
     input  job_t              ing_sch_job,
-    input  logic              ing_sch_carry_wait,
+    input  logic [NumCtx-1:0] ing_sch_carry_wait,
     input  logic [NumCtx-1:0] regs_sch_abort,
 
     // structural update
@@ -533,7 +533,7 @@ module lbv_sched
     events_d.idle_prior = engine_idle && ((prep_valid_q && !pg_done_q) ||
         (!prep_valid_q && (pick_valid_q || ((queue_empty != '1) && !admit_hold))));
     events_d.idle_ingest = engine_idle && prep_valid_q && pg_done_q && !ld_done_q;
-    events_d.idle_carry = engine_idle && !job_waiting && ing_sch_carry_wait;
+    events_d.idle_carry = engine_idle && !job_waiting && (ing_sch_carry_wait != '0);
     events_d.first_prior = first_prior_q;
   end
 

@@ -116,7 +116,7 @@ module lbv_top
   logic                           ing_sch_job_valid;
   logic                           ing_sch_job_ready;
   job_t                           ing_sch_job;
-  logic                           ing_sch_carry_wait;
+  logic        [      NumCtx-1:0] ing_sch_carry_wait;
   logic                           sch_ing_free_valid;
   ring_free_t                     sch_ing_free;
   logic                           eng_ing_rd_valid;
@@ -171,9 +171,6 @@ module lbv_top
   dec_sum_t                       sch_cmt_start_sum;
   logic        [             1:0] sch_cmt_start_sol;
   logic                           cmt_sch_done;
-
-  // The ingest does not report windows held for their carry yet, so IDLE_CARRY stays at zero.
-  assign ing_sch_carry_wait = 1'b0;
 
   // The registers do not drive CTRL.struct_update or TBLBANK yet: admission is never held and
   // every window takes bank 0.
@@ -255,6 +252,7 @@ module lbv_top
       .ing_sch_job_valid  (ing_sch_job_valid),
       .ing_sch_job_ready  (ing_sch_job_ready),
       .ing_sch_job        (ing_sch_job),
+      .ing_sch_carry_wait (ing_sch_carry_wait),
       .eng_ing_rd_valid   (eng_ing_rd_valid),
       .eng_ing_rd_ready   (eng_ing_rd_ready),
       .eng_ing_rd_ctx     (eng_ing_rd_ctx),

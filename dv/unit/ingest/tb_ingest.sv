@@ -42,6 +42,7 @@ module tb_ingest;
   logic                        ing_sch_job_valid;
   logic                        ing_sch_job_ready;
   job_t                        ing_sch_job;
+  logic        [   NumCtx-1:0] ing_sch_carry_wait;
   logic                        eng_ing_rd_valid;
   logic                        eng_ing_rd_ready;
   logic        [     CtxW-1:0] eng_ing_rd_ctx;
@@ -74,6 +75,7 @@ module tb_ingest;
       .ing_sch_job_valid  (ing_sch_job_valid),
       .ing_sch_job_ready  (ing_sch_job_ready),
       .ing_sch_job        (ing_sch_job),
+      .ing_sch_carry_wait (ing_sch_carry_wait),
       .eng_ing_rd_valid   (eng_ing_rd_valid),
       .eng_ing_rd_ready   (eng_ing_rd_ready),
       .eng_ing_rd_ctx     (eng_ing_rd_ctx),
@@ -186,14 +188,16 @@ module tb_ingest;
     MkCarryWait,
     MkCarry
   } mock_state_e;
-  mock_state_e        mk_state = MkIdle;
-  pend_job_t          mk_job;
-  int                 mk_rd_issued;
-  int                 mk_rd_done;
-  bit          [63:0] mk_rd_data        [$];
-  carry_t             mk_carry_q        [$];
-  carry_t             stale_q           [$];
-  int                 mk_delay;
+  mock_state_e mk_state = MkIdle;
+  pend_job_t mk_job;
+  int mk_rd_issued;
+  int mk_rd_done;
+  bit [63:0] mk_rd_data[$];
+  carry_t mk_carry_q[$];
+  carry_t stale_q[$];
+  int mk_delay;
+  bit mk_stale = 1'b0;  // sending carries of ended experiments
+  int carry_owed[NumCtx];  // windows sent whose carry has not ended
 
   // BANK SELECTION AND FORMATION EVENTS
   // The selection changes at random every cycle. Each formation pulse is kept with the
@@ -216,8 +220,12 @@ module tb_ingest;
       form_q.delete();
       form_after = 1'b0;
     end else begin
+      // A carry is owed from the formation until the job shows it needs none, or its carry ends.
       if (form_after) begin
-        for (int c = 0; c < NumCtx; c++) form_q[$].seq_after[c] = ing_regs_status[c].win_seq;
+        for (int c = 0; c < NumCtx; c++) begin
+          form_q[$].seq_after[c] = ing_regs_status[c].win_seq;
+          if (form_q[$].seq_after[c] != form_q[$].seq_at[c]) carry_owed[c]++;
+        end
         form_after = 1'b0;
       end
       if (ing_regs_form_valid) begin
@@ -380,6 +388,7 @@ module tb_ingest;
   always @(posedge clk) begin
     if (!rst_req) begin
       mk_state = MkIdle;
+      foreach (carry_owed[c]) carry_owed[c] = 0;
       pend_q.delete();
       held_free_q.delete();
       mk_carry_q.delete();
@@ -398,6 +407,9 @@ module tb_ingest;
         pend_job_t p;
         check_job(ing_sch_job, p);
         jobs_seen++;
+        if ((ing_sch_job.flags.aborted || ing_sch_job.flags.exp_last) &&
+            carry_owed[ing_sch_job.ctx] > 0)
+          carry_owed[ing_sch_job.ctx]--;
         if (p.w != null) pend_q.push_back(p);
       end
       ing_sch_job_ready  <= ($urandom_range(99) < p_job_ready);
@@ -416,6 +428,8 @@ module tb_ingest;
       end
       if (rd_fire) mk_rd_issued++;
       if (cy_fire) begin
+        if (cmt_ing_carry.done && !mk_stale && carry_owed[cmt_ing_carry.ctx] > 0)
+          carry_owed[cmt_ing_carry.ctx]--;
         void'(mk_carry_q.pop_front());
         carries_sent++;
       end
@@ -424,12 +438,14 @@ module tb_ingest;
         MkIdle: begin
           if (pend_q.size() > 0) begin
             mk_job = pend_q.pop_front();
+            mk_stale = 1'b0;
             mk_rd_issued = 0;
             mk_rd_done = 0;
             mk_rd_data.delete();
             mk_state = mk_job.job.flags.aborted ? MkFree : MkLoad;
           end else if (stale_q.size() > 0) begin
             mk_carry_q = stale_q;
+            mk_stale   = 1'b1;
             stale_q.delete();
             mk_state = MkCarry;
           end
@@ -503,6 +519,28 @@ module tb_ingest;
         end
         default: mk_state = MkIdle;
       endcase
+    end
+  end
+
+  // CARRY WAIT
+  // A context reports a window held for its carry only while a carry is owed to it. The carry
+  // queues behind round commits in the ring writer, so the report may outlast its last beat.
+  int carry_wait_cycles = 0;
+  int owed_off[NumCtx];  // cycles since the context last had a carry owed
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (owed_off[c]) owed_off[c] = 0;
+    end else begin
+      for (int c = 0; c < NumCtx; c++) begin
+        if (ing_sch_carry_wait[c]) begin
+          carry_wait_cycles++;
+          if (owed_off[c] > 40)
+            fail($sformatf(
+                 "context %0d waits for a carry it is not owed (%0d cycles)", c, owed_off[c]));
+        end
+        owed_off[c] = (carry_owed[c] > 0) ? 0 : owed_off[c] + 1;
+      end
     end
   end
 
@@ -984,6 +1022,8 @@ module tb_ingest;
     if (cov_carry_ring == 0 || cov_carry_buf == 0 || cov_carry_acc == 0 || cov_carry_drop == 0 ||
         cov_commit_buf == 0 || cov_ring_full == 0)
       fail("a carry or ring path was never exercised");
+    $display("carry wait reported in %0d context cycles", carry_wait_cycles);
+    if (carry_wait_cycles == 0) fail("no window was ever held for its carry");
     if (errors != 0) $fatal(1, "FAIL tb_ingest: %0d errors", errors);
     $display("PASS tb_ingest");
     $finish;

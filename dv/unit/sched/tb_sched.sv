@@ -11,7 +11,7 @@ module tb_sched;
   // DUT SIGNALS
   logic job_valid = 0, job_ready;
   job_t job_data = '0;
-  logic carry_wait = 0;
+  logic [NumCtx-1:0] carry_wait = '0;
   logic [NumCtx-1:0] abort = '0;
   logic struct_req = 0, struct_grant;
   logic win_done_valid, win_done_bank;
@@ -112,6 +112,11 @@ module tb_sched;
   int cm_min = 1, cm_max = 40;
   int ready_rate = 80;
   bit check_idle = 1;
+  bit [NumCtx-1:0] ctx_mask = '1;  // contexts that send jobs
+  // A context on a carry chain sends its next job only once the previous one's result is out,
+  // as the ingest holds a window for the carry of the one before, and reports the wait.
+  bit [NumCtx-1:0] carry_chain = '0;
+  bit random_carry = 1;  // other contexts' waits toggle at random
   typedef enum {
     DeadlineBudget,   // formation cycle plus the context's budget, plus a base
     DeadlineConstant  // every job the same
@@ -165,6 +170,7 @@ module tb_sched;
   int overtakes_by_ctx[NumCtx];
   int ties = 0;
   int wrapped_picks = 0;  // picks whose deadline is past 2^32 from a later one
+  int carry_passes = 0;  // picks made while a carry-chain context waited
   int struct_since = -1;  // first cycle of the running request
   bit struct_req_prev = 0;
   int struct_quiet = 0;  // cycles requested, drained and not yet granted
@@ -202,6 +208,12 @@ module tb_sched;
     return 1;
   endfunction
 
+  function automatic bit carry_owed(input int c);
+    if (!carry_chain[c]) return 0;
+    foreach (ctx_order[c][i]) if (recs[ctx_order[c][i]].cm_done < 0) return 1;
+    return 0;
+  endfunction
+
   // Deadline a is earlier than b when (a - b) mod 2^32 has its top bit set.
   function automatic bit earlier(input bit [31:0] a, input bit [31:0] b);
     bit [31:0] distance;
@@ -235,6 +247,7 @@ module tb_sched;
            ));
     end
     if (struct_grant) fail("window started during a structural grant");
+    if (pick_seen && (carry_wait & carry_chain & ~(1 << j.job.ctx)) != 0) carry_passes++;
     foreach (ctx_order[c]) begin
       rec_t h;
       int   hk;
@@ -605,7 +618,7 @@ module tb_sched;
         pending_events[0] = engine_idle && ((prep && !prep_pg) ||
             (!prep && waiting && !struct_req && !struct_grant));
         pending_events[1] = engine_idle && prep && prep_pg && !prep_ld;
-        pending_events[2] = engine_idle && !waiting && carry_wait;
+        pending_events[2] = engine_idle && !waiting && (carry_wait != '0);
         pending_events[3] = first_push >= 0 && first_push < cycle &&
             (first_pg_done < 0 || first_pg_done >= cycle);
         idle_prior_seen += events.idle_prior;
@@ -653,16 +666,26 @@ module tb_sched;
       end
     end
     if (!job_valid || job_ready) begin
-      if (offered_jobs < jobs_to_send && rnd(0, 99) < job_rate) begin
+      int c;
+      c = rnd(0, NumCtx - 1);
+      if (offered_jobs < jobs_to_send && rnd(
+              0, 99
+          ) < job_rate && ctx_mask[c] && !carry_owed(
+              c
+          )) begin
         job_valid <= 1;
-        job_data  <= new_job(rnd(0, NumCtx - 1));
+        job_data  <= new_job(c);
         offered_jobs++;
       end else begin
         job_valid <= 0;
       end
     end
     for (int c = 0; c < NumCtx; c++) abort[c] <= (rnd(0, 9999) < abort_rate);
-    if (rnd(0, 99) == 0) carry_wait <= !carry_wait;
+    for (int c = 0; c < NumCtx; c++) begin
+      if (carry_chain[c]) carry_wait[c] <= carry_owed(c);
+      else if (!random_carry) carry_wait[c] <= 0;
+      else if (rnd(0, 399) == 0) carry_wait[c] <= !carry_wait[c];
+    end
 
     // PRIOR GENERATOR
     pg_done <= 0;
@@ -927,6 +950,25 @@ module tb_sched;
     deadline_base = 0;
     budget = '{default: 2000};
 
+    // Context 0 has the tightest budget but waits for each window's carry: the others go first
+    // meanwhile, and alone it leaves the engine idle for its carries.
+    carry_chain = 4'b0001;
+    random_carry = 0;
+    budget = '{0, 3000, 3000, 3000};
+    run_phase("carry wait", 200);
+    if (carry_passes == 0) fail("no window went ahead of a context waiting for its carry");
+    begin
+      int idle_before;
+      idle_before = idle_carry_seen;
+      ctx_mask = 4'b0001;
+      run_phase("carry wait alone", 40);
+      if (idle_carry_seen == idle_before) fail("no idle cycle counted for a carry");
+    end
+    ctx_mask = '1;
+    carry_chain = '0;
+    random_carry = 1;
+    budget = '{default: 2000};
+
     // Structural requests of random length under traffic.
     cm_min = 1;
     cm_max = 40;
@@ -964,8 +1006,8 @@ module tb_sched;
 
     if (releases == 0) fail("no bank was released");
     $display(
-        "%0d checks, %0d cycles, %0d bank releases, %0d overtakes, %0d ties, %0d wrapped picks",
-        checks, cycle, releases, overtakes, ties, wrapped_picks);
+        "%0d checks, %0d cycles, %0d bank releases, %0d overtakes, %0d ties, %0d wrapped picks, %0d picks past a carry wait",
+        checks, cycle, releases, overtakes, ties, wrapped_picks, carry_passes);
     if (errors != 0) $fatal(1, "FAIL tb_sched: %0d errors", errors);
     $display("PASS tb_sched");
     $finish;
