@@ -296,6 +296,35 @@ included. Every formed window therefore gives one formation event and one
 release, and the registers can count the windows that hold each bank. A bank
 stays held for one cycle past the last beat of its result.
 
+The checker ``lbv_sched_chk`` asserts in simulation that each context's jobs
+arrive, start decode and commit in sequence, that no start or commit happens
+for a job not handed over, that a pick never passes a waiting head with an
+earlier deadline, that nothing is admitted while the structural update is
+requested or granted, and that the grant comes only with nothing in flight.
+
+The proof in ``dv/formal/sched`` runs the scheduler with two contexts of two
+jobs against neighbours that take each start within two cycles and answer
+within three. A neighbour model counts, per context, the jobs pushed, picked,
+started and committed, and keeps their deadlines. Deadlines are multiples of
+2^28, so ties, the wrap and differences of exactly 2^31 all occur. It checks:
+
+- each context's jobs start and commit in sequence, and the job started
+  carries the deadline that was pushed with it;
+- no context starts more jobs than were picked, picks more than were pushed,
+  or commits more than it started, and at most ``JobDepth`` jobs wait;
+- a pick never passes another context's head that has waited two cycles and
+  has an earlier deadline, or the same deadline and a lower context;
+- nothing is picked while the structural update is requested or granted, the
+  grant comes only with nothing in flight and no start offered, and it rises
+  in the cycle after a request meets an empty pipeline;
+- with work left and admission open, some step (a pick, a start taken, a done)
+  happens at least every 8 cycles.
+
+The proof is bounded with ``abc bmc3``: 22 cycles for every check but the
+deadline ones, 14 cycles with them (about two minutes each). A cover task of
+30 cycles reaches two commits of each context, an earliest-deadline pick of
+the higher context, and a grant with a job waiting.
+
 The engine takes the next start when it begins the sweep that exports the
 window it has just decoded, so one sweep exports the old window and loads the
 new one. When no start is offered at that moment it exports alone, and a later

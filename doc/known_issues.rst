@@ -49,8 +49,13 @@ Missed targets
   on ``rtl/`` over the unit tests and the 42 passing top-level tests, but it
   is not yet in CI, and the checkers hold no cover points, so the test plan's
   cover points are not measured.
-- Formal: only the hazard scoreboard has a proof. The proof of job-queue
-  ordering is not written yet.
+- Formal: the job-queue proof (``dv/formal/sched``) is bounded, not
+  unbounded. It runs two contexts of two jobs to 22 cycles for order, loss,
+  duplication, the structural grant and progress, and to 14 cycles for the
+  deadline rule, which is not enough for a context's queue to fill and drain
+  twice. Induction was not tried, because the job RAM and the unreset
+  deadline flops start from any value and would need invariants that tie them
+  to the queue pointers.
 
 Weaknesses
 ----------

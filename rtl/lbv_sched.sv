@@ -75,13 +75,17 @@ module lbv_sched
     logic [CtxSelW-1:0]   ctx;
   } head_t;
 
-  // Deadlines compare modulo 2^32. Low holds the lower contexts and keeps a tie.
+  // Deadlines compare modulo 2^32. Low holds the lower contexts and keeps a tie. Two deadlines
+  // exactly 2^31 apart are each earlier than the other, and count as a tie: both differences
+  // are formed in parallel to keep the check off the subtractor's carry chain.
   function automatic head_t earlier(input head_t low, input head_t high);
-    logic [DeadlineW-1:0] distance;
-    distance = high.deadline - low.deadline;
+    logic [DeadlineW-1:0] ahead;
+    logic [DeadlineW-1:0] behind;
+    ahead  = high.deadline - low.deadline;
+    behind = low.deadline - high.deadline;
     if (!high.valid) return low;
     if (!low.valid) return high;
-    return distance[DeadlineW-1] ? high : low;
+    return (ahead[DeadlineW-1] && !behind[DeadlineW-1]) ? high : low;
   endfunction
 
   // JOB QUEUES

@@ -53,7 +53,10 @@ module lbv_sched_chk
     input logic pick_valid_q,
     input logic regs_sch_struct_req,
     input logic sch_regs_struct_grant,
-    input logic sch_regs_win_done_valid
+    input logic sch_regs_win_done_valid,
+    input logic [$clog2(NumCtx)-1:0] pick_ctx,
+    input logic [NumCtx-1:0] head_valid_q,
+    input logic [NumCtx-1:0][DeadlineW-1:0] head_deadline_q
 );
 
   // OFFERS HOLD UNTIL TAKEN
@@ -174,6 +177,91 @@ module lbv_sched_chk
                    (alloc_ptr_q == free_ptr_q) |=> sch_regs_struct_grant)
   else $error("structural grant withheld after the drain");
 
+  // DEADLINE ORDER
+  // The pick is a waiting head, and no other waiting head is strictly earlier, or tied and of a
+  // lower context. Two deadlines exactly 2^31 apart count as a tie.
+  function automatic logic earlier(input logic [DeadlineW-1:0] a, input logic [DeadlineW-1:0] b);
+    logic [DeadlineW-1:0] distance;
+    distance = a - b;
+    return distance[DeadlineW-1];
+  endfunction
+
+  assert property (@(posedge clk) disable iff (!rst_n) pick |-> head_valid_q[pick_ctx])
+  else $error("pick of a context with no waiting job");
+
+  for (genvar c = 0; c < NumCtx; c++) begin : g_deadline
+    logic first;
+    logic second;
+    assign first  = earlier(head_deadline_q[c], head_deadline_q[pick_ctx]);
+    assign second = earlier(head_deadline_q[pick_ctx], head_deadline_q[c]);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     pick && head_valid_q[c] && (pick_ctx != c) |->
+                     !(first && !second) && !((first == second) && (c < pick_ctx)))
+    else $error("context %0d passed over with an earlier deadline", c);
+  end : g_deadline
+
+  // EVERY JOB HANDED ON ONCE, IN ORDER
+  // Per context, jobs arrive with consecutive sequence numbers and start decode and commit in
+  // the same order. Counts of each step bound what is held between them.
+  logic [NumCtx-1:0] push_seen_q;
+  logic [NumCtx-1:0] start_seen_q;
+  logic [NumCtx-1:0][SeqW-1:0] push_seq_q;
+  logic [NumCtx-1:0][SeqW-1:0] start_seq_q;
+  logic [NumCtx-1:0][3:0] queued_q;  // pushed, decode not started
+  logic [NumCtx-1:0][3:0] decoding_q;  // decode started, commit not started
+
+  for (genvar c = 0; c < NumCtx; c++) begin : g_handed
+    logic push_here;
+    logic start_here;
+    logic commit_here;
+    assign push_here = ing_sch_job_valid && ing_sch_job_ready && (ing_sch_job.ctx == CtxW'(c));
+    assign start_here = sch_eng_start_valid && sch_eng_start_ready &&
+        (sch_eng_start_job.ctx == CtxW'(c));
+    assign commit_here = sch_cmt_start_valid && sch_cmt_start_ready &&
+        (sch_cmt_start_job.ctx == CtxW'(c));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        push_seen_q[c]  <= 1'b0;
+        start_seen_q[c] <= 1'b0;
+        push_seq_q[c]   <= '0;
+        start_seq_q[c]  <= '0;
+        queued_q[c]     <= '0;
+        decoding_q[c]   <= '0;
+      end else begin
+        if (push_here) begin
+          push_seen_q[c] <= 1'b1;
+          push_seq_q[c]  <= ing_sch_job.win_seq;
+        end
+        if (start_here) begin
+          start_seen_q[c] <= 1'b1;
+          start_seq_q[c]  <= sch_eng_start_job.win_seq;
+        end
+        queued_q[c]   <= queued_q[c] + 4'(push_here) - 4'(start_here);
+        decoding_q[c] <= decoding_q[c] + 4'(start_here) - 4'(commit_here);
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     push_here && push_seen_q[c] |-> ing_sch_job.win_seq == push_seq_q[c] + 1'b1)
+    else $error("context %0d pushed out of window order", c);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     start_here && start_seen_q[c] |->
+                     sch_eng_start_job.win_seq == start_seq_q[c] + 1'b1)
+    else $error("context %0d started out of window order", c);
+
+    assert property (@(posedge clk) disable iff (!rst_n) start_here |-> queued_q[c] != '0)
+    else $error("context %0d started a decode it was never given", c);
+
+    assert property (@(posedge clk) disable iff (!rst_n) commit_here |-> decoding_q[c] != '0)
+    else $error("context %0d committed a window it never decoded", c);
+
+    assert property (@(posedge clk) disable iff (!rst_n) queued_q[c] <= 4'(JobDepth + 1))
+    else $error("context %0d holds more jobs than its queue and the preparation", c);
+  end : g_handed
+
   // PER-CONTEXT ORDER AT COMMIT
   logic [NumCtx-1:0] seen_q;
   logic [NumCtx-1:0][SeqW-1:0] last_seq_q;
@@ -251,5 +339,8 @@ bind lbv_sched lbv_sched_chk #(
     .pick_valid_q(pick_valid_q),
     .regs_sch_struct_req(regs_sch_struct_req),
     .sch_regs_struct_grant(sch_regs_struct_grant),
-    .sch_regs_win_done_valid(sch_regs_win_done_valid)
+    .sch_regs_win_done_valid(sch_regs_win_done_valid),
+    .pick_ctx(node[1].ctx),
+    .head_valid_q(head_valid_q),
+    .head_deadline_q(head_deadline_q)
 );

@@ -266,9 +266,12 @@ module tb_sched;
                "context %0d window %0d overtaken by window %0d", c, h.job.win_seq, j.job.win_seq));
         end
       end else if (pick_seen && h.push <= cycle - 5) begin
-        if (earlier(
-                h.job.deadline, j.job.deadline
-            ) || (h.job.deadline == j.job.deadline && c < j.job.ctx)) begin
+        bit head_first;
+        bit pick_first;
+        // at exactly 2^31 apart each is earlier than the other, which counts as a tie
+        head_first = earlier(h.job.deadline, j.job.deadline);
+        pick_first = earlier(j.job.deadline, h.job.deadline);
+        if ((head_first && !pick_first) || (head_first == pick_first && c < j.job.ctx)) begin
           fail($sformatf(
                "context %0d window %0d (deadline %0d) passed over for context %0d (deadline %0d)",
                c,

@@ -1,0 +1,382 @@
+// Formal harness: the scheduler with two contexts of two jobs and bounded-latency neighbours.
+module fv_sched
+  import lbv_pkg::*;
+#(
+    parameter int unsigned NumCtx = 2,
+    parameter int unsigned JobDepth = 2,
+    parameter int unsigned MaxWait = 2,  // cycles a neighbour may hold ready low
+    parameter int unsigned MaxBusy = 3,  // cycles a neighbour may take to answer
+    parameter int unsigned StallBound = 8,  // cycles with work and no step
+    parameter bit CheckDeadline = 1'b1  // the deadline rule and the deadlines handed on
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  job_valid,
+    input logic                  job_ctx,
+    input logic     [       3:0] job_deadline,  // top bits of the deadline
+    input logic                  job_aborted,
+    input logic                  job_bank,
+    input logic     [NumCtx-1:0] carry_wait,
+    input logic     [NumCtx-1:0] abort,
+    input logic                  struct_req,
+    input logic                  pg_ready,
+    input logic                  pg_done,
+    input logic                  pg_parity,
+    input logic                  ld_ready,
+    input logic                  loaded,
+    input logic                  st_ready,
+    input logic                  dec_done,
+    input dec_sum_t              dec_sum,
+    input logic                  cm_ready,
+    input logic                  cm_done
+);
+
+  localparam int unsigned CountW = 8;
+
+  // RESET ONCE AT THE START
+  logic started = 1'b0;
+  always @(posedge clk) started <= 1'b1;
+  always @(*) begin
+    if (!started)
+      assume (!rst_n);
+      else assume (rst_n);
+  end
+
+  // DUT
+  job_t             job;
+  logic             job_ready;
+  logic             grant;
+  logic             win_done_valid;
+  logic             win_done_bank;
+  logic             pg_valid;
+  job_t             pg_job;
+  logic             pg_half;
+  logic             ld_valid;
+  job_t             ld_job;
+  logic             ld_buf;
+  logic             st_valid;
+  job_t             st_job;
+  logic             st_half;
+  logic             st_buf;
+  logic       [1:0] st_sol;
+  logic             cm_valid;
+  job_t             cm_job;
+  dec_sum_t         cm_sum;
+  logic       [1:0] cm_sol;
+  logic             free_valid;
+  ring_free_t       free;
+  events_t          events;
+
+  lbv_sched #(
+      .NumCtx  (NumCtx),
+      .JobDepth(JobDepth)
+  ) u_dut (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .ing_sch_job_valid      (job_valid),
+      .ing_sch_job_ready      (job_ready),
+      .ing_sch_job            (job),
+      .ing_sch_carry_wait     (carry_wait),
+      .regs_sch_abort         (abort),
+      .regs_sch_struct_req    (struct_req),
+      .sch_regs_struct_grant  (grant),
+      .sch_regs_win_done_valid(win_done_valid),
+      .sch_regs_win_done_bank (win_done_bank),
+      .sch_pg_start_valid     (pg_valid),
+      .sch_pg_start_ready     (pg_ready),
+      .sch_pg_start_job       (pg_job),
+      .sch_pg_start_half      (pg_half),
+      .pg_sch_done            (pg_done),
+      .pg_sch_done_parity     (pg_parity),
+      .sch_eng_load_valid     (ld_valid),
+      .sch_eng_load_ready     (ld_ready),
+      .sch_eng_load_job       (ld_job),
+      .sch_eng_load_buf       (ld_buf),
+      .eng_sch_loaded         (loaded),
+      .sch_eng_start_valid    (st_valid),
+      .sch_eng_start_ready    (st_ready),
+      .sch_eng_start_job      (st_job),
+      .sch_eng_start_half     (st_half),
+      .sch_eng_start_buf      (st_buf),
+      .sch_eng_start_sol      (st_sol),
+      .eng_sch_done_valid     (dec_done),
+      .eng_sch_done_sum       (dec_sum),
+      .sch_cmt_start_valid    (cm_valid),
+      .sch_cmt_start_ready    (cm_ready),
+      .sch_cmt_start_job      (cm_job),
+      .sch_cmt_start_sum      (cm_sum),
+      .sch_cmt_start_sol      (cm_sol),
+      .cmt_sch_done           (cm_done),
+      .sch_ing_free_valid     (free_valid),
+      .sch_ing_free           (free),
+      .sch_regs_events        (events)
+  );
+
+  // TRANSFERS
+  logic push;
+  logic pg_take;
+  logic ld_take;
+  logic st_take;
+  logic cm_take;
+  logic pick;
+  logic [$clog2(NumCtx)-1:0] pick_ctx;
+
+  assign push = job_valid && job_ready;
+  assign pg_take = pg_valid && pg_ready;
+  assign ld_take = ld_valid && ld_ready;
+  assign st_take = st_valid && st_ready;
+  assign cm_take = cm_valid && cm_ready;
+  assign pick = u_dut.pick;
+  assign pick_ctx = u_dut.node[1].ctx;
+
+  // BOOKKEEPING
+  // Per context: jobs pushed, picked, started and committed, and the deadline of each job by
+  // its sequence number modulo four. At most three jobs of a context are pushed and not started.
+  logic [NumCtx-1:0][CountW-1:0] pushed_q;
+  logic [NumCtx-1:0][CountW-1:0] pushed_d1_q;
+  logic [NumCtx-1:0][CountW-1:0] pushed_d2_q;
+  logic [NumCtx-1:0][CountW-1:0] picked_q;
+  logic [NumCtx-1:0][CountW-1:0] started_q;
+  logic [NumCtx-1:0][CountW-1:0] committed_q;
+  logic [NumCtx-1:0][3:0][3:0] deadline_q;  // top four bits
+  logic [CountW-1:0] decoding_q;  // started, not yet done
+  logic [CountW-1:0] cm_open_q;  // commits taken, not yet done
+  logic [CountW-1:0] picked_all;
+  logic [CountW-1:0] started_all;
+  logic [CountW-1:0] done_all_q;
+  logic [CountW-1:0] cm_done_all_q;
+  logic pg_busy_q;
+  logic ld_busy_q;
+
+  always @(*) begin
+    picked_all  = '0;
+    started_all = '0;
+    for (int c = 0; c < NumCtx; c++) begin
+      picked_all  = picked_all + picked_q[c];
+      started_all = started_all + started_q[c];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pushed_q      <= '0;
+      pushed_d1_q   <= '0;
+      pushed_d2_q   <= '0;
+      picked_q      <= '0;
+      started_q     <= '0;
+      committed_q   <= '0;
+      deadline_q    <= '0;
+      decoding_q    <= '0;
+      cm_open_q     <= '0;
+      done_all_q    <= '0;
+      cm_done_all_q <= '0;
+      pg_busy_q     <= 1'b0;
+      ld_busy_q     <= 1'b0;
+    end else begin
+      pushed_d1_q <= pushed_q;
+      pushed_d2_q <= pushed_d1_q;
+      if (push) begin
+        pushed_q[job_ctx] <= pushed_q[job_ctx] + 1'b1;
+        deadline_q[job_ctx][pushed_q[job_ctx][1:0]] <= job_deadline;
+      end
+      if (pick) picked_q[pick_ctx] <= picked_q[pick_ctx] + 1'b1;
+      if (st_take) started_q[st_job.ctx[0]] <= started_q[st_job.ctx[0]] + 1'b1;
+      if (cm_take) committed_q[cm_job.ctx[0]] <= committed_q[cm_job.ctx[0]] + 1'b1;
+      decoding_q <= decoding_q + CountW'(st_take) - CountW'(dec_done);
+      cm_open_q  <= cm_open_q + CountW'(cm_take) - CountW'(cm_done);
+      if (dec_done) done_all_q <= done_all_q + 1'b1;
+      if (cm_done) cm_done_all_q <= cm_done_all_q + 1'b1;
+      if (pg_take || pg_done) pg_busy_q <= pg_take;
+      if (ld_take || loaded) ld_busy_q <= ld_take;
+    end
+  end
+
+  // INGEST
+  // Jobs of each context arrive in sequence. Deadlines are multiples of 2^28, so that ties,
+  // the wrap and differences of exactly 2^31 all occur. Fields the scheduler only carries are
+  // zero.
+
+  always @(*) begin
+    job = '0;
+    job.ctx = CtxW'(job_ctx);
+    job.win_seq = SeqW'(pushed_q[job_ctx]);
+    job.deadline = {job_deadline, 28'd0};
+    job.flags.aborted = job_aborted;
+    job.tbl_bank = job_bank;
+  end
+
+  logic job_hold_q;
+  job_t job_held_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_hold_q <= 1'b0;
+      job_held_q <= '0;
+    end else begin
+      job_hold_q <= job_valid && !job_ready;
+      job_held_q <= job;
+    end
+  end
+
+  always @(*) begin
+    if (started && rst_n && job_hold_q) assume (job_valid && (job == job_held_q));
+  end
+
+  // NEIGHBOURS
+  // Each takes its start within MaxWait cycles and answers within MaxBusy cycles. The engine
+  // holds at most two decodes and the commit unit one commit.
+  logic [3:0] pg_wait_q;
+  logic [3:0] ld_wait_q;
+  logic [3:0] st_wait_q;
+  logic [3:0] cm_wait_q;
+  logic [3:0] pg_age_q;
+  logic [3:0] ld_age_q;
+  logic [3:0] dec_age_q;
+  logic [3:0] cm_age_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pg_wait_q <= '0;
+      ld_wait_q <= '0;
+      st_wait_q <= '0;
+      cm_wait_q <= '0;
+      pg_age_q  <= '0;
+      ld_age_q  <= '0;
+      dec_age_q <= '0;
+      cm_age_q  <= '0;
+    end else begin
+      pg_wait_q <= (pg_valid && !pg_ready) ? pg_wait_q + 1'b1 : '0;
+      ld_wait_q <= (ld_valid && !ld_ready) ? ld_wait_q + 1'b1 : '0;
+      st_wait_q <= (st_valid && !st_ready) ? st_wait_q + 1'b1 : '0;
+      cm_wait_q <= (cm_valid && !cm_ready) ? cm_wait_q + 1'b1 : '0;
+      pg_age_q  <= (pg_busy_q && !pg_done) ? pg_age_q + 1'b1 : '0;
+      ld_age_q  <= (ld_busy_q && !loaded) ? ld_age_q + 1'b1 : '0;
+      dec_age_q <= ((decoding_q != '0) && !dec_done) ? dec_age_q + 1'b1 : '0;
+      cm_age_q  <= ((cm_open_q != '0) && !cm_done) ? cm_age_q + 1'b1 : '0;
+    end
+  end
+
+  always @(*) begin
+    if (started && rst_n) begin
+      assume (!pg_ready || !pg_busy_q);
+      assume (!ld_ready || !ld_busy_q);
+      assume (!st_ready || (decoding_q < 2));
+      assume (!cm_ready || (cm_open_q == '0));
+      assume (!pg_done || pg_busy_q);
+      assume (!loaded || ld_busy_q);
+      assume (!dec_done || (decoding_q != '0));
+      assume (!cm_done || (cm_open_q != '0));
+      if (pg_wait_q >= 4'(MaxWait) && !pg_busy_q) assume (pg_ready);
+      if (ld_wait_q >= 4'(MaxWait) && !ld_busy_q) assume (ld_ready);
+      if (st_wait_q >= 4'(MaxWait) && (decoding_q == '0)) assume (st_ready);
+      if (cm_wait_q >= 4'(MaxWait) && (cm_open_q == '0)) assume (cm_ready);
+      if (pg_age_q >= 4'(MaxBusy)) assume (pg_done);
+      if (ld_age_q >= 4'(MaxBusy)) assume (loaded);
+      if (dec_age_q >= 4'(MaxBusy)) assume (dec_done);
+      if (cm_age_q >= 4'(MaxBusy)) assume (cm_done);
+    end
+  end
+
+  // PROGRESS
+  // Cycles in which work is left, admission is open and nothing moves.
+  logic       work;
+  logic       step;
+  logic [4:0] stall_q;
+
+  assign work = (pushed_q != committed_q) || (cm_open_q != '0);
+  assign step = pick || pg_take || pg_done || ld_take || loaded || st_take || dec_done ||
+                cm_take || cm_done;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stall_q <= '0;
+    end else if (work && !step && !struct_req && !grant) begin
+      if (stall_q != '1) stall_q <= stall_q + 1'b1;
+    end else begin
+      stall_q <= '0;
+    end
+  end
+
+  // DEADLINE RULE
+  // With every deadline a multiple of 2^28, comparing the top four bits modulo 16 gives the
+  // same order as comparing the deadlines modulo 2^32.
+  function automatic logic earlier(input logic [3:0] a, input logic [3:0] b);
+    logic [3:0] distance;
+    distance = a - b;
+    return distance[3];
+  endfunction
+
+  logic [3:0] pick_deadline;
+  logic       pick_passes;  // a waiting head of another context goes before the pick
+
+  always @(*) begin
+    pick_deadline = deadline_q[pick_ctx][picked_q[pick_ctx][1:0]];
+    pick_passes   = 1'b0;
+    for (int c = 0; c < NumCtx; c++) begin
+      logic [3:0] other;
+      other = deadline_q[c][picked_q[c][1:0]];
+      if ((c != int'(pick_ctx)) && (picked_q[c] != pushed_d2_q[c]) && ((earlier(
+              other, pick_deadline
+          ) && !earlier(
+              pick_deadline, other
+          )) || ((earlier(
+              other, pick_deadline
+          ) == earlier(
+              pick_deadline, other
+          )) && (c < int'(pick_ctx))))) begin
+        pick_passes = 1'b1;
+      end
+    end
+  end
+
+  // PROPERTIES
+  logic drained;
+  assign drained = (picked_all == started_all) && (started_all == cm_done_all_q) &&
+                   (cm_open_q == '0) && (decoding_q == '0) && !pg_busy_q && !ld_busy_q;
+
+  logic req_drained_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) req_drained_q <= 1'b0;
+    else req_drained_q <= struct_req && drained && !pick;
+  end
+
+  always @(posedge clk) begin
+    if (started && rst_n) begin
+      for (int c = 0; c < NumCtx; c++) begin
+        // nothing is handed on before it arrives, or twice
+        assert (picked_q[c] <= pushed_q[c]);
+        assert (started_q[c] <= picked_q[c]);
+        assert (committed_q[c] <= started_q[c]);
+        assert (CountW'(pushed_q[c] - picked_q[c]) <= CountW'(JobDepth));
+      end
+      // every context's windows leave in order, and each is the job that was pushed
+      if (st_take) begin
+        assert (st_job.win_seq == SeqW'(started_q[st_job.ctx[0]]));
+        if (CheckDeadline) begin
+          assert (st_job.deadline ==
+                  {deadline_q[st_job.ctx[0]][started_q[st_job.ctx[0]][1:0]], 28'd0});
+        end
+      end
+      if (cm_take) assert (cm_job.win_seq == SeqW'(committed_q[cm_job.ctx[0]]));
+      // the pick is a waiting job, and no other context's waiting job has an earlier deadline
+      if (pick) begin
+        assert (picked_q[pick_ctx] != pushed_q[pick_ctx]);
+        if (CheckDeadline) assert (!pick_passes);
+      end
+      // no admission during a structural update, and the grant only with nothing in flight
+      if (struct_req || grant) assert (!pick);
+      if (grant) assert (drained);
+      if (grant) assert (!pg_valid && !ld_valid && !st_valid && !cm_valid);
+      if (req_drained_q && struct_req) assert (grant);
+      // progress
+      assert (stall_q < 5'(StallBound));
+      // reachability
+      cover (cm_take && (committed_q[1] == 2) && (committed_q[0] == 2));
+      cover (pick && (pushed_d2_q[0] != picked_q[0]) && (pushed_d2_q[1] != picked_q[1]) &&
+             (pick_ctx == 1'b1));
+      cover (grant && (pushed_q[0] != picked_q[0]));
+    end
+  end
+
+endmodule
