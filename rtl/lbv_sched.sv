@@ -535,7 +535,7 @@ module lbv_sched
     events_d = '0;
     // A window held back by a structural update waits for the host and counts in no cause.
     events_d.idle_prior = engine_idle && ((prep_valid_q && !pg_done_q) ||
-        (!prep_valid_q && (pick_valid_q || ((queue_empty != '1) && !admit_hold))));
+        (!prep_valid_q && job_waiting && !admit_hold));
     events_d.idle_ingest = engine_idle && prep_valid_q && pg_done_q && !ld_done_q;
     events_d.idle_carry = engine_idle && !job_waiting && (ing_sch_carry_wait != '0);
     events_d.first_prior = first_prior_q;
