@@ -11,8 +11,12 @@ Features not yet built
   candidate buffers): not built. Every window runs leg 0, so ``RELAY.enable``
   has no effect yet.
 - Table banks, swaps and the structural-update grant (interface
-  specification, Table banks): specified, not built. Every table has one bank,
-  and a table write during traffic is accepted unchecked.
+  specification, Table banks): the scheduler's grant, the ingest's bank latch
+  and the formation and release events are built, but the registers do not
+  drive or read them yet. ``lbv_top`` ties ``regs_sch_struct_req`` and
+  ``regs_ing_tbl_bank`` to zero and leaves the grant and the bank events
+  unread, so every table still has one bank and a table write during traffic
+  is accepted unchecked.
 - DMA and descriptor queue: not built. ``m_axi`` is tied off (``arvalid`` low,
   ``rready`` high) and tables are written through the indirect window only.
 - Mapping of the RAM wrappers to the ASAP7 macros: not built. Every wrapper is
@@ -70,5 +74,12 @@ Weaknesses
 - The ``row_shapes`` case never converges, in the fixed-point model and in
   double-precision BP alike, because most of its columns have degree one, so
   its checks of convergence are weak.
+- No top-level test compares ``IDLE_CARRY`` with an expected value. The
+  count is checked only in the scheduler's unit test, and ``make perf``
+  reads 0 on the four-context case.
+- The ingest's unit test checks ``ing_sch_carry_wait`` one way only: a
+  context may report a wait only while a carry is owed to it, or up to 40
+  cycles after the carry's last beat, because the carry queues behind round
+  commits. A missing report is not detected there.
 - Windows stopped by a graph error end in their first iteration, so the check
   of their partial hard decisions is weak.
