@@ -256,8 +256,8 @@ yet), and as ``IDLE_INGEST`` while its priors are done and its detector load is
 not. Cycles in which a prepared window waits for a free solution buffer count
 in neither. An idle cycle counts as ``IDLE_CARRY`` while no job waits in the
 scheduler and ``ing_sch_carry_wait`` has a bit set. The ingest registers that
-vector, so it lags the carry by a cycle. ``FIRST_PRIOR`` counts the cycles from the first job's hand-over to
-its prior generation done.
+vector, so it lags the carry by a cycle. ``FIRST_PRIOR`` counts the cycles
+from the first job's hand-over to its prior generation done.
 
 Each context has a queue of ``JobDepth`` jobs (4). The job RAM holds the jobs,
 and flops hold each entry's deadline. The ingest stamps a job's deadline in
@@ -269,7 +269,8 @@ the cycle of its take, from the free-running cycle count and the context's
 - a tree of three levels compares them in one cycle and the choice is
   registered. A deadline is earlier when the top bit of its 32-bit difference
   to the other is set, and the left branch of each node holds the lower
-  contexts and keeps a tie;
+  contexts and keeps a tie. Two deadlines exactly 2^31 apart are each earlier
+  than the other, and count as a tie;
 - the chosen queue is popped and its job read from the RAM.
 
 One job at a time is in preparation, and the next pick waits until that job's
@@ -321,7 +322,8 @@ started and committed, and keeps their deadlines. Deadlines are multiples of
   happens at least every 8 cycles.
 
 The proof is bounded with ``abc bmc3``: 22 cycles for every check but the
-deadline ones, 14 cycles with them (about two minutes each). A cover task of
+deadline ones, and 14 cycles with them. ``make formal`` ran both tasks, the
+cover task and the scoreboard proof in about two minutes. A cover task of
 30 cycles reaches two commits of each context, an earliest-deadline pick of
 the higher context, and a grant with a job waiting.
 
