@@ -140,10 +140,23 @@ lbv_ingest
      - in
      - ``[NumCtx]`` pulse
      - host abort
+   * - ``regs_ing_tbl_bank``
+     - in
+     - ``[NumCtx]``
+     - bank of the banked tables each context selects
    * - ``ing_sch_job_valid/ready``, ``ing_sch_job``
      - out
      - ``job_t``
      - formed windows
+   * - ``ing_sch_carry_wait``
+     - out
+     - ``[NumCtx]``
+     - the context's next window has all its rounds and waits only for the
+       carry of the window before it
+   * - ``ing_regs_form_valid``, ``ing_regs_form_bank``
+     - out
+     - pulse, 1
+     - a window took its sequence number, and the bank it holds
    * - ``eng_ing_rd_valid/ready``, ``eng_ing_rd_ctx``, ``eng_ing_rd_addr``
      - in
      - ``CtxW``, ``RingAddrW``
@@ -169,6 +182,12 @@ lbv_ingest
      - pulse
      - a packet was dropped
 
+The job builder takes one formed window at a time. In the cycle of the take
+the window gets its sequence number, latches its context's bit of
+``regs_ing_tbl_bank`` into ``job_t.tbl_bank`` and raises
+``ing_regs_form_valid`` with that bank, so a window formed in the cycle of a
+swap keeps the old bank.
+
 lbv_sched
 ~~~~~~~~~
 
@@ -183,10 +202,26 @@ lbv_sched
      - in
      - ``job_t``
      - formed windows
+   * - ``ing_sch_carry_wait``
+     - in
+     - ``[NumCtx]``
+     - windows held in the ingest for their carry
    * - ``regs_sch_abort``
      - in
      - ``[NumCtx]`` pulse
      - host abort
+   * - ``regs_sch_struct_req``
+     - in
+     - level
+     - structural update requested
+   * - ``sch_regs_struct_grant``
+     - out
+     - level
+     - structural update granted, nothing in flight
+   * - ``sch_regs_win_done_valid``, ``sch_regs_win_done_bank``
+     - out
+     - pulse, 1
+     - a window's result was sent, and the bank it held
    * - ``sch_pg_start_valid/ready``, ``sch_pg_start_job``, ``sch_pg_start_half``
      - out
      - ``job_t``, 1
@@ -235,8 +270,78 @@ decode start. An idle cycle counts as ``IDLE_PRIOR`` while a job waits and the
 job in preparation has not finished its priors (or none is in preparation
 yet), and as ``IDLE_INGEST`` while its priors are done and its detector load is
 not. Cycles in which a prepared window waits for a free solution buffer count
-in neither. ``FIRST_PRIOR`` counts the cycles from the first job's hand-over to
-its prior generation done.
+in neither. An idle cycle counts as ``IDLE_CARRY`` while no job waits in the
+scheduler and ``ing_sch_carry_wait`` has a bit set. The ingest registers that
+vector, so it lags the carry by a cycle. ``FIRST_PRIOR`` counts the cycles
+from the first job's hand-over to its prior generation done.
+
+Each context has a queue of ``JobDepth`` jobs (4). The job RAM holds the jobs,
+and flops hold each entry's deadline. The ingest stamps a job's deadline in
+the cycle of its take, from the free-running cycle count and the context's
+``BUDGET``. The pick runs in three registered steps:
+
+- the deadline of each context's oldest job, and whether it has one, are
+  registered;
+- a tree of three levels compares them in one cycle and the choice is
+  registered. A deadline is earlier when the top bit of its 32-bit difference
+  to the other is set, and the left branch of each node holds the lower
+  contexts and keeps a tie. Two deadlines exactly 2^31 apart are each earlier
+  than the other, and count as a tie;
+- the chosen queue is popped and its job read from the RAM.
+
+One job at a time is in preparation, and the next pick waits until that job's
+decode has started. The head registers therefore never show a job that has
+already been popped. A context whose window is in decode can have its next job
+picked, because a job reaches the queue only after the carry it needs has been
+applied (see lbv_ingest). So when the oldest window of a context in decode
+waits for that decode's carry, the window is still in the ingest and another
+context's job is picked.
+
+While ``regs_sch_struct_req`` is high, and for as long as the grant stays
+high, the scheduler picks no job. Jobs already picked run through
+preparation, decode and commit. The grant is registered and rises in the
+cycle after the scheduler holds no picked job, no job in preparation and no
+solution buffer. It falls in the cycle after the request falls, and picking
+resumes in the cycle after that. The registers must keep the request high
+until their last structural write is done. Jobs pushed meanwhile wait in
+their queues. Idle cycles in which no job is in preparation and admission is
+held count in no cause.
+
+The scheduler raises ``sch_regs_win_done_valid`` in the cycle after
+``cmt_sch_done``, with the bank of the window just sent, aborted windows
+included. Every formed window therefore gives one formation event and one
+release, and the registers can count the windows that hold each bank. A bank
+stays held for one cycle past the last beat of its result.
+
+The checker ``lbv_sched_chk`` asserts in simulation that each context's jobs
+arrive, start decode and commit in sequence, that no start or commit happens
+for a job not handed over, that a pick never passes a waiting head with an
+earlier deadline, that nothing is admitted while the structural update is
+requested or granted, and that the grant comes only with nothing in flight.
+
+The proof in ``dv/formal/sched`` runs the scheduler with two contexts of two
+jobs against neighbours that take each start within two cycles and answer
+within three. A neighbour model counts, per context, the jobs pushed, picked,
+started and committed, and keeps their deadlines. Deadlines are multiples of
+2^28, so ties, the wrap and differences of exactly 2^31 all occur. It checks:
+
+- each context's jobs start and commit in sequence, and the job started
+  carries the deadline that was pushed with it;
+- no context starts more jobs than were picked, picks more than were pushed,
+  or commits more than it started, and at most ``JobDepth`` jobs wait;
+- a pick never passes another context's head that has waited two cycles and
+  has an earlier deadline, or the same deadline and a lower context;
+- nothing is picked while the structural update is requested or granted, the
+  grant comes only with nothing in flight and no start offered, and it rises
+  in the cycle after a request meets an empty pipeline;
+- with work left and admission open, some step (a pick, a start taken, a done)
+  happens at least every 8 cycles.
+
+The proof is bounded with ``abc bmc3``: 22 cycles for every check but the
+deadline ones, and 14 cycles with them. ``make formal`` ran both tasks, the
+cover task and the scoreboard proof in about two minutes. A cover task of
+30 cycles reaches two commits of each context, an earliest-deadline pick of
+the higher context, and a grant with a job waiting.
 
 The engine takes the next start when it begins the sweep that exports the
 window it has just decoded, so one sweep exports the old window and loads the

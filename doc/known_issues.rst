@@ -13,8 +13,6 @@ Features not yet built
 - Table banks, swaps and the structural-update grant (interface
   specification, Table banks): specified, not built. Every table has one bank,
   and a table write during traffic is accepted unchecked.
-- Deadline ordering in the scheduler: not built. The scheduler takes the
-  oldest job among free contexts.
 - Descriptor queue: not built. ``lbv_top`` holds the DMA's request low and
   leaves its table writes, completions and beat events unconnected, so
   ``m_axi`` issues no read and tables are written through the indirect window
@@ -105,8 +103,13 @@ Missed targets
   on ``rtl/`` over the unit tests and the 42 passing top-level tests, but it
   is not yet in CI, and the checkers hold no cover points, so the test plan's
   cover points are not measured.
-- Formal: only the hazard scoreboard has a proof. The proof of job-queue
-  ordering is not written yet.
+- Formal: the job-queue proof (``dv/formal/sched``) is bounded, not
+  unbounded. It runs two contexts of two jobs to 22 cycles for order, loss,
+  duplication, the structural grant and progress, and to 14 cycles for the
+  deadline rule, which is not enough for a context's queue to fill and drain
+  twice. Induction was not tried, because the job RAM and the unreset
+  deadline flops start from any value and would need invariants that tie them
+  to the queue pointers.
 
 Weaknesses
 ----------
@@ -118,6 +121,13 @@ Weaknesses
 - The ``row_shapes`` case never converges, in the fixed-point model and in
   double-precision BP alike, because most of its columns have degree one, so
   its checks of convergence are weak.
+- No top-level test compares ``IDLE_CARRY`` with an expected value. The
+  count is checked only in the scheduler's unit test, and ``make perf``
+  reads 0 on the four-context case.
+- The ingest's unit test checks ``ing_sch_carry_wait`` one way only: a
+  context may report a wait only while a carry is owed to it, or up to 40
+  cycles after the carry's last beat, because the carry queues behind round
+  commits. A missing report is not detected there.
 - Windows stopped by a graph error end in their first iteration, so the check
   of their partial hard decisions is weak.
 - With the graph compiler's packing a full-degree template at M = 512 takes
