@@ -11,8 +11,10 @@ module lbv_vnu
     input  logic                                  regs_all_tbl_valid,
     input  tbl_wr_t                               regs_all_tbl,
     // leg control
-    input  logic                                  eng_vnu_leg_start,
+    input  logic                                  eng_vnu_leg_load,
     input  logic        [    LegW-1:0]            eng_vnu_leg,
+    input  logic                                  eng_vnu_leg_bank,
+    output logic        [   IterW-1:0]            vnu_eng_max_iter,
     output logic                                  vnu_eng_parity_event,
     output logic        [        15:0]            vnu_eng_parity_entry,
     // bank reads at t
@@ -39,12 +41,15 @@ module lbv_vnu
     input  post_t       [NumBanks-1:0]            eng_vnu_wr_post,
     // sweep
     input  logic                                  eng_vnu_sweep_start,
+    input  logic                                  eng_vnu_sweep_leg_end,
+    input  logic                                  eng_vnu_sweep_restart,
     input  logic        [     WordW:0]            eng_vnu_export_words,
     input  logic                                  eng_vnu_export_zero,
     input  logic        [         1:0]            eng_vnu_export_sol,
     input  logic        [     WordW:0]            eng_vnu_load_words,
     input  logic                                  eng_vnu_load_half,
     output logic                                  vnu_eng_sweep_done,
+    output logic                                  vnu_eng_weight_valid,
     output logic signed [ WeightW-1:0]            vnu_eng_weight,
     // prior reads
     output logic                                  vnu_pg_rd_en,
@@ -53,6 +58,7 @@ module lbv_vnu
     input  llr_t        [NumBanks-1:0]            pg_vnu_rd_prior,
     // solution store
     output logic                                  vnu_sol_wr_en,
+    output logic                                  vnu_sol_wr_spare,
     output logic        [         1:0]            vnu_sol_wr_buf,
     output logic        [   WordW-1:0]            vnu_sol_wr_word,
     output logic        [NumBanks-1:0]            vnu_sol_wr_bits,
@@ -76,37 +82,44 @@ module lbv_vnu
   logic                      sweep_wr_en;
   logic       [   WordW-1:0] sweep_wr_word;
   post_word_t [NumBanks-1:0] sweep_wr_data;
+  post_t      [NumBanks-1:0] sweep_wr_memory;
+  gamma_t     [NumBanks-1:0] gamma;
 
-  lbv_vnu_sweep u_sweep (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .eng_vnu_sweep_start (eng_vnu_sweep_start),
-      .eng_vnu_export_words(eng_vnu_export_words),
-      .eng_vnu_export_zero (eng_vnu_export_zero),
-      .eng_vnu_export_sol  (eng_vnu_export_sol),
-      .eng_vnu_load_words  (eng_vnu_load_words),
-      .eng_vnu_load_half   (eng_vnu_load_half),
-      .vnu_eng_sweep_done  (vnu_eng_sweep_done),
-      .sweep_active        (sweep_active),
-      .vnu_pg_rd_en        (vnu_pg_rd_en),
-      .vnu_pg_rd_half      (vnu_pg_rd_half),
-      .vnu_pg_rd_word      (vnu_pg_rd_word),
-      .pg_vnu_rd_prior     (pg_vnu_rd_prior),
-      .vnu_sol_wr_en       (vnu_sol_wr_en),
-      .vnu_sol_wr_buf      (vnu_sol_wr_buf),
-      .vnu_sol_wr_word     (vnu_sol_wr_word),
-      .vnu_sol_wr_bits     (vnu_sol_wr_bits),
-      .sweep_rd_en         (sweep_rd_en),
-      .sweep_rd_word       (sweep_rd_word),
-      .pm_vnu_rd_data      (pm_vnu_rd_data),
-      .sweep_wr_en         (sweep_wr_en),
-      .sweep_wr_word       (sweep_wr_word),
-      .sweep_wr_data       (sweep_wr_data)
+  lbv_vnu_sweep #(
+      .HasRelay(HasRelay)
+  ) u_sweep (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .eng_vnu_sweep_start  (eng_vnu_sweep_start),
+      .eng_vnu_sweep_leg_end(eng_vnu_sweep_leg_end),
+      .eng_vnu_sweep_restart(eng_vnu_sweep_restart),
+      .eng_vnu_export_words (eng_vnu_export_words),
+      .eng_vnu_export_zero  (eng_vnu_export_zero),
+      .eng_vnu_export_sol   (eng_vnu_export_sol),
+      .eng_vnu_load_words   (eng_vnu_load_words),
+      .eng_vnu_load_half    (eng_vnu_load_half),
+      .legs_sweep_gamma     (gamma),
+      .vnu_eng_sweep_done   (vnu_eng_sweep_done),
+      .vnu_eng_weight_valid (vnu_eng_weight_valid),
+      .vnu_eng_weight       (vnu_eng_weight),
+      .sweep_active         (sweep_active),
+      .vnu_pg_rd_en         (vnu_pg_rd_en),
+      .vnu_pg_rd_half       (vnu_pg_rd_half),
+      .vnu_pg_rd_word       (vnu_pg_rd_word),
+      .pg_vnu_rd_prior      (pg_vnu_rd_prior),
+      .vnu_sol_wr_en        (vnu_sol_wr_en),
+      .vnu_sol_wr_spare     (vnu_sol_wr_spare),
+      .vnu_sol_wr_buf       (vnu_sol_wr_buf),
+      .vnu_sol_wr_word      (vnu_sol_wr_word),
+      .vnu_sol_wr_bits      (vnu_sol_wr_bits),
+      .sweep_rd_en          (sweep_rd_en),
+      .sweep_rd_word        (sweep_rd_word),
+      .pm_vnu_rd_data       (pm_vnu_rd_data),
+      .sweep_wr_en          (sweep_wr_en),
+      .sweep_wr_word        (sweep_wr_word),
+      .sweep_wr_data        (sweep_wr_data),
+      .sweep_wr_memory      (sweep_wr_memory)
   );
-
-  // The prior-weighted weight of an exported solution belongs to the relay
-  // controller and is reported as zero until it is built.
-  assign vnu_eng_weight = '0;
 
   // BANK PORTS
   // The sweep runs only with the pipeline drained, so it takes the ports alone.
@@ -184,18 +197,19 @@ module lbv_vnu
   end
 
   if (HasRelay) begin : g_term
-    gamma_t [NumBanks-1:0]            gamma;
-    logic   [NumBanks-1:0][WordW-1:0] word_s2;
-    post_t  [NumBanks-1:0]            memory_rd_data;
+    logic  [NumBanks-1:0][WordW-1:0] word_s2;
+    post_t [NumBanks-1:0]            memory_rd_data;
 
     lbv_vnu_legs u_legs (
         .clk                 (clk),
         .rst_n               (rst_n),
         .regs_all_tbl_valid  (regs_all_tbl_valid),
         .regs_all_tbl        (regs_all_tbl),
-        .eng_vnu_leg_start   (eng_vnu_leg_start),
+        .eng_vnu_leg_load    (eng_vnu_leg_load),
         .eng_vnu_leg         (eng_vnu_leg),
+        .eng_vnu_leg_bank    (eng_vnu_leg_bank),
         .legs_vnu_gamma      (gamma),
+        .legs_eng_max_iter   (vnu_eng_max_iter),
         .vnu_eng_parity_event(vnu_eng_parity_event),
         .vnu_eng_parity_entry(vnu_eng_parity_entry)
     );
@@ -227,7 +241,7 @@ module lbv_vnu
         if (sweep_wr_en) begin
           memory_wr_en   = 1'b1;
           memory_wr_addr = sweep_wr_word[AddrW-1:0];
-          memory_wr_data = '0;
+          memory_wr_data = sweep_wr_memory[b];
         end else begin
           memory_wr_en   = valid_s2 && apply_s2[b];
           memory_wr_addr = word_s2[b][AddrW-1:0];
@@ -252,8 +266,11 @@ module lbv_vnu
     // Without the relay there is no memory term, so P' is the stored P.
     logic unused_term;
 
-    assign unused_term = ^{regs_all_tbl_valid, regs_all_tbl, eng_vnu_leg_start, eng_vnu_leg,
-                           term_on_s1, parity_s1, word_s1, pm_vnu_rd_data};
+    assign unused_term = ^{regs_all_tbl_valid, regs_all_tbl, eng_vnu_leg_load, eng_vnu_leg,
+                           eng_vnu_leg_bank, term_on_s1, parity_s1, word_s1, pm_vnu_rd_data,
+                           sweep_wr_memory};
+    assign gamma = '0;
+    assign vnu_eng_max_iter = '0;
     assign apply_s2 = '0;
     assign memory_s2 = '0;
     assign term_s2 = '0;

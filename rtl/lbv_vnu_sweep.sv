@@ -1,35 +1,53 @@
-// Window sweep: exports the old window's hard decisions and loads the new window's priors.
+// Window sweep: exports hard decisions, loads priors, and at a leg end weighs the solution and restarts.
 module lbv_vnu_sweep
   import lbv_pkg::*;
-(
-    input  logic                      clk,
-    input  logic                      rst_n,
-    input  logic                      eng_vnu_sweep_start,
-    input  logic       [     WordW:0] eng_vnu_export_words,
-    input  logic                      eng_vnu_export_zero,
-    input  logic       [         1:0] eng_vnu_export_sol,
-    input  logic       [     WordW:0] eng_vnu_load_words,
-    input  logic                      eng_vnu_load_half,
-    output logic                      vnu_eng_sweep_done,
-    output logic                      sweep_active,
+#(
+    parameter bit HasRelay = 1'b1
+) (
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic                       eng_vnu_sweep_start,
+    input  logic                       eng_vnu_sweep_leg_end,
+    input  logic                       eng_vnu_sweep_restart,
+    input  logic        [     WordW:0] eng_vnu_export_words,
+    input  logic                       eng_vnu_export_zero,
+    input  logic        [         1:0] eng_vnu_export_sol,
+    input  logic        [     WordW:0] eng_vnu_load_words,
+    input  logic                       eng_vnu_load_half,
+    input  gamma_t      [NumBanks-1:0] legs_sweep_gamma,
+    output logic                       vnu_eng_sweep_done,
+    output logic                       vnu_eng_weight_valid,
+    output logic signed [ WeightW-1:0] vnu_eng_weight,
+    output logic                       sweep_active,
     // prior reads
-    output logic                      vnu_pg_rd_en,
-    output logic                      vnu_pg_rd_half,
-    output logic       [   WordW-1:0] vnu_pg_rd_word,
-    input  llr_t       [NumBanks-1:0] pg_vnu_rd_prior,
+    output logic                       vnu_pg_rd_en,
+    output logic                       vnu_pg_rd_half,
+    output logic        [   WordW-1:0] vnu_pg_rd_word,
+    input  llr_t        [NumBanks-1:0] pg_vnu_rd_prior,
     // solution store
-    output logic                      vnu_sol_wr_en,
-    output logic       [         1:0] vnu_sol_wr_buf,
-    output logic       [   WordW-1:0] vnu_sol_wr_word,
-    output logic       [NumBanks-1:0] vnu_sol_wr_bits,
+    output logic                       vnu_sol_wr_en,
+    output logic                       vnu_sol_wr_spare,
+    output logic        [         1:0] vnu_sol_wr_buf,
+    output logic        [   WordW-1:0] vnu_sol_wr_word,
+    output logic        [NumBanks-1:0] vnu_sol_wr_bits,
     // posterior and memory banks
-    output logic                      sweep_rd_en,
-    output logic       [   WordW-1:0] sweep_rd_word,
-    input  post_word_t [NumBanks-1:0] pm_vnu_rd_data,
-    output logic                      sweep_wr_en,
-    output logic       [   WordW-1:0] sweep_wr_word,
-    output post_word_t [NumBanks-1:0] sweep_wr_data
+    output logic                       sweep_rd_en,
+    output logic        [   WordW-1:0] sweep_rd_word,
+    input  post_word_t  [NumBanks-1:0] pm_vnu_rd_data,
+    output logic                       sweep_wr_en,
+    output logic        [   WordW-1:0] sweep_wr_word,
+    output post_word_t  [NumBanks-1:0] sweep_wr_data,
+    output post_t       [NumBanks-1:0] sweep_wr_memory
 );
+
+  localparam int unsigned ProductW = GammaW + PostW;
+  localparam int unsigned SumW = PostW + 2;
+  localparam int unsigned GroupLanes = 8;
+  localparam int unsigned Groups = NumBanks / GroupLanes;  // 16
+  localparam int unsigned GroupSumW = LlrW + $clog2(GroupLanes);  // 11
+  localparam int unsigned Halves = 2;
+  localparam int unsigned HalfSumW = GroupSumW + $clog2(Groups / Halves);  // 14
+  localparam int unsigned WordSumW = HalfSumW + 1;  // 15
 
   // SEQUENCER
   // One word per cycle over the longer of the two ranges. A sweep with nothing
@@ -41,6 +59,8 @@ module lbv_vnu_sweep
   logic           export_zero;
   logic [    1:0] export_sol;
   logic           load_half;
+  logic           leg_end;
+  logic           restart;
   logic           issue;
   logic           issue_last;
 
@@ -57,6 +77,8 @@ module lbv_vnu_sweep
       export_zero  <= 1'b0;
       export_sol   <= '0;
       load_half    <= 1'b0;
+      leg_end      <= 1'b0;
+      restart      <= 1'b0;
     end else if (eng_vnu_sweep_start) begin
       sweep_active <= 1'b1;
       word <= '0;
@@ -67,6 +89,8 @@ module lbv_vnu_sweep
       export_zero <= eng_vnu_export_zero;
       export_sol <= eng_vnu_export_sol;
       load_half <= eng_vnu_load_half;
+      leg_end <= HasRelay && eng_vnu_sweep_leg_end;
+      restart <= HasRelay && eng_vnu_sweep_leg_end && eng_vnu_sweep_restart;
     end else if (issue) begin
       word <= word + 1'b1;
       if (issue_last) sweep_active <= 1'b0;
@@ -74,6 +98,7 @@ module lbv_vnu_sweep
   end
 
   // READ STAGE
+  // A leg-end sweep reads the window's own priors beside its posteriors.
   logic do_export;
   logic do_load;
 
@@ -117,13 +142,15 @@ module lbv_vnu_sweep
   // WRITE STAGE
   // The old word is read two cycles before the new one is written, so the bank
   // forwarding path never hands the prior back as the exported value.
-  logic                valid_s2;
-  logic                last_s2;
-  logic                export_s2;
-  logic                load_s2;
-  logic [   WordW-1:0] word_s2;
-  logic [NumBanks-1:0] signs_s2;
-  llr_t [NumBanks-1:0] prior_s2;
+  logic                 valid_s2;
+  logic                 last_s2;
+  logic                 export_s2;
+  logic                 load_s2;
+  logic                 weigh_s2;
+  logic  [   WordW-1:0] word_s2;
+  logic  [NumBanks-1:0] signs_s2;
+  llr_t  [NumBanks-1:0] prior_s2;
+  post_t [NumBanks-1:0] term_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -131,11 +158,13 @@ module lbv_vnu_sweep
       last_s2   <= 1'b0;
       export_s2 <= 1'b0;
       load_s2   <= 1'b0;
+      weigh_s2  <= 1'b0;
     end else begin
       valid_s2  <= valid_s1;
       last_s2   <= last_s1;
       export_s2 <= export_s1;
-      load_s2   <= load_s1;
+      load_s2   <= load_s1 && (!leg_end || restart);
+      weigh_s2  <= export_s1 && load_s1 && leg_end;
     end
   end
 
@@ -149,21 +178,125 @@ module lbv_vnu_sweep
     if (load_s1) prior_s2 <= pg_vnu_rd_prior;
   end
 
+  // RESTART TERM
+  // g = floor(gamma * P / 32) of the new leg's gamma and the P the last leg ended with.
+  if (HasRelay) begin : g_restart
+    always_ff @(posedge clk) begin
+      if (load_s1) begin
+        for (int unsigned b = 0; b < NumBanks; b++) begin
+          logic signed [ProductW-1:0] product;
+          product = ProductW'(legs_sweep_gamma[b]) * ProductW'(pm_vnu_rd_data[b].post);
+          term_s2[b] <= restart ? post_t'(product >>> GammaFrac) : '0;
+        end
+      end
+    end
+  end else begin : g_no_restart
+    logic unused_gamma;
+
+    assign unused_gamma = ^legs_sweep_gamma;
+    assign term_s2 = '0;
+  end
+
   assign sweep_wr_en   = load_s2;
   assign sweep_wr_word = word_s2;
 
   always_comb begin
     for (int unsigned b = 0; b < NumBanks; b++) begin
-      sweep_wr_data[b].post = {{(PostW - LlrW) {prior_s2[b][LlrW-1]}}, prior_s2[b]};
+      logic signed [SumW-1:0] sum;
+      sum = SumW'(prior_s2[b]) + SumW'(term_s2[b]);
+      sweep_wr_data[b].post = sat_post(16'(sum));
       sweep_wr_data[b].tag  = 1'b0;
+      sweep_wr_memory[b]    = term_s2[b];
     end
   end
 
   assign vnu_sol_wr_en = export_s2;
+  assign vnu_sol_wr_spare = leg_end;
   assign vnu_sol_wr_buf = export_sol;
   assign vnu_sol_wr_word = word_s2;
   assign vnu_sol_wr_bits = signs_s2;
 
   assign vnu_eng_sweep_done = valid_s2 && last_s2;
+
+  // SOLUTION WEIGHT
+  // Sum of the priors whose decision is 1, as a three-stage adder tree behind
+  // the write stage: groups of eight, then two halves, then the running total.
+  if (HasRelay) begin : g_weight
+    typedef logic signed [GroupSumW-1:0] group_sum_t;
+    typedef logic signed [HalfSumW-1:0] half_sum_t;
+
+    logic                    weigh_s3;
+    logic                    first_s3;
+    logic                    last_s3;
+    group_sum_t [Groups-1:0] group_s3;
+    logic                    weigh_s4;
+    logic                    first_s4;
+    logic                    last_s4;
+    half_sum_t  [Halves-1:0] half_s4;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        weigh_s3             <= 1'b0;
+        first_s3             <= 1'b0;
+        last_s3              <= 1'b0;
+        weigh_s4             <= 1'b0;
+        first_s4             <= 1'b0;
+        last_s4              <= 1'b0;
+        vnu_eng_weight_valid <= 1'b0;
+      end else begin
+        weigh_s3             <= weigh_s2;
+        first_s3             <= weigh_s2 && (word_s2 == '0);
+        last_s3              <= weigh_s2 && last_s2;
+        weigh_s4             <= weigh_s3;
+        first_s4             <= first_s3;
+        last_s4              <= last_s3;
+        vnu_eng_weight_valid <= last_s4;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (weigh_s2) begin
+        for (int unsigned g = 0; g < Groups; g++) begin
+          group_sum_t sum;
+          sum = '0;
+          for (int unsigned i = 0; i < GroupLanes; i++) begin
+            if (signs_s2[g*GroupLanes+i]) sum += GroupSumW'(prior_s2[g*GroupLanes+i]);
+          end
+          group_s3[g] <= sum;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (weigh_s3) begin
+        for (int unsigned h = 0; h < Halves; h++) begin
+          half_sum_t sum;
+          sum = '0;
+          for (int unsigned g = 0; g < Groups / Halves; g++) begin
+            sum += HalfSumW'(group_s3[h*(Groups/Halves)+g]);
+          end
+          half_s4[h] <= sum;
+        end
+      end
+    end
+
+    // The total restarts at word 0 and holds after the last word until the
+    // next leg-end sweep, because the next sweep may start before it is taken.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        vnu_eng_weight <= '0;
+      end else if (weigh_s4) begin
+        logic signed [WordSumW-1:0] word_sum;
+        word_sum = WordSumW'(half_s4[0]) + WordSumW'(half_s4[1]);
+        vnu_eng_weight <= (first_s4 ? '0 : vnu_eng_weight) + WeightW'(word_sum);
+      end
+    end
+  end else begin : g_no_weight
+    logic unused_weigh;
+
+    assign unused_weigh = weigh_s2;
+    assign vnu_eng_weight = '0;
+    assign vnu_eng_weight_valid = 1'b0;
+  end
 
 endmodule

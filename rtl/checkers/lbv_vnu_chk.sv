@@ -4,7 +4,7 @@ module lbv_vnu_chk
 (
     input logic                    clk,
     input logic                    rst_n,
-    input logic                    eng_vnu_leg_start,
+    input logic                    eng_vnu_leg_load,
     input logic                    eng_vnu_rd_valid,
     input logic                    eng_vnu_wr_valid,
     input logic                    eng_vnu_sweep_start,
@@ -32,7 +32,7 @@ module lbv_vnu_chk
   // CONTROL KNOWN
   a_control_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {eng_vnu_leg_start, eng_vnu_rd_valid, eng_vnu_wr_valid, eng_vnu_sweep_start, cnp_vnu_valid}
+      {eng_vnu_leg_load, eng_vnu_rd_valid, eng_vnu_wr_valid, eng_vnu_sweep_start, cnp_vnu_valid}
   ));
 
   // SWEEP
@@ -48,7 +48,7 @@ module lbv_vnu_chk
   a_sweep_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
       ((sweep_busy && !vnu_eng_sweep_done) || eng_vnu_sweep_start) |-> !eng_vnu_rd_valid &&
-      !eng_vnu_wr_valid && !eng_vnu_leg_start);
+      !eng_vnu_wr_valid);
 
   a_no_write_clash :
   assert property (@(posedge clk) disable iff (!rst_n) sweep_wr_en |-> !eng_vnu_wr_valid);

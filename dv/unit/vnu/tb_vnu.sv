@@ -16,6 +16,15 @@ module tb_vnu;
   tbl_wr_t                               tbl;
   logic                                  leg_start;
   logic        [    LegW-1:0]            leg;
+  logic                                  leg_bank;
+  logic        [   IterW-1:0]            max_iter;
+  logic        [   IterW-1:0]            raw_max_iter;
+  logic                                  sweep_leg_end;
+  logic                                  sweep_restart;
+  logic                                  weight_valid;
+  logic                                  raw_weight_valid;
+  logic                                  sol_wr_spare;
+  logic                                  raw_sol_wr_spare;
   logic                                  parity_event;
   logic        [        15:0]            parity_entry;
   logic                                  rd_valid;
@@ -75,53 +84,59 @@ module tb_vnu;
       .SlotWords(SlotWords),
       .HasRelay (1'b1)
   ) u_vnu (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .regs_all_tbl_valid  (tbl_valid),
-      .regs_all_tbl        (tbl),
-      .eng_vnu_leg_start   (leg_start),
-      .eng_vnu_leg         (leg),
-      .vnu_eng_parity_event(parity_event),
-      .vnu_eng_parity_entry(parity_entry),
-      .eng_vnu_rd_valid    (rd_valid),
-      .eng_vnu_rd_bank     (rd_bank),
-      .eng_vnu_first_iter  (first_iter),
-      .eng_vnu_iter_parity (iter_parity),
-      .vnu_rdn_bank        (rdn_bank),
-      .cnp_vnu_valid       (cnp_valid),
-      .cnp_vnu_q           (cnp_q),
-      .cnp_vnu_r           (cnp_r),
-      .cnp_vnu_lane_valid  (cnp_lane_valid),
-      .cnp_vnu_sign        (cnp_sign),
-      .vnu_wnb_lane        (wnb_lane),
-      .vnu_conv_flip       (conv_flip),
-      .eng_vnu_wr_valid    (wr_valid),
-      .eng_vnu_wr_kill     (wr_kill),
-      .eng_vnu_wr_tag      (wr_tag),
-      .eng_vnu_wr_bank     (wr_bank),
-      .eng_vnu_wr_post     (wr_post),
-      .eng_vnu_sweep_start (sweep_start),
-      .eng_vnu_export_words(export_words),
-      .eng_vnu_export_zero (export_zero),
-      .eng_vnu_export_sol  (export_sol),
-      .eng_vnu_load_words  (load_words),
-      .eng_vnu_load_half   (load_half),
-      .vnu_eng_sweep_done  (sweep_done),
-      .vnu_eng_weight      (weight),
-      .vnu_pg_rd_en        (pg_rd_en),
-      .vnu_pg_rd_half      (pg_rd_half),
-      .vnu_pg_rd_word      (pg_rd_word),
-      .pg_vnu_rd_prior     (pg_prior),
-      .vnu_sol_wr_en       (sol_wr_en),
-      .vnu_sol_wr_buf      (sol_wr_buf),
-      .vnu_sol_wr_word     (sol_wr_word),
-      .vnu_sol_wr_bits     (sol_wr_bits),
-      .vnu_pm_rd_en        (pm_rd_en),
-      .vnu_pm_rd_word      (pm_rd_word),
-      .pm_vnu_rd_data      (pm_rd_data),
-      .vnu_pm_wr_en        (pm_wr_en),
-      .vnu_pm_wr_word      (pm_wr_word),
-      .vnu_pm_wr_data      (pm_wr_data)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .regs_all_tbl_valid   (tbl_valid),
+      .regs_all_tbl         (tbl),
+      .eng_vnu_leg_load     (leg_start),
+      .eng_vnu_leg          (leg),
+      .eng_vnu_leg_bank     (leg_bank),
+      .vnu_eng_max_iter     (max_iter),
+      .vnu_eng_parity_event (parity_event),
+      .vnu_eng_parity_entry (parity_entry),
+      .eng_vnu_rd_valid     (rd_valid),
+      .eng_vnu_rd_bank      (rd_bank),
+      .eng_vnu_first_iter   (first_iter),
+      .eng_vnu_iter_parity  (iter_parity),
+      .vnu_rdn_bank         (rdn_bank),
+      .cnp_vnu_valid        (cnp_valid),
+      .cnp_vnu_q            (cnp_q),
+      .cnp_vnu_r            (cnp_r),
+      .cnp_vnu_lane_valid   (cnp_lane_valid),
+      .cnp_vnu_sign         (cnp_sign),
+      .vnu_wnb_lane         (wnb_lane),
+      .vnu_conv_flip        (conv_flip),
+      .eng_vnu_wr_valid     (wr_valid),
+      .eng_vnu_wr_kill      (wr_kill),
+      .eng_vnu_wr_tag       (wr_tag),
+      .eng_vnu_wr_bank      (wr_bank),
+      .eng_vnu_wr_post      (wr_post),
+      .eng_vnu_sweep_start  (sweep_start),
+      .eng_vnu_sweep_leg_end(sweep_leg_end),
+      .eng_vnu_sweep_restart(sweep_restart),
+      .eng_vnu_export_words (export_words),
+      .eng_vnu_export_zero  (export_zero),
+      .eng_vnu_export_sol   (export_sol),
+      .eng_vnu_load_words   (load_words),
+      .eng_vnu_load_half    (load_half),
+      .vnu_eng_sweep_done   (sweep_done),
+      .vnu_eng_weight_valid (weight_valid),
+      .vnu_eng_weight       (weight),
+      .vnu_pg_rd_en         (pg_rd_en),
+      .vnu_pg_rd_half       (pg_rd_half),
+      .vnu_pg_rd_word       (pg_rd_word),
+      .pg_vnu_rd_prior      (pg_prior),
+      .vnu_sol_wr_en        (sol_wr_en),
+      .vnu_sol_wr_spare     (sol_wr_spare),
+      .vnu_sol_wr_buf       (sol_wr_buf),
+      .vnu_sol_wr_word      (sol_wr_word),
+      .vnu_sol_wr_bits      (sol_wr_bits),
+      .vnu_pm_rd_en         (pm_rd_en),
+      .vnu_pm_rd_word       (pm_rd_word),
+      .pm_vnu_rd_data       (pm_rd_data),
+      .vnu_pm_wr_en         (pm_wr_en),
+      .vnu_pm_wr_word       (pm_wr_word),
+      .vnu_pm_wr_data       (pm_wr_data)
   );
 
   // A build without the relay has no memory term and runs on the same stimulus.
@@ -163,53 +178,59 @@ module tb_vnu;
       .SlotWords(SlotWords),
       .HasRelay (1'b0)
   ) u_raw_vnu (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .regs_all_tbl_valid  (tbl_valid),
-      .regs_all_tbl        (tbl),
-      .eng_vnu_leg_start   (leg_start),
-      .eng_vnu_leg         (leg),
-      .vnu_eng_parity_event(raw_parity_event),
-      .vnu_eng_parity_entry(raw_parity_entry),
-      .eng_vnu_rd_valid    (rd_valid),
-      .eng_vnu_rd_bank     (rd_bank),
-      .eng_vnu_first_iter  (first_iter),
-      .eng_vnu_iter_parity (iter_parity),
-      .vnu_rdn_bank        (raw_rdn_bank),
-      .cnp_vnu_valid       (cnp_valid),
-      .cnp_vnu_q           (cnp_q),
-      .cnp_vnu_r           (cnp_r),
-      .cnp_vnu_lane_valid  (cnp_lane_valid),
-      .cnp_vnu_sign        (cnp_sign),
-      .vnu_wnb_lane        (raw_wnb_lane),
-      .vnu_conv_flip       (raw_conv_flip),
-      .eng_vnu_wr_valid    (wr_valid),
-      .eng_vnu_wr_kill     (wr_kill),
-      .eng_vnu_wr_tag      (wr_tag),
-      .eng_vnu_wr_bank     (wr_bank),
-      .eng_vnu_wr_post     (wr_post),
-      .eng_vnu_sweep_start (sweep_start),
-      .eng_vnu_export_words(export_words),
-      .eng_vnu_export_zero (export_zero),
-      .eng_vnu_export_sol  (export_sol),
-      .eng_vnu_load_words  (load_words),
-      .eng_vnu_load_half   (load_half),
-      .vnu_eng_sweep_done  (raw_sweep_done),
-      .vnu_eng_weight      (raw_weight),
-      .vnu_pg_rd_en        (raw_pg_rd_en),
-      .vnu_pg_rd_half      (raw_pg_rd_half),
-      .vnu_pg_rd_word      (raw_pg_rd_word),
-      .pg_vnu_rd_prior     (pg_prior),
-      .vnu_sol_wr_en       (raw_sol_wr_en),
-      .vnu_sol_wr_buf      (raw_sol_wr_buf),
-      .vnu_sol_wr_word     (raw_sol_wr_word),
-      .vnu_sol_wr_bits     (raw_sol_wr_bits),
-      .vnu_pm_rd_en        (raw_pm_rd_en),
-      .vnu_pm_rd_word      (raw_pm_rd_word),
-      .pm_vnu_rd_data      (raw_pm_rd_data),
-      .vnu_pm_wr_en        (raw_pm_wr_en),
-      .vnu_pm_wr_word      (raw_pm_wr_word),
-      .vnu_pm_wr_data      (raw_pm_wr_data)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .regs_all_tbl_valid   (tbl_valid),
+      .regs_all_tbl         (tbl),
+      .eng_vnu_leg_load     (leg_start),
+      .eng_vnu_leg          (leg),
+      .eng_vnu_leg_bank     (leg_bank),
+      .vnu_eng_max_iter     (raw_max_iter),
+      .vnu_eng_parity_event (raw_parity_event),
+      .vnu_eng_parity_entry (raw_parity_entry),
+      .eng_vnu_rd_valid     (rd_valid),
+      .eng_vnu_rd_bank      (rd_bank),
+      .eng_vnu_first_iter   (first_iter),
+      .eng_vnu_iter_parity  (iter_parity),
+      .vnu_rdn_bank         (raw_rdn_bank),
+      .cnp_vnu_valid        (cnp_valid),
+      .cnp_vnu_q            (cnp_q),
+      .cnp_vnu_r            (cnp_r),
+      .cnp_vnu_lane_valid   (cnp_lane_valid),
+      .cnp_vnu_sign         (cnp_sign),
+      .vnu_wnb_lane         (raw_wnb_lane),
+      .vnu_conv_flip        (raw_conv_flip),
+      .eng_vnu_wr_valid     (wr_valid),
+      .eng_vnu_wr_kill      (wr_kill),
+      .eng_vnu_wr_tag       (wr_tag),
+      .eng_vnu_wr_bank      (wr_bank),
+      .eng_vnu_wr_post      (wr_post),
+      .eng_vnu_sweep_start  (sweep_start),
+      .eng_vnu_sweep_leg_end(sweep_leg_end),
+      .eng_vnu_sweep_restart(sweep_restart),
+      .eng_vnu_export_words (export_words),
+      .eng_vnu_export_zero  (export_zero),
+      .eng_vnu_export_sol   (export_sol),
+      .eng_vnu_load_words   (load_words),
+      .eng_vnu_load_half    (load_half),
+      .vnu_eng_sweep_done   (raw_sweep_done),
+      .vnu_eng_weight_valid (raw_weight_valid),
+      .vnu_eng_weight       (raw_weight),
+      .vnu_pg_rd_en         (raw_pg_rd_en),
+      .vnu_pg_rd_half       (raw_pg_rd_half),
+      .vnu_pg_rd_word       (raw_pg_rd_word),
+      .pg_vnu_rd_prior      (pg_prior),
+      .vnu_sol_wr_en        (raw_sol_wr_en),
+      .vnu_sol_wr_spare     (raw_sol_wr_spare),
+      .vnu_sol_wr_buf       (raw_sol_wr_buf),
+      .vnu_sol_wr_word      (raw_sol_wr_word),
+      .vnu_sol_wr_bits      (raw_sol_wr_bits),
+      .vnu_pm_rd_en         (raw_pm_rd_en),
+      .vnu_pm_rd_word       (raw_pm_rd_word),
+      .pm_vnu_rd_data       (raw_pm_rd_data),
+      .vnu_pm_wr_en         (raw_pm_wr_en),
+      .vnu_pm_wr_word       (raw_pm_wr_word),
+      .vnu_pm_wr_data       (raw_pm_wr_data)
   );
 
   // MODEL STATE
@@ -220,7 +241,9 @@ module tb_vnu;
   int busy_until  [NumBanks] [SlotWords];
   int gamma_table [ MaxLegs] [ NumBanks];
   bit gamma_bad   [ MaxLegs];
-  int prior_table [       2] [SlotWords] [NumBanks];
+  int bank1_gamma [ MaxLegs] [ NumBanks];  // bank 1 of the leg table
+  int limit_table [       2] [  MaxLegs];
+  int prior_table [       2] [SlotWords]                             [NumBanks];
   int run_gamma   [NumBanks];
   int run_leg;
 
@@ -246,6 +269,14 @@ module tb_vnu;
   int forwarded_reads;
   int applied_terms;
   int parity_events;
+  int leg_end_sweeps;
+  int restart_high;  // restart values clamped at +511
+  int restart_low;  // and at -511
+  int checked_weights;
+  bit in_leg_end;
+  bit weight_due;
+  int weight_expected;
+  bit raw_stale;  // the build without relay loaded priors where the restart wrote
 
   // lane expectations for the next cycle
   bit lane_pending;
@@ -257,6 +288,7 @@ module tb_vnu;
   typedef struct {
     int word;
     int buffer;
+    bit spare;
     logic [NumBanks-1:0] bits;
   } export_t;
   export_t export_queue   [$];
@@ -287,9 +319,10 @@ module tb_vnu;
 
   // TABLE BUS
   task automatic table_word(input int entry, input int word, input logic [31:0] data,
-                            input bit corrupt = 1'b0);
+                            input bit corrupt = 1'b0, input bit bank = 1'b0);
     tbl_valid = 1'b1;
     tbl.table_id = TblLeg;
+    tbl.bank = bank;
     tbl.entry = 16'(entry);
     tbl.word = 7'(word);
     tbl.last = (word == EntryWords - 1);
@@ -312,10 +345,11 @@ module tb_vnu;
   endfunction
 
   task automatic write_entry(input int entry, input int gammas[NumBanks], input int bad_word = -1,
-                             input int stop_after = EntryWords);
+                             input int stop_after = EntryWords, input bit bank = 1'b0,
+                             input int limit = 7);
     for (int k = 0; k < EntryWords && k < stop_after; k++) begin
-      if (k < 32) table_word(entry, k, gamma_word(gammas, k, k % 3 == 1), k == bad_word);
-      else table_word(entry, k, 32'd7);
+      if (k < 32) table_word(entry, k, gamma_word(gammas, k, k % 3 == 1), k == bad_word, bank);
+      else table_word(entry, k, {24'($urandom), 8'(limit)}, 1'b0, bank);
     end
   endtask
 
@@ -479,9 +513,9 @@ module tb_vnu;
           end
           checked_reads++;
         end
-        if (raw_rdn_bank[b].valid !== rec.bank_valid[b] || (rec.bank_valid[b] &&
+        if (!raw_stale && (raw_rdn_bank[b].valid !== rec.bank_valid[b] || (rec.bank_valid[b] &&
             (raw_rdn_bank[b].post !== PostW'(rec.expect_raw[b]) ||
-             raw_rdn_bank[b].sign_stored !== rec.expect_sign[b]))) begin
+             raw_rdn_bank[b].sign_stored !== rec.expect_sign[b])))) begin
           errors++;
           $error("cycle %0d bank %0d without relay: valid %b P' %0d expected %b %0d", cycle, b,
                  raw_rdn_bank[b].valid, int'($signed(raw_rdn_bank[b].post)), rec.bank_valid[b],
@@ -511,7 +545,7 @@ module tb_vnu;
       end else begin
         expected = export_queue.pop_front();
         if (sol_wr_word !== WordW'(expected.word) || sol_wr_buf !== 2'(expected.buffer) ||
-            sol_wr_bits !== expected.bits) begin
+            sol_wr_spare !== expected.spare || sol_wr_bits !== expected.bits) begin
           errors++;
           $error(
               "cycle %0d: export word %0d buffer %0d bits %h expected word %0d buffer %0d bits %h",
@@ -522,11 +556,12 @@ module tb_vnu;
       end
     end
 
-    if (raw_wnb_lane !== wnb_lane || raw_conv_flip !== conv_flip || raw_sweep_done !== sweep_done ||
+    if (!in_leg_end && !raw_stale && (raw_wnb_lane !== wnb_lane || raw_conv_flip !== conv_flip || raw_sweep_done !== sweep_done ||
         raw_pg_rd_en !== pg_rd_en || (pg_rd_en && (raw_pg_rd_half !== pg_rd_half ||
         raw_pg_rd_word !== pg_rd_word)) || raw_sol_wr_en !== sol_wr_en || (sol_wr_en &&
         (raw_sol_wr_buf !== sol_wr_buf || raw_sol_wr_word !== sol_wr_word ||
-        raw_sol_wr_bits !== sol_wr_bits)) || raw_parity_event !== 1'b0 || raw_weight !== '0) begin
+        raw_sol_wr_bits !== sol_wr_bits)) || raw_parity_event !== 1'b0 || raw_weight !== '0 ||
+        raw_weight_valid !== 1'b0 || raw_sol_wr_spare !== 1'b0 || raw_max_iter !== '0)) begin
       errors++;
       $error("cycle %0d: the build without relay differs outside the memory term", cycle);
     end
@@ -538,9 +573,16 @@ module tb_vnu;
         $error("cycle %0d: parity event for entry %0d", cycle, parity_entry);
       end
     end
-    if (weight !== '0) begin
-      errors++;
-      $error("weight is not zero without the relay controller");
+    if (weight_valid) begin
+      if (!weight_due) begin
+        errors++;
+        $error("cycle %0d: weight without a leg-end sweep", cycle);
+      end else if (weight !== WeightW'(weight_expected)) begin
+        errors++;
+        $error("cycle %0d: weight %0d expected %0d", cycle, weight, weight_expected);
+      end
+      weight_due = 1'b0;
+      checked_weights++;
     end
   endtask
 
@@ -577,10 +619,13 @@ module tb_vnu;
       export_t e;
       e.word   = w;
       e.buffer = sol;
+      e.spare  = 1'b0;
       for (int b = 0; b < NumBanks; b++) e.bits[b] = !zero && (model_post[b][w] < 0);
       export_queue.push_back(e);
     end
     sweep_start = 1'b1;
+    sweep_leg_end = 1'b0;
+    sweep_restart = 1'b0;
     export_words = (WordW + 1)'(n_export);
     export_zero = zero;
     export_sol = 2'(sol);
@@ -613,10 +658,91 @@ module tb_vnu;
         model_known[b][w] = 1'b1;
       end
     end
+    if (n_load > 0) raw_stale = 1'b0;
+  endtask
+
+  // Leg-end sweep: the solution goes to the spare buffer and is weighed, and a
+  // restart loads the new leg's entry, then writes P = sat10(prior + g) and M = g.
+  task automatic leg_end_sweep(input int n, input int sol, input int half, input bit restart,
+                               input int new_leg, input bit bank);
+    int start_cycle;
+    int total;
+    total = 0;
+    for (int w = 0; w < n; w++) begin
+      export_t e;
+      e.word   = w;
+      e.buffer = sol;
+      e.spare  = 1'b1;
+      for (int b = 0; b < NumBanks; b++) begin
+        e.bits[b] = (model_post[b][w] < 0);
+        if (e.bits[b]) total += prior_table[half][w][b];
+      end
+      export_queue.push_back(e);
+    end
+    if (restart) begin
+      leg_start = 1'b1;
+      leg = LegW'(new_leg);
+      leg_bank = bank;
+      run_leg = new_leg;
+      for (int b = 0; b < NumBanks; b++) begin
+        run_gamma[b] = bank ? bank1_gamma[new_leg][b] : gamma_table[new_leg][b];
+      end
+    end
+    sweep_start = 1'b1;
+    sweep_leg_end = 1'b1;
+    sweep_restart = restart;
+    export_words = (WordW + 1)'(n);
+    export_zero = 1'b0;
+    export_sol = 2'(sol);
+    load_words = (WordW + 1)'(n);
+    load_half = 1'(half);
+    sweeps_started++;
+    leg_end_sweeps++;
+    in_leg_end = 1'b1;
+    raw_stale = 1'b1;
+    weight_due = 1'b1;
+    weight_expected = total;
+    start_cycle = cycle;
+    while (sweeps_done < sweeps_started) begin
+      step(1'b0, 1'b0, 1'b0, 1'b1);
+      if (cycle - start_cycle > n + 4) $fatal(1, "FAIL tb_vnu: leg-end sweep did not finish");
+    end
+    if (cycle - start_cycle != n + 2) begin
+      errors++;
+      $error("leg-end sweep of %0d words took %0d cycles", n, cycle - start_cycle);
+    end
+    if (restart && max_iter !== IterW'(limit_table[bank][new_leg])) begin
+      errors++;
+      $error("leg %0d bank %0d: iteration limit %0d expected %0d", new_leg, bank, max_iter,
+             limit_table[bank][new_leg]);
+    end
+    for (int i = 0; i < 4; i++) step(1'b0, 1'b0, 1'b0, 1'b1);
+    if (weight_due) begin
+      errors++;
+      $error("no weight after the leg-end sweep");
+      weight_due = 1'b0;
+    end
+    in_leg_end = 1'b0;
+    if (restart) begin
+      for (int w = 0; w < n; w++) begin
+        for (int b = 0; b < NumBanks; b++) begin
+          int g;
+          int sum;
+          g   = floor_div32(run_gamma[b] * model_post[b][w]);
+          sum = prior_table[half][w][b] + g;
+          if (sum > 511) restart_high++;
+          if (sum < -511) restart_low++;
+          model_post[b][w] = sat(sum, 511);
+          model_memory[b][w] = g;
+          model_tag[b][w] = 1'b0;
+        end
+      end
+    end
   endtask
 
   task automatic start_leg(input int l);
     leg_start = 1'b1;
+    leg_bank = 1'b0;
     leg = LegW'(l);
     run_leg = l;
     for (int b = 0; b < NumBanks; b++) run_gamma[b] = gamma_table[l][b];
@@ -652,6 +778,12 @@ module tb_vnu;
     tbl = '0;
     leg_start = 1'b0;
     leg = '0;
+    leg_bank = 1'b0;
+    sweep_leg_end = 1'b0;
+    sweep_restart = 1'b0;
+    in_leg_end = 1'b0;
+    raw_stale = 1'b0;
+    weight_due = 1'b0;
     rd_valid = 1'b0;
     rd_bank = '0;
     first_iter = 1'b0;
@@ -697,6 +829,7 @@ module tb_vnu;
     // entry 4 written out of order, entry 3 stored with a bad parity bit
     for (int e = 0; e < MaxLegs; e++) begin
       random_gammas(gammas);
+      limit_table[0][e] = 7;
       write_entry(e, gammas);
       for (int b = 0; b < NumBanks; b++) gamma_table[e][b] = gammas[b];
       gamma_bad[e] = 1'b0;
@@ -737,13 +870,43 @@ module tb_vnu;
     traffic(300, SlotWords);
     sweep(SlotWords, 1'b0, 0, 5, 0);
 
+    // bank 1 of the leg table, then legs that restart from the posteriors of
+    // the leg before, and a last leg-end sweep that only weighs
+    for (int e = 0; e < MaxLegs; e++) begin
+      random_gammas(gammas);
+      limit_table[1][e] = $urandom_range(255, 0);
+      write_entry(e, gammas, -1, EntryWords, 1'b1, limit_table[1][e]);
+      for (int b = 0; b < NumBanks; b++) bank1_gamma[e][b] = gammas[b];
+    end
+    sweep(SlotWords, 1'b0, 1, SlotWords, 1);
+    start_leg(0);
+    traffic(400, SlotWords);
+    leg_end_sweep(SlotWords, 2, 1, 1'b1, 1, 1'b1);
+    traffic(400, SlotWords);
+    leg_end_sweep(SlotWords, 3, 1, 1'b1, 2, 1'b0);
+    traffic(300, SlotWords);
+    leg_end_sweep(SlotWords, 0, 1, 1'b1, 4, 1'b1);
+    traffic(300, SlotWords);
+    leg_end_sweep(SlotWords - 3, 1, 1, 1'b0, 0, 1'b0);
+    traffic(200, SlotWords);
+    sweep(SlotWords, 1'b0, 2, SlotWords, 0);
+    traffic(200, SlotWords);
+
+    $display("leg-end sweeps %0d, weights %0d, restart values clamped high %0d low %0d",
+             leg_end_sweeps, checked_weights, restart_high, restart_low);
+    if (checked_weights != leg_end_sweeps || restart_high == 0 || restart_low == 0) begin
+      errors++;
+      $error("restart sweeps missed a weight or a saturation bound");
+    end
+
     if (parity_events != 1) begin
       errors++;
       $error("%0d parity events, expected 1", parity_events);
     end
     $display("reads %0d (forwarded %0d, memory term %0d), lane beats %0d, exported words %0d",
              checked_reads, forwarded_reads, applied_terms, checked_lanes, checked_exports);
-    if (forwarded_reads < 100 || applied_terms < 1000 || checked_exports != 20 + 17 * 2 + SlotWords)
+    if (forwarded_reads < 100 || applied_terms < 1000 ||
+        checked_exports != 20 + 17 * 2 + SlotWords * 7 - 3)
     begin
       errors++;
       $error("coverage of the run is too thin");
