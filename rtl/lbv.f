@@ -26,6 +26,7 @@ rtl/lbv_post_mem.sv
 rtl/lbv_vnu_legs.sv
 rtl/lbv_vnu_sweep.sv
 rtl/lbv_vnu.sv
+rtl/lbv_relay.sv
 rtl/lbv_bp_engine_ctl.sv
 rtl/lbv_bp_engine.sv
 rtl/lbv_sol_store.sv

@@ -3,7 +3,8 @@ module lbv_bp_engine_ctl
   import lbv_pkg::*;
 #(
     parameter int unsigned NumCtx    = 8,
-    parameter int unsigned SlotWords = 160
+    parameter int unsigned SlotWords = 160,
+    parameter bit          HasRelay  = 1'b1
 ) (
     input  logic                                   clk,
     input  logic                                   rst_n,
@@ -13,6 +14,9 @@ module lbv_bp_engine_ctl
     input  logic        [  BetaW-1:0]              regs_eng_beta,
     output logic        [ AlphaW-1:0]              ctl_cnp_alpha,
     output logic        [  BetaW-1:0]              ctl_cnp_beta,
+    input  logic                                   regs_eng_relay_enable,
+    input  logic        [   LegW-1:0]              regs_eng_relay_legs,
+    input  logic        [   LegW-1:0]              regs_eng_relay_solutions,
     // decode start and done
     input  logic                                   sch_eng_start_valid,
     output logic                                   sch_eng_start_ready,
@@ -32,6 +36,9 @@ module lbv_bp_engine_ctl
     output logic                                   eng_gs_buf,
     output logic        [   LegW-1:0]              eng_gs_leg,
     output logic        [  IterW-1:0]              eng_gs_max_iter,
+    output logic                                   eng_vnu_leg_load,
+    output logic                                   eng_vnu_leg_bank,
+    input  logic        [  IterW-1:0]              vnu_eng_max_iter,
     output logic        [WinRowW-1:0]              eng_conv_rows,
     input  logic                                   gs_eng_leg_done,
     input  logic                                   gs_eng_graph_error,
@@ -41,16 +48,24 @@ module lbv_bp_engine_ctl
     input  logic                                   vnu_eng_parity_event,
     // sweep
     output logic                                   eng_vnu_sweep_start,
+    output logic                                   eng_vnu_sweep_leg_end,
+    output logic                                   eng_vnu_sweep_restart,
     output logic        [    WordW:0]              eng_vnu_export_words,
     output logic                                   eng_vnu_export_zero,
     output logic        [        1:0]              eng_vnu_export_sol,
     output logic        [    WordW:0]              eng_vnu_load_words,
     output logic                                   eng_vnu_load_half,
     input  logic                                   vnu_eng_sweep_done,
+    input  logic                                   vnu_eng_weight_valid,
     input  logic signed [WeightW-1:0]              vnu_eng_weight,
+    // buffer roles
+    output logic                                   eng_sol_swap_valid,
+    output logic        [        1:0]              eng_sol_swap_buf,
     // state for events
     output logic                                   ctl_busy,
     output logic                                   ctl_window_done,
+    output logic        [   LegW-1:0]              ctl_window_legs,
+    output logic                                   ctl_window_unconverged,
     output logic                                   ctl_graph_error_done
 );
 
@@ -60,12 +75,15 @@ module lbv_bp_engine_ctl
     StLegStart,
     StLeg,
     StDrain,
+    StRestart,
+    StLegSweep,
     StExport
   } state_e;
 
   // Window waiting in the start slot or holding the banks.
   typedef struct packed {
     job_t               job;
+    logic               half;
     logic               buffer;
     logic [1:0]         sol;
     logic               decode;        // not aborted and the layout fits
@@ -79,20 +97,78 @@ module lbv_bp_engine_ctl
   localparam logic [WordW:0] SlotWordsW = (WordW + 1)'(SlotWords);
   localparam int unsigned DrainW = $clog2(LatPipe + 1);
 
-  state_e               state;
-  window_t              current;
-  logic                 current_valid;
-  window_t              waiting;
-  logic                 waiting_valid;
-  logic    [DrainW-1:0] drain_count;
-  logic    [ IterW-1:0] iterations;
-  logic                 start_accept;
-  window_t              start_window;
+  state_e                    state;
+  window_t                   current;
+  logic                      current_valid;
+  window_t                   waiting;
+  logic                      waiting_valid;
+  logic        [ DrainW-1:0] drain_count;
+  logic        [  IterW-1:0] iterations;
+  logic                      start_accept;
+  window_t                   start_window;
+  logic                      window_begin;
+  logic                      leg_end;
+  logic                      restart_q;
+  logic                      export_q;
+
+  // RELAY DECISION
+  logic                      relay_ctl_leg_sweep;
+  logic                      relay_ctl_restart;
+  logic                      relay_ctl_export;
+  logic                      relay_ctl_window_converged;
+  logic        [   LegW-1:0] relay_ctl_legs;
+  logic        [   LegW-1:0] relay_ctl_leg;
+  logic                      relay_ctl_busy;
+  logic signed [WeightW-1:0] relay_ctl_weight;
+
+  if (HasRelay) begin : g_relay
+    lbv_relay u_relay (
+        .clk                       (clk),
+        .rst_n                     (rst_n),
+        .regs_eng_relay_enable     (regs_eng_relay_enable),
+        .regs_eng_relay_legs       (regs_eng_relay_legs),
+        .regs_eng_relay_solutions  (regs_eng_relay_solutions),
+        .ctl_relay_start           (start_accept),
+        .ctl_relay_window          (window_begin),
+        .ctl_relay_sol             (waiting.sol),
+        .ctl_relay_leg_end         (leg_end),
+        .ctl_relay_converged       (conv_eng_converged),
+        .ctl_relay_graph_error     (gs_eng_graph_error),
+        .relay_ctl_leg_sweep       (relay_ctl_leg_sweep),
+        .relay_ctl_restart         (relay_ctl_restart),
+        .relay_ctl_export          (relay_ctl_export),
+        .relay_ctl_window_converged(relay_ctl_window_converged),
+        .relay_ctl_legs            (relay_ctl_legs),
+        .relay_ctl_leg             (relay_ctl_leg),
+        .relay_ctl_busy            (relay_ctl_busy),
+        .vnu_relay_weight_valid    (vnu_eng_weight_valid),
+        .vnu_relay_weight          (vnu_eng_weight),
+        .relay_ctl_weight          (relay_ctl_weight),
+        .relay_sol_swap_valid      (eng_sol_swap_valid),
+        .relay_sol_swap_buf        (eng_sol_swap_buf)
+    );
+  end else begin : g_one_leg
+    // One leg, committed as it ends, and no memory term.
+    logic unused_relay;
+
+    assign unused_relay = ^{regs_eng_relay_enable, regs_eng_relay_legs, regs_eng_relay_solutions,
+                            vnu_eng_weight_valid, vnu_eng_weight};
+    assign relay_ctl_leg_sweep = 1'b0;
+    assign relay_ctl_restart = 1'b0;
+    assign relay_ctl_export = 1'b1;
+    assign relay_ctl_window_converged = conv_eng_converged && !gs_eng_graph_error;
+    assign relay_ctl_legs = LegW'(1);
+    assign relay_ctl_leg = '0;
+    assign relay_ctl_busy = 1'b0;
+    assign relay_ctl_weight = '0;
+    assign eng_sol_swap_valid = 1'b0;
+    assign eng_sol_swap_buf = '0;
+  end
 
   // START
   // A start is taken when the engine is idle or when it begins the sweep that
   // exports the window it has just finished.
-  assign sch_eng_start_ready = (state == StIdle) || (state == StExport);
+  assign sch_eng_start_ready = (state == StIdle) || ((state == StExport) && !relay_ctl_busy);
   assign start_accept = sch_eng_start_valid && sch_eng_start_ready;
 
   always_comb begin
@@ -102,6 +178,7 @@ module lbv_bp_engine_ctl
     words = gs_eng_words[sch_eng_start_buf];
     start_window = '0;
     start_window.job = sch_eng_start_job;
+    start_window.half = sch_eng_start_half;
     start_window.buffer = sch_eng_start_buf;
     start_window.sol = sch_eng_start_sol;
     start_window.decode = !sch_eng_start_job.flags.aborted && !layout_error;
@@ -119,21 +196,47 @@ module lbv_bp_engine_ctl
   end
 
   // SWEEP LAUNCH
-  assign eng_vnu_sweep_start = start_accept || (state == StExport);
-  assign eng_vnu_export_words = (state == StExport) ? current.export_words : '0;
+  // The export sweep also loads the next window. A leg-end sweep reads the
+  // window's own priors, to weigh its solution and to restart the next leg.
+  logic export_go;
+  logic export_now;
+
+  assign export_go = (state == StExport) && !relay_ctl_busy;
+  assign export_now = !current.decode || export_q;
+
+  assign eng_vnu_sweep_start = start_accept || export_go || (state == StRestart);
+  assign eng_vnu_sweep_leg_end = (state == StRestart);
+  assign eng_vnu_sweep_restart = restart_q;
+
+  always_comb begin
+    eng_vnu_export_words = '0;
+    eng_vnu_load_words   = '0;
+    eng_vnu_load_half    = sch_eng_start_half;
+    if (state == StRestart) begin
+      eng_vnu_export_words = current.export_words;
+      eng_vnu_load_words   = current.export_words;
+      eng_vnu_load_half    = current.half;
+    end else begin
+      if (export_go && export_now) eng_vnu_export_words = current.export_words;
+      if (start_accept && start_window.decode) eng_vnu_load_words = gs_eng_words[sch_eng_start_buf];
+    end
+  end
+
   assign eng_vnu_export_zero = current.export_zero;
   assign eng_vnu_export_sol = current.sol;
-  assign eng_vnu_load_words = (start_accept && start_window.decode) ?
-      gs_eng_words[sch_eng_start_buf] : '0;
-  assign eng_vnu_load_half = sch_eng_start_half;
 
   // SEQUENCER
+  assign window_begin = (state == StSweep) && vnu_eng_sweep_done && waiting_valid && waiting.decode;
+  assign leg_end = (state == StDrain) && (drain_count == DrainW'(1));
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state         <= StIdle;
       current_valid <= 1'b0;
       waiting_valid <= 1'b0;
       drain_count   <= '0;
+      restart_q     <= 1'b0;
+      export_q      <= 1'b0;
     end else begin
       case (state)
         StIdle: begin
@@ -159,10 +262,20 @@ module lbv_bp_engine_ctl
         end
         StDrain: begin
           drain_count <= drain_count - 1'b1;
-          if (drain_count == DrainW'(1)) state <= StExport;
+          if (leg_end) begin
+            restart_q <= relay_ctl_restart;
+            export_q  <= relay_ctl_export;
+            state     <= relay_ctl_leg_sweep ? StRestart : StExport;
+          end
+        end
+        StRestart: begin
+          state <= StLegSweep;
+        end
+        StLegSweep: begin
+          if (vnu_eng_sweep_done) state <= restart_q ? StLegStart : StExport;
         end
         StExport: begin
-          state <= StSweep;
+          if (!relay_ctl_busy) state <= StSweep;
         end
         default: state <= StIdle;
       endcase
@@ -183,27 +296,30 @@ module lbv_bp_engine_ctl
         current <= waiting;
       end else begin
         if (state == StLeg && gs_eng_leg_done) begin
-          current.summary.legs         <= LegW'(1);
           current.summary.graph_error  <= gs_eng_graph_error;
           current.summary.parity_error <= current.summary.parity_error || gs_eng_parity_error;
         end
-        if ((state == StLeg || state == StDrain) && vnu_eng_parity_event) begin
+        if ((state != StIdle) && (state != StSweep) && vnu_eng_parity_event) begin
           current.summary.parity_error <= 1'b1;
         end
-        if (state == StDrain && drain_count == DrainW'(1)) begin
-          current.summary.converged  <= conv_eng_converged;
+        if (leg_end) begin
+          current.summary.converged  <= relay_ctl_window_converged;
+          current.summary.legs       <= relay_ctl_legs;
           current.summary.iterations <= iterations;
-          current.summary.weight     <= vnu_eng_weight;
+        end
+        if (state == StExport) begin
+          current.summary.weight <= relay_ctl_weight;
         end
       end
     end
   end
 
   // ITERATIONS KEPT
+  // Counted over every leg of the window.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       iterations <= '0;
-    end else if (state == StLegStart) begin
+    end else if (window_begin) begin
       iterations <= '0;
     end else if (pipe_ctl_iteration) begin
       iterations <= iterations + 1'b1;
@@ -217,13 +333,17 @@ module lbv_bp_engine_ctl
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      eng_sch_done_valid   <= 1'b0;
-      ctl_window_done      <= 1'b0;
-      ctl_graph_error_done <= 1'b0;
+      eng_sch_done_valid     <= 1'b0;
+      ctl_window_done        <= 1'b0;
+      ctl_window_legs        <= '0;
+      ctl_window_unconverged <= 1'b0;
+      ctl_graph_error_done   <= 1'b0;
     end else begin
-      eng_sch_done_valid   <= done_now;
-      ctl_window_done      <= done_now && current.decode;
-      ctl_graph_error_done <= done_now && current.summary.graph_error;
+      eng_sch_done_valid     <= done_now;
+      ctl_window_done        <= done_now && current.decode;
+      ctl_window_legs        <= (done_now && current.decode) ? current.summary.legs : '0;
+      ctl_window_unconverged <= done_now && current.decode && !current.summary.converged;
+      ctl_graph_error_done   <= done_now && current.summary.graph_error;
     end
   end
 
@@ -244,12 +364,17 @@ module lbv_bp_engine_ctl
   end
 
   // LEG CONTROL
+  // Leg 0 takes the context's limit. A later leg's table entry is loaded as its
+  // restart sweep starts, so that its gamma feeds the sweep.
   assign ctl_leg_start = (state == StLegStart);
   assign eng_gs_job = current.job;
   assign eng_gs_buf = current.buffer;
-  assign eng_gs_leg = '0;
-  assign eng_gs_max_iter = current.max_iter;
+  assign eng_gs_leg = relay_ctl_leg;
+  assign eng_gs_max_iter = (relay_ctl_leg == '0) ? current.max_iter : vnu_eng_max_iter;
   assign eng_conv_rows = current.rows;
+  assign eng_vnu_leg_load = HasRelay &&
+      (((state == StLegStart) && (relay_ctl_leg == '0)) || ((state == StRestart) && restart_q));
+  assign eng_vnu_leg_bank = current.job.tbl_bank;
 
   assign ctl_busy = (state != StIdle);
 

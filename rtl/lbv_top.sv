@@ -82,11 +82,9 @@ module lbv_top
   logic        [      AlphaW-1:0] regs_eng_alpha;
   logic        [       BetaW-1:0] regs_eng_beta;
   logic                           regs_cmt_corr_out;
-  /* verilator lint_off UNUSEDSIGNAL */  // taken by the relay controller, not built yet
   logic                           regs_eng_relay_enable;
   logic        [        LegW-1:0] regs_eng_relay_legs;
   logic        [        LegW-1:0] regs_eng_relay_solutions;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic        [             3:0] regs_pg_pwl_shift;
   logic                           regs_all_tbl_valid;
   tbl_wr_t                        regs_all_tbl;
@@ -149,7 +147,10 @@ module lbv_top
 
   // SOLUTIONS AND COMMIT
   logic                           eng_sol_wr_en;
+  logic                           eng_sol_wr_spare;
   logic        [             1:0] eng_sol_wr_buf;
+  logic                           eng_sol_swap_valid;
+  logic        [             1:0] eng_sol_swap_buf;
   logic        [       WordW-1:0] eng_sol_wr_word;
   logic        [    NumBanks-1:0] eng_sol_wr_bits;
   logic                           cmt_sol_rd_en;
@@ -332,57 +333,67 @@ module lbv_top
       .NumRecords(NumRecords),
       .HasRelay  (HasRelay)
   ) u_bp_engine (
-      .clk                (clk),
-      .rst_n              (rst_n_sync),
-      .regs_all_tbl_valid (regs_all_tbl_valid),
-      .regs_all_tbl       (regs_all_tbl),
-      .regs_eng_cfg       (regs_all_cfg),
-      .regs_eng_tmpl      (regs_all_tmpl),
-      .regs_eng_alpha     (regs_eng_alpha),
-      .regs_eng_beta      (regs_eng_beta),
-      .sch_eng_load_valid (sch_eng_load_valid),
-      .sch_eng_load_ready (sch_eng_load_ready),
-      .sch_eng_load_job   (sch_eng_load_job),
-      .sch_eng_load_buf   (sch_eng_load_buf),
-      .eng_sch_loaded     (eng_sch_loaded),
-      .eng_ing_rd_valid   (eng_ing_rd_valid),
-      .eng_ing_rd_ready   (eng_ing_rd_ready),
-      .eng_ing_rd_ctx     (eng_ing_rd_ctx),
-      .eng_ing_rd_addr    (eng_ing_rd_addr),
-      .ing_eng_rd_valid   (ing_eng_rd_valid),
-      .ing_eng_rd_data    (ing_eng_rd_data),
-      .sch_eng_start_valid(sch_eng_start_valid),
-      .sch_eng_start_ready(sch_eng_start_ready),
-      .sch_eng_start_job  (sch_eng_start_job),
-      .sch_eng_start_half (sch_eng_start_half),
-      .sch_eng_start_buf  (sch_eng_start_buf),
-      .sch_eng_start_sol  (sch_eng_start_sol),
-      .eng_sch_done_valid (eng_sch_done_valid),
-      .eng_sch_done_sum   (eng_sch_done_sum),
-      .eng_pg_rd_en       (eng_pg_rd_en),
-      .eng_pg_rd_half     (eng_pg_rd_half),
-      .eng_pg_rd_word     (eng_pg_rd_word),
-      .pg_eng_rd_prior    (pg_eng_rd_prior),
-      .eng_sol_wr_en      (eng_sol_wr_en),
-      .eng_sol_wr_buf     (eng_sol_wr_buf),
-      .eng_sol_wr_word    (eng_sol_wr_word),
-      .eng_sol_wr_bits    (eng_sol_wr_bits),
-      .eng_regs_events    (eng_regs_events)
+      .clk                     (clk),
+      .rst_n                   (rst_n_sync),
+      .regs_all_tbl_valid      (regs_all_tbl_valid),
+      .regs_all_tbl            (regs_all_tbl),
+      .regs_eng_cfg            (regs_all_cfg),
+      .regs_eng_tmpl           (regs_all_tmpl),
+      .regs_eng_alpha          (regs_eng_alpha),
+      .regs_eng_beta           (regs_eng_beta),
+      .regs_eng_relay_enable   (regs_eng_relay_enable),
+      .regs_eng_relay_legs     (regs_eng_relay_legs),
+      .regs_eng_relay_solutions(regs_eng_relay_solutions),
+      .sch_eng_load_valid      (sch_eng_load_valid),
+      .sch_eng_load_ready      (sch_eng_load_ready),
+      .sch_eng_load_job        (sch_eng_load_job),
+      .sch_eng_load_buf        (sch_eng_load_buf),
+      .eng_sch_loaded          (eng_sch_loaded),
+      .eng_ing_rd_valid        (eng_ing_rd_valid),
+      .eng_ing_rd_ready        (eng_ing_rd_ready),
+      .eng_ing_rd_ctx          (eng_ing_rd_ctx),
+      .eng_ing_rd_addr         (eng_ing_rd_addr),
+      .ing_eng_rd_valid        (ing_eng_rd_valid),
+      .ing_eng_rd_data         (ing_eng_rd_data),
+      .sch_eng_start_valid     (sch_eng_start_valid),
+      .sch_eng_start_ready     (sch_eng_start_ready),
+      .sch_eng_start_job       (sch_eng_start_job),
+      .sch_eng_start_half      (sch_eng_start_half),
+      .sch_eng_start_buf       (sch_eng_start_buf),
+      .sch_eng_start_sol       (sch_eng_start_sol),
+      .eng_sch_done_valid      (eng_sch_done_valid),
+      .eng_sch_done_sum        (eng_sch_done_sum),
+      .eng_pg_rd_en            (eng_pg_rd_en),
+      .eng_pg_rd_half          (eng_pg_rd_half),
+      .eng_pg_rd_word          (eng_pg_rd_word),
+      .pg_eng_rd_prior         (pg_eng_rd_prior),
+      .eng_sol_wr_en           (eng_sol_wr_en),
+      .eng_sol_wr_spare        (eng_sol_wr_spare),
+      .eng_sol_wr_buf          (eng_sol_wr_buf),
+      .eng_sol_wr_word         (eng_sol_wr_word),
+      .eng_sol_wr_bits         (eng_sol_wr_bits),
+      .eng_sol_swap_valid      (eng_sol_swap_valid),
+      .eng_sol_swap_buf        (eng_sol_swap_buf),
+      .eng_regs_events         (eng_regs_events)
   );
 
   lbv_sol_store #(
-      .SlotWords(SlotWords)
+      .SlotWords(SlotWords),
+      .HasRelay (HasRelay)
   ) u_sol_store (
-      .clk            (clk),
-      .rst_n          (rst_n_sync),
-      .eng_sol_wr_en  (eng_sol_wr_en),
-      .eng_sol_wr_buf (eng_sol_wr_buf),
-      .eng_sol_wr_word(eng_sol_wr_word),
-      .eng_sol_wr_bits(eng_sol_wr_bits),
-      .cmt_sol_rd_en  (cmt_sol_rd_en),
-      .cmt_sol_rd_buf (cmt_sol_rd_buf),
-      .cmt_sol_rd_word(cmt_sol_rd_word),
-      .sol_cmt_rd_bits(sol_cmt_rd_bits)
+      .clk               (clk),
+      .rst_n             (rst_n_sync),
+      .eng_sol_wr_en     (eng_sol_wr_en),
+      .eng_sol_wr_spare  (eng_sol_wr_spare),
+      .eng_sol_wr_buf    (eng_sol_wr_buf),
+      .eng_sol_wr_word   (eng_sol_wr_word),
+      .eng_sol_wr_bits   (eng_sol_wr_bits),
+      .eng_sol_swap_valid(eng_sol_swap_valid),
+      .eng_sol_swap_buf  (eng_sol_swap_buf),
+      .cmt_sol_rd_en     (cmt_sol_rd_en),
+      .cmt_sol_rd_buf    (cmt_sol_rd_buf),
+      .cmt_sol_rd_word   (cmt_sol_rd_word),
+      .sol_cmt_rd_bits   (sol_cmt_rd_bits)
   );
 
   lbv_commit #(
