@@ -7,6 +7,7 @@ rtl/checkers/lbv_hazard_sb_chk.sv
 rtl/checkers/lbv_ingest_chk.sv
 rtl/checkers/lbv_post_mem_chk.sv
 rtl/checkers/lbv_prior_gen_chk.sv
+rtl/checkers/lbv_relay_chk.sv
 rtl/checkers/lbv_regs_chk.sv
 rtl/checkers/lbv_sched_chk.sv
 rtl/checkers/lbv_sol_store_chk.sv

@@ -50,6 +50,9 @@ module tb_engine;
   logic      [       WordW-1:0] pg_rd_word;
   llr_t      [    NumBanks-1:0] pg_prior;
   logic                         sol_wr_en;
+  logic                         sol_wr_spare;
+  logic                         sol_swap_valid;
+  logic      [             1:0] sol_swap_buf;
   logic      [             1:0] sol_wr_buf;
   logic      [       WordW-1:0] sol_wr_word;
   logic      [    NumBanks-1:0] sol_wr_bits;
@@ -62,42 +65,48 @@ module tb_engine;
       .NumRecords(NumRecords),
       .HasRelay  (1'b1)
   ) u_dut (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .regs_all_tbl_valid (tbl_valid),
-      .regs_all_tbl       (tbl),
-      .regs_eng_cfg       (cfg),
-      .regs_eng_tmpl      (tmpl_dir),
-      .regs_eng_alpha     (alpha),
-      .regs_eng_beta      (beta),
-      .sch_eng_load_valid (load_valid),
-      .sch_eng_load_ready (load_ready),
-      .sch_eng_load_job   (load_job),
-      .sch_eng_load_buf   (load_buf),
-      .eng_sch_loaded     (loaded),
-      .eng_ing_rd_valid   (ring_rd_valid),
-      .eng_ing_rd_ready   (ring_rd_ready),
-      .eng_ing_rd_ctx     (ring_rd_ctx),
-      .eng_ing_rd_addr    (ring_rd_addr),
-      .ing_eng_rd_valid   (ring_data_valid),
-      .ing_eng_rd_data    (ring_data),
-      .sch_eng_start_valid(start_valid),
-      .sch_eng_start_ready(start_ready),
-      .sch_eng_start_job  (start_job),
-      .sch_eng_start_half (start_half),
-      .sch_eng_start_buf  (start_buf),
-      .sch_eng_start_sol  (start_sol),
-      .eng_sch_done_valid (done_valid),
-      .eng_sch_done_sum   (done_sum),
-      .eng_pg_rd_en       (pg_rd_en),
-      .eng_pg_rd_half     (pg_rd_half),
-      .eng_pg_rd_word     (pg_rd_word),
-      .pg_eng_rd_prior    (pg_prior),
-      .eng_sol_wr_en      (sol_wr_en),
-      .eng_sol_wr_buf     (sol_wr_buf),
-      .eng_sol_wr_word    (sol_wr_word),
-      .eng_sol_wr_bits    (sol_wr_bits),
-      .eng_regs_events    (events)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .regs_all_tbl_valid      (tbl_valid),
+      .regs_all_tbl            (tbl),
+      .regs_eng_cfg            (cfg),
+      .regs_eng_tmpl           (tmpl_dir),
+      .regs_eng_alpha          (alpha),
+      .regs_eng_beta           (beta),
+      .regs_eng_relay_enable   (1'b0),
+      .regs_eng_relay_legs     ('0),
+      .regs_eng_relay_solutions(LegW'(1)),
+      .sch_eng_load_valid      (load_valid),
+      .sch_eng_load_ready      (load_ready),
+      .sch_eng_load_job        (load_job),
+      .sch_eng_load_buf        (load_buf),
+      .eng_sch_loaded          (loaded),
+      .eng_ing_rd_valid        (ring_rd_valid),
+      .eng_ing_rd_ready        (ring_rd_ready),
+      .eng_ing_rd_ctx          (ring_rd_ctx),
+      .eng_ing_rd_addr         (ring_rd_addr),
+      .ing_eng_rd_valid        (ring_data_valid),
+      .ing_eng_rd_data         (ring_data),
+      .sch_eng_start_valid     (start_valid),
+      .sch_eng_start_ready     (start_ready),
+      .sch_eng_start_job       (start_job),
+      .sch_eng_start_half      (start_half),
+      .sch_eng_start_buf       (start_buf),
+      .sch_eng_start_sol       (start_sol),
+      .eng_sch_done_valid      (done_valid),
+      .eng_sch_done_sum        (done_sum),
+      .eng_pg_rd_en            (pg_rd_en),
+      .eng_pg_rd_half          (pg_rd_half),
+      .eng_pg_rd_word          (pg_rd_word),
+      .pg_eng_rd_prior         (pg_prior),
+      .eng_sol_wr_en           (sol_wr_en),
+      .eng_sol_wr_spare        (sol_wr_spare),
+      .eng_sol_wr_buf          (sol_wr_buf),
+      .eng_sol_wr_word         (sol_wr_word),
+      .eng_sol_wr_bits         (sol_wr_bits),
+      .eng_sol_swap_valid      (sol_swap_valid),
+      .eng_sol_swap_buf        (sol_swap_buf),
+      .eng_regs_events         (events)
   );
 
   // GRAPH DESCRIPTION
@@ -761,7 +770,7 @@ module tb_engine;
   // Every bank word of the window is compared with the model once the
   // pipeline has drained, so a write-back that should have been dropped is
   // seen even when it leaves the sign alone.
-  localparam logic [2:0] StateExport = 3'd5;
+  localparam logic [2:0] StateExport = 3'd7;
   int post_errors = 0;
   int post_checks = 0;
 
