@@ -27,19 +27,20 @@ module lbv_relay_chk
   // Window of the decode in progress, from its first leg to its last leg end.
   logic window_open;
   logic weighed_last;  // the last leg end started a weighed sweep
-  logic [1:0] starts_waiting;
+  logic start_seen;  // a start since the last window
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      window_open    <= 1'b0;
-      weighed_last   <= 1'b0;
-      starts_waiting <= '0;
+      window_open  <= 1'b0;
+      weighed_last <= 1'b0;
+      start_seen   <= 1'b0;
     end else begin
       if (ctl_relay_window) window_open <= 1'b1;
       else if (ctl_relay_leg_end && !relay_ctl_restart) window_open <= 1'b0;
       if (ctl_relay_leg_end) weighed_last <= relay_ctl_leg_sweep;
       else if (vnu_relay_weight_valid) weighed_last <= 1'b0;
-      starts_waiting <= starts_waiting + 2'(ctl_relay_start) - 2'(ctl_relay_window);
+      if (ctl_relay_start) start_seen <= 1'b1;
+      else if (ctl_relay_window) start_seen <= 1'b0;
     end
   end
 
@@ -73,7 +74,7 @@ module lbv_relay_chk
   // WINDOWS AND LEGS
   a_window_after_start :
   assert property (@(posedge clk) disable iff (!rst_n) ctl_relay_window |->
-      (starts_waiting != '0) || ctl_relay_start);
+      start_seen || ctl_relay_start);
 
   a_one_summary_per_window :
   assert property (@(posedge clk) disable iff (!rst_n) ctl_relay_window |-> !window_open);

@@ -235,6 +235,8 @@ module tb_relay;
       end
       if (sweep) buffer_leg[spare] = leg;
       tick();
+      // a weighed candidate holds the engine until its swap
+      if (sweep && conv_of[leg] && !busy) fail("not busy while a candidate is weighed");
       converged   = 1'($urandom);
       graph_error = 1'($urandom);
       if (sweep) begin
