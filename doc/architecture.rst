@@ -298,14 +298,22 @@ lbv_bp_engine
      - out/in
      -
      - prior reads
-   * - ``eng_sol_wr_en``, ``eng_sol_wr_buf``, ``eng_sol_wr_word``, ``eng_sol_wr_bits``
+   * - ``eng_sol_wr_en``, ``eng_sol_wr_spare``, ``eng_sol_wr_buf``, ``eng_sol_wr_word``, ``eng_sol_wr_bits``
      - out
-     - 1, 2, ``WordW``, 128
-     - hard-decision export
+     - 1, 1, 2, ``WordW``, 128
+     - hard-decision export, to the window's buffer or to the spare
+   * - ``eng_sol_swap_valid``, ``eng_sol_swap_buf``
+     - out
+     - pulse, 2
+     - exchange the spare with the window's buffer
    * - ``regs_eng_cfg``, ``regs_eng_tmpl``, ``regs_eng_alpha``, ``regs_eng_beta``
      - in
      -
      - configuration
+   * - ``regs_eng_relay_enable``, ``regs_eng_relay_legs``, ``regs_eng_relay_solutions``
+     - in
+     - 1, ``LegW``, ``LegW``
+     - relay settings, already clamped (legs 0 to 4, solutions at least 1)
    * - ``regs_all_tbl_*``
      - in
      - ``tbl_wr_t``
@@ -345,6 +353,8 @@ Inside the engine:
   lane side, and runs the sweep: it loads priors, exports signs to the
   solution store and, with the relay built in, forms the weight and the
   restart values.
+- ``lbv_relay`` sequences the legs of a window (see below). Without the relay
+  (``HasRelay = 0``) the controller runs one leg and commits it as it ends.
 - ``lbv_conv`` takes the flips, the row results and the delayed row controls
   at t+15, credits rows, raises ``conv_gs_stop`` at a converging group end and
   kills the write-back of every later record of the leg. The engine counts
@@ -356,13 +366,99 @@ Inside the engine:
   a start is taken until the engine is idle again, and ``window`` counts
   decoded windows only.
 
+lbv_relay
+~~~~~~~~~
+
+The leg sequencer sits in the engine controller. It samples ``RELAY`` at the
+decode start, holds it beside the settings of the window still running, and
+takes it over when the window's first leg starts. At each leg end it decides
+from registered state in one cycle whether another leg runs, whether the leg
+is swept and how the window is committed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``regs_eng_relay_*``, ``ctl_relay_start``
+     - in
+     - 1, ``LegW``, ``LegW``, pulse
+     - settings, sampled on the decode start
+   * - ``ctl_relay_window``, ``ctl_relay_sol``
+     - in
+     - pulse, 2
+     - the window's first leg starts, and its solution buffer
+   * - ``ctl_relay_leg_end``, ``ctl_relay_converged``, ``ctl_relay_graph_error``
+     - in
+     - pulse, 1, 1
+     - last drain cycle of a leg and how it ended
+   * - ``relay_ctl_leg_sweep``, ``relay_ctl_restart``, ``relay_ctl_export``
+     - out
+     - 1, 1, 1
+     - with the leg end: run a leg-end sweep, restart the next leg, export
+       the leg's decisions with the window's export sweep
+   * - ``relay_ctl_window_converged``, ``relay_ctl_legs``
+     - out
+     - 1, ``LegW``
+     - with the leg end: the window's ``converged`` and ``legs`` if it ends here
+   * - ``relay_ctl_leg``, ``relay_ctl_busy``
+     - out
+     - ``LegW``, 1
+     - running leg, and a candidate still being weighed
+   * - ``vnu_relay_weight_valid``, ``vnu_relay_weight``
+     - in
+     - pulse, ``WeightW``
+     - weight of the last leg-end sweep
+   * - ``relay_sol_swap_valid``, ``relay_sol_swap_buf``
+     - out
+     - pulse, 2
+     - keep the candidate
+
+A leg that leaves another leg to run ends with a leg-end sweep over the
+window's words. The sweep reads P and the window's own priors (its prior half
+stays held until the window's export), writes the hard decisions to the spare
+buffer, sums the priors of the slots with decision 1 and writes
+``P = sat10(prior + g)`` and ``M = g`` with the next leg's gamma, whose table
+entry is loaded as the sweep starts. The weight leaves a three-stage adder
+tree (groups of 8 lanes, two halves, running total) three cycles after the
+sweep, while the next leg starts. A converged candidate is kept when no
+solution is held or it is strictly lighter, and keeping it exchanges the spare
+with the window's buffer in ``lbv_sol_store``.
+
+A last leg is swept only when it converged and an earlier solution is held,
+to weigh it, and the export sweep then exports nothing. Otherwise its decisions
+go to the window's buffer in the export sweep, or nothing is exported when an
+earlier solution stands. A graph error ends the window at once and exports the
+stopped leg.
+
+.. list-table:: Leg timing, from the leg's ``gs_eng_leg_done``
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - 0 to ``LatPipe``
+     - drain, the decision in the last cycle
+   * - ``LatPipe`` + 1
+     - leg-end sweep starts, the next leg's entry is loaded
+   * - ``LatPipe`` + ``words`` + 3
+     - sweep done
+   * - ``LatPipe`` + ``words`` + 4
+     - next leg starts (``ctl_leg_start``)
+
+The gap from one leg's end to the next leg's start is therefore ``words`` +
+``LatPipe`` + 4 cycles, 183 cycles for a full-size window of 160 words.
+
 lbv_sol_store
 ~~~~~~~~~~~~~
 
-Four buffers of ``SlotWords`` words of 128 bits. One write port
-(``eng_sol_wr_*``) and one read port (``cmt_sol_rd_en``, ``cmt_sol_rd_buf``,
-``cmt_sol_rd_word``, then ``sol_cmt_rd_bits`` one cycle later). The scheduler
-owns the buffer states.
+Four buffers of ``SlotWords`` words of 128 bits, and with the relay built in a
+fifth, the spare. A small table maps each of the four buffer numbers that the
+scheduler and commit unit use to a physical buffer, and a swap exchanges the
+spare with one entry. One write port (``eng_sol_wr_*``) and one read port
+(``cmt_sol_rd_en``, ``cmt_sol_rd_buf``, ``cmt_sol_rd_word``, then
+``sol_cmt_rd_bits`` one cycle later). The scheduler owns the buffer states.
 
 lbv_commit
 ~~~~~~~~~~
@@ -430,7 +526,10 @@ Memories
      - ``lbv_ram_1r1w`` per bank
    * - memory value
      - 128 x 160 x 10
-     - ``lbv_ram_1r1w`` per bank
+     - ``lbv_ram_1r1w`` per bank, relay builds only
+   * - leg table
+     - 2 x 5 x (32 x 25 + 9) bits
+     - flops, because a leg reads all 128 gammas at once
    * - check state
      - 8 x 2 x 512 x 26
      - ``lbv_ram_1r1w`` per processor half, so that a short row writes its
@@ -442,7 +541,7 @@ Memories
      - 2 x 160 x 1024
      - ``lbv_ram_1r1w``, eight 128-bit tiles per half
    * - solution store
-     - 4 x 160 x 128
+     - 5 x 160 x 128 (4 without the relay)
      - ``lbv_ram_1r1w``
    * - detector rings
      - 8 x 128 x 64
