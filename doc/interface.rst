@@ -398,7 +398,14 @@ signed sum, held in 24 bits, which the sizes keep from overflowing). The
 lightest converged solution is committed, the earliest on a tie. Decoding stops once ``RELAY.solutions`` converged legs have been found or
 the legs run out. If no leg converged, the last leg's decisions are committed
 and ``converged`` is clear. A leg with an iteration limit of 0 runs no
-iteration but counts in ``legs``.
+iteration but counts in ``legs``. A graph error in any leg ends the window
+there: no later leg runs, and the stopped leg's decisions are committed with
+``converged`` clear, even when an earlier leg converged. The ``iterations``
+field holds the count over all legs modulo 256.
+
+With the relay controller built in, every leg reads all 32 gamma words of its
+leg table entry, and legs 1 and above also read word 32. A bad word flags the window with
+``parity_error`` and the decode goes on.
 
 Priors
 ------
