@@ -32,7 +32,7 @@ known-issues list says otherwise.
      - high
      - The stored sign travels beside P' through the read network, and a
        flip compares P_new with the stored sign.
-     - ``tb_vnu`` (stored sign beside P'); ``dir_memory_sign_leg0`` runs the case's leg 0 with its nonzero gamma, while ``dir_memory_sign``, where the sign changes were counted, needs relay legs and is a known failure
+     - ``tb_vnu`` (stored sign beside P'); ``dir_memory_sign`` and ``dir_memory_sign_bp`` (relay legs 1 and 2 after leg 0, every leg with a nonzero gamma, where the sign changes were counted); ``dir_memory_sign_leg0`` (leg 0 alone)
    * - DR3
      - With C = W the carry for round W returns before that round arrives and
        is overwritten when the round is written.

@@ -7,9 +7,6 @@ feature not yet built, with its reason.
 Features not yet built
 ----------------------
 
-- Relay controller (legs 1 to 4, restart sweep, solution weight, best and
-  candidate buffers): not built. Every window runs leg 0, so ``RELAY.enable``
-  has no effect yet.
 - Table banks, swaps and the structural-update grant (interface
   specification, Table banks): specified, not built. Every table has one bank,
   and a table write during traffic is accepted unchecked.
@@ -20,16 +17,6 @@ Features not yet built
 - Mapping of the RAM wrappers to the ASAP7 macros: not built. Every wrapper is
   the behavioural array, so synthesis builds flops for small arrays and cuts
   large ones.
-
-Failing tests
--------------
-
-These run in ``make test`` and are reported without failing it.
-
-- ``dir_memory_sign`` and ``dir_memory_sign_bp`` (case ``memory_sign``): need
-  relay legs 1 and 2, which are not built.
-- ``dir_relay_all_fail`` and ``dir_relay_all_fail_noheat`` (case
-  ``relay_all_fail``): need relay legs 1 to 4, which are not built.
 
 Missed targets
 --------------
@@ -53,6 +40,11 @@ Missed targets
   on ``rtl/`` over the unit tests and the 42 passing top-level tests, but it
   is not yet in CI, and the checkers hold no cover points, so the test plan's
   cover points are not measured.
+- Relay leg gap: a leg ends ``words`` + ``LatPipe`` + 4 cycles before the
+  next one starts, 183 cycles for a full-size window of 160 words, against the
+  target of at most ``SlotWords`` + ``LatPipe`` (179). The drain waits the
+  whole ``LatPipe`` after the last issue, and the next leg starts only after
+  the sweep's last write.
 - Formal: only the hazard scoreboard has a proof. The proof of job-queue
   ordering is not written yet.
 
