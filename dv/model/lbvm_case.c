@@ -33,6 +33,21 @@ static void print_packet(FILE *out, const char *prefix, const struct lbvm_window
   fputc('\n', out);
 }
 
+/* One line per leg run: iterations, converged, solution weight, whether the
+   committed slots differ from the best solution found before it, and which
+   leg's decisions the window commits. */
+static void print_legs(FILE *out, const struct lbvm_window *window)
+{
+  const struct lbvm_decode *dec = &window->dec;
+  int leg;
+  for (leg = 0; leg < dec->legs; leg++) {
+    fprintf(out, "# leg %x %04x %d iterations %d", window->ctx, window->seq, leg, dec->leg_iterations[leg]);
+    if (dec->leg_converged[leg])
+      fprintf(out, " converged weight %.0f%s", dec->leg_weight[leg], dec->leg_differs[leg] ? " differs" : "");
+    fprintf(out, "%s\n", dec->committed_leg == leg ? " committed" : "");
+  }
+}
+
 /* Every window is taken with its normal result, as if no abort had caught it
    before its decode. */
 static void drain_one(struct runner *run, struct lbvm_window *window)
@@ -43,6 +58,7 @@ static void drain_one(struct runner *run, struct lbvm_window *window)
   int count = lbvm_result_beats(window, 0, window->corr_at_form, beats);
   int beat;
 
+  if (run->options->leg_report) print_legs(run->out, window);
   if (!run->options->quiet) {
     print_packet(run->out, "", window, beats, count);
     if (window->abort_epoch) {
@@ -226,10 +242,11 @@ static int compare_truth(struct runner *run, const char *dir)
 static void usage(const char *program)
 {
   fprintf(stderr,
-          "usage: %s [-b contexts,slot_words,cs_words,records] [-o relay,heat,corr] [-c] [-q] [-t] casedir\n"
+          "usage: %s [-b contexts,slot_words,cs_words,records] [-o relay,heat,corr] [-c] [-l] [-q] [-t] casedir\n"
           "  -b  build sizes (default 4,24,64,128)\n"
           "  -o  build options (default 1,1,1)\n"
           "  -c  turn CTRL.corr_out on after the case's configuration\n"
+          "  -l  print each window's legs\n"
           "  -q  print the summary only\n"
           "  -t  count logical failures against truth.txt\n",
           program);
@@ -267,6 +284,8 @@ int lbvm_case_main(int argc, char **argv, int use_double)
       }
     } else if (!strcmp(argv[index], "-c")) {
       options.force_corr = 1;
+    } else if (!strcmp(argv[index], "-l")) {
+      options.leg_report = 1;
     } else if (!strcmp(argv[index], "-q")) {
       options.quiet = 1;
     } else if (!strcmp(argv[index], "-t")) {

@@ -16,6 +16,7 @@ struct lbvm_case_options {
   int force_corr;
   int quiet;
   int truth;
+  int leg_report;
 };
 
 int lbvm_case_main(int argc, char **argv, int use_double);

@@ -274,6 +274,7 @@ void lbvm_decode_window(struct lbvm_window *window, const struct lbvm_legs *legs
   int leg;
 
   memset(dec, 0, sizeof(*dec));
+  dec->committed_leg = -1;
   dec->decision = (uint8_t *)calloc(slots + 1, 1);
   dec->parity_error = graph->parity_error;
   if (graph->overflow) {
@@ -292,6 +293,7 @@ void lbvm_decode_window(struct lbvm_window *window, const struct lbvm_legs *legs
   for (leg = 0; leg < legs->count; leg++) {
     int count = 0;
     int converged = 0;
+    int before = dec->iterations;
     int iteration;
 
     if (leg == 0)
@@ -329,23 +331,31 @@ void lbvm_decode_window(struct lbvm_window *window, const struct lbvm_legs *legs
       }
     }
 
+    dec->leg_iterations[leg] = dec->iterations - before;
     if (dec->graph_error) {
       engine.decisions(engine.state, dec->decision);
+      dec->committed_leg = leg;
       have_best = 0;
       break;
     }
     engine.decisions(engine.state, candidate);
     if (converged) {
       double weight = engine.weight(engine.state, candidate);
+      size_t committed = (size_t)graph->base[window->commit] * NUM_BANKS;
+      dec->leg_converged[leg] = 1;
+      dec->leg_weight[leg] = weight;
+      dec->leg_differs[leg] = have_best && memcmp(dec->decision, candidate, committed) != 0;
       solutions++;
       if (!have_best || weight < dec->weight) {
         memcpy(dec->decision, candidate, slots);
         dec->weight = weight;
+        dec->committed_leg = leg;
         have_best = 1;
       }
       if (solutions >= legs->solutions) break;
     } else if (!have_best) {
       memcpy(dec->decision, candidate, slots);
+      dec->committed_leg = leg;
     }
   }
   dec->converged = have_best;

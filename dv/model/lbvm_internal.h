@@ -73,6 +73,8 @@ enum {
 #define REG_FIRST_PRIOR 0x064
 #define REG_WINDOWS 0x068
 #define REG_ITERATIONS 0x06C
+#define REG_LEGS 0x070
+#define REG_UNCONVERGED 0x074
 #define REG_CTX_BASE 0x100
 #define REG_CTX_STRIDE 0x40
 #define CTX_CFG0 0x00
@@ -196,6 +198,12 @@ struct lbvm_decode {
   int legs;
   double weight;
   uint8_t *decision; /* one byte per column slot of the window */
+  /* per leg, for the case runner's leg report */
+  int leg_iterations[MAX_LEGS];
+  int leg_converged[MAX_LEGS];
+  double leg_weight[MAX_LEGS];
+  int leg_differs[MAX_LEGS]; /* committed slots differ from the best solution before this leg */
+  int committed_leg;         /* -1 when undecoded */
 };
 
 /* WINDOW AWAITING ITS RESULT */
@@ -311,6 +319,8 @@ struct lbvm_state {
   uint32_t bad_packets;
   uint32_t windows;
   uint32_t iterations;
+  uint32_t legs;
+  uint32_t unconverged;
 
   struct lbvm_context ctx[MAX_CTX];
   struct lbvm_ingest in;

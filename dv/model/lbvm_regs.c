@@ -42,6 +42,8 @@ void lbvm_reset(void)
   lbvm.bad_packets = 0;
   lbvm.windows = 0;
   lbvm.iterations = 0;
+  lbvm.legs = 0;
+  lbvm.unconverged = 0;
 }
 
 /* TABLE WINDOW */
@@ -216,6 +218,14 @@ int lbvm_reg_predict(unsigned addr, unsigned *data)
     case REG_ITERATIONS:
       known = outstanding_all() == 0;
       value = lbvm.iterations;
+      break;
+    case REG_LEGS:
+      known = outstanding_all() == 0;
+      value = lbvm.legs;
+      break;
+    case REG_UNCONVERGED:
+      known = outstanding_all() == 0;
+      value = lbvm.unconverged;
       break;
     default: value = 0; break;
   }

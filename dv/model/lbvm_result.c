@@ -284,6 +284,8 @@ int lbvm_res_check(char *msg_out_256)
   } else {
     if (window->dec.decoded) lbvm.windows++;
     lbvm.iterations += (uint32_t)window->dec.iterations;
+    lbvm.legs += (uint32_t)window->dec.legs;
+    if (window->dec.decoded && !window->dec.converged) lbvm.unconverged++;
     if (window->dec.graph_error && lbvm.graph_irq_known) lbvm.irq_status |= IRQ_GRAPH_ERROR;
     check_received(window, (int)((lbvm.rx[0] >> 3) & 1u),
                    committed_words(window) > 0 && !lbvm.rx_overflow &&
