@@ -514,6 +514,128 @@ def relay_all_fail(root):
     write_case(root, "relay_all_fail", about, bench, [context], stream, relay=(4, 1, 1), corr=True)
 
 
+def relay_bench(seed, gamma_range, limits):
+    """bb72 tables with memory weights drawn per bank for legs 1 to 4 and zero for leg 0."""
+    bench = Bench("bb72", 4, 2, seed)
+    rng = np.random.default_rng(seed)
+    gammas = [np.zeros(compiler.NUM_BANKS, dtype=int)]
+    gammas += [rng.integers(gamma_range[0], gamma_range[1] + 1, size=compiler.NUM_BANKS)
+               for _ in range(NUM_LEGS - 1)]
+    bench.legs(gammas, limits)
+    return bench
+
+
+def relay_context(bench, limits, plan):
+    context = Context(bench, 0, 2, limit=limits[0])
+    for rounds, seed, scale in plan:
+        context.add(rounds, seed, scale=scale)
+    return context
+
+
+def relay_word(legs, solutions, enable):
+    return legs | (solutions << 4) | (enable << 8)
+
+
+LATE_SEED = 2201
+LATE_GAMMA = (-8, 16)
+LATE_LIMITS = [2, 2, 2, 4, 8]
+LATE_PLAN = [(9, 2705, 1.8), (9, 2706, 1.8)]  # rounds, experiment seed, noise scale
+
+LATE_ABOUT = [
+    "Leg 0 fails and a later leg converges. RELAY asks for legs 1 to 4 after leg 0 and one solution.",
+    f"The iteration limits are {LATE_LIMITS[0]} for leg 0 (CFG1) and "
+    f"{', '.join(map(str, LATE_LIMITS[1:]))} for legs 1 to 4, with memory weights",
+    f"from {LATE_GAMMA[0]} to {LATE_GAMMA[1]} (5 fraction bits) on legs 1 to 4 and zero on leg 0. Errors are",
+    f"sampled at {LATE_PLAN[0][2]:g} times the schedule's probabilities.",
+    "",
+    "The reference model's leg report (lbvm_run -l) gives, for windows 0 to 7, the converged leg",
+    "1, 0, 3, 3, 4, 3, 0, 0. Each window stops at its first converged leg, so a window that converges in",
+    "leg 1 reports 2 legs and never runs legs 2 to 4. The experiment seeds were picked from a search",
+    "for windows that converge in each leg.",
+]
+
+
+def relay_late_leg(root):
+    bench = relay_bench(LATE_SEED, LATE_GAMMA, LATE_LIMITS)
+    context = relay_context(bench, LATE_LIMITS, LATE_PLAN)
+    stream = interleave(context.packets()) + ["Q"]
+    write_case(root, "relay_late_leg", LATE_ABOUT, bench, [context], stream, relay=(4, 1, 1), corr=True)
+
+
+# RELAY REGISTER CHANGES BETWEEN WINDOWS
+
+REGISTER_ABOUT = [
+    "RELAY rewritten between experiments, on the tables and experiments of relay_late_leg. The first",
+    "experiment runs with relay on (legs 4, solutions 1). After its results, RELAY.enable is cleared",
+    "(legs and solutions unchanged), and the same sampled experiment runs again with one leg per",
+    "window. After those results, RELAY is written with legs 7 and solutions 0, taken as 4 legs and",
+    "one solution, and the experiment runs a third time.",
+    "",
+    "The reference model's leg report gives the converged legs 1, 0, 3, 3 in the first and third",
+    "experiment, so in the third the window that converges in leg 1 stops there as with one solution.",
+    "No window runs out of legs, so the limit of 4 legs is not shown. In the second experiment windows",
+    "0, 2 and 3 end unconverged after their 2 iterations and window 1 converges in leg 0.",
+]
+
+
+def relay_register(root):
+    bench = relay_bench(LATE_SEED, LATE_GAMMA, LATE_LIMITS)
+    context = relay_context(bench, LATE_LIMITS, LATE_PLAN[:1])
+    packets = interleave(context.packets())
+    relay = f"X {REG_RELAY:03x} {{:08x}}"
+    stream = packets + ["Q", relay.format(relay_word(4, 1, 0))] + packets + ["Q", relay.format(relay_word(7, 0, 1))]
+    stream += packets + ["Q"]
+    context.experiments *= 3
+    write_case(root, "relay_register", REGISTER_ABOUT, bench, [context], stream, relay=(4, 1, 1), corr=True)
+
+
+# LONG RELAY LEGS
+
+LONG_SEED = 2301
+LONG_GAMMA = (-8, 16)
+LONG_LIMITS = [1, 60, 60, 60, 60]
+LONG_PLAN = [(9, 2805, 3.0), (5, 2806, 3.0)]
+
+LONG_ABOUT = [
+    "Long relay legs, a target for a reset or an abort in the middle of a leg. RELAY asks for legs 1",
+    f"to 4 after leg 0 and one solution. Leg 0 runs {LONG_LIMITS[0]} iteration (CFG1) and legs 1 to 4 up to",
+    f"{LONG_LIMITS[1]} each. Errors are sampled at {LONG_PLAN[0][2]:g} times the schedule's probabilities.",
+    "",
+    "The reference model's leg report gives, in the first experiment, window 0 converged in leg 1",
+    "after 7 iterations, windows 1 and 2 unconverged after all 241 iterations of five legs, and window 3",
+    "converged in leg 1 after 8. An iteration issues at least the 12 records of a window of four rounds",
+    "at one record per cycle, so window 1 takes at least 2,892 cycles from its decode start, of which",
+    "leg 0 is one iteration.",
+]
+
+
+def relay_long_legs(root):
+    bench = relay_bench(LONG_SEED, LONG_GAMMA, LONG_LIMITS)
+    context = relay_context(bench, LONG_LIMITS, LONG_PLAN)
+    stream = interleave(context.packets()) + ["Q"]
+    write_case(root, "relay_long_legs", LONG_ABOUT, bench, [context], stream, relay=(4, 1, 1), corr=True)
+
+
+LONG_LEG0_LIMIT = 240
+
+LONG_LEG0_ABOUT = [
+    "One long leg 0 with the relay controller off, on the tables and experiments of relay_long_legs, so",
+    "a reset or an abort can land inside a decode in any build. RELAY.enable is clear and the iteration",
+    f"limit (CFG1) is {LONG_LEG0_LIMIT}.",
+    "",
+    "The reference model's leg report gives, in the first experiment, window 0 converged after 5",
+    f"iterations and windows 1, 2 and 3 unconverged after {LONG_LEG0_LIMIT}. An iteration issues at least 12",
+    f"records, so window 1 takes at least {12 * LONG_LEG0_LIMIT:,} cycles from its decode start.",
+]
+
+
+def long_leg0(root):
+    bench = relay_bench(LONG_SEED, LONG_GAMMA, LONG_LIMITS)
+    context = relay_context(bench, [LONG_LEG0_LIMIT], LONG_PLAN)
+    stream = interleave(context.packets()) + ["Q"]
+    write_case(root, "long_leg0", LONG_LEG0_ABOUT, bench, [context], stream, relay=(4, 1, 0), corr=True)
+
+
 # MEMORY TERM SIGN (DR2)
 
 MEMORY_SEED = 1506
@@ -666,7 +788,7 @@ def sched_change(root):
 
 
 CASES = [graph_error, graph_error_tail, memory_sign, last_row_flip, one_round_windows, stale_carry,
-         relay_all_fail, sched_change]
+         relay_all_fail, sched_change, relay_late_leg, relay_register, relay_long_legs, long_leg0]
 
 
 def generate(root, only=None):
