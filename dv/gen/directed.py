@@ -616,6 +616,34 @@ def relay_long_legs(root):
     write_case(root, "relay_long_legs", LONG_ABOUT, bench, [context], stream, relay=(4, 1, 1), corr=True)
 
 
+TWO_SEED = 2108
+TWO_GAMMA = (-16, 24)
+TWO_LIMITS = [3, 6, 6, 6, 6]
+TWO_PLAN = [(9, 3150, 2.5), (9, 3121, 2.5)]
+
+TWO_ABOUT = [
+    "Two converged solutions per window. RELAY asks for legs 1 to 4 after leg 0 and two solutions, so",
+    "decoding goes on after the first converged leg. The iteration limits are "
+    f"{TWO_LIMITS[0]} for leg 0 (CFG1) and",
+    f"{TWO_LIMITS[1]} for legs 1 to 4, with memory weights from {TWO_GAMMA[0]} to {TWO_GAMMA[1]} on legs 1 to 4. "
+    f"Errors are sampled at {TWO_PLAN[0][2]:g}",
+    "times the schedule's probabilities.",
+    "",
+    "The reference model's leg report gives two kinds of window. In windows 0 and 6 the second",
+    "converged leg (leg 4) finds a heavier solution that differs in the committed rounds, so the first",
+    "one is committed. In windows 2, 3, 4, 5 and 7 the second converged leg finds the same solution",
+    "again, a tie that commits the first. Window 1 converges once in leg 1 and then runs out of legs.",
+    "The experiment seeds were picked from a search for windows whose second solution differs.",
+]
+
+
+def relay_two_solutions(root):
+    bench = relay_bench(TWO_SEED, TWO_GAMMA, TWO_LIMITS)
+    context = relay_context(bench, TWO_LIMITS, TWO_PLAN)
+    stream = interleave(context.packets()) + ["Q"]
+    write_case(root, "relay_two_solutions", TWO_ABOUT, bench, [context], stream, relay=(4, 2, 1), corr=True)
+
+
 LONG_LEG0_LIMIT = 240
 
 LONG_LEG0_ABOUT = [
@@ -788,7 +816,8 @@ def sched_change(root):
 
 
 CASES = [graph_error, graph_error_tail, memory_sign, last_row_flip, one_round_windows, stale_carry,
-         relay_all_fail, sched_change, relay_late_leg, relay_register, relay_long_legs, long_leg0]
+         relay_all_fail, sched_change, relay_late_leg, relay_register, relay_long_legs, long_leg0,
+         relay_two_solutions]
 
 
 def generate(root, only=None):
