@@ -514,11 +514,14 @@ def relay_all_fail(root):
     write_case(root, "relay_all_fail", about, bench, [context], stream, relay=(4, 1, 1), corr=True)
 
 
-def relay_bench(seed, gamma_range, limits):
-    """bb72 tables with memory weights drawn per bank for legs 1 to 4 and zero for leg 0."""
+def relay_bench(seed, gamma_range, limits, leg0_range=None):
+    """bb72 tables with memory weights drawn per bank for legs 1 to 4, and for leg 0 when a range is given."""
     bench = Bench("bb72", 4, 2, seed)
     rng = np.random.default_rng(seed)
-    gammas = [np.zeros(compiler.NUM_BANKS, dtype=int)]
+    if leg0_range is None:
+        gammas = [np.zeros(compiler.NUM_BANKS, dtype=int)]
+    else:
+        gammas = [rng.integers(leg0_range[0], leg0_range[1] + 1, size=compiler.NUM_BANKS)]
     gammas += [rng.integers(gamma_range[0], gamma_range[1] + 1, size=compiler.NUM_BANKS)
                for _ in range(NUM_LEGS - 1)]
     bench.legs(gammas, limits)
@@ -642,6 +645,34 @@ def relay_two_solutions(root):
     context = relay_context(bench, TWO_LIMITS, TWO_PLAN)
     stream = interleave(context.packets()) + ["Q"]
     write_case(root, "relay_two_solutions", TWO_ABOUT, bench, [context], stream, relay=(4, 2, 1), corr=True)
+
+
+LIGHTER_SEED = 2108
+LIGHTER_LEG0_GAMMA = (-24, -8)
+LIGHTER_GAMMA = (0, 24)
+LIGHTER_LIMITS = [6, 6, 6, 6, 6]
+LIGHTER_PLAN = [(9, 3558, 2.0), (9, 3575, 2.0)]
+
+LIGHTER_ABOUT = [
+    "A second converged solution lighter than the first. RELAY asks for legs 1 to 4 after leg 0 and two",
+    f"solutions. Every leg has an iteration limit of {LIGHTER_LIMITS[0]}. Leg 0 has negative memory weights, "
+    f"from {LIGHTER_LEG0_GAMMA[0]} to",
+    f"{LIGHTER_LEG0_GAMMA[1]}, and legs 1 to 4 weights from {LIGHTER_GAMMA[0]} to {LIGHTER_GAMMA[1]}. "
+    f"Errors are sampled at {LIGHTER_PLAN[0][2]:g} times the schedule's",
+    "probabilities.",
+    "",
+    "The reference model's leg report gives no window converged in leg 0. In windows 3 and 7 leg 1",
+    "converges and leg 2 converges again with a lighter solution that differs in the committed rounds,",
+    "so leg 2's solution is committed. The other windows find the same solution twice. The experiment",
+    "seeds were picked from a search for such windows.",
+]
+
+
+def relay_lighter(root):
+    bench = relay_bench(LIGHTER_SEED, LIGHTER_GAMMA, LIGHTER_LIMITS, leg0_range=LIGHTER_LEG0_GAMMA)
+    context = relay_context(bench, LIGHTER_LIMITS, LIGHTER_PLAN)
+    stream = interleave(context.packets()) + ["Q"]
+    write_case(root, "relay_lighter", LIGHTER_ABOUT, bench, [context], stream, relay=(4, 2, 1), corr=True)
 
 
 LONG_LEG0_LIMIT = 240
@@ -817,7 +848,7 @@ def sched_change(root):
 
 CASES = [graph_error, graph_error_tail, memory_sign, last_row_flip, one_round_windows, stale_carry,
          relay_all_fail, sched_change, relay_late_leg, relay_register, relay_long_legs, long_leg0,
-         relay_two_solutions]
+         relay_two_solutions, relay_lighter]
 
 
 def generate(root, only=None):
