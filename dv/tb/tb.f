@@ -1,3 +1,4 @@
++incdir+dv/tb
 -f rtl/lbv.f
 -f rtl/lbv_chk.f
 dv/tb/tb_axis_if.sv

@@ -565,8 +565,11 @@ module tb_top #(
   // nothing is in flight.
   int unsigned check_addr[$];
 
+  // LEGS and UNCONVERGED read zero until those counters are built, so only the
+  // relay tests compare them (relay_end).
   initial begin
-    for (int unsigned addr = 0; addr < CtxBase; addr += 4) check_addr.push_back(addr);
+    for (int unsigned addr = 0; addr < CtxBase; addr += 4)
+    if (!(addr inside {'h070, 'h074})) check_addr.push_back(addr);
     for (int unsigned ctx = 0; ctx < CtxLimit; ctx++)
     for (int unsigned offset = 0; offset < CtxStride; offset += 4)
     check_addr.push_back(ctx_reg(ctx, offset));
@@ -853,6 +856,8 @@ module tb_top #(
     end
   endtask
 
+  `include "tb_relay_tests.svh"
+
   // MAIN
   initial begin : main
     tb_case test_case;
@@ -895,6 +900,7 @@ module tb_top #(
         memory.ready_percent = 30;
       end
       "case", "reset", "rand_init", "bad_packets", "abort", "zero_syndrome", "registers": ;
+      "relay", "relay_reset", "relay_abort": ;
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
@@ -953,8 +959,11 @@ module tb_top #(
       apply_config(test_case);
     end
 
+    if (test_name inside {"relay_reset", "relay_abort"}) relay_mid_leg(test_case, stream);
+
     run_stream(stream);
     $display("[%0d] stream sent, %0d results outstanding", control.cycle, lbvm_outstanding(-1));
+    if (relay_test()) relay_end();
     finish_test();
   end
 

@@ -1,0 +1,244 @@
+  // RELAY TESTS
+  // A reset or abort must land inside the decode of the window after result
+  // relay_target. The wait after that result is drawn between relay_wait_min
+  // and relay_wait_max cycles, and the case's legs are sized so that leg 0 has
+  // ended by then and the window's last leg has not.
+  int unsigned relay_target = 1;
+  int unsigned relay_wait_min = 800;
+  int unsigned relay_wait_max = 2400;
+  int unsigned relay_abort_gap = 0;
+
+  // Result headers in arrival order
+  bit show_results = $test$plusargs("show_results");
+  logic [63:0] relay_headers[$];
+  int unsigned relay_beat;
+
+  always @(posedge clk) begin
+    if (show_results && syn_if.tvalid && syn_if.tready)
+      $display("[%0d] round beat %h%s", control.cycle, syn_if.tdata, syn_if.tlast ? " last" : "");
+    if (!rst_n) begin
+      relay_beat = 0;
+    end else if (res_if.tvalid && res_if.tready) begin
+      if (relay_beat == 0) begin
+        relay_headers.push_back(res_if.tdata);
+        if (show_results) $display("[%0d] result header %h", control.cycle, res_if.tdata);
+      end
+      relay_beat = res_if.tlast ? 0 : relay_beat + 1;
+    end
+  end
+
+  // Abort outcome to check at the end: the window in decode keeps its normal
+  // result and every later window of the experiment is aborted.
+  bit relay_abort_done;
+  int unsigned relay_abort_header;
+  int unsigned relay_abort_windows;
+
+  function automatic bit relay_test();
+    return test_name inside {"relay", "relay_reset", "relay_abort"};
+  endfunction
+
+  // Splits the stream before the second experiment of context 0
+  function automatic void relay_split(tb_item stream[$], ref tb_item first[$], ref tb_item second[$]);
+    int experiments = 0;
+    first.delete();
+    second.delete();
+    foreach (stream[i]) begin
+      if (stream[i].is_packet() && stream[i].ctx() == 0 && stream[i].first_round()) experiments++;
+      if (experiments >= 2) second.push_back(stream[i]);
+      else first.push_back(stream[i]);
+    end
+  endfunction
+
+  task automatic relay_mid_leg(tb_case test_case, ref tb_item stream[$]);
+    tb_item first[$];
+    tb_item second[$];
+    longint unsigned base = res_packets;
+    longint unsigned since;
+    int unsigned hold;
+    string what = test_name == "relay_reset" ? "reset" : "abort";
+
+    void'($value$plusargs("relay_target=%d", relay_target));
+    void'($value$plusargs("relay_wait_min=%d", relay_wait_min));
+    void'($value$plusargs("relay_wait_max=%d", relay_wait_max));
+    void'($value$plusargs("relay_abort_gap=%d", relay_abort_gap));
+    relay_split(stream, first, second);
+    if (test_name == "relay_abort" && second.size() == 0) begin
+      control.fail("relay_abort: the case has no second experiment on context 0");
+      return;
+    end
+
+    // Wait for the target window's decode
+    if (test_name == "relay_reset") first = stream;
+    stream_running = 1;
+    fork
+      run_stream(first);
+    join_none
+    while (res_packets < base + relay_target) begin
+      @(posedge clk);
+      if (control.errors != 0) return;
+    end
+    hold  = test_random.range(relay_wait_min, relay_wait_max);
+    since = control.cycle;
+    while (control.cycle - since < hold) begin
+      @(posedge clk);
+      if (res_packets != base + relay_target) begin
+        control.fail($sformatf(
+                     "%s: the target window's result came %0d cycles after result %0d, before the %s",
+                     test_name,
+                     control.cycle - since,
+                     relay_target,
+                     what
+                     ));
+        return;
+      end
+    end
+    $display("[%0d] %s %0d cycles after result %0d, %0d results outstanding", control.cycle, what,
+             hold, relay_target, lbvm_outstanding(-1));
+
+    if (test_name == "relay_reset") begin
+      reset_block(test_random.range(1, 8), 1);
+      check_registers("after the reset in a relay leg");
+      load_tables(test_case);
+      apply_config(test_case);
+      return;
+    end
+
+    wait (!stream_running);
+    relay_abort_windows = lbvm_outstanding(0);
+    relay_abort_header = relay_headers.size();
+    relay_abort_probe(second[0]);
+    relay_abort_done = 1;
+    void'(second.pop_front());
+    stream = second;
+  endtask
+
+  // Writes CMD.abort of context 0, and in the cycle after the write is taken
+  // offers the next experiment's first round, a register write and a read of
+  // CFG0 together. Nothing requires the block to take them in that cycle, so
+  // the cycle they are taken in is only printed.
+  task automatic relay_abort_probe(tb_item packet);
+    bit aw_done = 0;
+    bit w_done = 0;
+    int unsigned taken_at[3] = '{0, 0, 0};
+    longint unsigned start;
+    longint unsigned since = control.cycle;
+    int unsigned responses = 0;
+
+    axil_if.awaddr <= 16'(ctx_reg(0, CtxCmd));
+    axil_if.awvalid <= 1'b1;
+    axil_if.wdata <= 32'h1;
+    axil_if.wstrb <= 4'hF;
+    axil_if.wvalid <= 1'b1;
+    axil_if.bready <= 1'b1;
+    while (!(aw_done && w_done)) begin
+      @(posedge clk);
+      if (axil_if.awvalid && axil_if.awready) begin
+        aw_done = 1;
+        axil_if.awvalid <= 1'b0;
+      end
+      if (axil_if.wvalid && axil_if.wready) begin
+        w_done = 1;
+        axil_if.wvalid <= 1'b0;
+      end
+      control.check_wait(since, "abort write");
+    end
+    start = control.cycle;
+
+    // First cycle after the abort, or relay_abort_gap cycles later
+    repeat (relay_abort_gap) begin
+      @(posedge clk);
+      if (axil_if.bvalid && axil_if.bready) responses++;
+    end
+    syn_if.tvalid <= 1'b1;
+    syn_if.tdata <= packet.data[0];
+    syn_if.tlast <= packet.last[0];
+    fork
+      begin
+        // The probe write, with the abort's response still to come
+        axil_if.awaddr <= 16'(RegIrqEnable);
+        axil_if.awvalid <= 1'b1;
+        axil_if.wdata <= 32'h0000_0000;
+        axil_if.wvalid <= 1'b1;
+        aw_done = 0;
+        w_done  = 0;
+        while (!(aw_done && w_done) || responses < 2) begin
+          @(posedge clk);
+          if (axil_if.awvalid && axil_if.awready) begin
+            aw_done = 1;
+            axil_if.awvalid <= 1'b0;
+          end
+          if (axil_if.wvalid && axil_if.wready) begin
+            w_done = 1;
+            axil_if.wvalid <= 1'b0;
+          end
+          if (axil_if.bvalid && axil_if.bready) responses++;
+          if (aw_done && w_done && taken_at[1] == 0) taken_at[1] = int'(control.cycle - start);
+          control.check_wait(start, "probe write after the abort");
+        end
+        axil_if.bready <= 1'b0;
+      end
+      begin
+        do @(posedge clk); while (!syn_if.tready);
+        taken_at[0] = int'(control.cycle - start);
+        syn_driver.idle();
+        for (int b = 1; b < packet.data.size(); b++) syn_driver.send_beat(packet.data[b], packet.last[b]);
+      end
+      begin
+        int unsigned expected;
+        axil_if.araddr  <= 16'(ctx_reg(0, CtxCfg0));
+        axil_if.arvalid <= 1'b1;
+        axil_if.rready  <= 1'b1;
+        do @(posedge clk); while (!axil_if.arready);
+        axil_if.arvalid <= 1'b0;
+        taken_at[2] = int'(control.cycle - start);
+        while (!(axil_if.rvalid && axil_if.rready)) @(posedge clk);
+        axil_if.rready <= 1'b0;
+        if (lbvm_reg_predict(ctx_reg(0, CtxCfg0), expected) == 0)
+          control.fail("the model does not predict CFG0 after the abort");
+        else if (axil_if.rdata != expected)
+          control.fail($sformatf(
+                       "CFG0 read in the cycle after the abort: %h, model %h", axil_if.rdata, expected));
+      end
+    join
+    $display("[%0d] after the abort: round header taken in cycle %0d, write in %0d, read in %0d",
+             control.cycle, taken_at[0], taken_at[1], taken_at[2]);
+  endtask
+
+  // Reads LEGS and UNCONVERGED once every result is in, and checks the abort
+  // outcome.
+  task automatic relay_end();
+    int unsigned addrs[2] = '{'h070, 'h074};
+    string names[2] = '{"LEGS", "UNCONVERGED"};
+    wait_results("end of relay test");
+    repeat (200) @(posedge clk);
+    foreach (addrs[i]) begin
+      int unsigned expected;
+      int unsigned value;
+      host.read(addrs[i], value);
+      if (lbvm_reg_predict(addrs[i], expected) == 0)
+        control.fail($sformatf("the model does not predict %s", names[i]));
+      else if (value != expected)
+        control.fail($sformatf("%s reads %0d, model %0d", names[i], value, expected));
+      $display("counter %s %0d", names[i], value);
+    end
+
+    if (relay_abort_done) begin
+      if (relay_abort_windows < 2)
+        control.fail($sformatf("abort met %0d windows, the test needs two", relay_abort_windows));
+      for (int unsigned k = 0; k < relay_abort_windows; k++) begin
+        int unsigned index = relay_abort_header + k;
+        if (index >= relay_headers.size()) begin
+          control.fail($sformatf("result %0d after the abort is missing", k));
+          break;
+        end
+        if (relay_headers[index][5] != (k != 0))
+          control.fail($sformatf(
+                       "result %0d after the abort (header %h): aborted %b, expected %b",
+                       k,
+                       relay_headers[index],
+                       relay_headers[index][5],
+                       k != 0
+                       ));
+      end
+    end
+  endtask
