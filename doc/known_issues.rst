@@ -30,6 +30,23 @@ These run in ``make test`` and are reported without failing it.
   relay legs 1 and 2, which are not built.
 - ``dir_relay_all_fail`` and ``dir_relay_all_fail_noheat`` (case
   ``relay_all_fail``): need relay legs 1 to 4, which are not built.
+- ``dir_relay_late_leg``, ``dir_relay_late_leg_bp``, ``dir_relay_register``,
+  ``dir_relay_register_100``, ``dir_relay_two_solutions`` and
+  ``dir_relay_lighter`` (cases ``relay_late_leg``, ``relay_register``,
+  ``relay_two_solutions`` and ``relay_lighter``): need relay legs 1 to 4,
+  which are not built.
+- ``dir_relay_long_reset`` and ``dir_relay_long_abort`` (case
+  ``relay_long_legs``): need relay legs 1 to 4. With leg 0 alone the target
+  window sends its result before the reset or abort, and the test stops there.
+- ``dir_relay_counters`` and every test of the ``relay``, ``relay_reset`` and
+  ``relay_abort`` kinds: ``LEGS`` and ``UNCONVERGED`` read zero. The register
+  sweep of the other tests leaves these two counters out until they are built.
+- ``dir_long_leg0_abort`` (case ``long_leg0``): a first round taken in the
+  first or second cycle after the ``CMD.abort`` write is lost. The new
+  experiment's windows never send a result, and the test ends on the stall
+  watchdog. From the third cycle on the round opens the experiment as the
+  specification requires. ``dir_long_leg0_reset`` fails only on the counters
+  above.
 
 Missed targets
 --------------
@@ -69,5 +86,12 @@ Weaknesses
 - The ``row_shapes`` case never converges, in the fixed-point model and in
   double-precision BP alike, because most of its columns have degree one, so
   its checks of convergence are weak.
+- No relay case has two converged legs of equal weight with different
+  decisions, so the tie rule (the earliest solution is committed) is seen only
+  with identical solutions. A seed search over about 2,000 windows found none.
+- The relay tests that land a reset or an abort inside a leg rely on leg 0
+  ending within 800 cycles of the previous result, which the specification
+  does not bound. A target window that ends before the reset or abort fails
+  the test.
 - Windows stopped by a graph error end in their first iteration, so the check
   of their partial hard decisions is weak.
