@@ -36,8 +36,8 @@ These run in ``make test`` and are reported without failing it.
   ``relay_two_solutions`` and ``relay_lighter``): need relay legs 1 to 4,
   which are not built.
 - ``dir_relay_long_reset`` and ``dir_relay_long_abort`` (case
-  ``relay_long_legs``): need relay legs 1 to 4. With leg 0 alone the target
-  window sends its result before the reset or abort, and the test stops there.
+  ``relay_long_legs``): need relay legs 1 to 4. With leg 0 alone the first
+  result already differs, before the reset or abort is placed.
 - ``dir_relay_counters`` and every test of the ``relay``, ``relay_reset`` and
   ``relay_abort`` kinds: ``LEGS`` and ``UNCONVERGED`` read zero. The register
   sweep of the other tests leaves these two counters out until they are built.
