@@ -23,23 +23,21 @@ Failing tests
 
 These run in ``make test`` and are reported without failing it.
 
-- ``dir_relay_late_leg``, ``dir_relay_late_leg_bp``, ``dir_relay_register``,
-  ``dir_relay_register_100``, ``dir_relay_two_solutions`` and
-  ``dir_relay_lighter`` (cases ``relay_late_leg``, ``relay_register``,
-  ``relay_two_solutions`` and ``relay_lighter``): need relay legs 1 to 4,
-  which are not built.
-- ``dir_relay_long_reset`` and ``dir_relay_long_abort`` (case
-  ``relay_long_legs``): need relay legs 1 to 4. With leg 0 alone the first
-  result already differs, before the reset or abort is placed.
-- ``dir_relay_counters`` and every test of the ``relay``, ``relay_reset`` and
-  ``relay_abort`` kinds: ``LEGS`` and ``UNCONVERGED`` read zero. The register
-  sweep of the other tests leaves these two counters out until they are built.
-- ``dir_long_leg0_abort`` (case ``long_leg0``): a first round taken in the
-  first or second cycle after the ``CMD.abort`` write is lost. The new
-  experiment's windows never send a result, and the test ends on the stall
-  watchdog. From the third cycle on the round opens the experiment as the
-  specification requires. ``dir_long_leg0_reset`` fails only on the counters
-  above.
+- ``dir_relay_late_leg``, ``dir_relay_register``, ``dir_relay_register_100``,
+  ``dir_relay_two_solutions``, ``dir_relay_lighter``, ``dir_relay_long_reset``,
+  ``dir_long_leg0_reset`` and ``dir_relay_counters`` (every test of the
+  ``relay`` and ``relay_reset`` kinds): ``LEGS`` and ``UNCONVERGED`` read zero.
+  Every result packet of these tests matches the model, and the tests fail
+  only at the final read of ``LEGS``. The register sweep of the other tests
+  leaves these two counters out until they count.
+- ``dir_relay_long_abort`` and ``dir_long_leg0_abort`` (cases
+  ``relay_long_legs`` and ``long_leg0``): a first round taken in the first or
+  second cycle after the ``CMD.abort`` write is lost. The new experiment's
+  windows never send a result, and the test ends on the stall watchdog. On
+  ``long_leg0`` before the relay controller was merged, a round offered from
+  the third cycle on (``+relay_abort_gap=2``) opened the experiment as the
+  specification requires, and the window in decode and the aborted windows
+  reported as expected.
 
 Missed targets
 --------------
