@@ -7,9 +7,6 @@ feature not yet built, with its reason.
 Features not yet built
 ----------------------
 
-- Relay controller (legs 1 to 4, restart sweep, solution weight, best and
-  candidate buffers): not built. Every window runs leg 0, so ``RELAY.enable``
-  has no effect yet.
 - Table banks, swaps and the structural-update grant (interface
   specification, Table banks): specified, not built. Every table has one bank,
   and a table write during traffic is accepted unchecked.
@@ -23,10 +20,21 @@ Failing tests
 
 These run in ``make test`` and are reported without failing it.
 
-- ``dir_memory_sign`` and ``dir_memory_sign_bp`` (case ``memory_sign``): need
-  relay legs 1 and 2, which are not built.
-- ``dir_relay_all_fail`` and ``dir_relay_all_fail_noheat`` (case
-  ``relay_all_fail``): need relay legs 1 to 4, which are not built.
+- ``dir_relay_late_leg``, ``dir_relay_register``, ``dir_relay_register_100``,
+  ``dir_relay_two_solutions``, ``dir_relay_lighter``, ``dir_relay_long_reset``,
+  ``dir_long_leg0_reset`` and ``dir_relay_counters`` (every test of the
+  ``relay`` and ``relay_reset`` kinds): ``LEGS`` and ``UNCONVERGED`` read zero.
+  Every result packet of these tests matches the model, and the tests fail
+  only at the final read of ``LEGS``. The register sweep of the other tests
+  leaves these two counters out until they count.
+- ``dir_relay_long_abort`` and ``dir_long_leg0_abort`` (cases
+  ``relay_long_legs`` and ``long_leg0``): a first round taken in the first or
+  second cycle after the ``CMD.abort`` write is lost. The new experiment's
+  windows never send a result, and the test ends on the stall watchdog. On
+  ``long_leg0`` before the relay controller was merged, a round offered from
+  the third cycle on (``+relay_abort_gap=2``) opened the experiment as the
+  specification requires, and the window in decode and the aborted windows
+  reported as expected.
 
 Missed targets
 --------------
@@ -110,6 +118,11 @@ Missed targets
   twice. Induction was not tried, because the job RAM and the unreset
   deadline flops start from any value and would need invariants that tie them
   to the queue pointers.
+- Relay leg gap: a leg ends ``words`` + ``LatPipe`` + 4 cycles before the
+  next one starts, 183 cycles for a full-size window of 160 words, against the
+  target of at most ``SlotWords`` + ``LatPipe`` (179). The drain waits the
+  whole ``LatPipe`` after the last issue, and the next leg starts only after
+  the sweep's last write.
 
 Weaknesses
 ----------
@@ -128,6 +141,13 @@ Weaknesses
   context may report a wait only while a carry is owed to it, or up to 40
   cycles after the carry's last beat, because the carry queues behind round
   commits. A missing report is not detected there.
+- No relay case has two converged legs of equal weight with different
+  decisions, so the tie rule (the earliest solution is committed) is seen only
+  with identical solutions. A seed search over about 2,000 windows found none.
+- The relay tests that land a reset or an abort inside a leg rely on leg 0
+  ending within 800 cycles of the previous result, which the specification
+  does not bound. A target window that ends before the reset or abort fails
+  the test.
 - Windows stopped by a graph error end in their first iteration, so the check
   of their partial hard decisions is weak.
 - With the graph compiler's packing a full-degree template at M = 512 takes
