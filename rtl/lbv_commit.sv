@@ -44,7 +44,8 @@ module lbv_commit
     output logic [63:0] m_axis_res_tdata,
     output logic        m_axis_res_tlast,
 
-    output events_t cmt_regs_events
+    output events_t       cmt_regs_events,
+    output logic    [1:0] cmt_regs_parity_count
 );
 
   localparam int unsigned CtxIdxW = (NumCtx > 1) ? $clog2(NumCtx) : 1;
@@ -122,6 +123,7 @@ module lbv_commit
   logic    [        1:0] walk_carry_round;
   logic    [   DetW-1:0] walk_carry_det;
   logic                  walk_parity_valid;
+  logic    [        1:0] walk_parity_count;
   tbl_id_e               walk_parity_table;
   logic    [       15:0] walk_parity_entry;
   logic    [CtxIdxW-1:0] start_idx;
@@ -165,6 +167,7 @@ module lbv_commit
       .walk_carry_round  (walk_carry_round),
       .walk_carry_det    (walk_carry_det),
       .walk_parity_valid (walk_parity_valid),
+      .walk_parity_count (walk_parity_count),
       .walk_parity_table (walk_parity_table),
       .walk_parity_entry (walk_parity_entry)
   );
@@ -466,5 +469,7 @@ module lbv_commit
     cmt_regs_events.parity_table = walk_parity_table;
     cmt_regs_events.parity_entry = walk_parity_entry;
   end
+
+  assign cmt_regs_parity_count = walk_parity_count;
 
 endmodule

@@ -41,8 +41,9 @@ module lbv_commit_walk
     output logic [     1:0] walk_carry_round,  // target round minus the first uncommitted one
     output logic [DetW-1:0] walk_carry_det,
 
-    // parity errors, one report per cycle
+    // parity errors, every bad word counted
     output logic           walk_parity_valid,
+    output logic    [ 1:0] walk_parity_count,
     output tbl_id_e        walk_parity_table,
     output logic    [15:0] walk_parity_entry
 );
@@ -518,45 +519,34 @@ module lbv_commit_walk
   assign walk_carry_det = bnd_data.det;
 
   // PARITY REPORTS
-  // Errors of one table wait while an earlier one of the same table is still
-  // unreported, and a further error of that table is then only counted in the
-  // result flag.
+  // Every bad word of a cycle is counted, and the lowest table of the three is reported.
   logic [2:0]       perr_valid_q;
   logic [2:0][15:0] perr_entry_q;
   logic [2:0]       perr_new;
   logic [2:0][15:0] perr_new_entry;
-  logic [2:0]       perr_report;
 
   assign perr_new = {bnd_parity_bad, obs_parity_bad, look_parity_bad};
   assign perr_new_entry = {16'(bnd_entry_q), 16'(obs_entry_q), look_entry_q};
 
-  always_comb begin
-    perr_report = '0;
-    if (perr_valid_q[0]) perr_report[0] = 1'b1;
-    else if (perr_valid_q[1]) perr_report[1] = 1'b1;
-    else if (perr_valid_q[2]) perr_report[2] = 1'b1;
-  end
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       perr_valid_q <= '0;
-      perr_entry_q <= '0;
-    end else begin
-      for (int k = 0; k < 3; k++) begin
-        if (perr_new[k] && (!perr_valid_q[k] || perr_report[k])) begin
-          perr_valid_q[k] <= 1'b1;
-          perr_entry_q[k] <= perr_new_entry[k];
-        end else if (perr_report[k]) begin
-          perr_valid_q[k] <= 1'b0;
-        end
-      end
+    end else if ((perr_new != '0) || (perr_valid_q != '0)) begin
+      perr_valid_q <= perr_new;
     end
   end
 
-  assign walk_parity_valid = |perr_report;
-  assign walk_parity_table = perr_report[0] ? TblColCmt : (perr_report[1] ? TblObs : TblBnd);
-  assign walk_parity_entry = perr_report[0] ? perr_entry_q[0] :
-                             (perr_report[1] ? perr_entry_q[1] : perr_entry_q[2]);
+  always_ff @(posedge clk) begin
+    if (perr_new != '0) begin
+      perr_entry_q <= perr_new_entry;
+    end
+  end
+
+  assign walk_parity_valid = |perr_valid_q;
+  assign walk_parity_count = 2'(perr_valid_q[0]) + 2'(perr_valid_q[1]) + 2'(perr_valid_q[2]);
+  assign walk_parity_table = perr_valid_q[0] ? TblColCmt : (perr_valid_q[1] ? TblObs : TblBnd);
+  assign walk_parity_entry = perr_valid_q[0] ? perr_entry_q[0] :
+                             (perr_valid_q[1] ? perr_entry_q[1] : perr_entry_q[2]);
 
   // COMPLETION
   logic busy;
