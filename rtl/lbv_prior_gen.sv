@@ -39,6 +39,7 @@ module lbv_prior_gen
 
     // table parity errors
     output logic           pg_regs_parity_valid,
+    output logic    [ 2:0] pg_regs_parity_count,
     output tbl_id_e        pg_regs_parity_table,
     output logic    [15:0] pg_regs_parity_entry
 );
@@ -336,6 +337,7 @@ module lbv_prior_gen
   mag_t    [PriorLanes-1:0][MechPerCol-1:0]             transport_mag;
   logic    [PriorLanes-1:0][MechPerCol-1:0]             transport_bad;
   logic                                                 sched_parity_valid;
+  logic    [           1:0]                             sched_parity_count;
   tbl_id_e                                              sched_parity_table;
   logic    [          15:0]                             sched_parity_entry;
 
@@ -350,6 +352,7 @@ module lbv_prior_gen
       .regs_all_tbl      (regs_all_tbl),
       .job_start         (start_take),
       .job_pwl_shift     (regs_pg_pwl_shift),
+      .job_bank          (sch_pg_start_job.tbl_bank),
       .dir_rd_en         (look),
       .dir_rd_sched      (SchedIdW'(look_sched)),
       .fill_start        (fill_start),
@@ -365,6 +368,7 @@ module lbv_prior_gen
       .rd_transport_mag  (transport_mag),
       .rd_transport_bad  (transport_bad),
       .parity_valid      (sched_parity_valid),
+      .parity_count      (sched_parity_count),
       .parity_table      (sched_parity_table),
       .parity_entry      (sched_parity_entry)
   );
@@ -470,9 +474,10 @@ module lbv_prior_gen
     end
   end
 
-  // A schedule-table report that meets a mechanism report in the same cycle is dropped, so
-  // TBL_ERR can undercount then. The window flag does not depend on the reports.
+  // A mechanism report and schedule-path reports of one cycle all count; the mechanism table is
+  // named first.
   assign pg_regs_parity_valid = parity_valid_q || sched_parity_valid;
+  assign pg_regs_parity_count = 3'(parity_valid_q) + (sched_parity_valid ? 3'(sched_parity_count) : 3'd0);
   assign pg_regs_parity_table = parity_valid_q ? TblMech : sched_parity_table;
   assign pg_regs_parity_entry = parity_valid_q ? parity_entry_q : sched_parity_entry;
 

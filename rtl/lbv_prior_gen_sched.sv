@@ -12,13 +12,12 @@ module lbv_prior_gen_sched
 
     // table writes
     input logic    regs_all_tbl_valid,
-    /* verilator lint_off UNUSEDSIGNAL */  // bank bit taken once the tables are banked
     input tbl_wr_t regs_all_tbl,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // job start
     input logic       job_start,
     input logic [3:0] job_pwl_shift,
+    input logic       job_bank,
 
     // directory read for the round in lookahead
     input logic                dir_rd_en,
@@ -42,6 +41,7 @@ module lbv_prior_gen_sched
 
     // parity errors of tables 7 to 10
     output logic           parity_valid,
+    output logic    [ 1:0] parity_count,
     output tbl_id_e        parity_table,
     output logic    [15:0] parity_entry
 );
@@ -144,16 +144,25 @@ module lbv_prior_gen_sched
           first: regs_all_tbl.data[TicksW-1:0]
       };
 
+  // Bank 1 of each table lies above bank 0 in the same memory.
+  logic bank_q;  // bank of the running job
+
+  always_ff @(posedge clk) begin
+    if (job_start) begin
+      bank_q <= job_bank;
+    end
+  end
+
   lbv_ram_1r1w #(
-      .Depth(NumSchedules),
+      .Depth(2 * NumSchedules),
       .Width($bits(dir_word_t))
   ) u_dir_ram (
       .clk    (clk),
       .wr_en  (dir_store),
-      .wr_addr(SchedIdW'(regs_all_tbl.entry)),
+      .wr_addr({regs_all_tbl.bank, SchedIdW'(regs_all_tbl.entry)}),
       .wr_data(dir_wr),
       .rd_en  (dir_rd_en),
-      .rd_addr(dir_rd_sched),
+      .rd_addr({bank_q, dir_rd_sched}),
       .rd_data(dir_rd)
   );
 
@@ -167,11 +176,12 @@ module lbv_prior_gen_sched
   end
 
   // PWL TABLE
-  pwl_word_t [PwlEntries-1:0] pwl_q;
+  pwl_word_t [1:0][PwlEntries-1:0] pwl_q;
+  pwl_word_t [PwlEntries-1:0] pwl_table;
 
   always_ff @(posedge clk) begin
     if (pwl_store) begin
-      pwl_q[PwlIdxW'(regs_all_tbl.entry)] <= '{
+      pwl_q[regs_all_tbl.bank][PwlIdxW'(regs_all_tbl.entry)] <= '{
           parity: fold_parity(regs_all_tbl.data, regs_all_tbl.parity, 2 * LlrW),
           slope: regs_all_tbl.data[LlrW+:LlrW],
           llr: regs_all_tbl.data[LlrW-1:0]
@@ -179,26 +189,37 @@ module lbv_prior_gen_sched
     end
   end
 
+  assign pwl_table = pwl_q[bank_q];
+
   // HEATING TABLE
   heat_word_t [HeatEntries-1:0] heat_table;
 
   if (HasHeat) begin : g_heat
     logic                         heat_store;
-    heat_word_t [HeatEntries-1:0] heat_q;
+    heat_word_t [HeatEntries-1:0] heat_low_q;  // bank 0
+    heat_word_t [HeatEntries-1:0] heat_high_q;  // bank 1
+    heat_word_t                   heat_wr;
 
     assign heat_store = tbl_single && (regs_all_tbl.table_id == TblHeat) &&
         (32'(regs_all_tbl.entry) < HeatEntries);
-
-    always_ff @(posedge clk) begin
-      if (heat_store) begin
-        heat_q[TransW'(regs_all_tbl.entry)] <= '{
+    assign heat_wr = '{
             parity: fold_parity(regs_all_tbl.data, regs_all_tbl.parity, LlrW),
             llr: regs_all_tbl.data[LlrW-1:0]
         };
+
+    always_ff @(posedge clk) begin
+      if (heat_store && !regs_all_tbl.bank) begin
+        heat_low_q[TransW'(regs_all_tbl.entry)] <= heat_wr;
       end
     end
 
-    assign heat_table = heat_q;
+    always_ff @(posedge clk) begin
+      if (heat_store && regs_all_tbl.bank) begin
+        heat_high_q[TransW'(regs_all_tbl.entry)] <= heat_wr;
+      end
+    end
+
+    assign heat_table = bank_q ? heat_high_q : heat_low_q;
   end : g_heat
   else begin : g_no_heat
     assign heat_table = '0;
@@ -273,15 +294,15 @@ module lbv_prior_gen_sched
     assign sched_row = SchedRowW'(chunk_base >> FillLaneW) + SchedRowW'(bank_wrap[b]);
 
     lbv_ram_1r1w #(
-        .Depth(SchedRows),
+        .Depth(2 * SchedRows),
         .Width($bits(sched_word_t))
     ) u_sched_ram (
         .clk    (clk),
         .wr_en  (sched_bank_store),
-        .wr_addr(SchedRowW'(regs_all_tbl.entry >> FillLaneW)),
+        .wr_addr({regs_all_tbl.bank, SchedRowW'(regs_all_tbl.entry >> FillLaneW)}),
         .wr_data(sched_wr),
         .rd_en  (active_q),
-        .rd_addr(sched_row),
+        .rd_addr({bank_q, sched_row}),
         .rd_data(sched_rd[b])
     );
   end : g_sched_bank
@@ -380,7 +401,7 @@ module lbv_prior_gen_sched
     pwl_word_t  pwl;
     heat_word_t heat;
 
-    assign pwl = pwl_q[stage2_pwl_index_q[i]];
+    assign pwl = pwl_table[stage2_pwl_index_q[i]];
     assign heat = heat_table[stage2_transports_q[i]];
     assign pwl_bad[i] = (^{pwl.slope, pwl.llr}) != pwl.parity;
     assign heat_bad[i] = HasHeat && ((^heat.llr) != heat.parity);
@@ -518,15 +539,20 @@ module lbv_prior_gen_sched
   end : g_read_lane
 
   // PARITY REPORTS
-  // One report per cycle, the directory first, then the lowest slot of the schedule, PWL and
-  // heating checks.
+  // Each table read with a bad word in a cycle counts once, and the directory, then the lowest
+  // slot of the schedule, PWL and heating checks is reported.
   logic    [FillLaneW-1:0] sched_bad_lane;
   logic    [FillLaneW-1:0] pwl_bad_lane;
   logic    [FillLaneW-1:0] heat_bad_lane;
+  logic                    sched_report;
+  logic                    pwl_report;
+  logic                    heat_report;
   logic                    report;
+  logic    [          1:0] report_count;
   tbl_id_e                 report_table;
   logic    [         15:0] report_entry;
   logic                    parity_valid_q;
+  logic    [          1:0] parity_count_q;
   tbl_id_e                 parity_table_q;
   logic    [         15:0] parity_entry_q;
 
@@ -547,19 +573,25 @@ module lbv_prior_gen_sched
     end
   end
 
+  // The directory is read only while the stages are empty, so at most three reports meet.
+  assign sched_report = stage_valid_q[1] && (sched_bad != '0);
+  assign pwl_report   = stage_valid_q[2] && (pwl_bad != '0);
+  assign heat_report  = stage_valid_q[2] && (heat_bad != '0);
+  assign report_count = 2'(dir_bad) + 2'(sched_report) + 2'(pwl_report) + 2'(heat_report);
+
   always_comb begin
     report       = 1'b1;
     report_table = TblSchedDir;
     report_entry = 16'(dir_rd_sched_q);
     if (dir_bad) begin
       report_table = TblSchedDir;
-    end else if (stage_valid_q[1] && (sched_bad != '0)) begin
+    end else if (sched_report) begin
       report_table = TblSched;
       report_entry = 16'(SchedAddrW'(stage1_base_q + 16'(sched_bad_lane)));
-    end else if (stage_valid_q[2] && (pwl_bad != '0)) begin
+    end else if (pwl_report) begin
       report_table = TblPwl;
       report_entry = 16'(stage2_pwl_index_q[pwl_bad_lane]);
-    end else if (stage_valid_q[2] && (heat_bad != '0)) begin
+    end else if (heat_report) begin
       report_table = TblHeat;
       report_entry = 16'(stage2_transports_q[heat_bad_lane]);
     end else begin
@@ -577,12 +609,14 @@ module lbv_prior_gen_sched
 
   always_ff @(posedge clk) begin
     if (report) begin
+      parity_count_q <= report_count;
       parity_table_q <= report_table;
       parity_entry_q <= report_entry;
     end
   end
 
   assign parity_valid = parity_valid_q;
+  assign parity_count = parity_count_q;
   assign parity_table = parity_table_q;
   assign parity_entry = parity_entry_q;
 
