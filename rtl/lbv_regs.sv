@@ -1,15 +1,23 @@
-// AXI4-Lite register file, indirect table window, template directory and status counters.
+// AXI4-Lite register file: global and context registers, counters and the interrupt.
 module lbv_regs
   import lbv_pkg::*;
 #(
     parameter int unsigned NumCtx = 8,
     parameter int unsigned SlotWords = 160,
+    parameter int unsigned NumRecords = 768,
+    parameter int unsigned MechEntries = 32768,
+    parameter int unsigned ObsEntries = 4096,
+    parameter int unsigned BndEntries = 4096,
+    parameter int unsigned SchedEntries = 65536,
+    parameter int unsigned NumSchedules = 256,
     parameter bit HasRelay = 1'b1,
     parameter bit HasHeat = 1'b1,
     parameter bit HasCorr = 1'b1
 ) (
     input logic clk,
+    /* verilator lint_off SYNCASYNCNET */  // ready outputs are gated by the reset itself
     input logic rst_n,
+    /* verilator lint_on SYNCASYNCNET */
 
     // AXI4-Lite subordinate
     input  logic        s_axil_awvalid,
@@ -52,13 +60,35 @@ module lbv_regs
     output logic      [      NumCtx-1:0] regs_ing_abort,
     output logic      [      NumCtx-1:0] regs_sch_abort,
 
+    // table banks and structural update
+    output logic [NumCtx-1:0] regs_ing_tbl_bank,
+    input  logic              ing_regs_form_valid,
+    input  logic              ing_regs_form_bank,
+    input  logic              sch_regs_win_done_valid,
+    input  logic              sch_regs_win_done_bank,
+    output logic              regs_sch_struct_req,
+    input  logic              sch_regs_struct_grant,
+
+    // descriptor loads
+    output logic     dq_dma_req_valid,
+    input  logic     dq_dma_req_ready,
+    output dma_req_t dq_dma_req,
+    input  logic     dma_dq_done_valid,
+    input  logic     dma_dq_done_error,
+    input  logic     dma_tbl_valid,
+    output logic     dma_tbl_ready,
+    input  tbl_wr_t  dma_tbl,
+    input  logic     dma_regs_beat,
+
     // status and events in
     input ctx_status_t [NumCtx-1:0] ing_regs_status,
     input logic                     ing_regs_bad_packet,
     input events_t                  eng_regs_events,
     input events_t                  cmt_regs_events,
     input events_t                  sch_regs_events,
+    input logic        [       1:0] cmt_regs_parity_count,
     input logic                     pg_regs_parity_valid,
+    input logic        [       2:0] pg_regs_parity_count,
     input logic        [      15:0] pg_regs_parity_entry,
     input tbl_id_e                  pg_regs_parity_table
 );
@@ -75,9 +105,13 @@ module lbv_regs
   localparam logic [13:0] AddrTblSel = 14'h008;
   localparam logic [13:0] AddrTblEntry = 14'h009;
   localparam logic [13:0] AddrTblWord = 14'h00A;
-  localparam logic [13:0] AddrTblData = 14'h00B;
   localparam logic [13:0] AddrTblErr = 14'h00C;
+  localparam logic [13:0] AddrGStatus = 14'h00D;
   localparam logic [13:0] AddrCountBase = 14'h010;  // RESULTS, first of the counters
+  localparam logic [13:0] AddrDesc0 = 14'h020;
+  localparam logic [13:0] AddrDesc1 = 14'h021;
+  localparam logic [13:0] AddrDesc2 = 14'h022;
+  localparam logic [13:0] AddrDescDone = 14'h024;
   localparam logic [13:0] AddrCtxBase = 14'h040;  // context registers, 16 words each
 
   localparam logic [3:0] CtxCfg0 = 4'd0;
@@ -89,6 +123,7 @@ module lbv_regs
   localparam logic [3:0] CtxCmd = 4'd6;
   localparam logic [3:0] CtxStatus = 4'd7;
   localparam logic [3:0] CtxSeq = 4'd8;
+  localparam logic [3:0] CtxTblBank = 4'd9;
   localparam int unsigned PosMap2W = NumPositions * TmplW - 64;
 
   localparam logic [31:0] IdValue = 32'h4C42_5044;
@@ -96,11 +131,16 @@ module lbv_regs
     8'd0, 16'(SlotWords), 4'(NumCtx - 1), 1'b0, 1'(HasCorr), 1'(HasHeat), 1'(HasRelay)
   };
 
-  localparam int unsigned IrqW = 6;
+  localparam int unsigned IrqW = 8;
   localparam int unsigned IrqIngest = 0;
   localparam int unsigned IrqParity = 1;
   localparam int unsigned IrqGraph = 2;
+  localparam int unsigned IrqRefused = 3;
   localparam int unsigned IrqConfig = 4;
+  localparam int unsigned IrqDmaError = 5;
+  localparam int unsigned IrqDescDone = 6;
+  localparam int unsigned IrqDescFull = 7;
+  localparam int unsigned DescCountW = $clog2(DescDepth + 1);
 
   localparam int unsigned CtxSelW = (NumCtx > 1) ? $clog2(NumCtx) : 1;
 
@@ -116,9 +156,12 @@ module lbv_regs
     CntIdleCarry    = 4'd8,
     CntFirstPrior   = 4'd9,
     CntWindows      = 4'd10,
-    CntIterations   = 4'd11
+    CntIterations   = 4'd11,
+    CntLegs         = 4'd12,
+    CntUnconverged  = 4'd13,
+    CntDmaBeats     = 4'd14
   } counter_e;
-  localparam int unsigned NumCounters = 12;
+  localparam int unsigned NumCounters = 15;
 
   typedef struct packed {
     logic                 enable;
@@ -133,17 +176,6 @@ module lbv_regs
     logic [PosMap2W-1:0]  pos_map2;
     logic                 config_error;
   } ctx_reg_t;
-
-  function automatic logic [6:0] table_words(input logic [4:0] table_id);
-    case (table_id)
-      TblGraph:                                                          return 7'(GraphRecWords);
-      TblTmplDir:                                                        return 7'd2;
-      TblMech:                                                           return 7'd2;
-      TblLeg:                                                            return 7'd33;
-      TblColCmt, TblObs, TblBnd, TblSched, TblSchedDir, TblPwl, TblHeat: return 7'd1;
-      default:                                                           return 7'd0;
-    endcase
-  endfunction
 
   function automatic logic config_valid(input logic [RoundCntW-1:0] rounds,
                                         input logic [RoundCntW-1:0] commit, input logic [9:0] dets,
@@ -228,6 +260,7 @@ module lbv_regs
 
   // GLOBAL CONFIGURATION
   logic              corr_out_q;
+  logic              struct_update_q;
   logic [AlphaW-1:0] alpha_q;
   logic [ BetaW-1:0] beta_q;
   logic [  IrqW-1:0] irq_enable_q;
@@ -238,9 +271,11 @@ module lbv_regs
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      corr_out_q <= 1'b0;
+      corr_out_q      <= 1'b0;
+      struct_update_q <= 1'b0;
     end else if (wr_global && (aw_addr_q == AddrCtrl)) begin
-      corr_out_q <= w_data_q[0];
+      corr_out_q      <= w_data_q[0];
+      struct_update_q <= w_data_q[1];
     end
   end
 
@@ -383,123 +418,149 @@ module lbv_regs
   assign regs_ing_abort = abort_q;
   assign regs_sch_abort = abort_q;
 
-  // TABLE WINDOW
-  logic    [ 4:0] tbl_sel_q;
-  logic    [15:0] tbl_entry_q;
-  logic    [ 6:0] tbl_word_q;
-  logic    [ 6:0] tbl_words;
-  logic           tbl_data_write;
-  logic           tbl_accept;
-  logic           tbl_last;
-  logic           tbl_valid_q;
-  tbl_wr_t        tbl_q;
+  // TABLES, BANKS AND PARITY ERRORS
+  logic              desc_done_read;
+  logic [      31:0] tbl_sel_value;
+  logic [      31:0] tbl_entry_value;
+  logic [      31:0] tbl_word_value;
+  logic [      31:0] tbl_err_value;
+  logic [NumCtx-1:0] ctx_enable;
+  logic              struct_grant;
+  logic              tbl_refused;
+  logic              parity_error;
+  logic              dq_tbl_load_active;
+  logic              dq_tbl_struct_load;
+  logic              dq_tbl_swap_valid;
+  logic              dq_tbl_swap_bank;
+  logic [MaxCtx-1:0] dq_tbl_swap_mask;
+  logic [       1:0] tbl_dq_bank_in_use;
 
-  assign tbl_words = table_words(tbl_sel_q);
-  assign tbl_data_write = wr_global && (aw_addr_q == AddrTblData);
-  // Unknown tables and word indices past the entry are dropped, and the window does not move.
-  assign tbl_accept = tbl_data_write && (tbl_word_q < tbl_words);
-  assign tbl_last = (tbl_word_q == tbl_words - 7'd1);
+  for (genvar c = 0; c < NumCtx; c++) begin : g_enable
+    assign ctx_enable[c] = ctx_q[c].enable;
+  end : g_enable
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tbl_sel_q <= '0;
-    end else if (wr_global && (aw_addr_q == AddrTblSel)) begin
-      tbl_sel_q <= w_data_q[4:0];
-    end
-  end
+  lbv_regs_tables #(
+      .NumCtx(NumCtx)
+  ) u_tables (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .reg_wr_valid           (wr_global),
+      .reg_wr_addr            (aw_addr_q),
+      .reg_wr_data            (w_data_q),
+      .tbl_sel_value          (tbl_sel_value),
+      .tbl_entry_value        (tbl_entry_value),
+      .tbl_word_value         (tbl_word_value),
+      .tbl_err_value          (tbl_err_value),
+      .ctx_enable             (ctx_enable),
+      .regs_ing_tbl_bank      (regs_ing_tbl_bank),
+      .ing_regs_form_valid    (ing_regs_form_valid),
+      .ing_regs_form_bank     (ing_regs_form_bank),
+      .sch_regs_win_done_valid(sch_regs_win_done_valid),
+      .sch_regs_win_done_bank (sch_regs_win_done_bank),
+      .ctrl_struct_update     (struct_update_q),
+      .regs_sch_struct_req    (regs_sch_struct_req),
+      .sch_regs_struct_grant  (sch_regs_struct_grant),
+      .struct_grant           (struct_grant),
+      .dq_tbl_load_active     (dq_tbl_load_active),
+      .dq_tbl_struct_load     (dq_tbl_struct_load),
+      .dq_tbl_swap_valid      (dq_tbl_swap_valid),
+      .dq_tbl_swap_bank       (dq_tbl_swap_bank),
+      .dq_tbl_swap_mask       (dq_tbl_swap_mask),
+      .tbl_dq_bank_in_use     (tbl_dq_bank_in_use),
+      .dma_tbl_valid          (dma_tbl_valid),
+      .dma_tbl_ready          (dma_tbl_ready),
+      .dma_tbl                (dma_tbl),
+      .regs_all_tbl_valid     (regs_all_tbl_valid),
+      .regs_all_tbl           (regs_all_tbl),
+      .regs_all_tmpl          (regs_all_tmpl),
+      .tbl_refused            (tbl_refused),
+      .eng_parity_valid       (eng_regs_events.parity_error),
+      .eng_parity_table       (eng_regs_events.parity_table),
+      .eng_parity_entry       (eng_regs_events.parity_entry),
+      .cmt_parity_valid       (cmt_regs_events.parity_error),
+      .cmt_parity_count       (cmt_regs_parity_count),
+      .cmt_parity_table       (cmt_regs_events.parity_table),
+      .cmt_parity_entry       (cmt_regs_events.parity_entry),
+      .pg_parity_valid        (pg_regs_parity_valid),
+      .pg_parity_count        (pg_regs_parity_count),
+      .pg_parity_table        (pg_regs_parity_table),
+      .pg_parity_entry        (pg_regs_parity_entry),
+      .parity_error           (parity_error)
+  );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tbl_entry_q <= '0;
-    end else if (wr_global && (aw_addr_q == AddrTblEntry)) begin
-      tbl_entry_q <= w_data_q[15:0];
-    end else if (tbl_accept && tbl_last) begin
-      tbl_entry_q <= tbl_entry_q + 16'd1;
-    end
-  end
+  // DESCRIPTOR QUEUE
+  logic [          31:0] desc0_value;
+  logic [          31:0] desc1_value;
+  logic [          31:0] desc2_value;
+  logic [          31:0] desc_done_value;
+  logic                  desc_running;
+  logic [DescCountW-1:0] desc_waiting;
+  logic [DescCountW-1:0] desc_completions;
+  logic                  irq_table_refused;
+  logic                  irq_dma_error;
+  logic                  irq_desc_done;
+  logic                  irq_desc_full;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tbl_word_q <= '0;
-    end else if (wr_global && (aw_addr_q == AddrTblWord)) begin
-      tbl_word_q <= w_data_q[6:0];
-    end else if (tbl_accept) begin
-      tbl_word_q <= tbl_last ? 7'd0 : tbl_word_q + 7'd1;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tbl_valid_q <= 1'b0;
-    end else if (tbl_accept || tbl_valid_q) begin
-      tbl_valid_q <= tbl_accept;
-    end
-  end
-
-  // The data word is taken whole: a table word has no partial writes.
-  always_ff @(posedge clk) begin
-    if (tbl_accept) begin
-      tbl_q <= '{
-          table_id: tbl_id_e'(tbl_sel_q),
-          bank: 1'b0,
-          entry: tbl_entry_q,
-          word: tbl_word_q,
-          last: tbl_last,
-          data: w_data_q,
-          parity: even_parity(w_data_q)
-      };
-    end
-  end
-
-  assign regs_all_tbl_valid = tbl_valid_q;
-  assign regs_all_tbl = tbl_q;
-
-  // TEMPLATE DIRECTORY
-  logic      [            31:0] tmpl_low_q;
-  logic                         tmpl_take;
-  tmpl_dir_t [MaxTemplates-1:0] tmpl_q;
-
-  assign tmpl_take = tbl_valid_q && (tbl_q.table_id == TblTmplDir) &&
-      (tbl_q.entry < 16'(MaxTemplates));
-
-  always_ff @(posedge clk) begin
-    if (tmpl_take && (tbl_q.word == 7'd0)) begin
-      tmpl_low_q <= tbl_q.data;
-    end
-  end
-
-  for (genvar t = 0; t < MaxTemplates; t++) begin : g_tmpl
-    logic store;
-    assign store = tmpl_take && tbl_q.last && (tbl_q.entry[TmplW-1:0] == TmplW'(t));
-
-    // Table contents survive a reset, like every other table.
-    always_ff @(posedge clk) begin
-      if (store) begin
-        tmpl_q[t] <= tmpl_dir_t'({tbl_q.data, tmpl_low_q});
-      end
-    end
-  end : g_tmpl
-
-  assign regs_all_tmpl = tmpl_q;
+  lbv_desc_queue #(
+      .NumCtx      (NumCtx),
+      .NumRecords  (NumRecords),
+      .MechEntries (MechEntries),
+      .ObsEntries  (ObsEntries),
+      .BndEntries  (BndEntries),
+      .SchedEntries(SchedEntries),
+      .NumSchedules(NumSchedules)
+  ) u_desc_queue (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .reg_wr_valid      (wr_global),
+      .reg_wr_addr       (aw_addr_q),
+      .reg_wr_data       (w_data_q),
+      .done_pop          (desc_done_read),
+      .desc0_value       (desc0_value),
+      .desc1_value       (desc1_value),
+      .desc2_value       (desc2_value),
+      .done_value        (desc_done_value),
+      .running           (desc_running),
+      .waiting           (desc_waiting),
+      .completions       (desc_completions),
+      .tbl_dq_bank_in_use(tbl_dq_bank_in_use),
+      .struct_grant      (struct_grant),
+      .dq_tbl_load_active(dq_tbl_load_active),
+      .dq_tbl_struct_load(dq_tbl_struct_load),
+      .dq_tbl_swap_valid (dq_tbl_swap_valid),
+      .dq_tbl_swap_bank  (dq_tbl_swap_bank),
+      .dq_tbl_swap_mask  (dq_tbl_swap_mask),
+      .dq_dma_req_valid  (dq_dma_req_valid),
+      .dq_dma_req_ready  (dq_dma_req_ready),
+      .dq_dma_req        (dq_dma_req),
+      .dma_dq_done_valid (dma_dq_done_valid),
+      .dma_dq_done_error (dma_dq_done_error),
+      .irq_table_refused (irq_table_refused),
+      .irq_dma_error     (irq_dma_error),
+      .irq_desc_done     (irq_desc_done),
+      .irq_desc_full     (irq_desc_full)
+  );
 
   // EVENTS
   typedef struct packed {
-    logic       result;
-    logic       bad_packet;
-    logic       decode_cycle;
-    logic       record;
-    logic [7:0] edges;
-    logic       stall;
-    logic       idle_prior;
-    logic       idle_ingest;
-    logic       idle_carry;
-    logic       first_prior;
-    logic       window;
-    logic       iteration;
-    logic       graph_error;
+    logic            result;
+    logic            bad_packet;
+    logic            decode_cycle;
+    logic            record;
+    logic [7:0]      edges;
+    logic            stall;
+    logic            idle_prior;
+    logic            idle_ingest;
+    logic            idle_carry;
+    logic            first_prior;
+    logic            window;
+    logic            iteration;
+    logic [LegW-1:0] legs;
+    logic            unconverged;
+    logic            graph_error;
   } count_events_t;
 
-  /* verilator lint_off UNUSEDSIGNAL */  // parity fields are taken per source below
+  /* verilator lint_off UNUSEDSIGNAL */  // parity fields go to the table unit, DMA beats come apart
   function automatic count_events_t count_events(input events_t events);
     return
     '{
@@ -515,6 +576,8 @@ module lbv_regs
         first_prior: events.first_prior,
         window: events.window,
         iteration: events.iteration,
+        legs: events.window ? events.legs : '0,
+        unconverged: events.window && events.unconverged,
         graph_error: events.graph_error
     }
     ;
@@ -523,9 +586,6 @@ module lbv_regs
 
   count_events_t events_any;
   logic          bad_packet;
-  logic          parity_eng;
-  logic          parity_cmt;
-  logic          parity_pg;
 
   assign events_any = count_events(
       eng_regs_events
@@ -535,9 +595,6 @@ module lbv_regs
       sch_regs_events
   );
   assign bad_packet = ing_regs_bad_packet || events_any.bad_packet;
-  assign parity_eng = eng_regs_events.parity_error;
-  assign parity_cmt = cmt_regs_events.parity_error;
-  assign parity_pg = pg_regs_parity_valid;
 
   // COUNTERS
   logic [NumCounters-1:0][31:0] count_q;
@@ -557,6 +614,9 @@ module lbv_regs
     count_add[CntFirstPrior] = 32'(events_any.first_prior);
     count_add[CntWindows] = 32'(events_any.window);
     count_add[CntIterations] = 32'(events_any.iteration);
+    count_add[CntLegs] = 32'(events_any.legs);
+    count_add[CntUnconverged] = 32'(events_any.unconverged);
+    count_add[CntDmaBeats] = 32'(dma_regs_beat);
   end
 
   for (genvar i = 0; i < NumCounters; i++) begin : g_count
@@ -569,53 +629,6 @@ module lbv_regs
     end
   end : g_count
 
-  // TABLE PARITY ERRORS
-  logic [ 4:0] tbl_err_table_q;
-  logic [ 7:0] tbl_err_count_q;
-  logic [15:0] tbl_err_entry_q;
-  logic [ 1:0] parity_new;
-  logic [ 8:0] tbl_err_sum;
-  logic        tbl_err_clear;
-  logic        tbl_err_first;
-  logic [ 4:0] first_table;
-  logic [15:0] first_entry;
-
-  assign parity_new = 2'(parity_eng) + 2'(parity_cmt) + 2'(parity_pg);
-  assign tbl_err_clear = wr_global && (aw_addr_q == AddrTblErr);
-  assign tbl_err_sum = (tbl_err_clear ? 9'd0 : {1'b0, tbl_err_count_q}) + 9'(parity_new);
-  assign tbl_err_first = (parity_new != '0) && (tbl_err_clear || (tbl_err_count_q == '0));
-
-  always_comb begin
-    if (parity_eng) begin
-      first_table = eng_regs_events.parity_table;
-      first_entry = eng_regs_events.parity_entry;
-    end else if (parity_cmt) begin
-      first_table = cmt_regs_events.parity_table;
-      first_entry = cmt_regs_events.parity_entry;
-    end else begin
-      first_table = pg_regs_parity_table;
-      first_entry = pg_regs_parity_entry;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tbl_err_count_q <= '0;
-    end else if (tbl_err_clear || (parity_new != '0)) begin
-      tbl_err_count_q <= tbl_err_sum[8] ? 8'hFF : tbl_err_sum[7:0];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tbl_err_table_q <= '0;
-      tbl_err_entry_q <= '0;
-    end else if (tbl_err_first || tbl_err_clear) begin
-      tbl_err_table_q <= tbl_err_first ? first_table : 5'd0;
-      tbl_err_entry_q <= tbl_err_first ? first_entry : 16'd0;
-    end
-  end
-
   // INTERRUPTS
   logic [IrqW-1:0] irq_status_q;
   logic [IrqW-1:0] irq_set;
@@ -624,9 +637,13 @@ module lbv_regs
   always_comb begin
     irq_set = '0;
     irq_set[IrqIngest] = bad_packet;
-    irq_set[IrqParity] = parity_new != '0;
+    irq_set[IrqParity] = parity_error;
     irq_set[IrqGraph] = events_any.graph_error;
+    irq_set[IrqRefused] = tbl_refused || irq_table_refused;
     irq_set[IrqConfig] = |ctx_refused;
+    irq_set[IrqDmaError] = irq_dma_error;
+    irq_set[IrqDescDone] = irq_desc_done;
+    irq_set[IrqDescFull] = irq_desc_full;
   end
 
   assign irq_clear = (wr_global && (aw_addr_q == AddrIrqStatus)) ? w_data_q[IrqW-1:0] : '0;
@@ -652,6 +669,7 @@ module lbv_regs
 
   assign s_axil_arready = rst_n && !ar_held_q && !r_valid_q;
   assign ar_take = s_axil_arvalid && s_axil_arready;
+  assign desc_done_read = ar_held_q && (ar_addr_q == AddrDescDone);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -684,16 +702,25 @@ module lbv_regs
       case (ar_addr_q)
         AddrId: rd_value = IdValue;
         AddrBuild: rd_value = BuildValue;
-        AddrCtrl: rd_value = {31'd0, corr_out_q};
+        AddrCtrl: rd_value = {30'd0, struct_update_q, corr_out_q};
         AddrAlphaBeta: rd_value = {20'd0, beta_q, 3'd0, alpha_q};
-        AddrIrqStatus: rd_value = {26'd0, irq_status_q};
-        AddrIrqEnable: rd_value = {26'd0, irq_enable_q};
+        AddrIrqStatus: rd_value = {24'd0, irq_status_q};
+        AddrIrqEnable: rd_value = {24'd0, irq_enable_q};
         AddrRelay: rd_value = {23'd0, relay_enable_q, 1'b0, relay_solutions_q, 1'b0, relay_legs_q};
         AddrPwlShift: rd_value = {28'd0, pwl_shift_q};
-        AddrTblSel: rd_value = {27'd0, tbl_sel_q};
-        AddrTblEntry: rd_value = {16'd0, tbl_entry_q};
-        AddrTblWord: rd_value = {25'd0, tbl_word_q};
-        AddrTblErr: rd_value = {tbl_err_entry_q, tbl_err_count_q, 3'd0, tbl_err_table_q};
+        AddrTblSel: rd_value = tbl_sel_value;
+        AddrTblEntry: rd_value = tbl_entry_value;
+        AddrTblWord: rd_value = tbl_word_value;
+        AddrTblErr: rd_value = tbl_err_value;
+        AddrGStatus: begin
+          rd_value = {
+            11'd0, desc_completions, 3'd0, desc_waiting, 6'd0, desc_running, struct_grant
+          };
+        end
+        AddrDesc0: rd_value = desc0_value;
+        AddrDesc1: rd_value = desc1_value;
+        AddrDesc2: rd_value = desc2_value;
+        AddrDescDone: rd_value = desc_done_value;
         default: begin
           if ((ar_addr_q >= AddrCountBase) && (ar_addr_q < AddrCountBase + 14'(NumCounters))) begin
             rd_value = count_q[4'(ar_addr_q-AddrCountBase)];
@@ -731,6 +758,7 @@ module lbv_regs
         CtxSeq: begin
           rd_value = {12'd0, ing_regs_status[rd_ctx].exp_tag, ing_regs_status[rd_ctx].win_seq};
         end
+        CtxTblBank: rd_value = {31'd0, regs_ing_tbl_bank[rd_ctx]};
         default: rd_value = '0;
       endcase
     end

@@ -100,8 +100,34 @@ module lbv_top
   events_t                        cmt_regs_events;
   events_t                        sch_regs_events;
   logic                           pg_regs_parity_valid;
+  logic        [             2:0] pg_regs_parity_count;
   logic        [            15:0] pg_regs_parity_entry;
   tbl_id_e                        pg_regs_parity_table;
+  logic        [             1:0] cmt_regs_parity_count;
+
+  // TABLE BANKS AND STRUCTURAL UPDATE
+  /* verilator lint_off UNUSEDSIGNAL */  // taken by the ingest once it latches the bank
+  logic        [      NumCtx-1:0] regs_ing_tbl_bank;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                           ing_regs_form_valid;
+  logic                           ing_regs_form_bank;
+  logic                           sch_regs_win_done_valid;
+  logic                           sch_regs_win_done_bank;
+  logic                           regs_sch_struct_req;
+  logic                           sch_regs_struct_grant;
+
+  // DESCRIPTOR LOADS
+  /* verilator lint_off UNUSEDSIGNAL */  // taken by the DMA, not built yet
+  logic                           dq_dma_req_valid;
+  dma_req_t                       dq_dma_req;
+  logic                           dma_tbl_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                           dq_dma_req_ready;
+  logic                           dma_dq_done_valid;
+  logic                           dma_dq_done_error;
+  logic                           dma_tbl_valid;
+  tbl_wr_t                        dma_tbl;
+  logic                           dma_regs_beat;
 
   // JOBS, RING AND CARRIES
   logic                           ing_sch_job_valid;
@@ -167,21 +193,43 @@ module lbv_top
   assign ing_sch_carry_wait = 1'b0;
 
   // TABLE LOADS
-  // The DMA is not built: no read is ever issued and any returning beat is taken.
+  // The DMA is not built: no read is ever issued and any returning beat is taken. A load
+  // descriptor is never taken, so it stays running and the queue behind it waits.
   assign m_axi_araddr = '0;
   assign m_axi_arlen = '0;
   assign m_axi_arsize = 3'd4;
   assign m_axi_arburst = 2'b01;
   assign m_axi_arvalid = 1'b0;
   assign m_axi_rready = 1'b1;
+  assign dq_dma_req_ready = 1'b0;
+  assign dma_dq_done_valid = 1'b0;
+  assign dma_dq_done_error = 1'b0;
+  assign dma_tbl_valid = 1'b0;
+  assign dma_tbl = '0;
+  assign dma_regs_beat = 1'b0;
+
+  // WINDOW BANKS AND GRANT
+  // The ingest and scheduler do not report windows or grant the structural update yet: no
+  // window holds a bank, and the grant follows the request at once.
+  assign ing_regs_form_valid = 1'b0;
+  assign ing_regs_form_bank = 1'b0;
+  assign sch_regs_win_done_valid = 1'b0;
+  assign sch_regs_win_done_bank = 1'b0;
+  assign sch_regs_struct_grant = regs_sch_struct_req;
 
   // UNITS
   lbv_regs #(
-      .NumCtx   (NumCtx),
-      .SlotWords(SlotWords),
-      .HasRelay (HasRelay),
-      .HasHeat  (HasHeat),
-      .HasCorr  (HasCorr)
+      .NumCtx      (NumCtx),
+      .SlotWords   (SlotWords),
+      .NumRecords  (NumRecords),
+      .MechEntries (MechEntries),
+      .ObsEntries  (ObsEntries),
+      .BndEntries  (BndEntries),
+      .SchedEntries(SchedEntries),
+      .NumSchedules(NumSchedules),
+      .HasRelay    (HasRelay),
+      .HasHeat     (HasHeat),
+      .HasCorr     (HasCorr)
   ) u_regs (
       .clk                     (clk),
       .rst_n                   (rst_n_sync),
@@ -216,12 +264,30 @@ module lbv_top
       .regs_all_tbl            (regs_all_tbl),
       .regs_ing_abort          (regs_ing_abort),
       .regs_sch_abort          (regs_sch_abort),
+      .regs_ing_tbl_bank       (regs_ing_tbl_bank),
+      .ing_regs_form_valid     (ing_regs_form_valid),
+      .ing_regs_form_bank      (ing_regs_form_bank),
+      .sch_regs_win_done_valid (sch_regs_win_done_valid),
+      .sch_regs_win_done_bank  (sch_regs_win_done_bank),
+      .regs_sch_struct_req     (regs_sch_struct_req),
+      .sch_regs_struct_grant   (sch_regs_struct_grant),
+      .dq_dma_req_valid        (dq_dma_req_valid),
+      .dq_dma_req_ready        (dq_dma_req_ready),
+      .dq_dma_req              (dq_dma_req),
+      .dma_dq_done_valid       (dma_dq_done_valid),
+      .dma_dq_done_error       (dma_dq_done_error),
+      .dma_tbl_valid           (dma_tbl_valid),
+      .dma_tbl_ready           (dma_tbl_ready),
+      .dma_tbl                 (dma_tbl),
+      .dma_regs_beat           (dma_regs_beat),
       .ing_regs_status         (ing_regs_status),
       .ing_regs_bad_packet     (ing_regs_bad_packet),
       .eng_regs_events         (eng_regs_events),
       .cmt_regs_events         (cmt_regs_events),
       .sch_regs_events         (sch_regs_events),
+      .cmt_regs_parity_count   (cmt_regs_parity_count),
       .pg_regs_parity_valid    (pg_regs_parity_valid),
+      .pg_regs_parity_count    (pg_regs_parity_count),
       .pg_regs_parity_entry    (pg_regs_parity_entry),
       .pg_regs_parity_table    (pg_regs_parity_table)
   );
@@ -321,6 +387,7 @@ module lbv_top
       .eng_pg_rd_word      (eng_pg_rd_word),
       .pg_eng_rd_prior     (pg_eng_rd_prior),
       .pg_regs_parity_valid(pg_regs_parity_valid),
+      .pg_regs_parity_count(pg_regs_parity_count),
       .pg_regs_parity_entry(pg_regs_parity_entry),
       .pg_regs_parity_table(pg_regs_parity_table)
   );
@@ -393,31 +460,32 @@ module lbv_top
       .BndEntries (BndEntries),
       .HasCorr    (HasCorr)
   ) u_commit (
-      .clk                (clk),
-      .rst_n              (rst_n_sync),
-      .sch_cmt_start_valid(sch_cmt_start_valid),
-      .sch_cmt_start_ready(sch_cmt_start_ready),
-      .sch_cmt_start_job  (sch_cmt_start_job),
-      .sch_cmt_start_sum  (sch_cmt_start_sum),
-      .sch_cmt_start_sol  (sch_cmt_start_sol),
-      .cmt_sch_done       (cmt_sch_done),
-      .regs_cmt_cfg       (regs_all_cfg),
-      .regs_cmt_tmpl      (regs_all_tmpl),
-      .regs_cmt_corr_out  (regs_cmt_corr_out),
-      .regs_all_tbl_valid (regs_all_tbl_valid),
-      .regs_all_tbl       (regs_all_tbl),
-      .cmt_sol_rd_en      (cmt_sol_rd_en),
-      .cmt_sol_rd_buf     (cmt_sol_rd_buf),
-      .cmt_sol_rd_word    (cmt_sol_rd_word),
-      .sol_cmt_rd_bits    (sol_cmt_rd_bits),
-      .cmt_ing_carry_valid(cmt_ing_carry_valid),
-      .cmt_ing_carry_ready(cmt_ing_carry_ready),
-      .cmt_ing_carry      (cmt_ing_carry),
-      .m_axis_res_tvalid  (m_axis_res_tvalid),
-      .m_axis_res_tready  (m_axis_res_tready),
-      .m_axis_res_tdata   (m_axis_res_tdata),
-      .m_axis_res_tlast   (m_axis_res_tlast),
-      .cmt_regs_events    (cmt_regs_events)
+      .clk                  (clk),
+      .rst_n                (rst_n_sync),
+      .sch_cmt_start_valid  (sch_cmt_start_valid),
+      .sch_cmt_start_ready  (sch_cmt_start_ready),
+      .sch_cmt_start_job    (sch_cmt_start_job),
+      .sch_cmt_start_sum    (sch_cmt_start_sum),
+      .sch_cmt_start_sol    (sch_cmt_start_sol),
+      .cmt_sch_done         (cmt_sch_done),
+      .regs_cmt_cfg         (regs_all_cfg),
+      .regs_cmt_tmpl        (regs_all_tmpl),
+      .regs_cmt_corr_out    (regs_cmt_corr_out),
+      .regs_all_tbl_valid   (regs_all_tbl_valid),
+      .regs_all_tbl         (regs_all_tbl),
+      .cmt_sol_rd_en        (cmt_sol_rd_en),
+      .cmt_sol_rd_buf       (cmt_sol_rd_buf),
+      .cmt_sol_rd_word      (cmt_sol_rd_word),
+      .sol_cmt_rd_bits      (sol_cmt_rd_bits),
+      .cmt_ing_carry_valid  (cmt_ing_carry_valid),
+      .cmt_ing_carry_ready  (cmt_ing_carry_ready),
+      .cmt_ing_carry        (cmt_ing_carry),
+      .m_axis_res_tvalid    (m_axis_res_tvalid),
+      .m_axis_res_tready    (m_axis_res_tready),
+      .m_axis_res_tdata     (m_axis_res_tdata),
+      .m_axis_res_tlast     (m_axis_res_tlast),
+      .cmt_regs_events      (cmt_regs_events),
+      .cmt_regs_parity_count(cmt_regs_parity_count)
   );
 
 endmodule
