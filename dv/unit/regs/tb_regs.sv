@@ -1,4 +1,5 @@
-// Register file test: reset values, access types, interrupts, refused configurations and the table window.
+// Register file test: reset values, access types, interrupts, refused configurations, the table window,
+// table banks, refused writes and the descriptor queue.
 module tb_regs;
   import lbv_pkg::*;
 
@@ -31,7 +32,20 @@ module tb_regs;
   logic bad_packet = 0;
   events_t eng_events = '0, cmt_events = '0, sch_events = '0;
   logic pg_parity_valid = 0;
+  logic [2:0] pg_parity_count = 0;
+  logic [1:0] cmt_parity_count = 0;
   logic [15:0] pg_parity_entry = 0;
+  logic [NumCtx-1:0] tbl_bank;
+  logic form_valid = 0, form_bank = 0, done_valid = 0, done_bank = 0;
+  logic struct_req;
+  logic grant_in = 0;
+  logic grant_follows = 1;  // grant the structural update one cycle after the request
+  logic dma_req_valid, dma_req_ready = 0;
+  dma_req_t dma_req;
+  logic dma_done_valid = 0, dma_done_error = 0;
+  logic dma_tbl_valid = 0, dma_tbl_ready;
+  tbl_wr_t dma_tbl = '0;
+  logic dma_beat = 0;
 
   lbv_regs #(
       .NumCtx(NumCtx),
@@ -70,12 +84,30 @@ module tb_regs;
       .regs_all_tbl(tbl),
       .regs_ing_abort(ing_abort),
       .regs_sch_abort(sch_abort),
+      .regs_ing_tbl_bank(tbl_bank),
+      .ing_regs_form_valid(form_valid),
+      .ing_regs_form_bank(form_bank),
+      .sch_regs_win_done_valid(done_valid),
+      .sch_regs_win_done_bank(done_bank),
+      .regs_sch_struct_req(struct_req),
+      .sch_regs_struct_grant(grant_in),
+      .dq_dma_req_valid(dma_req_valid),
+      .dq_dma_req_ready(dma_req_ready),
+      .dq_dma_req(dma_req),
+      .dma_dq_done_valid(dma_done_valid),
+      .dma_dq_done_error(dma_done_error),
+      .dma_tbl_valid(dma_tbl_valid),
+      .dma_tbl_ready(dma_tbl_ready),
+      .dma_tbl(dma_tbl),
+      .dma_regs_beat(dma_beat),
       .ing_regs_status(status),
       .ing_regs_bad_packet(bad_packet),
       .eng_regs_events(eng_events),
       .cmt_regs_events(cmt_events),
       .sch_regs_events(sch_events),
+      .cmt_regs_parity_count(cmt_parity_count),
       .pg_regs_parity_valid(pg_parity_valid),
+      .pg_regs_parity_count(pg_parity_count),
       .pg_regs_parity_entry(pg_parity_entry),
       .pg_regs_parity_table(TblMech)
   );
@@ -115,19 +147,31 @@ module tb_regs;
   } ctx_model_t;
 
   bit corr_m;
+  bit struct_m;
   bit [4:0] alpha_m;
   bit [3:0] beta_m;
-  bit [5:0] irq_status_m, irq_enable_m;
+  bit [7:0] irq_status_m, irq_enable_m;
   bit [2:0] legs_m, sols_m;
   bit relay_en_m;
   bit [3:0] pwl_m;
   bit [4:0] tbl_sel_m;
+  bit sel_bank_m;
+  bit staged_refused_m;
+  bit tblbank_m[NumCtx];
+  int hold_m[2];
+  bit load_active_m;  // a descriptor load owns the table bus
+  bit struct_load_m;  // that load is structural
+  bit [31:0] desc_m[3];
+  bit [15:0] seq_m;
+  int waiting_m, comp_m;
+  bit running_m;
+  desc_done_t comp_expected[$];
   bit [15:0] tbl_entry_m;
   bit [6:0] tbl_word_m;
   bit [4:0] err_table_m;
   bit [7:0] err_count_m;
   bit [15:0] err_entry_m;
-  bit [31:0] counter_m[12];
+  bit [31:0] counter_m[15];
   ctx_model_t ctx_m[NumCtx];
   int abort_expected[NumCtx];
   tbl_wr_t tbl_expected[$];
@@ -154,6 +198,19 @@ module tb_regs;
 
   function automatic void model_reset();
     corr_m = 0;
+    struct_m = 0;
+    sel_bank_m = 0;
+    staged_refused_m = 0;
+    foreach (tblbank_m[i]) tblbank_m[i] = 0;
+    hold_m = '{0, 0};
+    load_active_m = 0;
+    struct_load_m = 0;
+    desc_m = '{0, 0, 0};
+    seq_m = 0;
+    waiting_m = 0;
+    comp_m = 0;
+    running_m = 0;
+    comp_expected.delete();
     alpha_m = 12;
     beta_m = 0;
     irq_status_m = 0;
@@ -178,6 +235,15 @@ module tb_regs;
     return data;
   endfunction
 
+  function automatic bit grant_m();
+    return (struct_m || struct_load_m) && (grant_follows ? 1'b1 : grant_in);
+  endfunction
+
+  function automatic bit bank_in_use_m(input bit b);
+    for (int c = 0; c < NumCtx; c++) if (ctx_m[c].enable && tblbank_m[c] == b) return 1;
+    return hold_m[b] != 0;
+  endfunction
+
   function automatic bit config_ok(input ctx_model_t x);
     int beats;
     beats = (x.m + 63) / 64;
@@ -192,18 +258,26 @@ module tb_regs;
       case (addr & 16'hFFFC)
         16'h000: return 32'h4C425044;
         16'h004: return {8'd0, 16'(SlotWords), 4'(NumCtx - 1), 4'b0111};
-        16'h008: return {31'd0, corr_m};
+        16'h008: return {30'd0, struct_m, corr_m};
         16'h00C: return {20'd0, beta_m, 3'd0, alpha_m};
-        16'h010: return {26'd0, irq_status_m};
-        16'h014: return {26'd0, irq_enable_m};
+        16'h010: return {24'd0, irq_status_m};
+        16'h014: return {24'd0, irq_enable_m};
         16'h018: return {23'd0, relay_en_m, 1'b0, sols_m, 1'b0, legs_m};
         16'h01C: return {28'd0, pwl_m};
-        16'h020: return {27'd0, tbl_sel_m};
+        16'h020: return {23'd0, sel_bank_m, 3'd0, tbl_sel_m};
         16'h024: return {16'd0, tbl_entry_m};
         16'h028: return {25'd0, tbl_word_m};
         16'h030: return {err_entry_m, err_count_m, 3'd0, err_table_m};
+        16'h034: return {11'd0, 5'(comp_m), 3'd0, 5'(waiting_m), 6'd0, running_m, grant_m()};
+        16'h080: return desc_m[0] & 32'hFF01_1F03;
+        16'h084: return desc_m[1];
+        16'h088: return desc_m[2];
+        16'h090: begin
+          if (comp_expected.size() == 0) return 0;
+          return {1'b1, 1'b0, comp_expected[0].status, 12'd0, comp_expected[0].seq};
+        end
         default: begin
-          if (addr >= 16'h040 && addr < 16'h070) return counter_m[(addr-16'h040)/4];
+          if (addr >= 16'h040 && addr < 16'h07C) return counter_m[(addr-16'h040)/4];
           return 0;
         end
       endcase
@@ -228,6 +302,7 @@ module tb_regs;
           status[c].open
         };
         'h20: return {12'd0, status[c].exp_tag, status[c].win_seq};
+        'h24: return {31'd0, tblbank_m[c]};
         default: return 0;
       endcase
     end
@@ -240,15 +315,18 @@ module tb_regs;
     set = data;
     if (addr < 16'h100) begin
       case (addr & 16'hFFFC)
-        16'h008: corr_m = strobed({31'd0, corr_m}, data, strb) & 1;
+        16'h008: begin
+          corr_m   = data[0];
+          struct_m = data[1];
+        end
         16'h00C: begin
           bit [31:0] v;
           v = strobed(model_read(16'h00C), data, strb);
           alpha_m = v[4:0];
           beta_m = v[11:8];
         end
-        16'h010: irq_status_m &= ~set[5:0];
-        16'h014: irq_enable_m = strobed({26'd0, irq_enable_m}, data, strb) & 6'h3F;
+        16'h010: irq_status_m &= ~set[7:0];
+        16'h014: irq_enable_m = data[7:0];
         16'h018: begin
           bit [31:0] v;
           v = strobed(model_read(16'h018), data, strb);
@@ -257,22 +335,37 @@ module tb_regs;
           relay_en_m = v[8];
         end
         16'h01C: pwl_m = strobed({28'd0, pwl_m}, data, strb) & 4'hF;
-        16'h020: tbl_sel_m = strobed({27'd0, tbl_sel_m}, data, strb) & 5'h1F;
-        16'h024: tbl_entry_m = strobed({16'd0, tbl_entry_m}, data, strb) & 16'hFFFF;
+        16'h020: begin
+          tbl_sel_m = data[4:0];
+          sel_bank_m = data[8];
+          staged_refused_m = 0;
+        end
+        16'h024: begin
+          tbl_entry_m = data[15:0];
+          staged_refused_m = 0;
+        end
         16'h028: tbl_word_m = strobed({25'd0, tbl_word_m}, data, strb) & 7'h7F;
         16'h02C: begin
           int wpe;
           wpe = words_per_entry(tbl_sel_m);
           if (tbl_word_m < wpe) begin
             tbl_wr_t t;
+            bit refused;
+            bit banked;
+            banked = tbl_sel_m >= 6;
+            refused = load_active_m || (banked && bank_in_use_m(sel_bank_m)) ||
+                (!banked && !grant_m()) || (staged_refused_m && tbl_word_m != 0);
             t.table_id = tbl_id_e'(tbl_sel_m);
+            t.bank = sel_bank_m;
             t.entry = tbl_entry_m;
             t.word = tbl_word_m;
             t.last = (tbl_word_m == wpe - 1);
             t.data = data;
             t.parity = ^data;
-            tbl_expected.push_back(t);
-            if (tbl_sel_m == 1 && tbl_entry_m < 16) begin
+            staged_refused_m = refused && !t.last;
+            if (refused) irq_status_m[3] = 1;
+            else tbl_expected.push_back(t);
+            if (!refused && tbl_sel_m == 1 && tbl_entry_m < 16) begin
               if (tbl_word_m == 0) tmpl_low_m = data;
               if (t.last) begin
                 tmpl_m[tbl_entry_m] = {data, tmpl_low_m};
@@ -292,6 +385,9 @@ module tb_regs;
           err_count_m = 0;
           err_entry_m = 0;
         end
+        16'h080: desc_m[0] = data;
+        16'h084: desc_m[1] = data;
+        16'h088: desc_m[2] = data;
         default: ;
       endcase
     end else if (addr < 16'h100 + 16'h40 * NumCtx) begin
@@ -425,6 +521,11 @@ module tb_regs;
     bit [31:0] d;
     axi_read(addr, d);
     check($sformatf("read %h", addr), d, model_read(addr));
+    // DESC_DONE removes the completion it returns.
+    if (addr == 16'h090 && comp_expected.size() != 0) begin
+      void'(comp_expected.pop_front());
+      comp_m--;
+    end
   endtask
 
   task automatic check_all();
@@ -471,7 +572,8 @@ module tb_regs;
 
   // EVENT DRIVERS
   task automatic pulse_events(input events_t eng, input events_t cmt, input events_t sch,
-                              input bit bad, input bit pg_parity, input bit [15:0] pg_entry);
+                              input bit bad, input bit pg_parity, input bit [15:0] pg_entry,
+                              input int cmt_count = 1, input int pg_count = 1, input bit beat = 0);
     @(negedge clk);
     eng_events = eng;
     cmt_events = cmt;
@@ -479,12 +581,16 @@ module tb_regs;
     bad_packet = bad;
     pg_parity_valid = pg_parity;
     pg_parity_entry = pg_entry;
+    cmt_parity_count = 2'(cmt_count);
+    pg_parity_count = 3'(pg_count);
+    dma_beat = beat;
     @(negedge clk);
     eng_events = '0;
     cmt_events = '0;
     sch_events = '0;
     bad_packet = 0;
     pg_parity_valid = 0;
+    dma_beat = 0;
     // model
     begin
       events_t all;
@@ -502,9 +608,13 @@ module tb_regs;
       counter_m[9] += all.first_prior;
       counter_m[10] += all.window;
       counter_m[11] += all.iteration;
+      counter_m[12] += eng.window ? eng.legs : 0;
+      counter_m[13] += eng.window && eng.unconverged;
+      counter_m[14] += beat;
       if (all.bad_packet | bad) irq_status_m[0] = 1;
       if (all.graph_error) irq_status_m[2] = 1;
-      parities = int'(eng.parity_error) + int'(cmt.parity_error) + int'(pg_parity);
+      parities = int'(eng.parity_error) + (cmt.parity_error ? cmt_count : 0) +
+          (pg_parity ? pg_count : 0);
       if (parities > 0) begin
         irq_status_m[1] = 1;
         if (err_count_m == 0) begin
@@ -526,7 +636,7 @@ module tb_regs;
 
   function automatic events_t random_events();
     events_t e;
-    e = events_t'($bits(events_t)'({$urandom, $urandom}));
+    e = events_t'($bits(events_t)'({$urandom, $urandom, $urandom}));
     e.parity_table = tbl_id_e'($urandom_range(0, 10));
     return e;
   endfunction
@@ -599,7 +709,7 @@ module tb_regs;
     addrs.push_back(16'h100 + 16'h40 * NumCtx);
     // all ones, all zeros, random, then byte strobes, in each handshake order
     foreach (addrs[i]) begin
-      if (addrs[i] == 16'h02C || addrs[i] == 16'h010) continue;
+      if (addrs[i] == 16'h02C || addrs[i] == 16'h010 || addrs[i] == 16'h08C) continue;
       axi_write(addrs[i], 32'hFFFF_FFFF, 4'hF, i % 3);
       read_check(addrs[i]);
       axi_write(addrs[i], 32'h0, 4'hF, (i + 1) % 3);
@@ -612,7 +722,7 @@ module tb_regs;
 
   task automatic test_irq();
     events_t e;
-    axi_write(16'h014, 32'h3F);
+    axi_write(16'h014, 32'hFF);
     e = '0;
     e.graph_error = 1;
     pulse_events(e, '0, '0, 0, 0, 0);
@@ -647,7 +757,7 @@ module tb_regs;
     irq_status_m[0] = 1;
     read_check(16'h010);
     read_check(16'h044);
-    axi_write(16'h010, 32'h3F);
+    axi_write(16'h010, 32'hFF);
     axi_write(16'h014, 32'h0);
     check_outputs();
   endtask
@@ -706,7 +816,7 @@ module tb_regs;
     axi_write(16'h118, 32'h0);
     repeat (2) @(posedge clk);
     check_outputs();
-    axi_write(16'h010, 32'h3F);
+    axi_write(16'h010, 32'hFF);
   endtask
 
   task automatic test_status_inputs();
@@ -752,7 +862,7 @@ module tb_regs;
     table_data(32'h1);
     read_check(16'h010);
     read_check(16'h028);
-    axi_write(16'h010, 32'h3F);
+    axi_write(16'h010, 32'hFF);
     // Restarting an entry at word 0, and the template directory itself.
     axi_write(16'h020, 1);
     for (int t = 0; t < 16; t++) begin
@@ -778,16 +888,24 @@ module tb_regs;
   task automatic test_counters();
     events_t e;
     for (int k = 0; k < 300; k++) begin
-      pulse_events(random_events(), random_events(), random_events(), 1'($urandom), 1'($urandom),
-                   16'($urandom));
+      events_t cmt, sch;
+      cmt = random_events();
+      sch = random_events();
+      // Legs and the unconverged flag come from the engine alone.
+      cmt.legs = 0;
+      cmt.unconverged = 0;
+      sch.legs = 0;
+      sch.unconverged = 0;
+      pulse_events(random_events(), cmt, sch, 1'($urandom), 1'($urandom), 16'($urandom),
+                   $urandom_range(1, 3), $urandom_range(1, 4), 1'($urandom));
       if (k % 50 == 0) begin
-        for (int a = 16'h040; a < 16'h070; a += 4) read_check(16'(a));
+        for (int a = 16'h040; a < 16'h07C; a += 4) read_check(16'(a));
         read_check(16'h030);
         read_check(16'h010);
       end
       if (k == 120) axi_write(16'h030, 0);
     end
-    for (int a = 16'h040; a < 16'h070; a += 4) read_check(16'(a));
+    for (int a = 16'h040; a < 16'h07C; a += 4) read_check(16'(a));
     read_check(16'h030);
     axi_write(16'h030, 32'hFFFF_FFFF);
     read_check(16'h030);
@@ -799,6 +917,443 @@ module tb_regs;
     read_check(16'h030);
   endtask
 
+
+  // STRUCTURAL GRANT AND DMA TABLE WORDS
+  always @(posedge clk) if (grant_follows) grant_in <= rst_n && struct_req;
+
+  always @(posedge clk) begin
+    if (rst_n && dma_tbl_valid && dma_tbl_ready) tbl_expected.push_back(dma_tbl);
+  end
+
+  task automatic set_struct(input bit on);
+    axi_write(16'h008, {30'd0, on, corr_m});
+    repeat (3) @(posedge clk);
+  endtask
+
+  task automatic window_event(input bit form, input bit fbank, input bit done, input bit dbank);
+    @(negedge clk);
+    form_valid = form;
+    form_bank  = fbank;
+    done_valid = done;
+    done_bank  = dbank;
+    @(negedge clk);
+    form_valid = 0;
+    done_valid = 0;
+    if (form) hold_m[fbank]++;
+    if (done) hold_m[dbank]--;
+  endtask
+
+  task automatic enable_ctx(input int c, input bit on);
+    if (on) begin
+      axi_write(16'(16'h104 + 16'h40 * c), {8'd0, 8'd1, 6'd0, 10'd64});
+      axi_write(16'(16'h100 + 16'h40 * c), 32'h0201_0101);
+    end else begin
+      axi_write(16'(16'h100 + 16'h40 * c), 32'h0);
+    end
+  endtask
+
+  task automatic test_refused_writes();
+    bit [31:0] d;
+    // Structural tables outside and inside the grant; the window moves either way.
+    set_struct(0);
+    axi_write(16'h020, 3);
+    axi_write(16'h024, 5);
+    axi_write(16'h028, 0);
+    table_data(32'h1234);
+    read_check(16'h024);
+    read_check(16'h010);
+    set_struct(1);
+    read_check(16'h034);
+    table_data(32'h5678);
+    read_check(16'h024);
+    // The scheduler holds the grant back.
+    grant_follows = 0;
+    @(negedge clk);
+    grant_in = 0;
+    read_check(16'h034);
+    table_data(32'h9ABC);
+    @(negedge clk);
+    grant_in = 1;
+    read_check(16'h034);
+    table_data(32'hDEF0);
+    grant_follows = 1;
+    axi_write(16'h010, 32'hFF);
+    // A refused first word drops the rest of its entry.
+    set_struct(0);
+    axi_write(16'h020, 2);
+    axi_write(16'h024, 7);
+    axi_write(16'h028, 0);
+    table_data(32'h1111);
+    set_struct(1);
+    table_data(32'h2222);
+    read_check(16'h024);
+    read_check(16'h010);
+    table_data(32'h3333);
+    table_data(32'h4444);
+    axi_write(16'h020, 1);
+    axi_write(16'h024, 3);
+    table_data(32'h5555);
+    set_struct(0);
+    table_data(32'h6666);
+    set_struct(1);
+    axi_write(16'h028, 0);
+    table_data(32'h7777);
+    table_data(32'h8888);
+    axi_write(16'h010, 32'hFF);
+    // Banked tables: a bank selected by an enabled context is in use.
+    enable_ctx(1, 1);
+    for (int id = 6; id <= 10; id++) begin
+      axi_write(16'h020, id);
+      axi_write(16'h024, 0);
+      axi_write(16'h028, 0);
+      table_data($urandom);
+      axi_write(16'h020, 32'h100 | id);
+      axi_write(16'h028, 0);
+      table_data($urandom);
+    end
+    read_check(16'h010);
+    enable_ctx(1, 0);
+    axi_write(16'h020, 8);
+    table_data($urandom);
+    // Windows holding a bank, and a formation meeting a result in one cycle.
+    window_event(1, 1, 0, 0);
+    window_event(1, 1, 0, 0);
+    window_event(1, 0, 1, 1);
+    window_event(1, 1, 1, 1);
+    axi_write(16'h020, 32'h108);
+    table_data($urandom);
+    axi_write(16'h020, 32'h008);
+    table_data($urandom);
+    window_event(0, 0, 1, 0);
+    window_event(0, 0, 1, 1);
+    axi_write(16'h020, 32'h108);
+    table_data($urandom);
+    check("bank counts back to zero", hold_m[0] + hold_m[1], 0);
+    axi_read(16'h010, d);
+    check("table_refused raised", d[3], 1);
+    axi_write(16'h010, 32'hFF);
+    repeat (2) @(posedge clk);
+    check_outputs();
+  endtask
+
+  // DESCRIPTORS
+  task automatic push_desc(input bit [1:0] kind, input int table_id, input bit bank,
+                           input bit [7:0] mask, input int first, input int count,
+                           input bit [31:0] addr, input bit accepted = 1);
+    axi_write(16'h080, {mask, 7'd0, bank, 3'd0, 5'(table_id), 6'd0, kind});
+    axi_write(16'h084, {16'(count), 16'(first)});
+    axi_write(16'h088, addr);
+    axi_write(16'h08C, 0);
+    if (accepted) seq_m++;
+    else irq_status_m[7] = 1;
+  endtask
+
+  // Expect a completion of the descriptor pushed last but n.
+  task automatic expect_done(input desc_status_e status, input int back = 0);
+    comp_expected.push_back('{status: status, seq: 16'(seq_m - 1 - back)});
+    comp_m++;
+    irq_status_m[6] = 1;
+  endtask
+
+  task automatic settle();
+    repeat (12) @(posedge clk);
+  endtask
+
+  task automatic drain_done();
+    int n;
+    n = comp_expected.size();
+    for (int k = 0; k < n; k++) read_check(16'h090);
+    read_check(16'h090);
+  endtask
+
+  // Serve one load: check the request, write its words, answer with or without an error.
+  task automatic dma_serve(input int table_id, input bit bank, input int first, input int count,
+                           input bit [31:0] addr, input bit error, input int words,
+                           input bit hold_done = 0);
+    int guard;
+    guard = 0;
+    while (!dma_req_valid && guard < 100) begin
+      @(posedge clk);
+      guard++;
+    end
+    check("DMA request raised", dma_req_valid, 1);
+    check("DMA table", dma_req.table_id, table_id);
+    check("DMA bank", dma_req.bank, bank);
+    check("DMA first entry", dma_req.first, first);
+    check("DMA words per entry", dma_req.entry_words, words_per_entry(table_id));
+    check("DMA total words", dma_req.total_words, count * words_per_entry(table_id));
+    check("DMA address", dma_req.addr, addr);
+    load_active_m = 1;
+    struct_load_m = table_id < 6;
+    running_m = 1;
+    @(negedge clk);
+    dma_req_ready = 1;
+    @(negedge clk);
+    dma_req_ready = 0;
+    check("DMA request taken", dma_req_valid, 0);
+    for (int k = 0; k < words; k++) begin
+      dma_tbl_valid = 1;
+      dma_tbl.table_id = tbl_id_e'(table_id);
+      dma_tbl.bank = bank;
+      dma_tbl.entry = 16'(first + k / words_per_entry(table_id));
+      dma_tbl.word = 7'(k % words_per_entry(table_id));
+      dma_tbl.last = (k % words_per_entry(table_id)) == words_per_entry(table_id) - 1;
+      dma_tbl.data = $urandom;
+      dma_tbl.parity = ^dma_tbl.data;
+      @(negedge clk);
+      check("DMA word taken", dma_tbl_ready, 1);
+      dma_tbl_valid = 0;
+      if (k % 3 == 1) @(negedge clk);
+    end
+    if (!hold_done) dma_finish(error);
+  endtask
+
+  task automatic dma_finish(input bit error);
+    @(negedge clk);
+    dma_done_valid = 1;
+    dma_done_error = error;
+    @(negedge clk);
+    dma_done_valid = 0;
+    dma_done_error = 0;
+    load_active_m  = 0;
+    struct_load_m  = 0;
+    if (error) irq_status_m[5] = 1;
+    running_m = 0;
+  endtask
+
+  task automatic test_descriptors();
+    set_struct(1);
+    // Refused loads, one rule each
+    push_desc(2'd0, 9, 0, 0, 0, 1, 32'h0);
+    expect_done(DescStatusRefused);
+    push_desc(2'd3, 9, 0, 0, 0, 1, 32'h0);
+    expect_done(DescStatusRefused);
+    push_desc(2'd1, 11, 0, 0, 0, 1, 32'h0);
+    expect_done(DescStatusRefused);
+    push_desc(2'd1, 9, 0, 0, 0, 0, 32'h0);
+    expect_done(DescStatusRefused);
+    push_desc(2'd1, 9, 0, 0, 0, 1, 32'h8);
+    expect_done(DescStatusRefused);
+    push_desc(2'd1, 1, 0, 0, 15, 2, 32'h0);
+    expect_done(DescStatusRefused);
+    push_desc(2'd1, 9, 0, 0, 60, 5, 32'h0);
+    expect_done(DescStatusRefused);
+    push_desc(2'd1, 6, 0, 0, 4, 2, 32'h0);
+    expect_done(DescStatusRefused);
+    enable_ctx(2, 1);
+    push_desc(2'd1, 9, 0, 0, 0, 1, 32'h0);
+    expect_done(DescStatusRefused);
+    enable_ctx(2, 0);
+    set_struct(0);
+    push_desc(2'd1, 3, 0, 0, 0, 1, 32'h0);
+    expect_done(DescStatusRefused);
+    settle();
+    irq_status_m[3] = 1;
+    read_check(16'h034);
+    read_check(16'h010);
+    drain_done();
+    read_check(16'h034);
+    axi_write(16'h010, 32'hFF);
+    // Loads handed to the DMA, with window writes refused while they run
+    push_desc(2'd1, 9, 1, 0, 3, 5, 32'h0000_1000);
+    dma_serve(9, 1, 3, 5, 32'h0000_1000, 0, 5, 1);
+    axi_write(16'h020, 32'h009);
+    table_data(32'hABCD);
+    read_check(16'h034);
+    dma_finish(0);
+    expect_done(DescStatusDone);
+    set_struct(1);
+    push_desc(2'd1, 0, 0, 0, 2, 3, 32'hFFFF_FF00);
+    dma_serve(0, 0, 2, 3, 32'hFFFF_FF00, 0, 3 * 81);
+    expect_done(DescStatusDone);
+    push_desc(2'd1, 6, 1, 0, 0, 5, 32'h0000_0010);
+    dma_serve(6, 1, 0, 5, 32'h0000_0010, 0, 7);
+    expect_done(DescStatusDone);
+    settle();
+    drain_done();
+    // A failed load marks its bank until a later load succeeds.
+    push_desc(2'd1, 10, 1, 0, 0, 256, 32'h0000_2000);
+    dma_serve(10, 1, 0, 256, 32'h0000_2000, 1, 3);
+    expect_done(DescStatusError);
+    push_desc(2'd2, 0, 1, 8'h03, 0, 0, 32'h0);
+    expect_done(DescStatusRefused);
+    push_desc(2'd1, 8, 0, 0, 0, 1, 32'h0);
+    dma_serve(8, 0, 0, 1, 32'h0, 1, 1);
+    expect_done(DescStatusError);
+    push_desc(2'd1, 7, 1, 0, 0, 2, 32'h0000_3000);
+    dma_serve(7, 1, 0, 2, 32'h0000_3000, 0, 2);
+    expect_done(DescStatusDone);
+    settle();
+    for (int c = 0; c < NumCtx; c++) check("no swap yet", tbl_bank[c], 0);
+    push_desc(2'd2, 0, 1, 8'hF5, 0, 0, 32'h0);
+    expect_done(DescStatusDone);
+    settle();
+    for (int c = 0; c < NumCtx; c++) tblbank_m[c] = (c == 0 || c == 2);
+    for (int c = 0; c < NumCtx; c++) check("swapped bank", tbl_bank[c], tblbank_m[c]);
+    for (int c = 0; c < NumCtx; c++) read_check(16'(16'h124 + 16'h40 * c));
+    // Bank 0 failed, so a swap to it is refused and the contexts keep bank 1.
+    push_desc(2'd2, 0, 0, 8'hFF, 0, 0, 32'h0);
+    expect_done(DescStatusRefused);
+    settle();
+    for (int c = 0; c < NumCtx; c++) check("refused swap", tbl_bank[c], tblbank_m[c]);
+    read_check(16'h010);
+    drain_done();
+    push_desc(2'd1, 8, 0, 0, 0, 1, 32'h0);
+    dma_serve(8, 0, 0, 1, 32'h0, 0, 1);
+    expect_done(DescStatusDone);
+    push_desc(2'd2, 0, 0, 8'hFF, 0, 0, 32'h0);
+    expect_done(DescStatusDone);
+    settle();
+    for (int c = 0; c < NumCtx; c++) tblbank_m[c] = 0;
+    for (int c = 0; c < NumCtx; c++) check("swapped back", tbl_bank[c], 0);
+    drain_done();
+    // Staging registers read back
+    for (int a = 16'h080; a <= 16'h090; a += 4) read_check(16'(a));
+    axi_write(16'h010, 32'hFF);
+    check_outputs();
+  endtask
+
+  task automatic test_desc_full();
+    // A load held by the DMA keeps sixteen descriptors waiting behind it.
+    push_desc(2'd1, 8, 1, 0, 0, 1, 32'h0);
+    repeat (6) @(posedge clk);
+    running_m = 1;
+    for (int k = 0; k < 16; k++) begin
+      push_desc(2'd2, 0, 0, 8'h00, 0, 0, 32'h0);
+      waiting_m++;
+    end
+    push_desc(2'd2, 0, 0, 8'h00, 0, 0, 32'h0, 0);
+    read_check(16'h034);
+    read_check(16'h010);
+    dma_serve(8, 1, 0, 1, 32'h0, 0, 1);
+    // Sixteen completions fill the completion queue, and the last swap waits for room.
+    for (int k = 16; k >= 0; k--) expect_done(DescStatusDone, k);
+    comp_m = 16;
+    waiting_m = 1;
+    running_m = 0;
+    repeat (60) @(posedge clk);
+    read_check(16'h034);
+    read_check(16'h090);
+    comp_m = 16;
+    waiting_m = 0;
+    repeat (12) @(posedge clk);
+    read_check(16'h034);
+    drain_done();
+    read_check(16'h034);
+    read_check(16'h010);
+    axi_write(16'h010, 32'hFF);
+  endtask
+
+  task automatic test_grant_hold();
+    set_struct(1);
+    push_desc(2'd1, 3, 0, 0, 0, 4, 32'h0000_0040);
+    dma_serve(3, 0, 0, 4, 32'h0000_0040, 0, 4, 1);
+    // Clearing the request leaves the grant up until the load ends.
+    axi_write(16'h008, 32'h0);
+    repeat (3) @(posedge clk);
+    check("request held during the load", struct_req, 1);
+    read_check(16'h034);
+    read_check(16'h008);
+    axi_write(16'h020, 32'h004);
+    table_data(32'h1);
+    dma_finish(0);
+    expect_done(DescStatusDone);
+    repeat (2) @(posedge clk);
+    check("request dropped after the load", struct_req, 0);
+    read_check(16'h034);
+    // A structural load with the request still set keeps it after the load.
+    set_struct(1);
+    push_desc(2'd1, 5, 0, 0, 10, 2, 32'h0000_0080);
+    dma_serve(5, 0, 10, 2, 32'h0000_0080, 0, 2);
+    expect_done(DescStatusDone);
+    repeat (3) @(posedge clk);
+    check("request kept", struct_req, 1);
+    read_check(16'h034);
+    set_struct(0);
+    check("request cleared", struct_req, 0);
+    settle();
+    drain_done();
+    axi_write(16'h010, 32'hFF);
+    check_outputs();
+  endtask
+
+  task automatic test_parity_capture();
+    events_t eng, cmt;
+    axi_write(16'h030, 0);
+    // Engine and commit errors of one cycle both count, and the engine's is captured.
+    eng = '0;
+    eng.parity_error = 1;
+    eng.parity_table = TblGraph;
+    eng.parity_entry = 16'd5;
+    cmt = '0;
+    cmt.parity_error = 1;
+    cmt.parity_table = TblObs;
+    cmt.parity_entry = 16'd9;
+    pulse_events(eng, cmt, '0, 0, 0, 0, 2, 1);
+    read_check(16'h030);
+    axi_write(16'h030, 0);
+    // Commit before the prior generator
+    pulse_events('0, cmt, '0, 0, 1, 16'h0077, 1, 3);
+    read_check(16'h030);
+    axi_write(16'h030, 0);
+    // Two reports of the prior generator alone
+    pulse_events('0, '0, '0, 0, 1, 16'h0042, 1, 2);
+    read_check(16'h030);
+    // Later errors count but keep the first.
+    pulse_events(eng, '0, '0, 0, 1, 16'h0043, 1, 1);
+    read_check(16'h030);
+    read_check(16'h010);
+    axi_write(16'h010, 32'hFF);
+  endtask
+
+  // Reset lands at each cycle of a swap's run, and the block answers in the first cycle after.
+  task automatic test_reset_mid_swap();
+    for (int k = 0; k < 5; k++) begin
+      push_desc(2'd2, 0, 1, 8'hFF, 0, 0, 32'h0);
+      repeat (k) @(posedge clk);
+      #2 rst_n = 0;
+      repeat (2) @(posedge clk);
+      #1;
+      for (int c = 0; c < NumCtx; c++) check("bank in reset", tbl_bank[c], 0);
+      check("request in reset", struct_req, 0);
+      check("DMA table ready in reset", dma_tbl_ready, 0);
+      check("DMA request in reset", dma_req_valid, 0);
+      model_reset();
+      foreach (abort_seen[c]) begin
+        abort_seen[c] = 0;
+        abort_expected[c] = 0;
+      end
+      tbl_expected.delete();
+      @(negedge clk);
+      awvalid = 1;
+      awaddr  = 16'h080;
+      wvalid  = 1;
+      wdata   = 32'h0001_0002;
+      arvalid = 1;
+      araddr  = 16'h124;
+      bready  = 1;
+      rready  = 1;
+      rst_n   = 1;
+      @(posedge clk);
+      check("awready first cycle", awready, 1);
+      check("arready first cycle", arready, 1);
+      @(negedge clk);
+      awvalid = 0;
+      wvalid  = 0;
+      arvalid = 0;
+      repeat (4) @(posedge clk);
+      @(negedge clk);
+      bready = 0;
+      rready = 0;
+      model_write(16'h080, 32'h0001_0002, 4'hF);
+      for (int c = 0; c < NumCtx; c++) check("bank after reset", tbl_bank[c], 0);
+      read_check(16'h034);
+      read_check(16'h080);
+      read_check(16'h090);
+      for (int c = 0; c < NumCtx; c++) read_check(16'(16'h124 + 16'h40 * c));
+    end
+  endtask
+
   initial begin
     model_reset();
     test_reset_and_first_cycle();
@@ -808,8 +1363,17 @@ module tb_regs;
     test_status_inputs();
     test_irq();
     test_config();
+    set_struct(1);
     test_table_window();
     test_counters();
+    test_refused_writes();
+    test_descriptors();
+    test_desc_full();
+    test_grant_hold();
+    test_parity_capture();
+    check_all();
+    check_outputs();
+    test_reset_mid_swap();
     check_all();
     check_outputs();
     // Reset again in the middle of a write and read the block back to its reset values.
