@@ -13,6 +13,8 @@ module tb_sched;
   job_t job_data = '0;
   logic carry_wait = 0;
   logic [NumCtx-1:0] abort = '0;
+  logic struct_req = 0, struct_grant;
+  logic win_done_valid, win_done_bank;
   logic pg_valid, pg_ready = 0, pg_half, pg_done = 0, pg_parity = 0;
   job_t pg_job;
   logic ld_valid, ld_ready = 0, ld_buf, loaded = 0;
@@ -40,6 +42,10 @@ module tb_sched;
       .ing_sch_job(job_data),
       .ing_sch_carry_wait(carry_wait),
       .regs_sch_abort(abort),
+      .regs_sch_struct_req(struct_req),
+      .sch_regs_struct_grant(struct_grant),
+      .sch_regs_win_done_valid(win_done_valid),
+      .sch_regs_win_done_bank(win_done_bank),
       .sch_pg_start_valid(pg_valid),
       .sch_pg_start_ready(pg_ready),
       .sch_pg_start_job(pg_job),
@@ -106,6 +112,15 @@ module tb_sched;
   int cm_min = 1, cm_max = 40;
   int ready_rate = 80;
   bit check_idle = 1;
+  typedef enum {
+    DeadlineBudget,   // formation cycle plus the context's budget, plus a base
+    DeadlineConstant  // every job the same
+  } deadline_mode_e;
+  deadline_mode_e deadline_mode = DeadlineBudget;
+  bit [31:0] deadline_base = 0;
+  bit [31:0] budget[NumCtx] = '{default: 2000};
+  int struct_rate = 0;  // structural requests per 10,000 cycles
+  int struct_min = 1, struct_max = 300;  // request length in cycles
 
   // JOB RECORDS
   // Every stamp is the cycle in which the transfer or pulse was on the wires, -1 before it.
@@ -139,7 +154,6 @@ module tb_sched;
   int ctx_order[NumCtx][$];
   int next_seq[NumCtx];
   int abort_at[NumCtx][$];
-  int ctx_last_busy[NumCtx];
   bit sol_busy[4];
   int sol_max = 0;
   int offered = 0;
@@ -147,6 +161,19 @@ module tb_sched;
   int starts_with_overlap = 0;
   int aborted_starts = 0;
   int skipped_starts = 0;
+  int overtakes = 0;  // picks ahead of an older job of another context
+  int overtakes_by_ctx[NumCtx];
+  int ties = 0;
+  int wrapped_picks = 0;  // picks whose deadline is past 2^32 from a later one
+  int struct_since = -1;  // first cycle of the running request
+  bit struct_req_prev = 0;
+  int struct_quiet = 0;  // cycles requested, drained and not yet granted
+  int struct_timer = 0;
+  int grants = 0;
+  int held_appear = 0;  // windows that waited through a request
+  int release_cycle[$];  // commit done of each window whose bank is not yet released
+  bit release_bank[$];
+  int releases = 0;
 
   function automatic int key_of(input job_t j);
     return int'(j.ctx) * 65536 + int'(j.win_seq);
@@ -175,38 +202,75 @@ module tb_sched;
     return 1;
   endfunction
 
+  // Deadline a is earlier than b when (a - b) mod 2^32 has its top bit set.
+  function automatic bit earlier(input bit [31:0] a, input bit [31:0] b);
+    bit [31:0] distance;
+    distance = a - b;
+    return distance[31];
+  endfunction
+
   // A job appears when it is first offered to the prior generator, the loader or, when it skips
-  // both, the engine. Older jobs of its context must have appeared, and older jobs of other
-  // contexts must have been held back by their context's previous window.
-  // A job that skips its preparation is first seen at its decode start, which may wait for a
-  // solution buffer long after the pick, so only the order inside its context is checked.
+  // both, the engine. Older jobs of its context must have appeared. The pick is two cycles
+  // before the appearance and sees the queues of the cycle before it, so every other context's
+  // oldest waiting job pushed five or more cycles earlier must have a later deadline, or an
+  // equal one and a higher context. A job that skips its preparation is first seen at its
+  // decode start, which may wait for a solution buffer long after the pick, so only the order
+  // inside its context is checked.
   function automatic void appear(input int key, input bit pick_seen = 1);
+    rec_t j;
     if (recs[key].appear >= 0) return;
     recs[key].appear = cycle;
+    j = recs[key];
     if ($test$plusargs("trace")) begin
-      $display("[%0d] appear ctx %0d seq %0d formed %0d aborted %0d", cycle, recs[key].job.ctx,
-               recs[key].job.win_seq, recs[key].push, recs[key].job.flags.aborted);
+      $display("[%0d] appear ctx %0d seq %0d formed %0d deadline %0d aborted %0d", cycle,
+               j.job.ctx, j.job.win_seq, j.push, j.job.deadline, j.job.flags.aborted);
     end
-    foreach (order[i]) begin
-      rec_t k;
-      if (order[i] == key) break;
-      k = recs[order[i]];
-      if (k.appear >= 0) continue;
-      if (k.job.ctx == recs[key].job.ctx) begin
-        fail($sformatf(
-             "context %0d window %0d overtaken by window %0d",
-             k.job.ctx,
-             k.job.win_seq,
-             recs[key].job.win_seq
-             ));
-      end else if (pick_seen && k.push <= cycle - 4 && ctx_last_busy[k.job.ctx] < cycle - 4) begin
-        fail($sformatf(
-             "older job of context %0d (formed %0d, last busy %0d) passed over for context %0d",
-             k.job.ctx,
-             k.push,
-             ctx_last_busy[k.job.ctx],
-             recs[key].job.ctx
-             ));
+    // Admission takes two cycles from the pick, and the pick stops with the request.
+    if (pick_seen && struct_since >= 0 && struct_since <= cycle - 3) begin
+      fail($sformatf(
+           "context %0d window %0d started during a structural request from %0d",
+           j.job.ctx,
+           j.job.win_seq,
+           struct_since
+           ));
+    end
+    if (struct_grant) fail("window started during a structural grant");
+    foreach (ctx_order[c]) begin
+      rec_t h;
+      int   hk;
+      hk = -1;
+      foreach (ctx_order[c][i]) begin
+        if (ctx_order[c][i] != key && recs[ctx_order[c][i]].appear < 0) begin
+          hk = ctx_order[c][i];
+          break;
+        end
+      end
+      if (hk < 0) continue;
+      h = recs[hk];
+      if (c == j.job.ctx) begin
+        if (h.job.win_seq < j.job.win_seq) begin
+          fail($sformatf(
+               "context %0d window %0d overtaken by window %0d", c, h.job.win_seq, j.job.win_seq));
+        end
+      end else if (pick_seen && h.push <= cycle - 5) begin
+        if (earlier(
+                h.job.deadline, j.job.deadline
+            ) || (h.job.deadline == j.job.deadline && c < j.job.ctx)) begin
+          fail($sformatf(
+               "context %0d window %0d (deadline %0d) passed over for context %0d (deadline %0d)",
+               c,
+               h.job.win_seq,
+               h.job.deadline,
+               j.job.ctx,
+               j.job.deadline
+               ));
+        end
+        if (h.push < j.push) begin
+          overtakes++;
+          overtakes_by_ctx[j.job.ctx]++;
+        end
+        if (h.job.deadline == j.job.deadline) ties++;
+        if (j.job.deadline > h.job.deadline) wrapped_picks++;
       end
     end
   endfunction
@@ -227,7 +291,11 @@ module tb_sched;
     j.flags.exp_first = 1'($urandom);
     j.flags.exp_last = 1'($urandom);
     j.flags.aborted = (rnd(0, 99) < ing_abort_rate);
-    j.deadline = $urandom;
+    case (deadline_mode)
+      DeadlineConstant: j.deadline = deadline_base;
+      default: j.deadline = deadline_base + 32'(cycle) + budget[ctx];
+    endcase
+    j.tbl_bank = 1'($urandom);
     for (int r = 0; r < MaxRounds; r++) j.sched[r] = 8'($urandom);
     return j;
   endfunction
@@ -269,7 +337,6 @@ module tb_sched;
     order.delete();
     foreach (ctx_order[c]) ctx_order[c].delete();
     foreach (abort_at[c]) abort_at[c].delete();
-    foreach (ctx_last_busy[c]) ctx_last_busy[c] = -100;
     foreach (sol_busy[s]) sol_busy[s] = 0;
     pg_key = -1;
     ld_key = -1;
@@ -281,6 +348,11 @@ module tb_sched;
     eng_queue.delete();
     first_push = -1;
     first_pg_done = -1;
+    struct_since = -1;
+    struct_req_prev = 0;
+    struct_quiet = 0;
+    release_cycle.delete();
+    release_bank.delete();
   endfunction
 
   always @(posedge clk) begin
@@ -293,6 +365,19 @@ module tb_sched;
     bit ld_take;
     bit st_take;
     bit cm_take;
+
+    // STRUCTURAL REQUEST OF THIS CYCLE
+    if (struct_req) begin
+      if (struct_since < 0) struct_since = cycle;
+    end else begin
+      if (struct_since >= 0) begin
+        foreach (order[i]) begin
+          if (recs[order[i]].appear < 0 && recs[order[i]].push < struct_since) held_appear++;
+        end
+      end
+      struct_since = -1;
+    end
+    if (struct_grant && !struct_req_prev) fail("structural grant without a request");
 
     // TRANSFERS OF THIS CYCLE
     if (job_valid && job_ready) begin
@@ -442,6 +527,19 @@ module tb_sched;
         k = cm_pending.pop_front();
         recs[k].cm_done = cycle;
         sol_busy[recs[k].sol] = 0;
+        release_cycle.push_back(cycle);
+        release_bank.push_back(recs[k].job.tbl_bank);
+      end
+    end
+
+    // Each result releases its window's bank in the next cycle.
+    if (win_done_valid) begin
+      releases++;
+      if (release_cycle.size() == 0) begin
+        fail("bank released with no result sent");
+      end else begin
+        check("bank release cycle", cycle, release_cycle.pop_front() + 1);
+        check("bank released", win_done_bank, release_bank.pop_front());
       end
     end
 
@@ -496,9 +594,6 @@ module tb_sched;
             prep_ld = r.ld_done >= 0 && r.ld_done < cycle;
           end
         end
-        if (r.appear >= 0 && r.appear <= cycle && (r.done < 0 || r.done >= cycle)) begin
-          ctx_last_busy[r.job.ctx] = cycle;
-        end
       end
       engine_idle = (started > 0) && (started == finished) && !st_take;
       // The events are registered, so this cycle's are seen in the next one.
@@ -507,7 +602,8 @@ module tb_sched;
         idle_ingest_expected += pending_events[1];
         idle_carry_expected += pending_events[2];
         first_prior_expected += pending_events[3];
-        pending_events[0] = engine_idle && ((prep && !prep_pg) || (!prep && waiting));
+        pending_events[0] = engine_idle && ((prep && !prep_pg) ||
+            (!prep && waiting && !struct_req && !struct_grant));
         pending_events[1] = engine_idle && prep && prep_pg && !prep_ld;
         pending_events[2] = engine_idle && !waiting && carry_wait;
         pending_events[3] = first_push >= 0 && first_push < cycle &&
@@ -525,7 +621,37 @@ module tb_sched;
       end
     end
 
+    // STRUCTURAL GRANT
+    begin
+      bit quiet;
+      quiet = pg_key < 0 && ld_key < 0 && eng_mode == EngIdle && cm_pending.size() == 0;
+      foreach (order[i]) begin
+        rec_t r;
+        r = recs[order[i]];
+        if (r.appear >= 0 && (r.cm_done < 0 || r.cm_done >= cycle)) quiet = 0;
+      end
+      if (struct_grant) begin
+        grants++;
+        if (!quiet) fail("structural grant with a window in flight");
+      end
+      if (struct_req && !struct_grant && quiet) begin
+        if (++struct_quiet > 6) fail("structural grant withheld after the drain");
+      end else begin
+        struct_quiet = 0;
+      end
+    end
+
     // NEXT CYCLE: INGEST AND HOST
+    struct_req_prev = struct_req;
+    if (struct_rate > 0) begin
+      if (struct_req) begin
+        if (struct_timer > 0) struct_timer--;
+        else struct_req <= 0;
+      end else if (rnd(0, 9999) < struct_rate) begin
+        struct_req <= 1;
+        struct_timer = rnd(struct_min, struct_max);
+      end
+    end
     if (!job_valid || job_ready) begin
       if (offered_jobs < jobs_to_send && rnd(0, 99) < job_rate) begin
         job_valid <= 1;
@@ -665,6 +791,8 @@ module tb_sched;
     end
     foreach (sol_busy[s])
       if (sol_busy[s]) fail($sformatf("%s: solution buffer %0d still held", phase, s));
+    if (release_cycle.size() != 0)
+      fail($sformatf("%s: %0d banks never released", phase, release_cycle.size()));
     if (check_idle) begin
       check({phase, ": idle cycles for priors"}, idle_prior_seen, idle_prior_expected);
       check({phase, ": idle cycles for detectors"}, idle_ingest_seen, idle_ingest_expected);
@@ -672,12 +800,12 @@ module tb_sched;
       check({phase, ": first prior latency"}, first_prior_seen, first_prior_expected);
     end
     $display(
-        "%s: %0d windows, %0d overlapped starts, %0d aborted, %0d skipped, %0d solution buffers at most, idle %0d/%0d/%0d, first prior %0d",
+        "%s: %0d windows, %0d overlapped starts, %0d aborted, %0d skipped, %0d solution buffers at most, idle %0d/%0d/%0d, first prior %0d, %0d grant cycles, %0d held windows",
         phase, order.size(), starts_with_overlap, aborted_starts, skipped_starts, sol_max,
-        idle_prior_seen, idle_ingest_seen, idle_carry_seen, first_prior_seen);
+        idle_prior_seen, idle_ingest_seen, idle_carry_seen, first_prior_seen, grants, held_appear);
   endtask
 
-  task automatic reset_all();
+  task automatic reset_all(input bit keep_struct = 0);
     @(negedge clk);
     rst_n = 0;
     job_valid = 0;
@@ -691,6 +819,7 @@ module tb_sched;
     cm_ready = 0;
     cm_done = 0;
     reset_env();
+    if (!keep_struct) struct_req = 0;
     idle_prior_expected = 0;
     idle_ingest_expected = 0;
     idle_carry_expected = 0;
@@ -709,7 +838,39 @@ module tb_sched;
     check("prior start in reset", pg_valid, 0);
     check("decode start in reset", st_valid, 0);
     check("commit start in reset", cm_valid, 0);
+    check("structural grant in reset", struct_grant, 0);
+    check("bank release in reset", win_done_valid, 0);
     rst_n = 1;
+  endtask
+
+  // Reset while an update is granted, with the request kept, then a job in the first cycle.
+  task automatic reset_mid_update();
+    int guard;
+    jobs_to_send = offered_jobs + 60;
+    repeat (400) @(posedge clk);
+    @(negedge clk);
+    struct_req = 1;
+    guard = 0;
+    while (!struct_grant && guard < 20_000) begin
+      @(negedge clk);
+      guard++;
+    end
+    check("grant after the drain", struct_grant, 1);
+    repeat (30) @(negedge clk);
+    reset_all(1);
+    job_valid = 1;
+    job_data = new_job(1);
+    offered_jobs = 1;
+    jobs_to_send = 1;
+    @(negedge clk);
+    check("job taken in the first cycle", recs.exists(key_of(job_data)), 1);
+    check("grant in the second cycle", struct_grant, 1);
+    repeat (50) @(negedge clk);
+    check("held window still waiting", recs[key_of(job_data)].appear, -1);
+    struct_req = 0;
+    @(negedge clk);
+    check("grant ends after the request", struct_grant, 0);
+    drain_and_check("reset in an update");
   endtask
 
   task automatic run_phase(input string name, input int jobs);
@@ -739,6 +900,45 @@ module tb_sched;
     run_phase("slow commit", 120);
     check("all solution buffers used", sol_max, 4);
 
+    // Budgets that reorder the contexts.
+    cm_min   = 1;
+    cm_max   = 40;
+    job_rate = 60;
+    budget   = '{40000, 500, 12000, 3000};
+    run_phase("budgets", 300);
+
+    // A context on a tight budget overtakes older windows of the others.
+    budget = '{50000, 50000, 50000, 0};
+    run_phase("tight budget", 200);
+    if (overtakes_by_ctx[3] == 0) fail("the tight-budget context never overtook");
+
+    // Equal deadlines everywhere: the lower context goes first.
+    deadline_mode = DeadlineConstant;
+    deadline_base = 32'h0001_2345;
+    run_phase("equal deadlines", 200);
+    if (ties == 0) fail("no pick between equal deadlines");
+
+    // Deadlines that pass 2^32 during the phase.
+    deadline_mode = DeadlineBudget;
+    deadline_base = 32'hFFFF_FFFF - 32'(cycle) - 32'd8000;
+    budget = '{3000, 100, 9000, 20000};
+    run_phase("wrap-around", 300);
+    if (wrapped_picks == 0) fail("no pick across the wrap of the deadline");
+    deadline_base = 0;
+    budget = '{default: 2000};
+
+    // Structural requests of random length under traffic.
+    cm_min = 1;
+    cm_max = 40;
+    job_rate = 30;
+    struct_rate = 20;
+    struct_min = 50;
+    struct_max = 1500;
+    run_phase("structural updates", 300);
+    if (grants == 0 || held_appear == 0) fail("structural requests never granted or held a window");
+    struct_rate = 0;
+    reset_mid_update();
+
     // Host aborts and jobs formed aborted, with the idle accounting off.
     reset_all();
     check_idle = 0;
@@ -762,7 +962,10 @@ module tb_sched;
     check_idle = 1;
     run_phase("after reset", 150);
 
-    $display("%0d checks, %0d cycles", checks, cycle);
+    if (releases == 0) fail("no bank was released");
+    $display(
+        "%0d checks, %0d cycles, %0d bank releases, %0d overtakes, %0d ties, %0d wrapped picks",
+        checks, cycle, releases, overtakes, ties, wrapped_picks);
     if (errors != 0) $fatal(1, "FAIL tb_sched: %0d errors", errors);
     $display("PASS tb_sched");
     $finish;
