@@ -92,15 +92,6 @@ module lbv_top
   tbl_wr_t                        regs_all_tbl;
   logic        [      NumCtx-1:0] regs_ing_abort;
   logic        [      NumCtx-1:0] regs_sch_abort;
-  logic                           regs_sch_struct_req;
-  logic        [      NumCtx-1:0] regs_ing_tbl_bank;
-  /* verilator lint_off UNUSEDSIGNAL */  // read by the registers once banks and GSTATUS are built
-  logic                           sch_regs_struct_grant;
-  logic                           ing_regs_form_valid;
-  logic                           ing_regs_form_bank;
-  logic                           sch_regs_win_done_valid;
-  logic                           sch_regs_win_done_bank;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // STATUS AND EVENTS
   ctx_status_t [      NumCtx-1:0] ing_regs_status;
@@ -115,9 +106,7 @@ module lbv_top
   logic        [             1:0] cmt_regs_parity_count;
 
   // TABLE BANKS AND STRUCTURAL UPDATE
-  /* verilator lint_off UNUSEDSIGNAL */  // taken by the ingest once it latches the bank
   logic        [      NumCtx-1:0] regs_ing_tbl_bank;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                           ing_regs_form_valid;
   logic                           ing_regs_form_bank;
   logic                           sch_regs_win_done_valid;
@@ -201,11 +190,6 @@ module lbv_top
   // The ingest does not report windows held for their carry yet, so IDLE_CARRY stays at zero.
   assign ing_sch_carry_wait = 1'b0;
 
-  // The registers do not drive CTRL.struct_update or TBLBANK yet: admission is never held and
-  // every window takes bank 0.
-  assign regs_sch_struct_req = 1'b0;
-  assign regs_ing_tbl_bank = '0;
-
   // TABLE LOADS
   // The DMA is not built: no read is ever issued and any returning beat is taken. A load
   // descriptor is never taken, so it stays running and the queue behind it waits.
@@ -221,15 +205,6 @@ module lbv_top
   assign dma_tbl_valid = 1'b0;
   assign dma_tbl = '0;
   assign dma_regs_beat = 1'b0;
-
-  // WINDOW BANKS AND GRANT
-  // The ingest and scheduler do not report windows or grant the structural update yet: no
-  // window holds a bank, and the grant follows the request at once.
-  assign ing_regs_form_valid = 1'b0;
-  assign ing_regs_form_bank = 1'b0;
-  assign sch_regs_win_done_valid = 1'b0;
-  assign sch_regs_win_done_bank = 1'b0;
-  assign sch_regs_struct_grant = regs_sch_struct_req;
 
   // UNITS
   lbv_regs #(
