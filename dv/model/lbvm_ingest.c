@@ -76,6 +76,8 @@ static void form_window(int ctx, long start, int rounds, int commit, int exp_las
   window->exp_last = exp_last;
   window->truncated = truncated;
   window->corr_at_form = (int)(lbvm.ctrl & 1u);
+  window->tbl_bank = context->tbl_bank;
+  lbvm.read_bank = window->tbl_bank;
   for (round = 0; round < rounds; round++) {
     const struct lbvm_round *stored = &context->ring[(start + round) % RING_ROUNDS];
     memcpy(window->raw[round], stored->raw, sizeof(stored->raw));
@@ -101,6 +103,7 @@ static void form_window(int ctx, long start, int rounds, int commit, int exp_las
     context->head = window;
   context->tail = window;
   context->pending++;
+  lbvm.read_bank = 0;
   if (lbvm.on_window) lbvm.on_window(window);
 }
 

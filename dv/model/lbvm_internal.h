@@ -73,6 +73,15 @@ enum {
 #define REG_FIRST_PRIOR 0x064
 #define REG_WINDOWS 0x068
 #define REG_ITERATIONS 0x06C
+#define REG_GSTATUS 0x034
+#define REG_LEGS 0x070
+#define REG_UNCONVERGED 0x074
+#define REG_DMA_BEATS 0x078
+#define REG_DESC0 0x080
+#define REG_DESC1 0x084
+#define REG_DESC2 0x088
+#define REG_DESC_PUSH 0x08C
+#define REG_DESC_DONE 0x090
 #define REG_CTX_BASE 0x100
 #define REG_CTX_STRIDE 0x40
 #define CTX_CFG0 0x00
@@ -84,6 +93,7 @@ enum {
 #define CTX_CMD 0x18
 #define CTX_STATUS 0x1C
 #define CTX_SEQ 0x20
+#define CTX_TBLBANK 0x24
 
 #define ID_VALUE 0x4C425044u
 
@@ -94,7 +104,9 @@ enum {
 #define IRQ_TABLE_REFUSED 0x08u
 #define IRQ_CONFIG_REFUSED 0x10u
 #define IRQ_DMA_ERROR 0x20u
-#define IRQ_ALL 0x3Fu
+#define IRQ_DESC_DONE 0x40u
+#define IRQ_DESC_FULL 0x80u
+#define IRQ_ALL 0xFFu
 
 /* BAD PACKET CAUSES */
 #define ERR_CTX_DISABLED 1
@@ -106,9 +118,11 @@ enum {
 struct lbvm_table {
   int entries;
   int words;
+  int banked; /* two copies, bank 1 after bank 0 */
   uint32_t *data;
   uint8_t *parity;
   uint32_t stage[GRAPH_REC_WORDS];
+  int stage_broken; /* a word of the staged entry was refused */
 };
 
 struct lbvm_seg {
@@ -219,6 +233,7 @@ struct lbvm_window {
   struct lbvm_decode dec;
   uint64_t flips;
   int abort_epoch; /* 0 while no abort has met the window */
+  int tbl_bank;    /* latched at formation */
   struct lbvm_window *next;
 };
 
@@ -258,6 +273,7 @@ struct lbvm_context {
   int pending;
   int abort_epoch;
   int forced_abort_epoch;
+  int tbl_bank;
   /* received side, for the carry invariant */
   unsigned long rx_exp_serial;
   int rx_chain;
@@ -280,6 +296,40 @@ struct lbvm_ingest {
   int irq_cleared;
 };
 
+/* HOST SIDE: banks, structural grant, descriptors and DMA (lbvm_host.c) */
+#define DESC_QUEUE 16
+#define MEM_BUCKETS 4096
+
+struct lbvm_mem_beat {
+  uint32_t addr; /* beat address, a multiple of 16 */
+  uint32_t word[4];
+  int error;     /* response code on this beat, 0 for OKAY */
+  struct lbvm_mem_beat *next;
+};
+
+struct lbvm_desc {
+  uint32_t word[3];
+  unsigned number;
+};
+
+struct lbvm_host {
+  int rules;         /* refusal rules on: set by the testbench, off for the model's own programs */
+  int entries[NUM_TABLES];
+  int grant_seen;    /* the grant was seen while struct_update is set */
+  uint32_t desc[3];
+  unsigned pushes;
+  struct lbvm_desc waiting[DESC_QUEUE];
+  int waiting_count;
+  uint32_t done[DESC_QUEUE];
+  int done_count;
+  int settled;       /* the block's queue was seen to match the model's */
+  uint32_t dma_beats;
+  int dma_beats_known;
+  int bank_failed[2];
+  int unknown_tables; /* a load that ended in error leaves its words unknown */
+  struct lbvm_mem_beat *bucket[MEM_BUCKETS];
+};
+
 /* MODEL STATE */
 struct lbvm_state {
   int num_ctx;
@@ -292,6 +342,7 @@ struct lbvm_state {
   int use_double; /* bp_double: the real-valued engine decodes */
 
   struct lbvm_table table[NUM_TABLES];
+  struct lbvm_host host;
   struct lbvm_record *record;
   uint8_t *record_stale;
 
@@ -311,6 +362,10 @@ struct lbvm_state {
   uint32_t bad_packets;
   uint32_t windows;
   uint32_t iterations;
+  uint32_t legs;
+  uint32_t unconverged;
+  int read_bank;  /* bank of the banked tables for reads */
+  int write_bank; /* bank of the banked tables for writes */
 
   struct lbvm_context ctx[MAX_CTX];
   struct lbvm_ingest in;
@@ -332,6 +387,14 @@ struct lbvm_state {
 
 extern struct lbvm_state lbvm;
 
+/* HOST SIDE */
+void lbvm_host_reset(void);
+int lbvm_host_write(unsigned addr, uint32_t data);
+int lbvm_host_predict(unsigned addr, uint32_t *data, int *known);
+int lbvm_host_table_refused(int table_id);
+int lbvm_bank_in_use(int bank);
+int lbvm_struct_granted_now(void);
+
 /* ARITHMETIC */
 int lbvm_sat8(int value);
 int lbvm_sat10(int value);
@@ -349,6 +412,7 @@ void lbvm_tables_clear(void);
 void lbvm_tables_clear_stage(void);
 int lbvm_table_words(int table_id);
 int lbvm_table_write(int table_id, unsigned entry, unsigned word, uint32_t data);
+void lbvm_table_refuse(int table_id);
 uint32_t lbvm_table_read(int table_id, unsigned entry, unsigned word, int *parity_error);
 const struct lbvm_record *lbvm_record(int index);
 void lbvm_tmpl_read(int index, struct lbvm_tmpl *tmpl);

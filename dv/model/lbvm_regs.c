@@ -42,6 +42,11 @@ void lbvm_reset(void)
   lbvm.bad_packets = 0;
   lbvm.windows = 0;
   lbvm.iterations = 0;
+  lbvm.legs = 0;
+  lbvm.unconverged = 0;
+  lbvm.read_bank = 0;
+  lbvm.write_bank = 0;
+  lbvm_host_reset();
 }
 
 /* TABLE WINDOW */
@@ -50,7 +55,14 @@ static void table_data(uint32_t data)
   int table_id = (int)lbvm.tbl_sel;
   int words = lbvm_table_words(table_id);
 
-  if (!lbvm_table_write(table_id, lbvm.tbl_entry, lbvm.tbl_word, data)) return;
+  if (words == 0 || lbvm.tbl_word >= (uint32_t)words) return;
+  lbvm.write_bank = (int)((lbvm.tbl_sel >> 8) & 1u);
+  if (lbvm_host_table_refused(table_id)) {
+    lbvm_table_refuse(table_id);
+    lbvm.irq_status |= IRQ_TABLE_REFUSED;
+  } else if (!lbvm_table_write(table_id, lbvm.tbl_entry, lbvm.tbl_word, data)) {
+    return;
+  }
   if (lbvm.tbl_word + 1u >= (uint32_t)words) {
     lbvm.tbl_word = 0;
     lbvm.tbl_entry = (lbvm.tbl_entry + 1u) & 0xFFFFu;
@@ -101,19 +113,20 @@ static void context_write(int ctx, unsigned offset, uint32_t data)
 void lbvm_reg_write(unsigned addr, unsigned data)
 {
   addr &= 0xFFFCu;
+  if (lbvm_host_write(addr, data)) return;
   if (addr >= REG_CTX_BASE) {
     unsigned ctx = (addr - REG_CTX_BASE) / REG_CTX_STRIDE;
     if (ctx < (unsigned)lbvm.num_ctx) context_write((int)ctx, (addr - REG_CTX_BASE) % REG_CTX_STRIDE, data);
     return;
   }
   switch (addr) {
-    case REG_CTRL: lbvm.ctrl = data & 1u; break;
+    case REG_CTRL: lbvm.ctrl = data & 3u; break;
     case REG_ALPHA_BETA: lbvm.alpha_beta = data & 0xF1Fu; break;
     case REG_IRQ_STATUS: irq_clear(data); break;
     case REG_IRQ_ENABLE: lbvm.irq_enable = data & IRQ_ALL; break;
     case REG_RELAY: lbvm.relay = data & 0x177u; break;
     case REG_PWL_SHIFT: lbvm.pwl_shift = data & 0xFu; break;
-    case REG_TBL_SEL: lbvm.tbl_sel = data & 0x1Fu; break;
+    case REG_TBL_SEL: lbvm.tbl_sel = data & 0x11Fu; break;
     case REG_TBL_ENTRY: lbvm.tbl_entry = data & 0xFFFFu; break;
     case REG_TBL_WORD: lbvm.tbl_word = data & 0x7Fu; break;
     case REG_TBL_DATA: table_data(data); break;
@@ -151,6 +164,7 @@ static int context_predict(int ctx, unsigned offset, uint32_t *data)
       if (lbvm.in.active || lbvm_outstanding(ctx) != 0) return 0;
       *data = (context->seq & 0xFFFFu) | ((context->exp_tag & 0xFu) << 16);
       return 1;
+    case CTX_TBLBANK: *data = (uint32_t)context->tbl_bank; return 1;
     default: *data = 0; return 1;
   }
 }
@@ -161,6 +175,10 @@ int lbvm_reg_predict(unsigned addr, unsigned *data)
   int known = 1;
 
   addr &= 0xFFFCu;
+  if (lbvm_host_predict(addr, &value, &known)) {
+    if (known) *data = value;
+    return known;
+  }
   if (addr >= REG_CTX_BASE) {
     unsigned ctx = (addr - REG_CTX_BASE) / REG_CTX_STRIDE;
     if (ctx >= (unsigned)lbvm.num_ctx) {
@@ -216,6 +234,14 @@ int lbvm_reg_predict(unsigned addr, unsigned *data)
     case REG_ITERATIONS:
       known = outstanding_all() == 0;
       value = lbvm.iterations;
+      break;
+    case REG_LEGS:
+      known = outstanding_all() == 0;
+      value = lbvm.legs;
+      break;
+    case REG_UNCONVERGED:
+      known = outstanding_all() == 0;
+      value = lbvm.unconverged;
       break;
     default: value = 0; break;
   }

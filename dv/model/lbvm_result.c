@@ -282,7 +282,11 @@ int lbvm_res_check(char *msg_out_256)
   if (got_aborted) {
     context->rx_chain = 0;
   } else {
-    if (window->dec.decoded) lbvm.windows++;
+    if (window->dec.decoded) {
+      lbvm.windows++;
+      lbvm.legs += (uint32_t)window->dec.legs;
+      if (!window->dec.converged) lbvm.unconverged++;
+    }
     lbvm.iterations += (uint32_t)window->dec.iterations;
     if (window->dec.graph_error && lbvm.graph_irq_known) lbvm.irq_status |= IRQ_GRAPH_ERROR;
     check_received(window, (int)((lbvm.rx[0] >> 3) & 1u),

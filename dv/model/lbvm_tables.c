@@ -44,7 +44,8 @@ void lbvm_tables_init(void)
     free(table->parity);
     table->entries = table_entries(id);
     table->words = table_words[id];
-    size = (size_t)table->entries * (size_t)table->words;
+    table->banked = id >= TBL_LEG;
+    size = (size_t)table->entries * (size_t)table->words * (table->banked ? 2u : 1u);
     table->data = (uint32_t *)calloc(size ? size : 1, sizeof(uint32_t));
     table->parity = (uint8_t *)calloc(size ? size : 1, 1);
   }
@@ -62,7 +63,7 @@ void lbvm_tables_clear(void)
 
   for (id = 0; id < NUM_TABLES; id++) {
     struct lbvm_table *table = &lbvm.table[id];
-    size_t size = (size_t)table->entries * (size_t)table->words;
+    size_t size = (size_t)table->entries * (size_t)table->words * (table->banked ? 2u : 1u);
     memset(table->data, 0, size * sizeof(uint32_t));
     memset(table->parity, 0, size);
   }
@@ -73,13 +74,29 @@ void lbvm_tables_clear(void)
 void lbvm_tables_clear_stage(void)
 {
   int id;
-  for (id = 0; id < NUM_TABLES; id++) memset(lbvm.table[id].stage, 0, sizeof(lbvm.table[id].stage));
+  for (id = 0; id < NUM_TABLES; id++) {
+    memset(lbvm.table[id].stage, 0, sizeof(lbvm.table[id].stage));
+    lbvm.table[id].stage_broken = 0;
+  }
 }
 
 int lbvm_table_words(int table_id)
 {
   if (table_id < 0 || table_id >= NUM_TABLES) return 0;
   return table_words[table_id];
+}
+
+static size_t bank_offset(const struct lbvm_table *table, int bank)
+{
+  if (!table->banked || !bank) return 0;
+  return (size_t)table->entries * (size_t)table->words;
+}
+
+/* A refused word breaks the entry being staged: its last word then stores
+   nothing. */
+void lbvm_table_refuse(int table_id)
+{
+  if (table_id >= 0 && table_id < NUM_TABLES) lbvm.table[table_id].stage_broken = 1;
 }
 
 /* ENTRY ASSEMBLY
@@ -93,13 +110,16 @@ int lbvm_table_write(int table_id, unsigned entry, unsigned word, uint32_t data)
   table = &lbvm.table[table_id];
   if (word >= (unsigned)table->words) return 0;
 
-  if (word == 0) memset(table->stage, 0, sizeof(table->stage));
+  if (word == 0) {
+    memset(table->stage, 0, sizeof(table->stage));
+    table->stage_broken = 0;
+  }
   table->stage[word] = data;
   if (word != (unsigned)table->words - 1) return 1;
-  if (entry >= (unsigned)table->entries) return 1;
+  if (entry >= (unsigned)table->entries || table->stage_broken) return 1;
 
   for (index = 0; index < table->words; index++) {
-    size_t at = (size_t)entry * (size_t)table->words + (size_t)index;
+    size_t at = bank_offset(table, lbvm.write_bank) + (size_t)entry * (size_t)table->words + (size_t)index;
     table->data[at] = table->stage[index];
     table->parity[at] = (uint8_t)even_parity(table->stage[index]);
   }
@@ -113,7 +133,7 @@ uint32_t lbvm_table_read(int table_id, unsigned entry, unsigned word, int *parit
   size_t at;
 
   if (entry >= (unsigned)table->entries || word >= (unsigned)table->words) return 0;
-  at = (size_t)entry * (size_t)table->words + (size_t)word;
+  at = bank_offset(table, lbvm.read_bank) + (size_t)entry * (size_t)table->words + (size_t)word;
   if (table->parity[at] != even_parity(table->data[at])) *parity_error = 1;
   return table->data[at];
 }

@@ -30,6 +30,14 @@ package tb_pkg;
   import "DPI-C" function int lbvm_res_check(output byte message[256]);
   import "DPI-C" function int lbvm_outstanding(int ctx);
   import "DPI-C" function int lbvm_violations(output byte message[256]);
+  import "DPI-C" function void lbvm_host_init(
+    int mech_entries,
+    int obs_entries,
+    int bnd_entries,
+    int sched_entries,
+    int schedules
+  );
+  import "DPI-C" function void lbvm_struct_granted();
 
   // The model writes a C string into a 256-byte buffer
   function automatic string model_text(byte message[256]);
@@ -55,6 +63,7 @@ package tb_pkg;
   localparam int unsigned RegTblWord = 'h028;
   localparam int unsigned RegTblData = 'h02C;
   localparam int unsigned RegTblErr = 'h030;
+  localparam int unsigned RegGstatus = 'h034;
   localparam int unsigned RegCountersEnd = 'h06C;
   localparam int unsigned CtxBase = 'h100;
   localparam int unsigned CtxStride = 'h40;

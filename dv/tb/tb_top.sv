@@ -23,6 +23,8 @@ module tb_top #(
   localparam int unsigned MechEntries = 4096;
   localparam int unsigned ObsEntries = 1024;
   localparam int unsigned BndEntries = 1024;
+  localparam int unsigned SchedEntries = 65536;
+  localparam int unsigned NumSchedules = 256;
 
   // CLOCK AND RESET
   logic clk = 1'b0;
@@ -55,6 +57,8 @@ module tb_top #(
       .MechEntries(MechEntries),
       .ObsEntries(ObsEntries),
       .BndEntries(BndEntries),
+      .SchedEntries(SchedEntries),
+      .NumSchedules(NumSchedules),
       .HasRelay(HasRelay),
       .HasHeat(HasHeat),
       .HasCorr(HasCorr)
@@ -480,6 +484,7 @@ module tb_top #(
     int unsigned delay_percent = host.delay_percent;
     // Table loads run without host delays, except under the backpressure test
     if (test_name != "backpressure") host.delay_percent = 0;
+    struct_update_begin();
     foreach (test_case.tbl_id[i]) begin
       if (test_case.tbl_id[i] != table_id) begin
         table_id = test_case.tbl_id[i];
@@ -503,8 +508,33 @@ module tb_top #(
       end
       if (control.stop) break;
     end
+    struct_update_end();
     host.delay_percent = delay_percent;
     $display("[%0d] %0d table words written", control.cycle, test_case.tbl_id.size());
+  endtask
+
+  // Structural tables are written only inside the grant
+  task automatic struct_update_begin();
+    int unsigned ctrl;
+    int unsigned status = 0;
+    longint unsigned since = control.cycle;
+    void'(lbvm_reg_predict(RegCtrl, ctrl));
+    host.write(RegCtrl, ctrl | 2);
+    while (!status[0] && !control.stop) begin
+      host.read(RegGstatus, status);
+      if (control.cycle - since > stall_cycles) begin
+        control.fail($sformatf("GSTATUS.struct_grant still clear %0d cycles after CTRL.struct_update",
+                               stall_cycles));
+        $fatal(1, "hang");
+      end
+    end
+    if (!control.stop) lbvm_struct_granted();
+  endtask
+
+  task automatic struct_update_end();
+    int unsigned ctrl;
+    void'(lbvm_reg_predict(RegCtrl, ctrl));
+    if (!control.stop) host.write(RegCtrl, ctrl & ~32'd2);
   endtask
 
   // A RELAY value given on the command line follows the case's own, so a
@@ -871,6 +901,7 @@ module tb_top #(
              seed, HasRelay, HasHeat, HasCorr);
 
     lbvm_init(NumCtx, SlotWords, CsWords, NumRecords, HasRelay, HasHeat, HasCorr);
+    lbvm_host_init(MechEntries, ObsEntries, BndEntries, SchedEntries, NumSchedules);
     test_random = new(seed, 1);
     random = new(seed, 2);
     syn_driver = new(syn_if, random, control);

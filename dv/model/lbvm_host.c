@@ -1,0 +1,306 @@
+#include <stdlib.h>
+#include <string.h>
+#include "lbvm_internal.h"
+
+/* DPI ENTRY POINTS OF THE HOST SIDE */
+void lbvm_host_init(int mech_entries, int obs_entries, int bnd_entries, int sched_entries, int schedules);
+void lbvm_struct_granted(void);
+void lbvm_mem_write(unsigned addr, unsigned data);
+void lbvm_mem_error(unsigned addr, int resp);
+int lbvm_desc_done_pop(unsigned *value);
+void lbvm_desc_expect(int *waiting, int *completions);
+void lbvm_desc_settled(void);
+int lbvm_desc_number(void);
+int lbvm_ctx_seq(int ctx);
+
+static struct lbvm_host *host(void) { return &lbvm.host; }
+
+static int structural(int table_id) { return table_id >= TBL_GRAPH && table_id <= TBL_BND; }
+
+/* BUILD AND RESET */
+void lbvm_host_init(int mech_entries, int obs_entries, int bnd_entries, int sched_entries, int schedules)
+{
+  int id;
+  host()->rules = 1;
+  for (id = 0; id < NUM_TABLES; id++) host()->entries[id] = lbvm.table[id].entries;
+  host()->entries[TBL_MECH] = mech_entries;
+  host()->entries[TBL_COL_CMT] = mech_entries;
+  host()->entries[TBL_OBS] = obs_entries;
+  host()->entries[TBL_BND] = bnd_entries;
+  host()->entries[TBL_SCHED] = sched_entries;
+  host()->entries[TBL_SCHED_DIR] = schedules;
+}
+
+/* The memory image belongs to the subordinate and outlives a reset. */
+void lbvm_host_reset(void)
+{
+  struct lbvm_host *state = host();
+  state->grant_seen = 0;
+  memset(state->desc, 0, sizeof(state->desc));
+  state->pushes = 0;
+  state->waiting_count = 0;
+  state->done_count = 0;
+  state->settled = 1;
+  state->dma_beats = 0;
+  state->dma_beats_known = 1;
+  state->bank_failed[0] = 0;
+  state->bank_failed[1] = 0;
+  state->unknown_tables = 0;
+}
+
+/* MEMORY IMAGE */
+static struct lbvm_mem_beat *beat_at(uint32_t addr, int create)
+{
+  uint32_t beat = addr & ~15u;
+  unsigned bucket = (beat >> 4) % MEM_BUCKETS;
+  struct lbvm_mem_beat *item;
+  int lane;
+
+  for (item = host()->bucket[bucket]; item; item = item->next)
+    if (item->addr == beat) return item;
+  if (!create) return NULL;
+  item = (struct lbvm_mem_beat *)calloc(1, sizeof(*item));
+  item->addr = beat;
+  for (lane = 0; lane < 4; lane++) item->word[lane] = (beat >> 4) ^ 0xA5A50000u;
+  item->next = host()->bucket[bucket];
+  host()->bucket[bucket] = item;
+  return item;
+}
+
+void lbvm_mem_write(unsigned addr, unsigned data)
+{
+  beat_at(addr, 1)->word[(addr >> 2) & 3u] = data;
+}
+
+void lbvm_mem_error(unsigned addr, int resp)
+{
+  beat_at(addr, 1)->error = resp;
+}
+
+/* Unwritten memory reads as the beat index with 0xA5A5 in the high half,
+   as the testbench's subordinate returns it. */
+static uint32_t mem_word(uint32_t addr)
+{
+  const struct lbvm_mem_beat *beat = beat_at(addr, 0);
+  if (!beat) return (addr >> 4) ^ 0xA5A50000u;
+  return beat->word[(addr >> 2) & 3u];
+}
+
+static int mem_error(uint32_t addr)
+{
+  const struct lbvm_mem_beat *beat = beat_at(addr, 0);
+  return beat ? beat->error : 0;
+}
+
+/* BANKS AND GRANT */
+int lbvm_bank_in_use(int bank)
+{
+  int ctx;
+  for (ctx = 0; ctx < lbvm.num_ctx; ctx++) {
+    const struct lbvm_context *context = &lbvm.ctx[ctx];
+    const struct lbvm_window *window;
+    if (context->enabled && context->tbl_bank == bank) return 1;
+    for (window = context->head; window; window = window->next)
+      if (window->tbl_bank == bank) return 1;
+  }
+  return 0;
+}
+
+int lbvm_struct_granted_now(void)
+{
+  return (lbvm.ctrl & 2u) && host()->grant_seen;
+}
+
+void lbvm_struct_granted(void)
+{
+  if (!(lbvm.ctrl & 2u)) lbvm_violation("struct_grant seen while CTRL.struct_update is clear");
+  host()->grant_seen = 1;
+}
+
+int lbvm_host_table_refused(int table_id)
+{
+  if (!host()->rules) return 0;
+  if (structural(table_id)) return !lbvm_struct_granted_now();
+  return lbvm_bank_in_use(lbvm.write_bank);
+}
+
+/* DESCRIPTORS */
+static int load_refused(int table_id, int bank, unsigned first, unsigned count, uint32_t addr)
+{
+  if (table_id >= NUM_TABLES || count == 0 || (addr & 15u)) return 1;
+  if (first + count > (unsigned)host()->entries[table_id]) return 1;
+  if (structural(table_id)) return !lbvm_struct_granted_now();
+  return lbvm_bank_in_use(bank);
+}
+
+/* The words of the beats before an error are kept as an upper bound. How
+   many of them reach the table depends on the DMA's buffer, so the tables
+   of such a load are marked unknown until they are loaded again. */
+static int run_load(const struct lbvm_desc *desc)
+{
+  int table_id = (int)((desc->word[0] >> 8) & 0x1Fu);
+  int bank = (int)((desc->word[0] >> 16) & 1u);
+  unsigned first = desc->word[1] & 0xFFFFu;
+  unsigned count = desc->word[1] >> 16;
+  uint32_t addr = desc->word[2];
+  unsigned words;
+  unsigned total;
+  unsigned k;
+  int error = 0;
+
+  if (load_refused(table_id, bank, first, count, addr)) {
+    lbvm.irq_status |= IRQ_TABLE_REFUSED;
+    return 3;
+  }
+  words = (unsigned)lbvm_table_words(table_id);
+  total = count * words;
+  for (k = 0; k < total; k += 4) {
+    if (mem_error(addr + 4u * k)) {
+      total = k;
+      error = 1;
+      break;
+    }
+  }
+
+  lbvm.write_bank = bank;
+  for (k = 0; k < total; k++)
+    lbvm_table_write(table_id, first + k / words, k % words, mem_word(addr + 4u * k));
+
+  if (error) {
+    lbvm.irq_status |= IRQ_DMA_ERROR;
+    host()->dma_beats_known = 0;
+    host()->unknown_tables |= 1 << table_id;
+    if (!structural(table_id)) host()->bank_failed[bank] = 1;
+    return 2;
+  }
+  host()->dma_beats += (count * words * 4u + 15u) / 16u;
+  host()->unknown_tables &= ~(1 << table_id);
+  if (!structural(table_id)) host()->bank_failed[bank] = 0;
+  return 1;
+}
+
+static int run_swap(const struct lbvm_desc *desc)
+{
+  int bank = (int)((desc->word[0] >> 16) & 1u);
+  unsigned set = desc->word[0] >> 24;
+  int ctx;
+
+  if (host()->bank_failed[bank]) return 3;
+  for (ctx = 0; ctx < lbvm.num_ctx; ctx++)
+    if ((set >> ctx) & 1u) lbvm.ctx[ctx].tbl_bank = bank;
+  return 1;
+}
+
+/* Descriptors start in push order while the completion queue has room. */
+static void run_queue(void)
+{
+  struct lbvm_host *state = host();
+  while (state->waiting_count > 0 && state->done_count < DESC_QUEUE) {
+    struct lbvm_desc desc = state->waiting[0];
+    int status;
+    memmove(&state->waiting[0], &state->waiting[1], sizeof(state->waiting[0]) * (size_t)(state->waiting_count - 1));
+    state->waiting_count--;
+    switch (desc.word[0] & 3u) {
+      case 1: status = run_load(&desc); break;
+      case 2: status = run_swap(&desc); break;
+      default:
+        lbvm.irq_status |= IRQ_TABLE_REFUSED;
+        status = 3;
+        break;
+    }
+    state->done[state->done_count++] = 0x80000000u | ((uint32_t)status << 28) | (desc.number & 0xFFFFu);
+    lbvm.irq_status |= IRQ_DESC_DONE;
+  }
+}
+
+static void push(void)
+{
+  struct lbvm_host *state = host();
+  struct lbvm_desc *desc;
+
+  if (state->waiting_count >= DESC_QUEUE) {
+    lbvm.irq_status |= IRQ_DESC_FULL;
+    return;
+  }
+  desc = &state->waiting[state->waiting_count++];
+  memcpy(desc->word, state->desc, sizeof(desc->word));
+  desc->number = state->pushes;
+  state->pushes = (state->pushes + 1u) & 0xFFFFu;
+  state->settled = 0;
+  run_queue();
+}
+
+int lbvm_desc_done_pop(unsigned *value)
+{
+  struct lbvm_host *state = host();
+  if (state->done_count == 0) {
+    *value = 0;
+    return 0;
+  }
+  *value = state->done[0];
+  memmove(&state->done[0], &state->done[1], sizeof(state->done[0]) * (size_t)(state->done_count - 1));
+  state->done_count--;
+  if (state->waiting_count > 0) state->settled = 0;
+  run_queue();
+  return 1;
+}
+
+void lbvm_desc_expect(int *waiting, int *completions)
+{
+  *waiting = host()->waiting_count;
+  *completions = host()->done_count;
+}
+
+void lbvm_desc_settled(void) { host()->settled = 1; }
+
+int lbvm_desc_number(void) { return (int)host()->pushes; }
+
+int lbvm_ctx_seq(int ctx)
+{
+  if (ctx < 0 || ctx >= MAX_CTX) return 0;
+  return (int)lbvm.ctx[ctx].seq;
+}
+
+/* REGISTERS
+   Both return 1 when the address belongs to the host side. */
+int lbvm_host_write(unsigned addr, uint32_t data)
+{
+  struct lbvm_host *state = host();
+  switch (addr) {
+    case REG_CTRL:
+      if (!(data & 2u)) state->grant_seen = 0;
+      return 0;
+    case REG_DESC0: state->desc[0] = data & 0xFF011F03u; return 1;
+    case REG_DESC1: state->desc[1] = data; return 1;
+    case REG_DESC2: state->desc[2] = data; return 1;
+    case REG_DESC_PUSH: push(); return 1;
+    default: return 0;
+  }
+}
+
+int lbvm_host_predict(unsigned addr, uint32_t *data, int *known)
+{
+  struct lbvm_host *state = host();
+  *known = 1;
+  switch (addr) {
+    case REG_GSTATUS:
+      *known = state->settled && (!(lbvm.ctrl & 2u) || state->grant_seen);
+      *data = (uint32_t)lbvm_struct_granted_now() | ((uint32_t)state->waiting_count << 8) |
+              ((uint32_t)state->done_count << 16);
+      return 1;
+    case REG_IRQ_STATUS:
+      if (state->settled) return 0;
+      *known = 0;
+      return 1;
+    case REG_DMA_BEATS:
+      *known = state->settled && state->dma_beats_known;
+      *data = state->dma_beats;
+      return 1;
+    case REG_DESC0: *data = state->desc[0]; return 1;
+    case REG_DESC1: *data = state->desc[1]; return 1;
+    case REG_DESC2: *data = state->desc[2]; return 1;
+    case REG_DESC_PUSH: *data = 0; return 1;
+    case REG_DESC_DONE: *known = 0; return 1;
+    default: return 0;
+  }
+}
