@@ -109,7 +109,7 @@ module tb_top #(
   tb_axis_driver syn_driver;
   tb_axis_sink res_sink;
   tb_axil_manager host;
-  tb_axi_memory memory;
+  tb_axi_mem_pkg::tb_axi_subordinate memory;
   tb_stream_edit edit;
   tb_random test_random;
 
@@ -883,6 +883,8 @@ module tb_top #(
     end
   endtask
 
+  `include "tb_host_tests.svh"
+
   // MAIN
   initial begin : main
     tb_case test_case;
@@ -926,7 +928,7 @@ module tb_top #(
         memory.ready_percent = 30;
       end
       "case", "reset", "rand_init", "bad_packets", "abort", "zero_syndrome", "registers": ;
-      default: $fatal(1, "unknown test %s", test_name);
+      default: if (!host_test(test_name)) $fatal(1, "unknown test %s", test_name);
     endcase
 
     fork
@@ -958,6 +960,11 @@ module tb_top #(
     endcase
 
     if ($test$plusargs("show_stream")) show_stream(stream);
+
+    if (host_test(test_name)) begin
+      run_host_test(test_case, stream);
+      finish_test();
+    end
 
     load_tables(test_case);
     apply_config(test_case);
