@@ -2,17 +2,6 @@
 #include <string.h>
 #include "lbvm_internal.h"
 
-/* DPI ENTRY POINTS OF THE HOST SIDE */
-void lbvm_host_init(int mech_entries, int obs_entries, int bnd_entries, int sched_entries, int schedules);
-void lbvm_struct_granted(void);
-void lbvm_mem_write(unsigned addr, unsigned data);
-void lbvm_mem_error(unsigned addr, int resp);
-int lbvm_desc_done_pop(unsigned *value);
-void lbvm_desc_expect(int *waiting, int *completions);
-void lbvm_desc_settled(void);
-int lbvm_desc_number(void);
-int lbvm_ctx_seq(int ctx);
-
 static struct lbvm_host *host(void) { return &lbvm.host; }
 
 static int structural(int table_id) { return table_id >= TBL_GRAPH && table_id <= TBL_BND; }
@@ -252,8 +241,6 @@ void lbvm_desc_expect(int *waiting, int *completions)
 }
 
 void lbvm_desc_settled(void) { host()->settled = 1; }
-
-int lbvm_desc_number(void) { return (int)host()->pushes; }
 
 int lbvm_ctx_seq(int ctx)
 {

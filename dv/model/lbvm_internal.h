@@ -388,6 +388,14 @@ struct lbvm_state {
 extern struct lbvm_state lbvm;
 
 /* HOST SIDE */
+void lbvm_host_init(int mech_entries, int obs_entries, int bnd_entries, int sched_entries, int schedules);
+void lbvm_struct_granted(void);
+void lbvm_mem_write(unsigned addr, unsigned data);
+void lbvm_mem_error(unsigned addr, int resp);
+int lbvm_desc_done_pop(unsigned *value);
+void lbvm_desc_expect(int *waiting, int *completions);
+void lbvm_desc_settled(void);
+int lbvm_ctx_seq(int ctx);
 void lbvm_host_reset(void);
 int lbvm_host_write(unsigned addr, uint32_t data);
 int lbvm_host_predict(unsigned addr, uint32_t *data, int *known);

@@ -918,6 +918,90 @@ static void test_schedule_parity(void)
   corrupt(TBL_HEAT, 2);
 }
 
+/* HOST SIDE */
+static void push_desc(unsigned desc0, unsigned desc1, unsigned desc2)
+{
+  lbvm_reg_write(REG_DESC0, desc0);
+  lbvm_reg_write(REG_DESC1, desc1);
+  lbvm_reg_write(REG_DESC2, desc2);
+  lbvm_reg_write(REG_DESC_PUSH, 0);
+}
+
+static unsigned pop_done(void)
+{
+  unsigned value;
+  lbvm_desc_done_pop(&value);
+  return value;
+}
+
+static void test_host(void)
+{
+  int parity_error = 0;
+  int waiting;
+  int completions;
+  int known;
+  int n;
+
+  lbvm_init(2, 24, 64, 128, 1, 1, 1);
+  lbvm_host_init(4096, 1024, 1024, 65536, 256);
+
+  /* Structural writes outside the grant */
+  lbvm_reg_write(REG_TBL_SEL, TBL_TMPL_DIR);
+  lbvm_reg_write(REG_TBL_DATA, 0x11);
+  lbvm_reg_write(REG_TBL_DATA, 0x22);
+  check_value(lbvm_table_read(TBL_TMPL_DIR, 0, 0, &parity_error), 0, "structural write without the grant dropped");
+  check_value(lbvm.tbl_entry, 1, "refused words advance the entry");
+  check(lbvm.irq_status & IRQ_TABLE_REFUSED, "refused write raises table_refused");
+  lbvm_reg_write(REG_CTRL, 2);
+  lbvm_struct_granted();
+  lbvm_reg_write(REG_TBL_DATA, 0x33);
+  lbvm_reg_write(REG_TBL_DATA, 0x44);
+  check_value(lbvm_table_read(TBL_TMPL_DIR, 1, 1, &parity_error), 0x44, "structural write inside the grant");
+  lbvm_reg_write(REG_CTRL, 0);
+  check(!lbvm_struct_granted_now(), "clearing struct_update ends the grant");
+
+  /* Loads into bank 1 and a read error */
+  for (n = 0; n < 8; n++) lbvm_mem_write(0x1000u + 4u * (unsigned)n, 0x100u + (unsigned)n);
+  push_desc(1u | (9u << 8) | (1u << 16), 0u | (8u << 16), 0x1000);
+  check_value(pop_done(), 0x90000000, "load 0 done");
+  lbvm.read_bank = 1;
+  check_value(lbvm_table_read(TBL_PWL, 7, 0, &parity_error), 0x107, "load writes bank 1");
+  lbvm.read_bank = 0;
+  check_value(lbvm_table_read(TBL_PWL, 7, 0, &parity_error), 0, "bank 0 untouched");
+  lbvm_mem_error(0x2010, 2);
+  push_desc(1u | (9u << 8), 0u | (8u << 16), 0x2000);
+  check_value(pop_done(), 0xA0000001, "load 1 ends in error");
+  check(lbvm.irq_status & IRQ_DMA_ERROR, "read error raises dma_error");
+  push_desc(2u | (0u << 16) | (1u << 24), 0, 0);
+  check_value(pop_done(), 0xB0000002, "swap to a failed bank refused");
+  check_value(lbvm.ctx[0].tbl_bank, 0, "refused swap leaves the bank");
+  push_desc(2u | (1u << 16) | (3u << 24), 0, 0);
+  check_value(pop_done(), 0x90000003, "swap to bank 1");
+  check_value(lbvm.ctx[1].tbl_bank, 1, "swap moves every named context");
+  push_desc(1u | (9u << 8) | (1u << 16), 0u | (65u << 16), 0x1000);
+  check_value(pop_done(), 0xB0000004, "load past the table refused");
+
+  /* Full queue */
+  for (n = 0; n < 32; n++) push_desc(2u | (1u << 16), 0, 0);
+  lbvm_desc_expect(&waiting, &completions);
+  check_value(waiting, 16, "sixteen waiting behind a full completion queue");
+  check_value(completions, 16, "sixteen completions");
+  lbvm.irq_status = 0;
+  push_desc(2u | (1u << 16), 0, 0);
+  check(lbvm.irq_status & IRQ_DESC_FULL, "push into a full queue raises desc_full");
+  check_value(pop_done(), 0x90000005, "oldest completion first");
+  lbvm_desc_expect(&waiting, &completions);
+  check_value(waiting, 15, "a completion read lets one descriptor run");
+  lbvm_desc_settled();
+  check_value(lbvm_reg_predict(REG_GSTATUS, (unsigned *)&known) && known == (15 << 8 | 16 << 16), 1,
+              "GSTATUS once settled");
+  for (n = 0; n < 31; n++) pop_done();
+  check_value(pop_done(), 0, "no completion left");
+  push_desc(2u | (1u << 16), 0, 0);
+  check_value(pop_done(), 0x80000000u | (1u << 28) | 37u, "the dropped push took no number");
+  lbvm.host.rules = 0;
+}
+
 int main(void)
 {
   test_numbers();
@@ -933,6 +1017,7 @@ int main(void)
   test_graph_errors();
   test_relay_solutions();
   test_schedule_parity();
+  test_host();
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
