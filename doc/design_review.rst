@@ -48,7 +48,9 @@ known-issues list says otherwise.
      - A swap takes effect at once for a context with nothing queued or in
        flight, only latched windows hold a bank, and swaps travel through the
        descriptor queue and are refused after a load error.
-     - not built yet (known issues)
+     - ``top_idle_swap`` (idle contexts swap at once, a swap after a failed
+       load is refused), ``top_dma_errors``, ``top_desc_queue`` (a swap
+       behind its loads)
    * - DR5
      - A structural table load meets a window start, and the window decodes
        a half-written template whose words all pass parity.
@@ -56,7 +58,9 @@ known-issues list says otherwise.
      - A host-requested structural update stops admission, drains the windows
        in flight, then accepts the writes; other structural writes are
        refused whole.
-     - not built yet (known issues)
+     - ``top_struct_update`` (structural writes without the grant refused, an
+       update requested while windows run), ``top_reset_update``,
+       ``top_deadline``
    * - DR6
      - A short round packet is half written to the ring and the previous
        vector, and the context hangs or decodes a corrupted syndrome.
@@ -103,7 +107,9 @@ known-issues list says otherwise.
      - 256 schedules of 256 slots need 65,536 entries per bank.
      - medium
      - 65,536 schedule entries per bank.
-     - the full-size schedule table elaborates (``make lint``, ``make elab``); no test at 256 schedules yet
+     - ``top_schedules`` (all 256 directory entries and 65,536 schedule
+       entries loaded, schedule ID 255 used); the full-size schedule table
+       elaborates (``make lint``, ``make elab``)
    * - R1
      - Two contexts select bank A. Context 0 swaps to B and the host loads A
        while context 1 is between windows. Context 1's next window latches A
@@ -112,7 +118,8 @@ known-issues list says otherwise.
      - A bank is in use while any enabled context selects it, any pending
        swap names it or any window holds it, and a load into a bank in use is
        refused whole.
-     - not built yet (known issues)
+     - ``top_bank_share`` (two contexts on bank 0, one swapped away, then a
+       load and window writes into bank 0 refused), ``top_table_rewrite``
    * - R2
      - A bad packet ends an experiment while a window is in decode. The new
        experiment's round 4 receives the old window's carry and decodes a

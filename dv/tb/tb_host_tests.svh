@@ -663,6 +663,10 @@
     struct_update_end();
     wait (!stream_running);
     wait_results("deadline");
+    foreach (contexts[k])
+    $display("context %0d: budget %0d, window 0 formed in cycles %0d to %0d, first result rank %0d",
+             contexts[k], budget[contexts[k]], seq_early[contexts[k]], seq_late[contexts[k]],
+             first_result_rank[contexts[k]]);
 
     foreach (contexts[a]) begin
       foreach (contexts[b]) begin
@@ -680,10 +684,6 @@
         end
       end
     end
-    foreach (contexts[k])
-    $display("context %0d: budget %0d, window 0 formed in cycles %0d to %0d, first result rank %0d",
-             contexts[k], budget[contexts[k]], seq_early[contexts[k]], seq_late[contexts[k]],
-             first_result_rank[contexts[k]]);
   endtask
 
   task automatic run_host_test(tb_case test_case, tb_item stream[$]);
