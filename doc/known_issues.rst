@@ -30,6 +30,20 @@ These run in ``make test`` and are reported without failing it.
   relay legs 1 and 2, which are not built.
 - ``dir_relay_all_fail`` and ``dir_relay_all_fail_noheat`` (case
   ``relay_all_fail``): need relay legs 1 to 4, which are not built.
+- ``top_dma_tables``, ``top_dma_errors``, ``top_bank_share``,
+  ``top_idle_swap``, ``top_table_rewrite``, ``top_schedules`` and
+  ``top_reset_dma``: need table loads by DMA, and the top does not yet pass
+  the descriptor queue's loads to the DMA, so the first load never completes
+  (``GSTATUS`` keeps a descriptor running). ``top_desc_queue`` passes its
+  refused loads and its full queue and stops at the same point.
+- ``top_deadline``: needs deadline ordering in the scheduler. With the oldest
+  job first, context 1 (deadline at most 152,791) left after context 0
+  (deadline at least 212,772).
+- ``top_struct_update``, ``top_reset_swap`` and ``top_reset_update``: the
+  grant, the refused writes and the resets pass, but ``LEGS`` reads 0 at the
+  end (the model expects 32), because the top does not yet carry the window
+  events to the registers. Every other top-level test stops at the same check
+  once the new registers are merged.
 
 Missed targets
 --------------
@@ -65,7 +79,25 @@ Weaknesses
 - The reference model does not predict ``TBL_ERR`` or
   ``IRQ_STATUS.parity_error``, and does not flag a window for bad parity in
   the leg table or the commit tables. Tests use no bad-parity words at the top
-  level.
+  level, because nothing at the ports can store a word with bad parity. A test
+  hook on the table bus is needed first, and the specification does not say
+  how often a bad word adds to the ``TBL_ERR`` count, so only its table and
+  entry can be predicted.
+- A load that ends in a read error leaves a number of its words in the table
+  that depends on the DMA's buffer. The model writes the words of the beats
+  before the error, and the tests load such a table again before any window
+  uses it, so which words were kept is not checked.
+- ``top_deadline`` checks only the first window of each context, and only
+  where the deadlines, bracketed by the ``SEQ`` reads, do not overlap. Ties
+  between contexts are not reached, because windows of two contexts cannot be
+  formed in the same cycle from one stream.
+- The specification does not say whether a refused swap, or a descriptor of
+  an unknown kind, raises ``IRQ_STATUS.table_refused``. The model raises it
+  for every refused load and for an unknown kind, and not for a refused swap.
+- The model runs a descriptor when it is pushed, so the tests never let a
+  ``TBL_DATA`` write meet a running load, a swap meet the forming of a window,
+  or ``CTRL.struct_update`` fall during a structural load. Those races are
+  left to the unit tests.
 - The ``row_shapes`` case never converges, in the fixed-point model and in
   double-precision BP alike, because most of its columns have degree one, so
   its checks of convergence are weak.
