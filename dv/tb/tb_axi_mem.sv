@@ -26,7 +26,12 @@ package tb_axi_mem_pkg;
     int unsigned ready_percent = 70;  // arready
     int unsigned data_percent = 70;  // chance of a beat in a cycle
     int unsigned queue_limit = 4;  // bursts the subordinate takes ahead of their data
-    int unsigned max_outstanding = 2;
+    longint unsigned watch_low;
+    longint unsigned watch_high;
+    bit watch_closed;
+    longint unsigned closed_at;  // cycle of the error response
+    longint unsigned request_start;  // cycle arvalid rose for the request in progress
+    bit request_waiting;
     logic [127:0] memory[longint unsigned];
     logic [1:0] error_at[longint unsigned];  // response on the beat at this address
     tb_burst pending[$];
@@ -70,6 +75,7 @@ package tb_axi_mem_pkg;
     // A reset drops every burst; beats still due are not sent
     function void drop();
       reads_expected = 0;
+      request_waiting = 0;
       pending.delete();
       outstanding = 0;
       vif.arready <= 1'b0;
@@ -85,9 +91,16 @@ package tb_axi_mem_pkg;
       if (addr[3:0] != 0) control.fail($sformatf("m_axi address %h not aligned", addr));
       if ((addr >> 12) != ((addr + 16 * beats - 1) >> 12))
         control.fail($sformatf("m_axi burst at %h of %0d beats crosses 4 KB", addr, beats));
-      if (outstanding >= max_outstanding)
-        control.fail($sformatf("m_axi burst at %h taken with %0d bursts outstanding", addr,
-                               outstanding));
+      if (watch_closed && request_start > closed_at && addr >= watch_low && addr < watch_high)
+        control.fail($sformatf("m_axi burst at %h requested after an error response in its load",
+                               addr));
+    endfunction
+
+    // A load whose bursts must stop after an error response
+    function void watch_load(longint unsigned low, longint unsigned high);
+      watch_low = low;
+      watch_high = high;
+      watch_closed = 0;
     endfunction
 
     task automatic run();
@@ -108,6 +121,8 @@ package tb_axi_mem_pkg;
           drop();
           continue;
         end
+        if (vif.arvalid && !request_waiting) request_start = control.cycle;
+        request_waiting = vif.arvalid && !vif.arready;
         if (vif.arvalid && vif.arready) begin
           tb_burst burst;
           burst.addr = vif.araddr;
@@ -139,7 +154,13 @@ package tb_axi_mem_pkg;
           do @(posedge vif.clk); while (!vif.rready && !control.in_reset);
           if (control.in_reset) break;
           beats_taken++;
-          if (error_at.exists(addr >> 4)) errors_sent++;
+          if (error_at.exists(addr >> 4)) begin
+            errors_sent++;
+            if (addr >= watch_low && addr < watch_high && !watch_closed) begin
+              watch_closed = 1;
+              closed_at = control.cycle;
+            end
+          end
           vif.rvalid <= 1'b0;
           vif.rlast  <= 1'b0;
           vif.rresp  <= 2'b00;

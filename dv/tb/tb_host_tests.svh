@@ -118,8 +118,11 @@
   function automatic longint unsigned place(int unsigned bytes);
     longint unsigned addr;
     mem_cursor += 16 * longint'(test_random.range(0, 40));
-    if (placed++ % 3 == 0)
-      mem_cursor = ((mem_cursor >> 12) + 1 << 12) - 16 * longint'(test_random.range(1, 12));
+    if (placed++ % 3 == 0) begin
+      longint unsigned boundary = ((mem_cursor >> 12) + 1) << 12;
+      if (boundary - mem_cursor < 16 * 12) boundary += 4096;
+      mem_cursor = boundary - 16 * longint'(test_random.range(1, 12));
+    end
     addr = mem_cursor;
     mem_cursor = (mem_cursor + bytes + 15) & ~longint'(15);
     return addr;
@@ -300,6 +303,7 @@
     addr = place(4 * words.size());
     foreach (words[k]) memory.store(addr + 4 * k, words[k]);
     memory.inject_error(addr + 16 * 517, 2'b10);
+    memory.watch_load(addr, addr + 4 * words.size());
     desc_push(DescLoad, 7, 1, 0, 0, words.size(), 32'(addr));
     desc_push(DescSwap, 0, 1, AllContexts);
     desc_drain("error in mid-burst");
@@ -312,6 +316,7 @@
     addr = place(4 * words.size());
     foreach (words[k]) memory.store(addr + 4 * k, words[k]);
     memory.inject_error(addr + 4 * 60, 2'b11);
+    memory.watch_load(addr, addr + 4 * words.size());
     desc_push(DescLoad, 9, 1, 0, 0, 64, 32'(addr));
     desc_push(DescSwap, 0, 1, AllContexts);
     desc_drain("error on the last beat");
@@ -331,6 +336,7 @@
     addr = place(4 * words.size());
     foreach (words[k]) memory.store(addr + 4 * k, words[k]);
     memory.inject_error(addr + 16 * (words.size() / 8), 2'b10);
+    memory.watch_load(addr, addr + 4 * words.size());
     desc_push(DescLoad, 0, 0, 0, 0, words.size() / table_words(0), 32'(addr));
     desc_drain("structural load with an error");
     memory.clear_errors();
