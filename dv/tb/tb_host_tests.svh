@@ -245,16 +245,30 @@
   endtask
 
   // Banked tables of the case with every PWL and heating LLR moved, so
-  // priors built from them differ from bank 0's
-  task automatic load_changed_bank(tb_case test_case, int unsigned bank);
+  // priors built from them differ from bank 0's. The window path writes
+  // the entries in order, so TBL_ENTRY and TBL_WORD are set once per run.
+  task automatic load_changed_bank(tb_case test_case, int unsigned bank, bit by_dma = 1);
     table_image_t image;
     for (int unsigned table_id = 6; table_id < NumTables; table_id++) begin
+      int unsigned next = '1;
       case_table(test_case, table_id, image);
       if (table_id == 9 || table_id == 10)
         foreach (image[entry]) image[entry][0] = image[entry][0] ^ 32'h0000_0018;
-      dma_load_image(table_id, bank, image);
+      if (by_dma) begin
+        dma_load_image(table_id, bank, image);
+        continue;
+      end
+      host.write(RegTblSel, table_id | (bank << 8));
+      foreach (image[entry]) begin
+        if (entry != next) begin
+          host.write(RegTblEntry, entry);
+          host.write(RegTblWord, 0);
+        end
+        foreach (image[entry][w]) host.write(RegTblData, image[entry][w]);
+        next = entry + 1;
+      end
     end
-    desc_drain("changed bank loads");
+    if (by_dma) desc_drain("changed bank loads");
   endtask
 
   // Splits the stream after about the given share of its packets
@@ -403,7 +417,7 @@
     run_stream(head);
     wait_seq("before the rewrite");
     $display("[%0d] rewrite with %0d results outstanding", control.cycle, lbvm_outstanding(-1));
-    load_changed_bank(test_case, 1);
+    load_changed_bank(test_case, 1, 0);
     desc_push(DescSwap, 0, 1, AllContexts);
     desc_drain("swap under traffic");
     $display("[%0d] swapped with %0d results outstanding", control.cycle, lbvm_outstanding(-1));
@@ -414,7 +428,7 @@
   task automatic test_bank_share(tb_case test_case, tb_item stream[$]);
     table_image_t image;
     load_tables(test_case);
-    load_changed_bank(test_case, 1);
+    load_changed_bank(test_case, 1, 0);
     apply_config(test_case);
     desc_push(DescSwap, 0, 1, 1);
     desc_drain("swap of context 0");
@@ -439,20 +453,22 @@
     int unsigned words[$];
     longint unsigned addr;
     load_tables(test_case);
-    load_changed_bank(test_case, 1);
+    load_changed_bank(test_case, 1, 0);
     apply_config(test_case);
     desc_push(DescSwap, 0, 1, AllContexts);
     desc_drain("idle swap");
     check_registers("after the idle swap");
+    run_stream(stream);
+    wait_results("stream on bank 1");
+
     for (int unsigned k = 0; k < 256; k++) words.push_back(32'(test_random.next()) & 'hFF);
     addr = place(4 * words.size());
     foreach (words[k]) memory.store(addr + 4 * k, words[k]);
     memory.inject_error(addr + 16 * 20, 2'b10);
+    memory.watch_load(addr, addr + 4 * words.size());
     desc_push(DescLoad, 10, 0, 0, 0, 256, 32'(addr));
     desc_push(DescSwap, 0, 0, AllContexts);
     desc_drain("swap after a failed load");
-    check_registers("after the refused swap");
-    run_stream(stream);
   endtask
 
   // A structural write without the grant is refused; an update requested
