@@ -30,6 +30,14 @@ package tb_pkg;
   import "DPI-C" function int lbvm_res_check(output byte message[256]);
   import "DPI-C" function int lbvm_outstanding(int ctx);
   import "DPI-C" function int lbvm_violations(output byte message[256]);
+  import "DPI-C" function void lbvm_host_init(
+    int mech_entries,
+    int obs_entries,
+    int bnd_entries,
+    int sched_entries,
+    int schedules
+  );
+  import "DPI-C" function void lbvm_struct_granted();
 
   // The model writes a C string into a 256-byte buffer
   function automatic string model_text(byte message[256]);
@@ -55,6 +63,7 @@ package tb_pkg;
   localparam int unsigned RegTblWord = 'h028;
   localparam int unsigned RegTblData = 'h02C;
   localparam int unsigned RegTblErr = 'h030;
+  localparam int unsigned RegGstatus = 'h034;
   localparam int unsigned RegCountersEnd = 'h06C;
   localparam int unsigned CtxBase = 'h100;
   localparam int unsigned CtxStride = 'h40;
@@ -655,69 +664,6 @@ package tb_pkg;
       if (check_resp && vif.rresp != 2'b00)
         control.fail($sformatf("read of %h: response %0d", addr, vif.rresp));
       vif.rready <= 1'b0;
-    endtask
-  endclass
-
-  // AXI4 READ SUBORDINATE
-  // Memory for the table loads. Until a test expects loads, any read
-  // request fails the test.
-  class tb_axi_memory;
-    virtual tb_axi_rd_if vif;
-    tb_random random;
-    tb_control control;
-    bit reads_expected = 0;
-    int unsigned ready_percent = 70;
-    logic [127:0] memory[longint unsigned];
-    longint unsigned bursts;
-
-    function new(virtual tb_axi_rd_if vif, tb_random random, tb_control control);
-      this.vif = vif;
-      this.random = random;
-      this.control = control;
-    endfunction
-
-    function logic [127:0] word_at(longint unsigned addr);
-      longint unsigned index = addr >> 4;
-      if (memory.exists(index)) return memory[index];
-      return {4{32'(index) ^ 32'hA5A5_0000}};
-    endfunction
-
-    task automatic run();
-      vif.arready <= 1'b0;
-      vif.rvalid  <= 1'b0;
-      vif.rdata   <= '0;
-      vif.rresp   <= '0;
-      vif.rlast   <= 1'b0;
-      forever begin
-        longint unsigned addr;
-        int unsigned beats;
-
-        // Address
-        vif.arready <= random.chance(ready_percent) && !control.in_reset;
-        @(posedge vif.clk);
-        if (control.in_reset || !(vif.arvalid && vif.arready)) continue;
-        addr  = vif.araddr;
-        beats = int'(vif.arlen) + 1;
-        bursts++;
-        if (!reads_expected) control.fail($sformatf("unexpected m_axi read at %h", addr));
-        if (vif.arburst != 2'b01) control.fail($sformatf("m_axi burst type %0d", vif.arburst));
-        if (vif.arsize != 3'd4) control.fail($sformatf("m_axi burst size %0d", vif.arsize));
-        if (addr[3:0] != 0) control.fail($sformatf("m_axi address %h not aligned", addr));
-        if ((addr >> 12) != ((addr + 16 * beats - 1) >> 12))
-          control.fail($sformatf("m_axi burst at %h of %0d beats crosses 4 KB", addr, beats));
-        vif.arready <= 1'b0;
-
-        // Data
-        for (int unsigned beat = 0; beat < beats && !control.in_reset; beat++) begin
-          while (!random.chance(ready_percent)) @(posedge vif.clk);
-          vif.rvalid <= 1'b1;
-          vif.rdata  <= word_at(addr + 16 * beat);
-          vif.rlast  <= beat == beats - 1;
-          do @(posedge vif.clk); while (!vif.rready && !control.in_reset);
-          vif.rvalid <= 1'b0;
-          vif.rlast  <= 1'b0;
-        end
-      end
     endtask
   endclass
 
