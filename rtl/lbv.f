@@ -2,6 +2,7 @@ rtl/lbv_pkg.sv
 rtl/lbv_ram_1r1w.sv
 rtl/lbv_ram_1rw.sv
 rtl/lbv_reset_sync.sv
+rtl/lbv_dma.sv
 rtl/lbv_regs_tables.sv
 rtl/lbv_desc_queue.sv
 rtl/lbv_regs.sv

@@ -55,13 +55,11 @@ module lbv_top
     output logic [  2:0] m_axi_arsize,
     output logic [  1:0] m_axi_arburst,
     output logic         m_axi_arvalid,
-    /* verilator lint_off UNUSEDSIGNAL */  // read channel inputs wait for the DMA
     input  logic         m_axi_arready,
     input  logic [127:0] m_axi_rdata,
     input  logic [  1:0] m_axi_rresp,
     input  logic         m_axi_rlast,
     input  logic         m_axi_rvalid,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic         m_axi_rready,
 
     output logic irq
@@ -115,11 +113,9 @@ module lbv_top
   logic                           sch_regs_struct_grant;
 
   // DESCRIPTOR LOADS
-  /* verilator lint_off UNUSEDSIGNAL */  // taken by the DMA, not built yet
   logic                           dq_dma_req_valid;
   dma_req_t                       dq_dma_req;
   logic                           dma_tbl_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                           dq_dma_req_ready;
   logic                           dma_dq_done_valid;
   logic                           dma_dq_done_error;
@@ -189,22 +185,6 @@ module lbv_top
 
   // The ingest does not report windows held for their carry yet, so IDLE_CARRY stays at zero.
   assign ing_sch_carry_wait = 1'b0;
-
-  // TABLE LOADS
-  // The DMA is not built: no read is ever issued and any returning beat is taken. A load
-  // descriptor is never taken, so it stays running and the queue behind it waits.
-  assign m_axi_araddr = '0;
-  assign m_axi_arlen = '0;
-  assign m_axi_arsize = 3'd4;
-  assign m_axi_arburst = 2'b01;
-  assign m_axi_arvalid = 1'b0;
-  assign m_axi_rready = 1'b1;
-  assign dq_dma_req_ready = 1'b0;
-  assign dma_dq_done_valid = 1'b0;
-  assign dma_dq_done_error = 1'b0;
-  assign dma_tbl_valid = 1'b0;
-  assign dma_tbl = '0;
-  assign dma_regs_beat = 1'b0;
 
   // UNITS
   lbv_regs #(
@@ -279,6 +259,31 @@ module lbv_top
       .pg_regs_parity_count    (pg_regs_parity_count),
       .pg_regs_parity_entry    (pg_regs_parity_entry),
       .pg_regs_parity_table    (pg_regs_parity_table)
+  );
+
+  lbv_dma u_dma (
+      .clk              (clk),
+      .rst_n            (rst_n_sync),
+      .dq_dma_req_valid (dq_dma_req_valid),
+      .dq_dma_req_ready (dq_dma_req_ready),
+      .dq_dma_req       (dq_dma_req),
+      .dma_dq_done_valid(dma_dq_done_valid),
+      .dma_dq_done_error(dma_dq_done_error),
+      .dma_tbl_valid    (dma_tbl_valid),
+      .dma_tbl_ready    (dma_tbl_ready),
+      .dma_tbl          (dma_tbl),
+      .dma_regs_beat    (dma_regs_beat),
+      .m_axi_araddr     (m_axi_araddr),
+      .m_axi_arlen      (m_axi_arlen),
+      .m_axi_arsize     (m_axi_arsize),
+      .m_axi_arburst    (m_axi_arburst),
+      .m_axi_arvalid    (m_axi_arvalid),
+      .m_axi_arready    (m_axi_arready),
+      .m_axi_rdata      (m_axi_rdata),
+      .m_axi_rresp      (m_axi_rresp),
+      .m_axi_rlast      (m_axi_rlast),
+      .m_axi_rvalid     (m_axi_rvalid),
+      .m_axi_rready     (m_axi_rready)
   );
 
   lbv_ingest #(
