@@ -2,6 +2,7 @@ rtl/checkers/lbv_benes_chk.sv
 rtl/checkers/lbv_cnp_chk.sv
 rtl/checkers/lbv_commit_chk.sv
 rtl/checkers/lbv_conv_chk.sv
+rtl/checkers/lbv_desc_queue_chk.sv
 rtl/checkers/lbv_dma_chk.sv
 rtl/checkers/lbv_graph_store_chk.sv
 rtl/checkers/lbv_hazard_sb_chk.sv
@@ -9,6 +10,7 @@ rtl/checkers/lbv_ingest_chk.sv
 rtl/checkers/lbv_post_mem_chk.sv
 rtl/checkers/lbv_prior_gen_chk.sv
 rtl/checkers/lbv_regs_chk.sv
+rtl/checkers/lbv_regs_tables_chk.sv
 rtl/checkers/lbv_sched_chk.sv
 rtl/checkers/lbv_sol_store_chk.sv
 rtl/checkers/lbv_top_chk.sv
