@@ -1,5 +1,5 @@
 // Prior generator test: mechanism lists and schedule-driven LLRs merged by box-plus, window
-// layout, both halves, parity errors, with and without the heating term.
+// layout, both halves, both table banks, parity errors, with and without the heating term.
 module tb_prior_gen;
   import lbv_pkg::*;
 
@@ -148,6 +148,52 @@ module tb_prior_gen;
   bit pwl_bad[PwlEntries];
   int heat_llr[HeatEntries];
   bit heat_bad[HeatEntries];
+
+  // The arrays above model one bank of the schedule-side tables; the other waits here.
+  typedef struct {
+    int sched_ticks[SchedEntries];
+    int sched_transports[SchedEntries];
+    bit sched_bad[SchedEntries];
+    int dir_first[NumSchedules];
+    int dir_count[NumSchedules];
+    bit dir_bad[NumSchedules];
+    int pwl_llr[PwlEntries];
+    int pwl_slope[PwlEntries];
+    bit pwl_bad[PwlEntries];
+    int heat_llr[HeatEntries];
+    bit heat_bad[HeatEntries];
+  } bank_model_t;
+
+  bank_model_t bank_saved[2];
+  bit wr_bank = 0;  // bank of the table writes
+
+  function automatic void save_bank(input bit b);
+    bank_saved[b].sched_ticks = sched_ticks;
+    bank_saved[b].sched_transports = sched_transports;
+    bank_saved[b].sched_bad = sched_bad;
+    bank_saved[b].dir_first = dir_first;
+    bank_saved[b].dir_count = dir_count;
+    bank_saved[b].dir_bad = dir_bad;
+    bank_saved[b].pwl_llr = pwl_llr;
+    bank_saved[b].pwl_slope = pwl_slope;
+    bank_saved[b].pwl_bad = pwl_bad;
+    bank_saved[b].heat_llr = heat_llr;
+    bank_saved[b].heat_bad = heat_bad;
+  endfunction
+
+  function automatic void use_bank(input bit b);
+    sched_ticks = bank_saved[b].sched_ticks;
+    sched_transports = bank_saved[b].sched_transports;
+    sched_bad = bank_saved[b].sched_bad;
+    dir_first = bank_saved[b].dir_first;
+    dir_count = bank_saved[b].dir_count;
+    dir_bad = bank_saved[b].dir_bad;
+    pwl_llr = bank_saved[b].pwl_llr;
+    pwl_slope = bank_saved[b].pwl_slope;
+    pwl_bad = bank_saved[b].pwl_bad;
+    heat_llr = bank_saved[b].heat_llr;
+    heat_bad = bank_saved[b].heat_bad;
+  endfunction
 
   // The directory holds NumSchedules entries, so the schedule ID is taken modulo its size, and
   // entry first + i modulo the schedule table's size.
@@ -300,6 +346,7 @@ module tb_prior_gen;
     @(negedge clk);
     tbl_valid = 1;
     tbl.table_id = table_id;
+    tbl.bank = wr_bank;
     tbl.entry = 16'(entry);
     tbl.word = 7'(word);
     tbl.last = last;
@@ -674,6 +721,44 @@ module tb_prior_gen;
   endtask
 
   // TESTS
+  // Bank 1 gets tables of its own, and windows of either bank read only theirs.
+  task automatic test_banks();
+    save_bank(0);
+    wr_bank = 1;
+    load_directory();
+    load_schedule_table();
+    load_pwl(-100, 3);
+    load_heat();
+    save_bank(1);
+    wr_bank = 0;
+    for (int e = 0; e < MechEntries; e++) random_sched_entry(e, 0);
+    for (int k = 0; k < 8; k++) begin
+      job_t job;
+      bit   bank;
+      bank = 1'(k % 3 != 0);
+      use_bank(bank);
+      job = (k < 4) ? random_job(8) : run_length_job(8);
+      job.tbl_bank = bank;
+      job_and_check(job, 1'(k % 2), k > 0);
+    end
+    // A write to bank 1 leaves the bank-0 tables alone.
+    use_bank(1);
+    wr_bank = 1;
+    load_pwl(7, -7);
+    save_bank(1);
+    wr_bank = 0;
+    use_bank(0);
+    begin
+      job_t job;
+      job = run_length_job(8);
+      job_and_check(job, 0, 0);
+      use_bank(1);
+      job.tbl_bank = 1;
+      job_and_check(job, 1, 1);
+    end
+    use_bank(0);
+  endtask
+
   task automatic test_directed_merges();
     int kinds [4];
     int args  [4];
@@ -995,6 +1080,7 @@ module tb_prior_gen;
     test_heating();
     test_rewrite_between_windows();
     test_schedule_parity();
+    test_banks();
 
     // Windows of many one-word rounds, each with its own schedule, and long runs of one schedule.
     for (int t = 0; t < 16; t++) begin
