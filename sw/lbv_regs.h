@@ -15,6 +15,12 @@
 #define LBV_TBL_WORD        0x028u
 #define LBV_TBL_DATA        0x02Cu
 #define LBV_TBL_ERR         0x030u
+#define LBV_GSTATUS         0x034u
+#define LBV_DESC0           0x080u
+#define LBV_DESC1           0x084u
+#define LBV_DESC2           0x088u
+#define LBV_DESC_PUSH       0x08Cu
+#define LBV_DESC_DONE       0x090u
 
 #define LBV_ID_VALUE        0x4C425044u
 
@@ -31,6 +37,9 @@
 #define LBV_FIRST_PRIOR     0x064u
 #define LBV_WINDOWS         0x068u
 #define LBV_ITERATIONS      0x06Cu
+#define LBV_LEGS            0x070u
+#define LBV_UNCONVERGED     0x074u
+#define LBV_DMA_BEATS       0x078u
 
 /* CONTEXT REGISTERS */
 #define LBV_CTX_BASE(ctx)   (0x100u + 0x40u * (unsigned)(ctx))
@@ -43,6 +52,7 @@
 #define LBV_CMD(ctx)        (LBV_CTX_BASE(ctx) + 0x18u)
 #define LBV_STATUS(ctx)     (LBV_CTX_BASE(ctx) + 0x1Cu)
 #define LBV_SEQ(ctx)        (LBV_CTX_BASE(ctx) + 0x20u)
+#define LBV_TBLBANK(ctx)    (LBV_CTX_BASE(ctx) + 0x24u)
 
 /* FIELDS: value of a field placed in its register */
 #define LBV_FIELD(value, shift, width) \
@@ -58,6 +68,7 @@
 
 /* CTRL */
 #define LBV_CTRL_CORR_OUT       (1u << 0)
+#define LBV_CTRL_STRUCT_UPDATE  (1u << 1)
 
 /* ALPHA_BETA: alpha has 4 fraction bits, beta is in LSBs */
 #define LBV_ALPHA(a)            LBV_FIELD(a, 0, 5)
@@ -70,16 +81,47 @@
 #define LBV_IRQ_TABLE_REFUSED   (1u << 3)
 #define LBV_IRQ_CONFIG_REFUSED  (1u << 4)
 #define LBV_IRQ_DMA_ERROR       (1u << 5)
+#define LBV_IRQ_DESC_DONE       (1u << 6)
+#define LBV_IRQ_DESC_FULL       (1u << 7)
 
 /* RELAY */
 #define LBV_RELAY_LEGS(n)       LBV_FIELD(n, 0, 3)
 #define LBV_RELAY_SOLUTIONS(n)  LBV_FIELD(n, 4, 3)
 #define LBV_RELAY_ENABLE        (1u << 8)
 
+/* TBL_SEL */
+#define LBV_TBL_SEL_TABLE(id)   LBV_FIELD(id, 0, 5)
+#define LBV_TBL_SEL_BANK(b)     LBV_FIELD(b, 8, 1)
+
 /* TBL_ERR */
 #define LBV_TBL_ERR_TABLE(r)    LBV_GET(r, 0, 5)
 #define LBV_TBL_ERR_COUNT(r)    LBV_GET(r, 8, 8)
 #define LBV_TBL_ERR_ENTRY(r)    LBV_GET(r, 16, 16)
+
+/* GSTATUS */
+#define LBV_GSTATUS_STRUCT_GRANT     (1u << 0)
+#define LBV_GSTATUS_DESC_RUNNING     (1u << 1)
+#define LBV_GSTATUS_DESC_WAITING(r)  LBV_GET(r, 8, 5)
+#define LBV_GSTATUS_DONE_WAITING(r)  LBV_GET(r, 16, 5)
+
+/* DESC0 to DESC2: staged descriptor, pushed by any write to DESC_PUSH */
+#define LBV_DESC_DEPTH               16u
+#define LBV_DESC_KIND_LOAD           1u
+#define LBV_DESC_KIND_SWAP           2u
+#define LBV_DESC0_KIND(k)            LBV_FIELD(k, 0, 2)
+#define LBV_DESC0_TABLE(id)          LBV_FIELD(id, 8, 5)
+#define LBV_DESC0_BANK(b)            LBV_FIELD(b, 16, 1)
+#define LBV_DESC0_CTX_SET(mask)      LBV_FIELD(mask, 24, 8)
+#define LBV_DESC1_FIRST(e)           LBV_FIELD(e, 0, 16)
+#define LBV_DESC1_ENTRIES(n)         LBV_FIELD(n, 16, 16)
+
+/* DESC_DONE: the read removes the completion it returns */
+#define LBV_DESC_DONE_VALID          (1u << 31)
+#define LBV_DESC_DONE_STATUS(r)      LBV_GET(r, 28, 2)
+#define LBV_DESC_DONE_NUMBER(r)      LBV_GET(r, 0, 16)
+#define LBV_DESC_STATUS_DONE         1u
+#define LBV_DESC_STATUS_ERROR        2u
+#define LBV_DESC_STATUS_REFUSED      3u
 
 /* CFG0 and CFG1 */
 #define LBV_CFG0_ENABLE         (1u << 0)
@@ -112,6 +154,9 @@
 #define LBV_SEQ_WINDOW(r)           LBV_GET(r, 0, 16)
 #define LBV_SEQ_EXP_TAG(r)          LBV_GET(r, 16, 4)
 
+/* TBLBANK */
+#define LBV_TBLBANK_BANK(r)          LBV_GET(r, 0, 1)
+
 /* STATUS.last_error codes */
 #define LBV_ERR_NONE            0u
 #define LBV_ERR_CTX_DISABLED    1u
@@ -131,6 +176,7 @@
 #define LBV_TBL_SCHED_DIR       8u
 #define LBV_TBL_PWL             9u
 #define LBV_TBL_HEAT            10u
+#define LBV_TBL_BANKED(id)      ((id) >= LBV_TBL_LEG)
 
 #define LBV_TBL_GRAPH_WORDS     81u
 #define LBV_TBL_TMPL_DIR_WORDS  2u
