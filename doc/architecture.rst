@@ -312,7 +312,8 @@ lbv_prior_gen
    * - ``regs_all_tbl_*``
      - in
      - ``tbl_wr_t``
-     - mechanism lists (later also schedule, PWL, heating tables)
+     - mechanism lists, and both banks of the schedule table, its directory,
+       the PWL and the heating table
    * - ``eng_pg_rd_en``, ``eng_pg_rd_half``, ``eng_pg_rd_word``
      - in
      - 1, 1, ``WordW``
@@ -321,10 +322,12 @@ lbv_prior_gen
      - out
      - ``llr_t [NumBanks]``
      - priors of that word, one cycle later
-   * - ``pg_regs_parity_valid``, ``pg_regs_parity_entry``, ``pg_regs_parity_table``
+   * - ``pg_regs_parity_valid``, ``pg_regs_parity_count``,
+       ``pg_regs_parity_entry``, ``pg_regs_parity_table``
      - out
-     - pulse, 16, ``tbl_id_e``
-     - parity error in a mechanism list or a schedule table
+     - pulse, 3, 16, ``tbl_id_e``
+     - parity errors of one cycle: how many, and the first (mechanism list,
+       then directory, schedule, PWL, heating)
 
 The prior buffer has two physically separate halves of ``SlotWords`` words of
 128 priors. A decode reads the half its start names. For each window round the
@@ -334,6 +337,17 @@ transport LLRs through the heating table, while the lanes merge the previous
 round from the other half. A fill is skipped when a round has the same
 schedule ID as the last round filled in the same window. Round 0 of every
 window is filled.
+
+The banked tables keep bank 1 above bank 0: the directory and schedule RAMs
+are twice as deep and take the bank as their top address bit, the PWL table
+is one flop array of both banks, and the heating table is two flop arrays of
+2,304 bits. A job latches ``job_t.tbl_bank`` at its start and reads that bank
+until its priors are done.
+
+Each table read counts once per cycle however many of its words are bad: the
+mechanism read, the directory, the schedule read, the PWL and the heating
+lookups. So up to four reports meet in one cycle, and ``pg_regs_parity_count``
+carries all of them.
 
 lbv_bp_engine
 ~~~~~~~~~~~~~
@@ -557,23 +571,110 @@ lbv_commit
      - out
      -
      - result packets
-   * - ``cmt_regs_events``
+   * - ``cmt_regs_events``, ``cmt_regs_parity_count``
      - out
-     -
-     - result sent, parity error
+     - ``events_t``, 2
+     - result sent, parity errors of one cycle (the first in table order 3, 4,
+       5 in the event)
 
 The commit unit sends the carry before the result packet, and only for a
-window that does not end its experiment and was not aborted.
+window that does not end its experiment and was not aborted. The column walk
+ends before the header is formed, and it waits for its last parity report, so
+a bad word in tables 3 to 5 always reaches the header's ``parity_error``.
 
 lbv_regs
 ~~~~~~~~
 
 AXI4-Lite subordinate with the register map of the interface specification.
-It drives ``regs_all_tbl_valid`` and ``regs_all_tbl`` (one word per cycle at
-most), holds the template directory as flops (``tmpl_dir_t [MaxTemplates]``),
-the per-context configuration (``ctx_cfg_t``), ``alpha``, ``beta``,
-``corr_out``, the relay settings and ``PWL_SHIFT``, and the counters, and
-drives ``irq``.
+It holds the per-context configuration (``ctx_cfg_t``), ``alpha``, ``beta``,
+``corr_out``, ``struct_update``, the relay settings, ``PWL_SHIFT``, the
+counters and the interrupt status, and drives ``irq``. The table window and
+the descriptor queue are units of their own inside it. A write reaches every
+unit in the cycle after both its address and data are taken, and a read of
+``DESC_DONE`` removes its completion in the cycle the read data is latched.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``s_axil_*``, ``irq``
+     - in/out
+     -
+     - registers and interrupt
+   * - ``regs_all_cfg``, ``regs_all_tmpl``, ``regs_eng_*``, ``regs_cmt_corr_out``,
+       ``regs_pg_pwl_shift``
+     - out
+     -
+     - configuration
+   * - ``regs_all_tbl_valid``, ``regs_all_tbl``
+     - out
+     - ``tbl_wr_t``
+     - table bus, one word a cycle from the window or the DMA
+   * - ``regs_ing_abort``, ``regs_sch_abort``
+     - out
+     - ``[NumCtx]``
+     - abort pulses
+   * - ``regs_ing_tbl_bank``
+     - out
+     - ``[NumCtx]``
+     - bank each context selects
+   * - ``ing_regs_form_valid``, ``ing_regs_form_bank``
+     - in
+     - pulse, 1
+     - a window took its sequence number and holds this bank
+   * - ``sch_regs_win_done_valid``, ``sch_regs_win_done_bank``
+     - in
+     - pulse, 1
+     - a window's result was sent and it lets go of this bank
+   * - ``regs_sch_struct_req``, ``sch_regs_struct_grant``
+     - out/in
+     - level, level
+     - structural update request and grant
+   * - ``dq_dma_req_valid/ready``, ``dq_dma_req``
+     - out/in
+     - ``dma_req_t``
+     - a checked load for the DMA
+   * - ``dma_dq_done_valid``, ``dma_dq_done_error``
+     - in
+     - pulse, 1
+     - the load ended, with or without a read error
+   * - ``dma_tbl_valid/ready``, ``dma_tbl``
+     - in/out
+     - ``tbl_wr_t``
+     - table words of the running load
+   * - ``dma_regs_beat``
+     - in
+     - pulse
+     - one ``m_axi`` read beat taken
+   * - ``*_regs_events``, ``ing_regs_*``, ``*_parity_*``
+     - in
+     -
+     - status, counter events and parity reports
+
+``lbv_regs_tables`` holds the table window (``TBL_SEL``, ``TBL_ENTRY``,
+``TBL_WORD``), the table bus register, the template directory, the bank each
+context selects, the count of windows that hold each bank, the refusal rules
+and ``TBL_ERR``. A bank is in use while an enabled context selects it or its
+count is not zero. The structural request is ``CTRL.struct_update`` or a
+running structural load, and writes see the grant only while the request is
+up, so clearing the bit ends the grant in the next cycle. While a load runs
+the bus takes only DMA words (``dma_tbl_ready`` is high for the whole load).
+A refused word also drops the later words of its entry until word 0 is
+written again or ``TBL_SEL`` or ``TBL_ENTRY`` is written, so a half-written
+entry is never stored.
+
+``lbv_desc_queue`` holds ``DESC0`` to ``DESC2``, a FIFO of 16 descriptors in
+flops, the running descriptor and a FIFO of 16 completions. A descriptor
+leaves the FIFO only when none runs and the completion FIFO has room. It is
+checked in the next cycle: a swap updates the selections of its contexts at
+the end of that cycle, and a load that passes goes to the DMA with its word
+count (entries times words per entry) registered. The queue waits for the
+DMA's done, and the completion enters its FIFO one cycle later. A banked load
+that ends in error marks its bank failed, and a later load into the bank that
+ends without one clears the mark.
 
 Memories
 --------
