@@ -492,6 +492,12 @@ stored word keeps an even-parity bit made on the write. The template directory i
 error. A read that finds bad parity reports the table and entry in
 ``TBL_ERR``, sets ``IRQ_STATUS.parity_error`` and flags the window that used the
 word with ``parity_error``.
+The count in ``TBL_ERR`` grows by one for each table that a unit reads with
+at least one bad word in a cycle, so several bad words of one read count once.
+When several such reads meet in one cycle, ``TBL_ERR`` keeps the first in the
+order engine, commit, prior generator, and within the prior generator in the
+order mechanism list, schedule directory, schedule table, PWL table, heating
+table, and within commit in table order.
 
 .. list-table::
    :header-rows: 1
