@@ -10,13 +10,8 @@ Features not yet built
 - Relay controller (legs 1 to 4, restart sweep, solution weight, best and
   candidate buffers): not built. Every window runs leg 0, so ``RELAY.enable``
   has no effect yet.
-- Table banks, swaps and the structural-update grant (interface
-  specification, Table banks): specified, not built. Every table has one bank,
-  and a table write during traffic is accepted unchecked.
 - Deadline ordering in the scheduler: not built. The scheduler takes the
   oldest job among free contexts.
-- DMA and descriptor queue: not built. ``m_axi`` is tied off (``arvalid`` low,
-  ``rready`` high) and tables are written through the indirect window only.
 - Mapping of the RAM wrappers to the ASAP7 macros: not built. Every wrapper is
   the behavioural array, so synthesis builds flops for small arrays and cuts
   large ones.
@@ -30,20 +25,11 @@ These run in ``make test`` and are reported without failing it.
   relay legs 1 and 2, which are not built.
 - ``dir_relay_all_fail`` and ``dir_relay_all_fail_noheat`` (case
   ``relay_all_fail``): need relay legs 1 to 4, which are not built.
-- ``top_dma_tables``, ``top_dma_errors``, ``top_bank_share``,
-  ``top_idle_swap``, ``top_table_rewrite``, ``top_schedules`` and
-  ``top_reset_dma``: need table loads by DMA, and the top does not yet pass
-  the descriptor queue's loads to the DMA, so the first load never completes
-  (``GSTATUS`` keeps a descriptor running). ``top_desc_queue`` passes its
-  refused loads and its full queue and stops at the same point.
-- ``top_deadline``: needs deadline ordering in the scheduler. With the oldest
-  job first, context 1 (deadline at most 152,791) left after context 0
-  (deadline at least 212,772).
-- ``top_struct_update``, ``top_reset_swap`` and ``top_reset_update``: the
-  grant, the refused writes and the resets pass, but ``LEGS`` reads 0 at the
-  end (the model expects 32), because the top does not yet carry the window
-  events to the registers. Every other top-level test stops at the same check
-  once the new registers are merged.
+- ``top_bank_share``, ``top_idle_swap`` and ``top_table_rewrite``: the
+  reference model takes ``TBL_SEL`` whole as the table id, bank bit included,
+  so it ignores every window write to bank 1 and predicts ``TBL_ENTRY`` 0
+  where the block reads 0x100 after the 256 entries of the heating table.
+  The model must take the table id from bits 4:0 only.
 
 Missed targets
 --------------
@@ -80,9 +66,7 @@ Weaknesses
   ``IRQ_STATUS.parity_error``, and does not flag a window for bad parity in
   the leg table or the commit tables. Tests use no bad-parity words at the top
   level, because nothing at the ports can store a word with bad parity. A test
-  hook on the table bus is needed first, and the specification does not say
-  how often a bad word adds to the ``TBL_ERR`` count, so only its table and
-  entry can be predicted.
+  hook on the table bus is needed first.
 - A load that ends in a read error leaves a number of its words in the table
   that depends on the DMA's buffer. The model writes the words of the beats
   before the error, and the tests load such a table again before any window
