@@ -14,6 +14,14 @@ Features not yet built
   leaves its table writes, completions and beat events unconnected, so
   ``m_axi`` issues no read and tables are written through the indirect window
   only.
+- Relay controller (legs 1 to 4, restart sweep, solution weight, best and
+  candidate buffers): not built. Every window runs leg 0, so ``RELAY.enable``
+  has no effect yet.
+- Deadline ordering in the scheduler: not built. The scheduler takes the
+  oldest job among free contexts.
+- Mapping of the RAM wrappers to the ASAP7 macros: not built. Every wrapper is
+  the behavioural array, so synthesis builds flops for small arrays and cuts
+  large ones.
 
 Failing tests
 -------------
@@ -35,6 +43,15 @@ These run in ``make test`` and are reported without failing it.
   the third cycle on (``+relay_abort_gap=2``) opened the experiment as the
   specification requires, and the window in decode and the aborted windows
   reported as expected.
+- ``dir_memory_sign`` and ``dir_memory_sign_bp`` (case ``memory_sign``): need
+  relay legs 1 and 2, which are not built.
+- ``dir_relay_all_fail`` and ``dir_relay_all_fail_noheat`` (case
+  ``relay_all_fail``): need relay legs 1 to 4, which are not built.
+- ``top_bank_share``, ``top_idle_swap`` and ``top_table_rewrite``: the
+  reference model takes ``TBL_SEL`` whole as the table id, bank bit included,
+  so it ignores every window write to bank 1 and predicts ``TBL_ENTRY`` 0
+  where the block reads 0x100 after the 256 entries of the heating table.
+  The model must take the table id from bits 4:0 only.
 
 Missed targets
 --------------
@@ -130,7 +147,23 @@ Weaknesses
 - The reference model does not predict ``TBL_ERR`` or
   ``IRQ_STATUS.parity_error``, and does not flag a window for bad parity in
   the leg table or the commit tables. Tests use no bad-parity words at the top
-  level.
+  level, because nothing at the ports can store a word with bad parity. A test
+  hook on the table bus is needed first.
+- A load that ends in a read error leaves a number of its words in the table
+  that depends on the DMA's buffer. The model writes the words of the beats
+  before the error, and the tests load such a table again before any window
+  uses it, so which words were kept is not checked.
+- ``top_deadline`` checks only the first window of each context, and only
+  where the deadlines, bracketed by the ``SEQ`` reads, do not overlap. Ties
+  between contexts are not reached, because windows of two contexts cannot be
+  formed in the same cycle from one stream.
+- The specification does not say whether a refused swap, or a descriptor of
+  an unknown kind, raises ``IRQ_STATUS.table_refused``. The model raises it
+  for every refused load and for an unknown kind, and not for a refused swap.
+- The model runs a descriptor when it is pushed, so the tests never let a
+  ``TBL_DATA`` write meet a running load, a swap meet the forming of a window,
+  or ``CTRL.struct_update`` fall during a structural load. Those races are
+  left to the unit tests.
 - The ``row_shapes`` case never converges, in the fixed-point model and in
   double-precision BP alike, because most of its columns have degree one, so
   its checks of convergence are weak.

@@ -282,7 +282,9 @@ int lbvm_res_check(char *msg_out_256)
   if (got_aborted) {
     context->rx_chain = 0;
   } else {
-    if (window->dec.decoded) lbvm.windows++;
+    if (window->dec.decoded) {
+      lbvm.windows++;
+    }
     lbvm.iterations += (uint32_t)window->dec.iterations;
     lbvm.legs += (uint32_t)window->dec.legs;
     if (window->dec.decoded && !window->dec.converged) lbvm.unconverged++;

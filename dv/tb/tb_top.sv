@@ -40,6 +40,8 @@ module tb_top #(
       .ObsEntries(ObsEntries), \
       .BndEntries(BndEntries),
 `endif
+  localparam int unsigned SchedEntries = 65536;
+  localparam int unsigned NumSchedules = 256;
 
   // CLOCK AND RESET
   logic clk = 1'b0;
@@ -66,6 +68,8 @@ module tb_top #(
 
   lbv_top #(
       `TB_SIZE_PARAMS
+      .SchedEntries(SchedEntries),
+      .NumSchedules(NumSchedules),
       .HasRelay(HasRelay),
       .HasHeat(HasHeat),
       .HasCorr(HasCorr)
@@ -116,7 +120,7 @@ module tb_top #(
   tb_axis_driver syn_driver;
   tb_axis_sink res_sink;
   tb_axil_manager host;
-  tb_axi_memory memory;
+  tb_axi_mem_pkg::tb_axi_subordinate memory;
   tb_stream_edit edit;
   tb_random test_random;
 
@@ -491,6 +495,7 @@ module tb_top #(
     int unsigned delay_percent = host.delay_percent;
     // Table loads run without host delays, except under the backpressure test
     if (test_name != "backpressure") host.delay_percent = 0;
+    struct_update_begin();
     foreach (test_case.tbl_id[i]) begin
       if (test_case.tbl_id[i] != table_id) begin
         table_id = test_case.tbl_id[i];
@@ -514,8 +519,33 @@ module tb_top #(
       end
       if (control.stop) break;
     end
+    struct_update_end();
     host.delay_percent = delay_percent;
     $display("[%0d] %0d table words written", control.cycle, test_case.tbl_id.size());
+  endtask
+
+  // Structural tables are written only inside the grant
+  task automatic struct_update_begin();
+    int unsigned ctrl;
+    int unsigned status = 0;
+    longint unsigned since = control.cycle;
+    void'(lbvm_reg_predict(RegCtrl, ctrl));
+    host.write(RegCtrl, ctrl | 2);
+    while (!status[0] && !control.stop) begin
+      host.read(RegGstatus, status);
+      if (control.cycle - since > stall_cycles) begin
+        control.fail($sformatf("GSTATUS.struct_grant still clear %0d cycles after CTRL.struct_update",
+                               stall_cycles));
+        $fatal(1, "hang");
+      end
+    end
+    if (!control.stop) lbvm_struct_granted();
+  endtask
+
+  task automatic struct_update_end();
+    int unsigned ctrl;
+    void'(lbvm_reg_predict(RegCtrl, ctrl));
+    if (!control.stop) host.write(RegCtrl, ctrl & ~32'd2);
   endtask
 
   // A RELAY value given on the command line follows the case's own, so a
@@ -871,6 +901,7 @@ module tb_top #(
   endtask
 
   `include "tb_relay_tests.svh"
+  `include "tb_host_tests.svh"
 
   // MAIN
   initial begin : main
@@ -890,6 +921,7 @@ module tb_top #(
              seed, HasRelay, HasHeat, HasCorr);
 
     lbvm_init(NumCtx, SlotWords, CsWords, NumRecords, HasRelay, HasHeat, HasCorr);
+    lbvm_host_init(MechEntries, ObsEntries, BndEntries, SchedEntries, NumSchedules);
     test_random = new(seed, 1);
     random = new(seed, 2);
     syn_driver = new(syn_if, random, control);
@@ -915,7 +947,7 @@ module tb_top #(
       end
       "case", "reset", "rand_init", "bad_packets", "abort", "zero_syndrome", "registers": ;
       "relay", "relay_reset", "relay_abort": ;
-      default: $fatal(1, "unknown test %s", test_name);
+      default: if (!host_test(test_name)) $fatal(1, "unknown test %s", test_name);
     endcase
 
     fork
@@ -947,6 +979,11 @@ module tb_top #(
     endcase
 
     if ($test$plusargs("show_stream")) show_stream(stream);
+
+    if (host_test(test_name)) begin
+      run_host_test(test_case, stream);
+      finish_test();
+    end
 
     load_tables(test_case);
     apply_config(test_case);
