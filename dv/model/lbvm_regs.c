@@ -52,7 +52,7 @@ void lbvm_reset(void)
 /* TABLE WINDOW */
 static void table_data(uint32_t data)
 {
-  int table_id = (int)lbvm.tbl_sel;
+  int table_id = (int)(lbvm.tbl_sel & 0x1Fu);
   int words = lbvm_table_words(table_id);
 
   if (words == 0 || lbvm.tbl_word >= (uint32_t)words) return;

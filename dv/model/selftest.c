@@ -960,6 +960,16 @@ static void test_host(void)
   lbvm_reg_write(REG_CTRL, 0);
   check(!lbvm_struct_granted_now(), "clearing struct_update ends the grant");
 
+  /* Window writes name their bank */
+  lbvm_reg_write(REG_TBL_SEL, TBL_PWL | (1u << 8));
+  lbvm_reg_write(REG_TBL_ENTRY, 9);
+  lbvm_reg_write(REG_TBL_WORD, 0);
+  lbvm_reg_write(REG_TBL_DATA, 0x55);
+  lbvm.read_bank = 1;
+  check_value(lbvm_table_read(TBL_PWL, 9, 0, &parity_error), 0x55, "window write into bank 1");
+  lbvm.read_bank = 0;
+  check_value(lbvm.tbl_entry, 10, "a window write into bank 1 advances the entry");
+
   /* Loads into bank 1 and a read error */
   for (n = 0; n < 8; n++) lbvm_mem_write(0x1000u + 4u * (unsigned)n, 0x100u + (unsigned)n);
   push_desc(1u | (9u << 8) | (1u << 16), 0u | (8u << 16), 0x1000);
