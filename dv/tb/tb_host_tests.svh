@@ -244,8 +244,8 @@
     host.write(RegIrqStatus, 'hFF);
   endtask
 
-  // Banked tables of the case with every PWL and heating LLR moved, so
-  // priors built from them differ from bank 0's. The window path writes
+  // Banked tables of the case with every PWL and heating LLR and every
+  // gamma moved, so windows decoded from them differ from bank 0's. The window path writes
   // the entries in order, so TBL_ENTRY and TBL_WORD are set once per run.
   task automatic load_changed_bank(tb_case test_case, int unsigned bank, bit by_dma = 1);
     table_image_t image;
@@ -254,6 +254,8 @@
       case_table(test_case, table_id, image);
       if (table_id == 9 || table_id == 10)
         foreach (image[entry]) image[entry][0] = image[entry][0] ^ 32'h0000_0018;
+      if (table_id == 6)
+        foreach (image[entry]) for (int w = 0; w < 32; w++) image[entry][w] ^= 32'h0101_0101;
       if (by_dma) begin
         dma_load_image(table_id, bank, image);
         continue;
