@@ -30,12 +30,18 @@ These run in ``make test`` and are reported without failing it.
   relay legs 1 and 2, which are not built.
 - ``dir_relay_all_fail`` and ``dir_relay_all_fail_noheat`` (case
   ``relay_all_fail``): need relay legs 1 to 4, which are not built.
-- ``top_dma_tables``, ``top_dma_errors``, ``top_bank_share``,
-  ``top_idle_swap``, ``top_table_rewrite``, ``top_schedules`` and
+- ``top_dma_tables``, ``top_dma_errors``, ``top_schedules`` and
   ``top_reset_dma``: need table loads by DMA, and the top does not yet pass
   the descriptor queue's loads to the DMA, so the first load never completes
   (``GSTATUS`` keeps a descriptor running). ``top_desc_queue`` passes its
   refused loads and its full queue and stops at the same point.
+- ``top_bank_share``, ``top_idle_swap`` and ``top_table_rewrite`` (case
+  ``sched_change``): a window formed after its context swapped to bank 1
+  decodes with bank 0's tables. In ``top_bank_share`` context 0 reads
+  ``TBLBANK`` 1, and its window 0 returns header ``0000000000210408``
+  (converged in 4 iterations, as with bank 0) where the model, with bank 1's
+  moved PWL and heating LLRs and gammas, expects ``0000000000211000``. The
+  job does not yet carry the bank latched at its sequence number.
 - ``top_deadline``: needs deadline ordering in the scheduler. With the oldest
   job first, context 1 (deadline at most 152,791) left after context 0
   (deadline at least 212,772).
