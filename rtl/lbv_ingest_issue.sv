@@ -10,6 +10,7 @@ module lbv_ingest_issue
 
     input logic     [DeadlineW-1:0] ing_cycle,
     input ctx_cfg_t [   NumCtx-1:0] regs_ing_cfg,
+    input logic     [   NumCtx-1:0] regs_ing_tbl_bank,
 
     // formed windows
     input  logic       [   NumCtx-1:0] win_issue_ready,
@@ -28,11 +29,15 @@ module lbv_ingest_issue
     // round info written at each round commit
     input logic                         ring_issue_info_wr_en,
     input logic [CtxIdxW+RingAddrW-1:0] ring_issue_info_wr_addr,
-    input logic [ SchedW+DeadlineW-1:0] ring_issue_info_wr_data,
+    input logic [           SchedW-1:0] ring_issue_info_wr_data,
 
     output logic ing_sch_job_valid,
     input  logic ing_sch_job_ready,
-    output job_t ing_sch_job
+    output job_t ing_sch_job,
+
+    // window formed, with the bank it holds
+    output logic ing_regs_form_valid,
+    output logic ing_regs_form_bank
 );
 
   localparam int unsigned InfoAw = CtxIdxW + RingAddrW;
@@ -76,20 +81,21 @@ module lbv_ingest_issue
   assign issue_win_take_valid = (state_q == StIdle) && pick_any;
   assign issue_win_take_ctx   = pick_idx;
 
-  // ROUND INFO
-  logic                        info_rd_en;
-  logic [          InfoAw-1:0] info_rd_addr;
-  logic [SchedW+DeadlineW-1:0] info_rd_data;
-  logic [          SchedW-1:0] info_sched;
-  logic [       DeadlineW-1:0] info_stamp;
+  // The take assigns the sequence number, so the window latches its bank here.
+  assign ing_regs_form_valid  = issue_win_take_valid;
+  assign ing_regs_form_bank   = regs_ing_tbl_bank[pick_idx];
 
-  assign info_rd_en = (state_q == StRead) && (rd_count_q != job_q.rounds);
+  // ROUND INFO
+  logic              info_rd_en;
+  logic [InfoAw-1:0] info_rd_addr;
+  logic [SchedW-1:0] info_rd_data;
+
+  assign info_rd_en   = (state_q == StRead) && (rd_count_q != job_q.rounds);
   assign info_rd_addr = {job_q.ctx[CtxIdxW-1:0], slot_q + RingAddrW'(rd_count_q)};
-  assign {info_stamp, info_sched} = info_rd_data;
 
   lbv_ram_1r1w #(
       .Depth(NumCtx * (1 << RingAddrW)),
-      .Width(SchedW + DeadlineW)
+      .Width(SchedW)
   ) u_info_ram (
       .clk    (clk),
       .wr_en  (ring_issue_info_wr_en),
@@ -118,8 +124,7 @@ module lbv_ingest_issue
         rd_index_q <= RoundIdxW'(rd_count_q);
       end
       if (rd_pend_q) begin
-        job_q.sched[rd_index_q] <= info_sched;
-        stamp_q <= info_stamp;
+        job_q.sched[rd_index_q] <= info_rd_data;
       end
 
       unique case (state_q)
@@ -135,9 +140,11 @@ module lbv_ingest_issue
             job_q.bpr         <= win_issue_bpr;
             job_q.flags       <= win_issue_flags;
             job_q.deadline    <= '0;
+            job_q.tbl_bank    <= regs_ing_tbl_bank[pick_idx];
             job_q.sched       <= '0;
             slot_q            <= win_issue_slot;
             rd_count_q        <= '0;
+            // the deadline counts from the take, which assigns the sequence number
             stamp_q           <= ing_cycle;
             rr_q              <= (pick_idx == CtxIdxW'(NumCtx - 1)) ? '0 : pick_idx + 1'b1;
             // an aborted window needs no schedule IDs

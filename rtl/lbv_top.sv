@@ -55,13 +55,11 @@ module lbv_top
     output logic [  2:0] m_axi_arsize,
     output logic [  1:0] m_axi_arburst,
     output logic         m_axi_arvalid,
-    /* verilator lint_off UNUSEDSIGNAL */  // read channel inputs wait for the DMA
     input  logic         m_axi_arready,
     input  logic [127:0] m_axi_rdata,
     input  logic [  1:0] m_axi_rresp,
     input  logic         m_axi_rlast,
     input  logic         m_axi_rvalid,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic         m_axi_rready,
 
     output logic irq
@@ -106,9 +104,7 @@ module lbv_top
   logic        [             1:0] cmt_regs_parity_count;
 
   // TABLE BANKS AND STRUCTURAL UPDATE
-  /* verilator lint_off UNUSEDSIGNAL */  // taken by the ingest once it latches the bank
   logic        [      NumCtx-1:0] regs_ing_tbl_bank;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                           ing_regs_form_valid;
   logic                           ing_regs_form_bank;
   logic                           sch_regs_win_done_valid;
@@ -117,11 +113,9 @@ module lbv_top
   logic                           sch_regs_struct_grant;
 
   // DESCRIPTOR LOADS
-  /* verilator lint_off UNUSEDSIGNAL */  // taken by the DMA, not built yet
   logic                           dq_dma_req_valid;
   dma_req_t                       dq_dma_req;
   logic                           dma_tbl_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                           dq_dma_req_ready;
   logic                           dma_dq_done_valid;
   logic                           dma_dq_done_error;
@@ -191,31 +185,6 @@ module lbv_top
 
   // The ingest does not report windows held for their carry yet, so IDLE_CARRY stays at zero.
   assign ing_sch_carry_wait = 1'b0;
-
-  // TABLE LOADS
-  // The DMA is not built: no read is ever issued and any returning beat is taken. A load
-  // descriptor is never taken, so it stays running and the queue behind it waits.
-  assign m_axi_araddr = '0;
-  assign m_axi_arlen = '0;
-  assign m_axi_arsize = 3'd4;
-  assign m_axi_arburst = 2'b01;
-  assign m_axi_arvalid = 1'b0;
-  assign m_axi_rready = 1'b1;
-  assign dq_dma_req_ready = 1'b0;
-  assign dma_dq_done_valid = 1'b0;
-  assign dma_dq_done_error = 1'b0;
-  assign dma_tbl_valid = 1'b0;
-  assign dma_tbl = '0;
-  assign dma_regs_beat = 1'b0;
-
-  // WINDOW BANKS AND GRANT
-  // The ingest and scheduler do not report windows or grant the structural update yet: no
-  // window holds a bank, and the grant follows the request at once.
-  assign ing_regs_form_valid = 1'b0;
-  assign ing_regs_form_bank = 1'b0;
-  assign sch_regs_win_done_valid = 1'b0;
-  assign sch_regs_win_done_bank = 1'b0;
-  assign sch_regs_struct_grant = regs_sch_struct_req;
 
   // UNITS
   lbv_regs #(
@@ -292,6 +261,31 @@ module lbv_top
       .pg_regs_parity_table    (pg_regs_parity_table)
   );
 
+  lbv_dma u_dma (
+      .clk              (clk),
+      .rst_n            (rst_n_sync),
+      .dq_dma_req_valid (dq_dma_req_valid),
+      .dq_dma_req_ready (dq_dma_req_ready),
+      .dq_dma_req       (dq_dma_req),
+      .dma_dq_done_valid(dma_dq_done_valid),
+      .dma_dq_done_error(dma_dq_done_error),
+      .dma_tbl_valid    (dma_tbl_valid),
+      .dma_tbl_ready    (dma_tbl_ready),
+      .dma_tbl          (dma_tbl),
+      .dma_regs_beat    (dma_regs_beat),
+      .m_axi_araddr     (m_axi_araddr),
+      .m_axi_arlen      (m_axi_arlen),
+      .m_axi_arsize     (m_axi_arsize),
+      .m_axi_arburst    (m_axi_arburst),
+      .m_axi_arvalid    (m_axi_arvalid),
+      .m_axi_arready    (m_axi_arready),
+      .m_axi_rdata      (m_axi_rdata),
+      .m_axi_rresp      (m_axi_rresp),
+      .m_axi_rlast      (m_axi_rlast),
+      .m_axi_rvalid     (m_axi_rvalid),
+      .m_axi_rready     (m_axi_rready)
+  );
+
   lbv_ingest #(
       .NumCtx(NumCtx)
   ) u_ingest (
@@ -303,6 +297,7 @@ module lbv_top
       .s_axis_syn_tlast   (s_axis_syn_tlast),
       .regs_ing_cfg       (regs_all_cfg),
       .regs_ing_abort     (regs_ing_abort),
+      .regs_ing_tbl_bank  (regs_ing_tbl_bank),
       .ing_sch_job_valid  (ing_sch_job_valid),
       .ing_sch_job_ready  (ing_sch_job_ready),
       .ing_sch_job        (ing_sch_job),
@@ -318,47 +313,53 @@ module lbv_top
       .cmt_ing_carry_ready(cmt_ing_carry_ready),
       .cmt_ing_carry      (cmt_ing_carry),
       .ing_regs_status    (ing_regs_status),
-      .ing_regs_bad_packet(ing_regs_bad_packet)
+      .ing_regs_bad_packet(ing_regs_bad_packet),
+      .ing_regs_form_valid(ing_regs_form_valid),
+      .ing_regs_form_bank (ing_regs_form_bank)
   );
 
   lbv_sched #(
       .NumCtx(NumCtx)
   ) u_sched (
-      .clk                (clk),
-      .rst_n              (rst_n_sync),
-      .ing_sch_job_valid  (ing_sch_job_valid),
-      .ing_sch_job_ready  (ing_sch_job_ready),
-      .ing_sch_job        (ing_sch_job),
-      .ing_sch_carry_wait (ing_sch_carry_wait),
-      .regs_sch_abort     (regs_sch_abort),
-      .sch_pg_start_valid (sch_pg_start_valid),
-      .sch_pg_start_ready (sch_pg_start_ready),
-      .sch_pg_start_job   (sch_pg_start_job),
-      .sch_pg_start_half  (sch_pg_start_half),
-      .pg_sch_done        (pg_sch_done),
-      .pg_sch_done_parity (pg_sch_done_parity),
-      .sch_eng_load_valid (sch_eng_load_valid),
-      .sch_eng_load_ready (sch_eng_load_ready),
-      .sch_eng_load_job   (sch_eng_load_job),
-      .sch_eng_load_buf   (sch_eng_load_buf),
-      .eng_sch_loaded     (eng_sch_loaded),
-      .sch_eng_start_valid(sch_eng_start_valid),
-      .sch_eng_start_ready(sch_eng_start_ready),
-      .sch_eng_start_job  (sch_eng_start_job),
-      .sch_eng_start_half (sch_eng_start_half),
-      .sch_eng_start_buf  (sch_eng_start_buf),
-      .sch_eng_start_sol  (sch_eng_start_sol),
-      .eng_sch_done_valid (eng_sch_done_valid),
-      .eng_sch_done_sum   (eng_sch_done_sum),
-      .sch_cmt_start_valid(sch_cmt_start_valid),
-      .sch_cmt_start_ready(sch_cmt_start_ready),
-      .sch_cmt_start_job  (sch_cmt_start_job),
-      .sch_cmt_start_sum  (sch_cmt_start_sum),
-      .sch_cmt_start_sol  (sch_cmt_start_sol),
-      .cmt_sch_done       (cmt_sch_done),
-      .sch_ing_free_valid (sch_ing_free_valid),
-      .sch_ing_free       (sch_ing_free),
-      .sch_regs_events    (sch_regs_events)
+      .clk                    (clk),
+      .rst_n                  (rst_n_sync),
+      .ing_sch_job_valid      (ing_sch_job_valid),
+      .ing_sch_job_ready      (ing_sch_job_ready),
+      .ing_sch_job            (ing_sch_job),
+      .ing_sch_carry_wait     (ing_sch_carry_wait),
+      .regs_sch_abort         (regs_sch_abort),
+      .regs_sch_struct_req    (regs_sch_struct_req),
+      .sch_regs_struct_grant  (sch_regs_struct_grant),
+      .sch_regs_win_done_valid(sch_regs_win_done_valid),
+      .sch_regs_win_done_bank (sch_regs_win_done_bank),
+      .sch_pg_start_valid     (sch_pg_start_valid),
+      .sch_pg_start_ready     (sch_pg_start_ready),
+      .sch_pg_start_job       (sch_pg_start_job),
+      .sch_pg_start_half      (sch_pg_start_half),
+      .pg_sch_done            (pg_sch_done),
+      .pg_sch_done_parity     (pg_sch_done_parity),
+      .sch_eng_load_valid     (sch_eng_load_valid),
+      .sch_eng_load_ready     (sch_eng_load_ready),
+      .sch_eng_load_job       (sch_eng_load_job),
+      .sch_eng_load_buf       (sch_eng_load_buf),
+      .eng_sch_loaded         (eng_sch_loaded),
+      .sch_eng_start_valid    (sch_eng_start_valid),
+      .sch_eng_start_ready    (sch_eng_start_ready),
+      .sch_eng_start_job      (sch_eng_start_job),
+      .sch_eng_start_half     (sch_eng_start_half),
+      .sch_eng_start_buf      (sch_eng_start_buf),
+      .sch_eng_start_sol      (sch_eng_start_sol),
+      .eng_sch_done_valid     (eng_sch_done_valid),
+      .eng_sch_done_sum       (eng_sch_done_sum),
+      .sch_cmt_start_valid    (sch_cmt_start_valid),
+      .sch_cmt_start_ready    (sch_cmt_start_ready),
+      .sch_cmt_start_job      (sch_cmt_start_job),
+      .sch_cmt_start_sum      (sch_cmt_start_sum),
+      .sch_cmt_start_sol      (sch_cmt_start_sol),
+      .cmt_sch_done           (cmt_sch_done),
+      .sch_ing_free_valid     (sch_ing_free_valid),
+      .sch_ing_free           (sch_ing_free),
+      .sch_regs_events        (sch_regs_events)
   );
 
   lbv_prior_gen #(
