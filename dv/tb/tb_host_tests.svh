@@ -649,8 +649,10 @@
     foreach (test_case.cfg_addr[i]) begin
       for (int ctx = 0; ctx < int'(NumCtx); ctx++)
         if (test_case.cfg_addr[i] == ctx_reg(ctx, CtxBudget)) begin
-          // Context 0 gets the loosest budget and the last context the tightest
-          budget[ctx] = 200_000 - 60_000 * ctx;
+          // Context 0's budget is negative modulo 2^32, so its deadline is
+          // already past and it must go first. The others tighten with the
+          // context number.
+          budget[ctx] = ctx == 0 ? 32'hFFF0_0000 : 200_000 - 60_000 * (ctx - 1);
           test_case.cfg_data[i] = budget[ctx];
         end
     end
@@ -688,7 +690,7 @@
     wait (!stream_running);
     wait_results("deadline");
     foreach (contexts[k])
-    $display("context %0d: budget %0d, window 0 formed in cycles %0d to %0d, first result rank %0d",
+    $display("context %0d: budget %h, window 0 formed in cycles %0d to %0d, first result rank %0d",
              contexts[k], budget[contexts[k]], seq_early[contexts[k]], seq_late[contexts[k]],
              first_result_rank[contexts[k]]);
 
@@ -696,14 +698,15 @@
       foreach (contexts[b]) begin
         int unsigned x = contexts[a];
         int unsigned y = contexts[b];
-        longint unsigned x_latest = seq_late[x] + budget[x];
-        longint unsigned y_earliest = seq_early[y] + budget[y];
+        int unsigned x_latest = 32'(seq_late[x]) + budget[x];
+        int unsigned y_earliest = 32'(seq_early[y]) + budget[y];
+        int unsigned difference = x_latest - y_earliest;
         if (x == y) continue;
         // x surely has the earlier deadline, or the same and the lower context
-        if (x_latest < y_earliest || (x_latest == y_earliest && x < y)) begin
+        if (difference >= 32'h8000_0000 || (difference == 0 && x < y)) begin
           if (first_result_rank[x] > first_result_rank[y])
             control.fail($sformatf(
-                         "deadline: context %0d (deadline by %0d) left after context %0d (deadline from %0d)",
+                         "deadline: context %0d (deadline by %h) left after context %0d (deadline from %h)",
                          x, x_latest, y, y_earliest));
         end
       end
