@@ -527,11 +527,16 @@
       words.push_back(directory.exists(source) ? directory[source][0] : 0);
     end
     dma_load(8, 0, 0, words, addr);
-    words.delete();
-    for (int unsigned entry = 0; entry < SchedEntries; entry++)
-      words.push_back(schedule.exists(entry) ? schedule[entry][0] : 32'(test_random.next()) & 'hFF_FFFF);
-    dma_load(7, 0, 0, words, addr);
+    // A descriptor holds at most 65,535 entries, so the table takes four loads
+    for (int unsigned first = 0; first < SchedEntries; first += SchedEntries / 4) begin
+      words.delete();
+      for (int unsigned entry = first; entry < first + SchedEntries / 4; entry++)
+        words.push_back(schedule.exists(entry) ? schedule[entry][0] : 32'(test_random.next()) & 'hFF_FFFF);
+      dma_load(7, 0, first, words, addr);
+    end
     desc_drain("all schedules");
+    if (memory.beats_taken < SchedEntries / 4)
+      control.fail($sformatf("the schedule loads took only %0d beats", memory.beats_taken));
     check_registers("after the schedule loads");
 
     foreach (stream[i]) begin
