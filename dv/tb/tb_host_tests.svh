@@ -409,21 +409,29 @@
     run_stream(stream);
   endtask
 
-  // Windows formed before the swap keep bank 0, later ones take bank 1
+  // Windows formed before the swap keep bank 0, later ones take bank 1.
+  // Bank 1 is written while the first part's windows decode, and the swap
+  // is pushed as soon as the second part's windows are formed, so both meet
+  // windows in flight.
   task automatic test_table_rewrite(tb_case test_case, tb_item stream[$]);
-    tb_item head[$];
-    tb_item tail[$];
+    tb_item first[$];
+    tb_item rest[$];
+    tb_item second[$];
+    tb_item third[$];
     load_tables(test_case);
     apply_config(test_case);
-    split_stream(stream, 50, head, tail);
-    run_stream(head);
+    split_stream(stream, 40, first, rest);
+    split_stream(rest, 35, second, third);
+    run_stream(first);
     wait_seq("before the rewrite");
     $display("[%0d] rewrite with %0d results outstanding", control.cycle, lbvm_outstanding(-1));
     load_changed_bank(test_case, 1, 0);
+    run_stream(second);
+    wait_seq("before the swap");
+    $display("[%0d] swap with %0d results outstanding", control.cycle, lbvm_outstanding(-1));
     desc_push(DescSwap, 0, 1, AllContexts);
     desc_drain("swap under traffic");
-    $display("[%0d] swapped with %0d results outstanding", control.cycle, lbvm_outstanding(-1));
-    run_stream(tail);
+    run_stream(third);
   endtask
 
   // Two contexts on bank 0, one swaps away, and bank 0 stays in use
