@@ -30,26 +30,16 @@ These run in ``make test`` and are reported without failing it.
   relay legs 1 and 2, which are not built.
 - ``dir_relay_all_fail`` and ``dir_relay_all_fail_noheat`` (case
   ``relay_all_fail``): need relay legs 1 to 4, which are not built.
-- ``top_dma_tables``, ``top_dma_errors``, ``top_schedules`` and
-  ``top_reset_dma``: need table loads by DMA, and the top does not yet pass
-  the descriptor queue's loads to the DMA, so the first load never completes
-  (``GSTATUS`` keeps a descriptor running). ``top_desc_queue`` passes its
-  refused loads and its full queue and stops at the same point.
-- ``top_bank_share``, ``top_idle_swap`` and ``top_table_rewrite`` (case
-  ``sched_change``): a window formed after its context swapped to bank 1
-  decodes with bank 0's tables. In ``top_bank_share`` context 0 reads
-  ``TBLBANK`` 1, and its window 0 returns header ``0000000000210408``
-  (converged in 4 iterations, as with bank 0) where the model, with bank 1's
-  moved PWL and heating LLRs and gammas, expects ``0000000000211000``. The
-  job does not yet carry the bank latched at its sequence number.
-- ``top_deadline``: needs deadline ordering in the scheduler. With the oldest
-  job first, context 1 (deadline at most 152,791) left after context 0
-  (deadline at least 212,772).
-- ``top_struct_update``, ``top_reset_swap`` and ``top_reset_update``: the
-  grant, the refused writes and the resets pass, but ``LEGS`` reads 0 at the
-  end (the model expects 32), because the top does not yet carry the window
-  events to the registers. Every other top-level test stops at the same check
-  once the new registers are merged.
+- Every top-level test, the host-side tests included
+  (``top_dma_tables``, ``top_dma_errors``, ``top_desc_queue``,
+  ``top_table_rewrite``, ``top_bank_share``, ``top_idle_swap``,
+  ``top_struct_update``, ``top_schedules``, ``top_reset_dma``,
+  ``top_reset_swap``, ``top_reset_update``, ``top_deadline``): on the RTL
+  with the banks, the descriptor queue, the DMA and the deadline scheduler,
+  every check passes up to the end of the test, where ``LEGS`` reads 0 (the
+  model expects one leg per decoded window, 8 to 32 here), because the top
+  does not yet carry the window events to the registers. The host-side tests
+  stay listed as known failures until that check passes.
 
 Missed targets
 --------------
