@@ -175,7 +175,7 @@
         words.delete();
       end
       if (words.size() == 0) first = entry;
-      foreach (image[entry][w]) words.push_back(image[entry][w]);
+      words = {words, image[entry]};
       next = entry + 1;
     end
     if (words.size() > 0) begin
@@ -266,7 +266,10 @@
           host.write(RegTblEntry, entry);
           host.write(RegTblWord, 0);
         end
-        foreach (image[entry][w]) host.write(RegTblData, image[entry][w]);
+        begin
+          entry_words_t data = image[entry];
+          foreach (data[w]) host.write(RegTblData, data[w]);
+        end
         next = entry + 1;
       end
     end
@@ -348,7 +351,7 @@
     struct_update_begin();
     case_table(test_case, 0, image);
     words.delete();
-    foreach (image[entry]) foreach (image[entry][w]) words.push_back(image[entry][w]);
+    foreach (image[entry]) words = {words, image[entry]};
     addr = place(4 * words.size());
     foreach (words[k]) memory.store(addr + 4 * k, words[k]);
     memory.inject_error(addr + 16 * (words.size() / 8), 2'b10);
