@@ -641,10 +641,18 @@
   int unsigned first_result_rank[MaxCtxTb];
   int unsigned results_ranked;
 
+  // Headers are found with a flag of this block's own, so the order of the
+  // monitors in a time step does not matter.
+  bit rank_mid_packet;
+
   always @(posedge clk) begin
-    if (rst_n && res_if.tvalid && res_if.tready && res_packet_beats == 0) begin
-      automatic int unsigned ctx = int'(res_if.tdata[2:0]);
-      if (first_result_rank[ctx] == 0) first_result_rank[ctx] = ++results_ranked;
+    if (!rst_n) rank_mid_packet <= 1'b0;
+    else if (res_if.tvalid && res_if.tready) begin
+      if (!rank_mid_packet) begin
+        automatic int unsigned ctx = int'(res_if.tdata[2:0]);
+        if (first_result_rank[ctx] == 0) first_result_rank[ctx] = ++results_ranked;
+      end
+      rank_mid_packet <= !res_if.tlast;
     end
   end
 
@@ -710,6 +718,9 @@
              contexts[k], budget[contexts[k]], seq_early[contexts[k]], seq_late[contexts[k]],
              first_result_rank[contexts[k]]);
 
+    foreach (contexts[k])
+    if (first_result_rank[contexts[k]] == 0)
+      control.fail($sformatf("deadline: no result of context %0d", contexts[k]));
     foreach (contexts[a]) begin
       foreach (contexts[b]) begin
         int unsigned x = contexts[a];
