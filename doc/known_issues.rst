@@ -36,9 +36,10 @@ These run in ``make test`` and are reported without failing it.
   ``top_struct_update``, ``top_schedules``, ``top_reset_dma``,
   ``top_reset_swap``, ``top_reset_update``, ``top_deadline``): on the RTL
   with the banks, the descriptor queue, the DMA and the deadline scheduler,
-  every check passes up to the end of the test, where ``LEGS`` reads 0 (the
-  model expects one leg per decoded window, 8 to 32 here), because the top
-  does not yet carry the window events to the registers. The host-side tests
+  every check passes up to the end of the test, where ``LEGS`` and
+  ``UNCONVERGED`` read 0 (the model expects one leg per decoded window, 8 to
+  32 here, and up to 10 unconverged windows), because the top does not yet
+  carry the window events to the registers. The host-side tests
   stay listed as known failures until that check passes.
 
 Missed targets
