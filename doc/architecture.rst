@@ -312,7 +312,8 @@ lbv_prior_gen
    * - ``regs_all_tbl_*``
      - in
      - ``tbl_wr_t``
-     - mechanism lists (later also schedule, PWL, heating tables)
+     - mechanism lists, and both banks of the schedule table, its directory,
+       the PWL and the heating table
    * - ``eng_pg_rd_en``, ``eng_pg_rd_half``, ``eng_pg_rd_word``
      - in
      - 1, 1, ``WordW``
@@ -321,10 +322,12 @@ lbv_prior_gen
      - out
      - ``llr_t [NumBanks]``
      - priors of that word, one cycle later
-   * - ``pg_regs_parity_valid``, ``pg_regs_parity_entry``, ``pg_regs_parity_table``
+   * - ``pg_regs_parity_valid``, ``pg_regs_parity_count``,
+       ``pg_regs_parity_entry``, ``pg_regs_parity_table``
      - out
-     - pulse, 16, ``tbl_id_e``
-     - parity error in a mechanism list or a schedule table
+     - pulse, 3, 16, ``tbl_id_e``
+     - parity errors of one cycle: how many, and the first (mechanism list,
+       then directory, schedule, PWL, heating)
 
 The prior buffer has two physically separate halves of ``SlotWords`` words of
 128 priors. A decode reads the half its start names. For each window round the
@@ -334,6 +337,17 @@ transport LLRs through the heating table, while the lanes merge the previous
 round from the other half. A fill is skipped when a round has the same
 schedule ID as the last round filled in the same window. Round 0 of every
 window is filled.
+
+The banked tables keep bank 1 above bank 0: the directory and schedule RAMs
+are twice as deep and take the bank as their top address bit, the PWL table
+is one flop array of both banks, and the heating table is two flop arrays of
+2,304 bits. A job latches ``job_t.tbl_bank`` at its start and reads that bank
+until its priors are done.
+
+Each table read counts once per cycle however many of its words are bad: the
+mechanism read, the directory, the schedule read, the PWL and the heating
+lookups. So up to four reports meet in one cycle, and ``pg_regs_parity_count``
+carries all of them.
 
 lbv_bp_engine
 ~~~~~~~~~~~~~
@@ -361,14 +375,22 @@ lbv_bp_engine
      - out/in
      -
      - prior reads
-   * - ``eng_sol_wr_en``, ``eng_sol_wr_buf``, ``eng_sol_wr_word``, ``eng_sol_wr_bits``
+   * - ``eng_sol_wr_en``, ``eng_sol_wr_spare``, ``eng_sol_wr_buf``, ``eng_sol_wr_word``, ``eng_sol_wr_bits``
      - out
-     - 1, 2, ``WordW``, 128
-     - hard-decision export
+     - 1, 1, 2, ``WordW``, 128
+     - hard-decision export, to the window's buffer or to the spare
+   * - ``eng_sol_swap_valid``, ``eng_sol_swap_buf``
+     - out
+     - pulse, 2
+     - exchange the spare with the window's buffer
    * - ``regs_eng_cfg``, ``regs_eng_tmpl``, ``regs_eng_alpha``, ``regs_eng_beta``
      - in
      -
      - configuration
+   * - ``regs_eng_relay_enable``, ``regs_eng_relay_legs``, ``regs_eng_relay_solutions``
+     - in
+     - 1, ``LegW``, ``LegW``
+     - relay settings, already clamped (legs 0 to 4, solutions at least 1)
    * - ``regs_all_tbl_*``
      - in
      - ``tbl_wr_t``
@@ -408,6 +430,8 @@ Inside the engine:
   lane side, and runs the sweep: it loads priors, exports signs to the
   solution store and, with the relay built in, forms the weight and the
   restart values.
+- ``lbv_relay`` sequences the legs of a window (see below). Without the relay
+  (``HasRelay = 0``) the controller runs one leg and commits it as it ends.
 - ``lbv_conv`` takes the flips, the row results and the delayed row controls
   at t+15, credits rows, raises ``conv_gs_stop`` at a converging group end and
   kills the write-back of every later record of the leg. The engine counts
@@ -419,13 +443,99 @@ Inside the engine:
   a start is taken until the engine is idle again, and ``window`` counts
   decoded windows only.
 
+lbv_relay
+~~~~~~~~~
+
+The leg sequencer sits in the engine controller. It samples ``RELAY`` at the
+decode start, holds it beside the settings of the window still running, and
+takes it over when the window's first leg starts. At each leg end it decides
+from registered state in one cycle whether another leg runs, whether the leg
+is swept and how the window is committed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``regs_eng_relay_*``, ``ctl_relay_start``
+     - in
+     - 1, ``LegW``, ``LegW``, pulse
+     - settings, sampled on the decode start
+   * - ``ctl_relay_window``, ``ctl_relay_sol``
+     - in
+     - pulse, 2
+     - the window's first leg starts, and its solution buffer
+   * - ``ctl_relay_leg_end``, ``ctl_relay_converged``, ``ctl_relay_graph_error``
+     - in
+     - pulse, 1, 1
+     - last drain cycle of a leg and how it ended
+   * - ``relay_ctl_leg_sweep``, ``relay_ctl_restart``, ``relay_ctl_export``
+     - out
+     - 1, 1, 1
+     - with the leg end: run a leg-end sweep, restart the next leg, export
+       the leg's decisions with the window's export sweep
+   * - ``relay_ctl_window_converged``, ``relay_ctl_legs``
+     - out
+     - 1, ``LegW``
+     - with the leg end: the window's ``converged`` and ``legs`` if it ends here
+   * - ``relay_ctl_leg``, ``relay_ctl_busy``
+     - out
+     - ``LegW``, 1
+     - running leg, and a candidate still being weighed
+   * - ``vnu_relay_weight_valid``, ``vnu_relay_weight``
+     - in
+     - pulse, ``WeightW``
+     - weight of the last leg-end sweep
+   * - ``relay_sol_swap_valid``, ``relay_sol_swap_buf``
+     - out
+     - pulse, 2
+     - keep the candidate
+
+A leg that leaves another leg to run ends with a leg-end sweep over the
+window's words. The sweep reads P and the window's own priors (its prior half
+stays held until the window's export), writes the hard decisions to the spare
+buffer, sums the priors of the slots with decision 1 and writes
+``P = sat10(prior + g)`` and ``M = g`` with the next leg's gamma, whose table
+entry is loaded as the sweep starts. The weight leaves a three-stage adder
+tree (groups of 8 lanes, two halves, running total) three cycles after the
+sweep, while the next leg starts. A converged candidate is kept when no
+solution is held or it is strictly lighter, and keeping it exchanges the spare
+with the window's buffer in ``lbv_sol_store``.
+
+A last leg is swept only when it converged and an earlier solution is held,
+to weigh it, and the export sweep then exports nothing. Otherwise its decisions
+go to the window's buffer in the export sweep, or nothing is exported when an
+earlier solution stands. A graph error ends the window at once and exports the
+stopped leg.
+
+.. list-table:: Leg timing, from the leg's ``gs_eng_leg_done``
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - 0 to ``LatPipe``
+     - drain, the decision in the last cycle
+   * - ``LatPipe`` + 1
+     - leg-end sweep starts, the next leg's entry is loaded
+   * - ``LatPipe`` + ``words`` + 3
+     - sweep done
+   * - ``LatPipe`` + ``words`` + 4
+     - next leg starts (``ctl_leg_start``)
+
+The gap from one leg's end to the next leg's start is therefore ``words`` +
+``LatPipe`` + 4 cycles, 183 cycles for a full-size window of 160 words.
+
 lbv_sol_store
 ~~~~~~~~~~~~~
 
-Four buffers of ``SlotWords`` words of 128 bits. One write port
-(``eng_sol_wr_*``) and one read port (``cmt_sol_rd_en``, ``cmt_sol_rd_buf``,
-``cmt_sol_rd_word``, then ``sol_cmt_rd_bits`` one cycle later). The scheduler
-owns the buffer states.
+Four buffers of ``SlotWords`` words of 128 bits, and with the relay built in a
+fifth, the spare. A small table maps each of the four buffer numbers that the
+scheduler and commit unit use to a physical buffer, and a swap exchanges the
+spare with one entry. One write port (``eng_sol_wr_*``) and one read port
+(``cmt_sol_rd_en``, ``cmt_sol_rd_buf``, ``cmt_sol_rd_word``, then
+``sol_cmt_rd_bits`` one cycle later). The scheduler owns the buffer states.
 
 lbv_commit
 ~~~~~~~~~~
@@ -461,23 +571,110 @@ lbv_commit
      - out
      -
      - result packets
-   * - ``cmt_regs_events``
+   * - ``cmt_regs_events``, ``cmt_regs_parity_count``
      - out
-     -
-     - result sent, parity error
+     - ``events_t``, 2
+     - result sent, parity errors of one cycle (the first in table order 3, 4,
+       5 in the event)
 
 The commit unit sends the carry before the result packet, and only for a
-window that does not end its experiment and was not aborted.
+window that does not end its experiment and was not aborted. The column walk
+ends before the header is formed, and it waits for its last parity report, so
+a bad word in tables 3 to 5 always reaches the header's ``parity_error``.
 
 lbv_regs
 ~~~~~~~~
 
 AXI4-Lite subordinate with the register map of the interface specification.
-It drives ``regs_all_tbl_valid`` and ``regs_all_tbl`` (one word per cycle at
-most), holds the template directory as flops (``tmpl_dir_t [MaxTemplates]``),
-the per-context configuration (``ctx_cfg_t``), ``alpha``, ``beta``,
-``corr_out``, the relay settings and ``PWL_SHIFT``, and the counters, and
-drives ``irq``.
+It holds the per-context configuration (``ctx_cfg_t``), ``alpha``, ``beta``,
+``corr_out``, ``struct_update``, the relay settings, ``PWL_SHIFT``, the
+counters and the interrupt status, and drives ``irq``. The table window and
+the descriptor queue are units of their own inside it. A write reaches every
+unit in the cycle after both its address and data are taken, and a read of
+``DESC_DONE`` removes its completion in the cycle the read data is latched.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``s_axil_*``, ``irq``
+     - in/out
+     -
+     - registers and interrupt
+   * - ``regs_all_cfg``, ``regs_all_tmpl``, ``regs_eng_*``, ``regs_cmt_corr_out``,
+       ``regs_pg_pwl_shift``
+     - out
+     -
+     - configuration
+   * - ``regs_all_tbl_valid``, ``regs_all_tbl``
+     - out
+     - ``tbl_wr_t``
+     - table bus, one word a cycle from the window or the DMA
+   * - ``regs_ing_abort``, ``regs_sch_abort``
+     - out
+     - ``[NumCtx]``
+     - abort pulses
+   * - ``regs_ing_tbl_bank``
+     - out
+     - ``[NumCtx]``
+     - bank each context selects
+   * - ``ing_regs_form_valid``, ``ing_regs_form_bank``
+     - in
+     - pulse, 1
+     - a window took its sequence number and holds this bank
+   * - ``sch_regs_win_done_valid``, ``sch_regs_win_done_bank``
+     - in
+     - pulse, 1
+     - a window's result was sent and it lets go of this bank
+   * - ``regs_sch_struct_req``, ``sch_regs_struct_grant``
+     - out/in
+     - level, level
+     - structural update request and grant
+   * - ``dq_dma_req_valid/ready``, ``dq_dma_req``
+     - out/in
+     - ``dma_req_t``
+     - a checked load for the DMA
+   * - ``dma_dq_done_valid``, ``dma_dq_done_error``
+     - in
+     - pulse, 1
+     - the load ended, with or without a read error
+   * - ``dma_tbl_valid/ready``, ``dma_tbl``
+     - in/out
+     - ``tbl_wr_t``
+     - table words of the running load
+   * - ``dma_regs_beat``
+     - in
+     - pulse
+     - one ``m_axi`` read beat taken
+   * - ``*_regs_events``, ``ing_regs_*``, ``*_parity_*``
+     - in
+     -
+     - status, counter events and parity reports
+
+``lbv_regs_tables`` holds the table window (``TBL_SEL``, ``TBL_ENTRY``,
+``TBL_WORD``), the table bus register, the template directory, the bank each
+context selects, the count of windows that hold each bank, the refusal rules
+and ``TBL_ERR``. A bank is in use while an enabled context selects it or its
+count is not zero. The structural request is ``CTRL.struct_update`` or a
+running structural load, and writes see the grant only while the request is
+up, so clearing the bit ends the grant in the next cycle. While a load runs
+the bus takes only DMA words (``dma_tbl_ready`` is high for the whole load).
+A refused word also drops the later words of its entry until word 0 is
+written again or ``TBL_SEL`` or ``TBL_ENTRY`` is written, so a half-written
+entry is never stored.
+
+``lbv_desc_queue`` holds ``DESC0`` to ``DESC2``, a FIFO of 16 descriptors in
+flops, the running descriptor and a FIFO of 16 completions. A descriptor
+leaves the FIFO only when none runs and the completion FIFO has room. It is
+checked in the next cycle: a swap updates the selections of its contexts at
+the end of that cycle, and a load that passes goes to the DMA with its word
+count (entries times words per entry) registered. The queue waits for the
+DMA's done, and the completion enters its FIFO one cycle later. A banked load
+that ends in error marks its bank failed, and a later load into the bank that
+ends without one clears the mark.
 
 Memories
 --------
@@ -493,7 +690,10 @@ Memories
      - ``lbv_ram_1r1w`` per bank
    * - memory value
      - 128 x 160 x 10
-     - ``lbv_ram_1r1w`` per bank
+     - ``lbv_ram_1r1w`` per bank, relay builds only
+   * - leg table
+     - 2 x 5 x (32 x 25 + 9) bits
+     - flops, because a leg reads all 128 gammas at once
    * - check state
      - 8 x 2 x 512 x 26
      - ``lbv_ram_1r1w`` per processor half, so that a short row writes its
@@ -505,7 +705,7 @@ Memories
      - 2 x 160 x 1024
      - ``lbv_ram_1r1w``, eight 128-bit tiles per half
    * - solution store
-     - 4 x 160 x 128
+     - 5 x 160 x 128 (4 without the relay)
      - ``lbv_ram_1r1w``
    * - detector rings
      - 8 x 128 x 64

@@ -398,7 +398,14 @@ signed sum, held in 24 bits, which the sizes keep from overflowing). The
 lightest converged solution is committed, the earliest on a tie. Decoding stops once ``RELAY.solutions`` converged legs have been found or
 the legs run out. If no leg converged, the last leg's decisions are committed
 and ``converged`` is clear. A leg with an iteration limit of 0 runs no
-iteration but counts in ``legs``.
+iteration but counts in ``legs``. A graph error in any leg ends the window
+there: no later leg runs, and the stopped leg's decisions are committed with
+``converged`` clear, even when an earlier leg converged. The ``iterations``
+field holds the count over all legs modulo 256.
+
+With the relay controller built in, every leg reads all 32 gamma words of its
+leg table entry, and legs 1 and above also read word 32. A bad word flags the window with
+``parity_error`` and the decode goes on.
 
 Priors
 ------
@@ -485,6 +492,12 @@ stored word keeps an even-parity bit made on the write. The template directory i
 error. A read that finds bad parity reports the table and entry in
 ``TBL_ERR``, sets ``IRQ_STATUS.parity_error`` and flags the window that used the
 word with ``parity_error``.
+The count in ``TBL_ERR`` grows by one for each table that a unit reads with
+at least one bad word in a cycle, so several bad words of one read count once.
+When several such reads meet in one cycle, ``TBL_ERR`` keeps the first in the
+order engine, commit, prior generator, and within the prior generator in the
+order mechanism list, schedule directory, schedule table, PWL table, heating
+table, and within commit in table order.
 
 .. list-table::
    :header-rows: 1
