@@ -10,8 +10,6 @@ Features not yet built
 - Relay controller (legs 1 to 4, restart sweep, solution weight, best and
   candidate buffers): not built. Every window runs leg 0, so ``RELAY.enable``
   has no effect yet.
-- Deadline ordering in the scheduler: not built. The scheduler takes the
-  oldest job among free contexts.
 - Mapping of the RAM wrappers to the ASAP7 macros: not built. Every wrapper is
   the behavioural array, so synthesis builds flops for small arrays and cuts
   large ones.
@@ -25,11 +23,6 @@ These run in ``make test`` and are reported without failing it.
   relay legs 1 and 2, which are not built.
 - ``dir_relay_all_fail`` and ``dir_relay_all_fail_noheat`` (case
   ``relay_all_fail``): need relay legs 1 to 4, which are not built.
-- ``top_bank_share``, ``top_idle_swap`` and ``top_table_rewrite``: the
-  reference model takes ``TBL_SEL`` whole as the table id, bank bit included,
-  so it ignores every window write to bank 1 and predicts ``TBL_ENTRY`` 0
-  where the block reads 0x100 after the 256 entries of the heating table.
-  The model must take the table id from bits 4:0 only.
 
 Missed targets
 --------------
