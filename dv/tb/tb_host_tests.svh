@@ -175,7 +175,7 @@
         words.delete();
       end
       if (words.size() == 0) first = entry;
-      foreach (image[entry][w]) words.push_back(image[entry][w]);
+      words = {words, image[entry]};
       next = entry + 1;
     end
     if (words.size() > 0) begin
@@ -244,8 +244,8 @@
     host.write(RegIrqStatus, 'hFF);
   endtask
 
-  // Banked tables of the case with every PWL and heating LLR moved, so
-  // priors built from them differ from bank 0's. The window path writes
+  // Banked tables of the case with every PWL and heating LLR and every
+  // gamma moved, so windows decoded from them differ from bank 0's. The window path writes
   // the entries in order, so TBL_ENTRY and TBL_WORD are set once per run.
   task automatic load_changed_bank(tb_case test_case, int unsigned bank, bit by_dma = 1);
     table_image_t image;
@@ -254,6 +254,8 @@
       case_table(test_case, table_id, image);
       if (table_id == 9 || table_id == 10)
         foreach (image[entry]) image[entry][0] = image[entry][0] ^ 32'h0000_0018;
+      if (table_id == 6)
+        foreach (image[entry]) for (int w = 0; w < 32; w++) image[entry][w] ^= 32'h0101_0101;
       if (by_dma) begin
         dma_load_image(table_id, bank, image);
         continue;
@@ -264,7 +266,10 @@
           host.write(RegTblEntry, entry);
           host.write(RegTblWord, 0);
         end
-        foreach (image[entry][w]) host.write(RegTblData, image[entry][w]);
+        begin
+          entry_words_t data = image[entry];
+          foreach (data[w]) host.write(RegTblData, data[w]);
+        end
         next = entry + 1;
       end
     end
@@ -346,7 +351,7 @@
     struct_update_begin();
     case_table(test_case, 0, image);
     words.delete();
-    foreach (image[entry]) foreach (image[entry][w]) words.push_back(image[entry][w]);
+    foreach (image[entry]) words = {words, image[entry]};
     addr = place(4 * words.size());
     foreach (words[k]) memory.store(addr + 4 * k, words[k]);
     memory.inject_error(addr + 16 * (words.size() / 8), 2'b10);
@@ -407,21 +412,29 @@
     run_stream(stream);
   endtask
 
-  // Windows formed before the swap keep bank 0, later ones take bank 1
+  // Windows formed before the swap keep bank 0, later ones take bank 1.
+  // Bank 1 is written while the first part's windows decode, and the swap
+  // is pushed as soon as the second part's windows are formed, so both meet
+  // windows in flight.
   task automatic test_table_rewrite(tb_case test_case, tb_item stream[$]);
-    tb_item head[$];
-    tb_item tail[$];
+    tb_item first[$];
+    tb_item rest[$];
+    tb_item second[$];
+    tb_item third[$];
     load_tables(test_case);
     apply_config(test_case);
-    split_stream(stream, 50, head, tail);
-    run_stream(head);
+    split_stream(stream, 40, first, rest);
+    split_stream(rest, 35, second, third);
+    run_stream(first);
     wait_seq("before the rewrite");
     $display("[%0d] rewrite with %0d results outstanding", control.cycle, lbvm_outstanding(-1));
     load_changed_bank(test_case, 1, 0);
+    run_stream(second);
+    wait_seq("before the swap");
+    $display("[%0d] swap with %0d results outstanding", control.cycle, lbvm_outstanding(-1));
     desc_push(DescSwap, 0, 1, AllContexts);
     desc_drain("swap under traffic");
-    $display("[%0d] swapped with %0d results outstanding", control.cycle, lbvm_outstanding(-1));
-    run_stream(tail);
+    run_stream(third);
   endtask
 
   // Two contexts on bank 0, one swaps away, and bank 0 stays in use
@@ -525,11 +538,16 @@
       words.push_back(directory.exists(source) ? directory[source][0] : 0);
     end
     dma_load(8, 0, 0, words, addr);
-    words.delete();
-    for (int unsigned entry = 0; entry < SchedEntries; entry++)
-      words.push_back(schedule.exists(entry) ? schedule[entry][0] : 32'(test_random.next()) & 'hFF_FFFF);
-    dma_load(7, 0, 0, words, addr);
+    // A descriptor holds at most 65,535 entries, so the table takes four loads
+    for (int unsigned first = 0; first < SchedEntries; first += SchedEntries / 4) begin
+      words.delete();
+      for (int unsigned entry = first; entry < first + SchedEntries / 4; entry++)
+        words.push_back(schedule.exists(entry) ? schedule[entry][0] : 32'(test_random.next()) & 'hFF_FFFF);
+      dma_load(7, 0, first, words, addr);
+    end
     desc_drain("all schedules");
+    if (memory.beats_taken < SchedEntries / 4)
+      control.fail($sformatf("the schedule loads took only %0d beats", memory.beats_taken));
     check_registers("after the schedule loads");
 
     foreach (stream[i]) begin
@@ -623,10 +641,18 @@
   int unsigned first_result_rank[MaxCtxTb];
   int unsigned results_ranked;
 
+  // Headers are found with a flag of this block's own, so the order of the
+  // monitors in a time step does not matter.
+  bit rank_mid_packet;
+
   always @(posedge clk) begin
-    if (rst_n && res_if.tvalid && res_if.tready && res_packet_beats == 0) begin
-      automatic int unsigned ctx = int'(res_if.tdata[2:0]);
-      if (first_result_rank[ctx] == 0) first_result_rank[ctx] = ++results_ranked;
+    if (!rst_n) rank_mid_packet <= 1'b0;
+    else if (res_if.tvalid && res_if.tready) begin
+      if (!rank_mid_packet) begin
+        automatic int unsigned ctx = int'(res_if.tdata[2:0]);
+        if (first_result_rank[ctx] == 0) first_result_rank[ctx] = ++results_ranked;
+      end
+      rank_mid_packet <= !res_if.tlast;
     end
   end
 
@@ -647,8 +673,10 @@
     foreach (test_case.cfg_addr[i]) begin
       for (int ctx = 0; ctx < int'(NumCtx); ctx++)
         if (test_case.cfg_addr[i] == ctx_reg(ctx, CtxBudget)) begin
-          // Context 0 gets the loosest budget and the last context the tightest
-          budget[ctx] = 200_000 - 60_000 * ctx;
+          // Context 0's budget is negative modulo 2^32, so its deadline is
+          // already past and it must go first. The others tighten with the
+          // context number.
+          budget[ctx] = ctx == 0 ? 32'hFFF0_0000 : 200_000 - 60_000 * (ctx - 1);
           test_case.cfg_data[i] = budget[ctx];
         end
     end
@@ -686,22 +714,26 @@
     wait (!stream_running);
     wait_results("deadline");
     foreach (contexts[k])
-    $display("context %0d: budget %0d, window 0 formed in cycles %0d to %0d, first result rank %0d",
+    $display("context %0d: budget %h, window 0 formed in cycles %0d to %0d, first result rank %0d",
              contexts[k], budget[contexts[k]], seq_early[contexts[k]], seq_late[contexts[k]],
              first_result_rank[contexts[k]]);
 
+    foreach (contexts[k])
+    if (first_result_rank[contexts[k]] == 0)
+      control.fail($sformatf("deadline: no result of context %0d", contexts[k]));
     foreach (contexts[a]) begin
       foreach (contexts[b]) begin
         int unsigned x = contexts[a];
         int unsigned y = contexts[b];
-        longint unsigned x_latest = seq_late[x] + budget[x];
-        longint unsigned y_earliest = seq_early[y] + budget[y];
+        int unsigned x_latest = 32'(seq_late[x]) + budget[x];
+        int unsigned y_earliest = 32'(seq_early[y]) + budget[y];
+        int unsigned difference = x_latest - y_earliest;
         if (x == y) continue;
         // x surely has the earlier deadline, or the same and the lower context
-        if (x_latest < y_earliest || (x_latest == y_earliest && x < y)) begin
+        if (difference >= 32'h8000_0000 || (difference == 0 && x < y)) begin
           if (first_result_rank[x] > first_result_rank[y])
             control.fail($sformatf(
-                         "deadline: context %0d (deadline by %0d) left after context %0d (deadline from %0d)",
+                         "deadline: context %0d (deadline by %h) left after context %0d (deadline from %h)",
                          x, x_latest, y, y_earliest));
         end
       end
