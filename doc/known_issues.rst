@@ -23,17 +23,18 @@ Failing tests
 
 These run in ``make test`` and are reported without failing it.
 
-- ``dir_relay_late_leg``, ``dir_relay_late_leg_bp``, ``dir_relay_register``,
-  ``dir_relay_register_100``, ``dir_relay_two_solutions`` and
-  ``dir_relay_lighter`` (cases ``relay_late_leg``, ``relay_register``,
-  ``relay_two_solutions`` and ``relay_lighter``): need relay legs 1 to 4,
-  which are not built.
-- ``dir_relay_long_reset`` and ``dir_relay_long_abort`` (case
-  ``relay_long_legs``): need relay legs 1 to 4. With leg 0 alone the first
-  result already differs, before the reset or abort is placed.
 - ``dir_relay_counters`` and every test of the ``relay``, ``relay_reset`` and
-  ``relay_abort`` kinds: ``LEGS`` and ``UNCONVERGED`` read zero. The register
-  sweep of the other tests leaves these two counters out until they are built.
+  ``relay_abort`` kinds: ``LEGS`` and ``UNCONVERGED`` read zero, because the
+  registers do not yet count the engine's ``legs`` and ``unconverged``
+  events. The register sweep of the other tests leaves these two counters out
+  until they are built. In ``dir_relay_late_leg``, ``dir_relay_register``,
+  ``dir_relay_two_solutions``, ``dir_relay_lighter``,
+  ``dir_relay_long_reset`` and ``dir_long_leg0_reset`` every result matched
+  the model before the counter read failed.
+- ``dir_relay_long_abort`` (case ``relay_long_legs``): the round header after
+  the ``CMD.abort`` write is taken in the first cycle, and the test ends on
+  the stall watchdog with two results of context 0 outstanding, as
+  ``dir_long_leg0_abort`` below does with leg 0 alone.
 - ``dir_long_leg0_abort`` (case ``long_leg0``): a first round taken in the
   first or second cycle after the ``CMD.abort`` write is lost. The new
   experiment's windows never send a result, and the test ends on the stall
