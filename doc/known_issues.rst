@@ -8,8 +8,8 @@ Features not yet built
 ----------------------
 
 - Table banks, swaps and the structural-update grant (interface
-  specification, Table banks): specified, not built. Every table has one bank,
-  and a table write during traffic is accepted unchecked.
+  specification, Table banks): specified, not built. Every table but the leg
+  table has one bank, and a table write during traffic is accepted unchecked.
 - Deadline ordering in the scheduler: not built. The scheduler takes the
   oldest job among free contexts.
 - DMA and descriptor queue: not built. ``m_axi`` is tied off (``arvalid`` low,
