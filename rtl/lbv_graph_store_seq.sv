@@ -82,19 +82,21 @@ module lbv_graph_store_seq
   endfunction
 
   // CURRENT RECORD
-  logic [RecW-1:0] record;
+  // The current round's cursor and end flag are copied into registers of their own, so the
+  // pool's group_last lookup starts at a register and not behind the 32-way round select.
+  logic [RecW-1:0] record_q;
+  logic round_ends_q;
   logic round_ends;
   logic group_end;
   logic emit;
 
-  assign record = cursor_q[round_q];
-  assign round_ends = last_q[round_q];
-  assign seq_pool_gl_addr = record;
+  assign round_ends = round_ends_q;
+  assign seq_pool_gl_addr = record_q;
   assign group_end = second_q || pool_seq_gl || round_ends;
   assign emit = (state_q == SeqRun) && fetch_ready;
 
   assign fetch_valid = emit;
-  assign fetch_record = record;
+  assign fetch_record = record_q;
   assign fetch_round = round_q;
   assign fetch_group_end = group_end;
   assign fetch_second = second_q;
@@ -202,14 +204,57 @@ module lbv_graph_store_seq
   // A round's cursor returns to its first record when its last record is fetched, so it is
   // ready for the round's next phase. Each cursor also keeps whether it names the round's last
   // record, to keep the end compare off the path from round_q.
+  logic [MaxRounds-1:0][RecW-1:0] cursor_emit;  // cursors after a fetch
+  logic [MaxRounds-1:0] last_emit;
+
+  always_comb begin
+    for (int j = 0; j < MaxRounds; j++) begin
+      cursor_emit[j] = cursor_q[j];
+      last_emit[j]   = last_q[j];
+      if ((round_q == RoundIdxW'(j)) && last_q[j]) begin
+        cursor_emit[j] = leg_rec_base[j];
+        last_emit[j]   = (leg_rec_base[j] + 1'b1 == leg_rec_end[j]);
+      end else if (round_q == RoundIdxW'(j)) begin
+        cursor_emit[j] = cursor_q[j] + 1'b1;
+        last_emit[j]   = (cursor_q[j] + RecW'(2) == leg_rec_end[j]);
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     for (int j = 0; j < MaxRounds; j++) begin
-      if ((state_q == SeqPhase) || (emit && (round_q == RoundIdxW'(j)) && last_q[j])) begin
+      if (state_q == SeqPhase) begin
         cursor_q[j] <= leg_rec_base[j];
         last_q[j]   <= (leg_rec_base[j] + 1'b1 == leg_rec_end[j]);
       end else if (emit && (round_q == RoundIdxW'(j))) begin
-        cursor_q[j] <= cursor_q[j] + 1'b1;
-        last_q[j]   <= (cursor_q[j] + RecW'(2) == leg_rec_end[j]);
+        cursor_q[j] <= cursor_emit[j];
+        last_q[j]   <= last_emit[j];
+      end
+    end
+  end
+
+  // CURRENT RECORD UPDATE
+  // The round that follows a group is found without group_last, and group_last only picks
+  // between that round's cursor and the next record of this round.
+  logic [RoundIdxW-1:0] round_target;
+  logic [RoundIdxW-1:0] round_start;
+  logic record_load;
+
+  assign round_target = !(|active_left) ? lowest(next_rounds) : round_after;
+  assign round_start  = lowest(phase_rounds);
+  assign record_load  = (state_q == SeqPhase) || emit;
+
+  always_ff @(posedge clk) begin
+    if (record_load) begin
+      if (state_q == SeqPhase) begin
+        record_q     <= leg_rec_base[round_start];
+        round_ends_q <= (leg_rec_base[round_start] + 1'b1 == leg_rec_end[round_start]);
+      end else if (group_end) begin
+        record_q     <= cursor_emit[round_target];
+        round_ends_q <= last_emit[round_target];
+      end else begin
+        record_q     <= record_q + 1'b1;
+        round_ends_q <= (record_q + RecW'(2) == leg_rec_end[round_q]);
       end
     end
   end

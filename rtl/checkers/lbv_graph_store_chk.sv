@@ -33,7 +33,12 @@ module lbv_graph_store_chk
     input logic                                 issue_pop,
     input logic                                 issue_push,
     input logic                                 issue_head_error,
-    input logic       [$clog2(FifoDepth+1)-1:0] issue_count
+    input logic       [$clog2(FifoDepth+1)-1:0] issue_count,
+    input logic                                 seq_fetch,
+    input logic       [               RecW-1:0] seq_record,
+    input logic       [               RecW-1:0] seq_cursor,
+    input logic                                 seq_round_ends,
+    input logic                                 seq_cursor_last
 );
 
   // DETECTOR LOAD
@@ -120,6 +125,11 @@ module lbv_graph_store_chk
       issue_push && !issue_pop |-> int'(issue_count) < FifoDepth)
   else $error("graph_store: record FIFO written while full");
 
+  // SEQUENCER RECORD COPY
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_fetch |-> (seq_record == seq_cursor) && (seq_round_ends == seq_cursor_last))
+  else $error("graph_store: sequencer record differs from its round's cursor");
+
 endmodule
 
 bind lbv_graph_store lbv_graph_store_chk #(
@@ -150,6 +160,11 @@ bind lbv_graph_store lbv_graph_store_chk #(
     .issue_pop         (u_issue.pop),
     .issue_push        (u_issue.push),
     .issue_head_error  (u_issue.head_error),
-    .issue_count       (u_issue.count_q)
+    .issue_count       (u_issue.count_q),
+    .seq_fetch         (u_issue.u_seq.fetch_valid),
+    .seq_record        (u_issue.u_seq.record_q),
+    .seq_cursor        (u_issue.u_seq.cursor_q[u_issue.u_seq.round_q]),
+    .seq_round_ends    (u_issue.u_seq.round_ends_q),
+    .seq_cursor_last   (u_issue.u_seq.last_q[u_issue.u_seq.round_q])
 );
 /* verilator lint_on SYNCASYNCNET */
