@@ -114,11 +114,18 @@ module lbv_ingest_ring
 
   assign evt_idx = parse_ring_evt_ctx[CtxIdxW-1:0];
   assign evt_used = used_q[evt_idx];
-  assign evt_room = ({1'b0, evt_used} + (RingAddrW + 2)'(parse_ring_evt_bpr)) <=
-                    (RingAddrW + 2)'(RingCap);
+  // The room left is formed from the head's beats per round beside the context
+  // select, so the select meets only a compare.
+  assign evt_room = (RingAddrW + 2)'(evt_used) <=
+                    (RingAddrW + 2)'(RingCap) - (RingAddrW + 2)'(parse_ring_evt_bpr);
   assign commit_busy = (beat_q != '0);
 
-  // The loader owns the ring read port, so a carry waits while it reads.
+  // The loader owns the ring read port, so a carry waits while it reads. A
+  // carry also waits while the window is a cycle behind the ring, because its
+  // lookup must see the rounds, truncations and aborts already taken, and no
+  // round starts in that cycle, so the carry keeps its priority.
+  logic win_evt_q;
+
   always_comb begin
     sel_commit = 1'b0;
     sel_carry  = 1'b0;
@@ -127,7 +134,7 @@ module lbv_ingest_ring
     if (commit_busy) begin
       sel_commit = 1'b1;
     end else if (carry_valid_q && !eng_ing_rd_valid) begin
-      sel_carry = 1'b1;
+      sel_carry = !win_evt_q;
     end else if (parse_ring_evt_valid) begin
       if (parse_ring_evt_abort) begin
         sel_abort = 1'b1;
@@ -401,17 +408,52 @@ module lbv_ingest_ring
   assign ing_eng_rd_valid = loader_s1;
   assign ing_eng_rd_data  = ring_rd_data;
 
-  // CONTEXT STATE UPDATES
+  // RING FREE, STAGE 0
+  // A free is applied in the cycle after it arrives, to keep the scheduler's
+  // register off the used-count adders. Its distance is formed on arrival, from
+  // the upto of a free of the same context still in stage 1 when there is one,
+  // and an abort of its context in the arrival cycle drops it.
   logic [CtxIdxW-1:0] free_idx;
   logic [RingAddrW-1:0] free_delta;
+  logic [RingAddrW-1:0] free_delta_fwd;
+  logic free_live;
+  logic free_forward;
+  logic free_valid_q;
+  logic [CtxIdxW-1:0] free_idx_q;
+  logic [RingAddrW-1:0] free_upto_q;
+  logic [RingAddrW-1:0] free_delta_q;
+
+  // RING FREE, STAGE 1
   logic [RingAddrW:0] free_used;
   logic free_ok;
 
   assign free_idx = sch_ing_free.ctx[CtxIdxW-1:0];
   assign free_delta = sch_ing_free.upto - free_ptr_q[free_idx][RingAddrW-1:0];
-  assign free_used = used_q[free_idx];
-  assign free_ok = sch_ing_free_valid && tag_live_q[free_idx][sch_ing_free.exp_tag] &&
-                   ({1'b0, free_delta} <= free_used);
+  assign free_delta_fwd = sch_ing_free.upto - free_upto_q;
+  assign free_live = sch_ing_free_valid && tag_live_q[free_idx][sch_ing_free.exp_tag] &&
+                     !(sel_abort && (evt_idx == free_idx));
+  assign free_forward = free_ok && (free_idx_q == free_idx);
+
+  assign free_used = used_q[free_idx_q];
+  assign free_ok = free_valid_q && ({1'b0, free_delta_q} <= free_used);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_valid_q <= 1'b0;
+    end else if (free_live || free_valid_q) begin
+      free_valid_q <= free_live;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (free_live) begin
+      free_idx_q   <= free_idx;
+      free_upto_q  <= sch_ing_free.upto;
+      free_delta_q <= free_forward ? free_delta_fwd : free_delta;
+    end
+  end
+
+  // CONTEXT STATE UPDATES
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -428,12 +470,12 @@ module lbv_ingest_ring
         logic [RingAddrW:0] used_add;
         logic [RingAddrW:0] used_sub;
         evt_here  = (evt_idx == CtxIdxW'(c));
-        free_here = free_ok && (free_idx == CtxIdxW'(c));
+        free_here = free_ok && (free_idx_q == CtxIdxW'(c));
         used_add  = (commit_last && evt_here) ? (RingAddrW + 1)'(parse_ring_evt_bpr) : '0;
-        used_sub  = free_here ? (RingAddrW + 1)'(free_delta) : '0;
+        used_sub  = free_here ? (RingAddrW + 1)'(free_delta_q) : '0;
 
         if (free_here) begin
-          free_ptr_q[c] <= free_ptr_q[c] + (RingAddrW + 1)'(free_delta);
+          free_ptr_q[c] <= free_ptr_q[c] + (RingAddrW + 1)'(free_delta_q);
         end
         if (free_here || (commit_last && evt_here)) begin
           used_q[c] <= used_q[c] + used_add - used_sub;
@@ -474,18 +516,61 @@ module lbv_ingest_ring
   end
 
   // WINDOW BOOKKEEPING
-  assign ring_win_round_valid = commit_last;
-  assign ring_win_trunc_valid = sel_trunc;
-  assign ring_win_abort_valid = sel_abort;
-  assign ring_win_evt_ctx = evt_idx;
-  assign ring_win_round_first = parse_ring_evt_first;
-  assign ring_win_round_final = parse_ring_evt_final;
-  assign ring_win_round_tag = parse_ring_evt_tag;
-  assign ring_win_round_base = wr_ptr_q[evt_idx][RingAddrW-1:0];
-  assign ring_win_round_slot = slot_q[evt_idx];
-  assign ring_win_round_bpr = parse_ring_evt_bpr;
-  assign ring_win_round_rounds = parse_ring_evt_rounds;
-  assign ring_win_round_commit = parse_ring_evt_commit;
+  // The window takes each ring event a cycle later, to keep the head's room
+  // check and the commit select off the window's update enables.
+  logic                 win_round_q;
+  logic                 win_trunc_q;
+  logic                 win_abort_q;
+  logic [  CtxIdxW-1:0] win_ctx_q;
+  logic                 win_first_q;
+  logic                 win_final_q;
+  logic [  ExpTagW-1:0] win_tag_q;
+  logic [RingAddrW-1:0] win_base_q;
+  logic [RingAddrW-1:0] win_slot_q;
+  logic [     BprW-1:0] win_bpr_q;
+  logic [RoundCntW-1:0] win_rounds_q;
+  logic [RoundCntW-1:0] win_commit_q;
+
+  assign win_evt_q = win_round_q || win_trunc_q || win_abort_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      win_round_q <= 1'b0;
+      win_trunc_q <= 1'b0;
+      win_abort_q <= 1'b0;
+    end else begin
+      win_round_q <= commit_last;
+      win_trunc_q <= sel_trunc;
+      win_abort_q <= sel_abort;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (commit_last || sel_trunc || sel_abort) begin
+      win_ctx_q    <= evt_idx;
+      win_first_q  <= parse_ring_evt_first;
+      win_final_q  <= parse_ring_evt_final;
+      win_tag_q    <= parse_ring_evt_tag;
+      win_base_q   <= wr_ptr_q[evt_idx][RingAddrW-1:0];
+      win_slot_q   <= slot_q[evt_idx];
+      win_bpr_q    <= parse_ring_evt_bpr;
+      win_rounds_q <= parse_ring_evt_rounds;
+      win_commit_q <= parse_ring_evt_commit;
+    end
+  end
+
+  assign ring_win_round_valid = win_round_q;
+  assign ring_win_trunc_valid = win_trunc_q;
+  assign ring_win_abort_valid = win_abort_q;
+  assign ring_win_evt_ctx = win_ctx_q;
+  assign ring_win_round_first = win_first_q;
+  assign ring_win_round_final = win_final_q;
+  assign ring_win_round_tag = win_tag_q;
+  assign ring_win_round_base = win_base_q;
+  assign ring_win_round_slot = win_slot_q;
+  assign ring_win_round_bpr = win_bpr_q;
+  assign ring_win_round_rounds = win_rounds_q;
+  assign ring_win_round_commit = win_commit_q;
   assign ring_win_carry_done_valid = carry_done_s1;
   assign ring_win_carry_done_ctx = ctx_s1;
 
