@@ -47,7 +47,13 @@ and reports a decode summary. The scheduler then hands the job, the summary
 and the solution buffer to the commit unit, which sends the carry to the
 ingest and the result packet out, then releases the buffer. After a window's
 detectors are loaded the scheduler tells the ingest up to which ring beat
-the context's rounds can be freed.
+the context's rounds can be freed. The ingest applies a free in the cycle after
+it arrives.
+
+Inside the ingest, the ring writer passes each committed round, truncation and
+abort to the window bookkeeping a cycle after it takes effect in the ring. A
+waiting carry is held back for that cycle, so that its window lookup sees the
+event, and no new round starts in its place.
 
 A job flagged ``aborted`` passes every stage as a no-op, so a context's results
 stay in order. The scheduler flags a job aborted when the context was aborted
