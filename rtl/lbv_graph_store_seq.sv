@@ -235,14 +235,49 @@ module lbv_graph_store_seq
 
   // CURRENT RECORD UPDATE
   // The round that follows a group is found without group_last, and group_last only picks
-  // between that round's cursor and the next record of this round.
-  logic [RoundIdxW-1:0] round_target;
+  // between that round's cursor and the next record of this round. The round is picked one-hot
+  // so that the cursors meet an AND-OR instead of a 32-way binary select.
+  function automatic logic [MaxRounds-1:0] first_set(input logic [MaxRounds-1:0] mask);
+    logic [MaxRounds-1:0] first;
+    logic seen;
+    seen = 1'b0;
+    for (int j = 0; j < MaxRounds; j++) begin
+      first[j] = mask[j] && !seen;
+      seen = seen || mask[j];
+    end
+    return first;
+  endfunction
+
+  logic [MaxRounds-1:0] round_onehot;
+  logic [MaxRounds-1:0] target_after;
+  logic [MaxRounds-1:0] target_onehot;
+  logic [RecW-1:0] record_target;
+  logic ends_target;
   logic [RoundIdxW-1:0] round_start;
   logic record_load;
 
-  assign round_target = !(|active_left) ? lowest(next_rounds) : round_after;
-  assign round_start  = lowest(phase_rounds);
-  assign record_load  = (state_q == SeqPhase) || emit;
+  always_comb begin
+    round_onehot = '0;
+    round_onehot[round_q] = 1'b1;
+    if (|(others & above)) begin
+      target_after = first_set(others & above);
+    end else if (|others) begin
+      target_after = first_set(others);
+    end else begin
+      target_after = round_onehot;
+    end
+    target_onehot = !(|active_left) ? first_set(next_rounds) : target_after;
+
+    record_target = '0;
+    ends_target   = 1'b0;
+    for (int j = 0; j < MaxRounds; j++) begin
+      record_target = record_target | ({RecW{target_onehot[j]}} & cursor_emit[j]);
+      ends_target   = ends_target | (target_onehot[j] & last_emit[j]);
+    end
+  end
+
+  assign round_start = lowest(phase_rounds);
+  assign record_load = (state_q == SeqPhase) || emit;
 
   always_ff @(posedge clk) begin
     if (record_load) begin
@@ -250,8 +285,8 @@ module lbv_graph_store_seq
         record_q     <= leg_rec_base[round_start];
         round_ends_q <= (leg_rec_base[round_start] + 1'b1 == leg_rec_end[round_start]);
       end else if (group_end) begin
-        record_q     <= cursor_emit[round_target];
-        round_ends_q <= last_emit[round_target];
+        record_q     <= record_target;
+        round_ends_q <= ends_target;
       end else begin
         record_q     <= record_q + 1'b1;
         round_ends_q <= (record_q + RecW'(2) == leg_rec_end[round_q]);
