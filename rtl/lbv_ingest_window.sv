@@ -194,8 +194,21 @@ module lbv_ingest_window
     end
   end
 
-  assign win_ring_qry_live = carry_wait_q[qry_idx] && cur_exp[qry_idx].valid &&
-                             !cur_exp[qry_idx].aborted && (cur_exp[qry_idx].tag == ring_win_qry_tag);
+  // The tag is compared in both entries, so the entry select comes after the compare.
+  logic [NumCtx-1:0][1:0] qry_entry_live;
+  logic [NumCtx-1:0]      qry_live;
+
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      for (int e = 0; e < 2; e++) begin
+        qry_entry_live[c][e] = exp_q[c][e].valid && !exp_q[c][e].aborted &&
+                               (exp_q[c][e].tag == ring_win_qry_tag);
+      end
+      qry_live[c] = carry_wait_q[c] && qry_entry_live[c][cur_idx_q[c]];
+    end
+  end
+
+  assign win_ring_qry_live = qry_live[qry_idx];
   assign win_ring_qry_in_range = qry_in_range[qry_idx];
   assign win_ring_qry_present = qry_present[qry_idx];
   assign win_ring_qry_ended = cur_exp[qry_idx].final_seen || cur_exp[qry_idx].trunc ||
