@@ -415,6 +415,98 @@ What the runs show:
   ``ahead_blocked_q``, so the lookup has little margin left at 160 words per
   bank.
 
+Ingest ring, window and issue sequencer
+---------------------------------------
+
+We then redesigned the three paths that still failed on commit 5bca138. The
+clock was not changed.
+
+- The ingest ring applies a scheduler free in the cycle after it arrives. Its
+  distance is formed on arrival and checked against the used count a cycle
+  later, with a forward from a free of the same context still waiting.
+- The ring passes each committed round, truncation and abort to the window
+  from registers, a cycle later than before, and a waiting carry is held for
+  that cycle so that its lookup sees the event. The head's room check compares
+  the used count with the room left instead of adding the round first.
+- The window compares a carry's tag in both entries before the entry select.
+- The issue sequencer keeps the current record and its end flag in registers,
+  so the pool's group-last lookup starts at a register. The record after a
+  group is picked one-hot from the round cursors without group-last.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Commit
+     - Cells
+     - Registers
+     - Area
+     - Netlist slack
+     - Layout estimate
+     - Failing endpoints
+   * - ``make synth-graph_store``
+     - cee48e0
+     - 330,608
+     - 60,638
+     - 47,960
+     - +90
+     - +21
+     - 0
+   * - ``make synth-test``
+     - 74d8701
+     - 1,430,263
+     - 289,928
+     - 204,892
+     - +19
+     - +8
+     - 0
+   * - ``make synth``
+     - 01c11b7
+     - 2,644,006
+     - 594,318
+     - 379,594
+     - -84
+     - +10
+     - 4
+   * - ``make synth``
+     - 74d8701
+     - 2,643,565
+     - 594,318
+     - 379,747
+     - -60
+     - +9
+     - 2
+
+What the runs show:
+
+- The first version of the ring change moved only the free and the room
+  check. ``make synth-test`` then failed by -68.3 ps at 17 endpoints from
+  ``u_parse.evt_head_q`` into ``u_window.exp_q``, through the commit select
+  (72 loads) and the window's update enables. With the events registered the
+  ingest has no failing endpoint in the test build.
+- The sequencer's record copy alone passed the unit run (+124 ps on the
+  register path into ``round_ends_q``), but in the test build at commit
+  01c11b7 the path from ``round_q`` through the binary round select into
+  ``round_ends_q`` failed by -70.0 ps. The one-hot pick closes it. The carry
+  lookup from ``u_window.cur_idx_q`` into ``u_ring.cbuf_valid_q`` failed by
+  -24.1 ps in the same run and passes with the tag compare moved.
+- The test build's worst path is now the convergence check, from
+  ``u_vnu.vnu_conv_flip`` to ``u_conv.converged_q`` (+18.7 ps, 41 cells). The
+  layout estimate's latest path is the sequencer's, from the issue buffer
+  flag to ``round_ends_q``, with 8 ps to spare.
+- In the graph store alone the worst register path is the scoreboard lookup
+  into ``ahead_blocked_q`` (+89.6 ps), and the worst port path +109 ps.
+- At full size the ring free no longer fails. On commit 74d8701 the worst
+  register path passes (+88.0 ps, from ``u_window.cur_idx_q`` to
+  ``u_ring.cbuf_valid_q``), and so it did on 01c11b7 (+45.9 ps). Both runs
+  fail instead on a port path that passed before and that we did not change,
+  from ``m_axi_rvalid`` through the DMA's word count decrement into
+  ``u_dma.words_left_q`` (-59.9 ps at 2 endpoints on 74d8701, -83.7 ps at 4
+  on 01c11b7). Synthesis built that decrement as a ripple chain of carry
+  cells with the word load on its carry input. The layout estimate meets the
+  clock with 9 ps to spare, on the scoreboard lookup into
+  ``ahead_blocked_q``.
+
 DMA
 ---
 
