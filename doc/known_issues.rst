@@ -33,18 +33,15 @@ These run in ``make test`` and are reported without failing it.
 Missed targets
 --------------
 
-- Clock: the block does not yet close at 2,222 ps. At commit 5bca138 the
-  scoreboard and the prior generator meet the clock, but ``make synth`` fails
-  by -130.3 ps from the scheduler's ring-free output to the ingest ring's
-  used count (``u_sched.sch_ing_free`` to ``u_ingest.u_ring.used_q``), ``make
-  synth-test`` by -64.6 ps in the ingest window (``u_parse.evt_head_q`` to
-  ``u_window.exp_q``) and ``make synth-graph_store`` by -38.9 ps in the issue
-  sequencer (``u_seq.round_q`` to ``u_seq.active_q``). None of these paths
-  was touched by the scoreboard and prior generator changes, and the window
-  and sequencer paths passed in earlier runs, so they need margin of their
-  own. The scoreboard lookup meets
-  the full-size layout estimate with only 3 ps to spare. ``doc/synthesis.rst``
-  has the figures.
+- Clock: the block does not yet close at 2,222 ps. ``make synth-test`` at
+  commit 74d8701 and ``make synth-graph_store`` at cee48e0 (the same graph
+  store sources) meet the clock with no failing endpoint, and ``make synth``
+  at 74d8701 no longer fails on the ring free (worst register path
+  +88.0 ps). The full-size run fails by -59.9 ps at 2 endpoints
+  on the port path from ``m_axi_rvalid`` through the DMA's word count
+  decrement into ``u_dma.words_left_q``, which synthesis built as a ripple
+  chain. The DMA was not changed, and the path passed in earlier runs.
+  ``doc/synthesis.rst`` has the figures.
 - Table load rate: the requirement of one ``m_axi`` beat per cycle into the
   tables is not met. The table bus carries one 32-bit word per cycle, so a
   load runs at one 128-bit beat every four cycles (4,096 words in 4,105 cycles
