@@ -140,6 +140,10 @@ lbv_ingest
      - in
      - ``[NumCtx]`` pulse
      - host abort
+   * - ``regs_ing_abort_next``
+     - in
+     - pulse
+     - an abort pulse follows in the next cycle, so the stream is held
    * - ``regs_ing_tbl_bank``
      - in
      - ``[NumCtx]``

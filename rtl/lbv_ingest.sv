@@ -16,6 +16,7 @@ module lbv_ingest
 
     input ctx_cfg_t [NumCtx-1:0] regs_ing_cfg,
     input logic     [NumCtx-1:0] regs_ing_abort,
+    input logic                  regs_ing_abort_next,
     input logic     [NumCtx-1:0] regs_ing_tbl_bank,
 
     output logic              ing_sch_job_valid,
@@ -137,6 +138,7 @@ module lbv_ingest
       .s_axis_syn_tlast        (s_axis_syn_tlast),
       .regs_ing_cfg            (regs_ing_cfg),
       .regs_ing_abort          (regs_ing_abort),
+      .regs_ing_abort_next     (regs_ing_abort_next),
       .win_parse_exp_done      (win_parse_exp_done),
       .parse_ring_evt_valid    (parse_ring_evt_valid),
       .ring_parse_evt_pop      (ring_parse_evt_pop),

@@ -14,6 +14,7 @@ module lbv_ingest_parse
 
     input ctx_cfg_t [NumCtx-1:0] regs_ing_cfg,
     input logic     [NumCtx-1:0] regs_ing_abort,
+    input logic                  regs_ing_abort_next,
     input logic     [NumCtx-1:0] win_parse_exp_done,
 
     // event queue head (a round when neither trunc nor abort is set)
@@ -171,16 +172,21 @@ module lbv_ingest_parse
   logic pay_short;
   logic pay_long;
   logic abort_any;
+  logic abort_hold;
 
+  // The stream is held from the cycle after an abort write is taken until the
+  // abort event is queued. A header taken in between would be parsed before
+  // the abort reached the context and be dropped with the aborted experiment.
   assign abort_any = |abort_pend_q;
+  assign abort_hold = abort_any || (|regs_ing_abort) || regs_ing_abort_next;
   assign pay_room = (beat_q != '0) || ((bufs_used_q != 2'd2) &&
                                         (!pkt_first_q || (exps_q[pkt_idx_q] != 2'd2)));
 
   always_comb begin
     s_axis_syn_tready = 1'b0;
     unique case (state_q)
-      StIdle:    s_axis_syn_tready = !evt_full && !abort_any;
-      StPayload: s_axis_syn_tready = !evt_full && !abort_any && pay_room;
+      StIdle:    s_axis_syn_tready = !evt_full && !abort_hold;
+      StPayload: s_axis_syn_tready = !evt_full && !abort_hold && pay_room;
       StDrop:    s_axis_syn_tready = 1'b1;
       default:   s_axis_syn_tready = 1'b0;
     endcase

@@ -50,6 +50,7 @@ module lbv_regs
     output logic                         regs_all_tbl_valid,
     output tbl_wr_t                      regs_all_tbl,
     output logic      [      NumCtx-1:0] regs_ing_abort,
+    output logic                         regs_ing_abort_next,
     output logic      [      NumCtx-1:0] regs_sch_abort,
 
     // status and events in
@@ -295,6 +296,7 @@ module lbv_regs
   ctx_reg_t [NumCtx-1:0] ctx_q;
   logic     [NumCtx-1:0] ctx_refused;
   logic     [NumCtx-1:0] abort_q;
+  logic     [NumCtx-1:0] abort_next;  // reaches abort_q next cycle
 
   for (genvar c = 0; c < NumCtx; c++) begin : g_ctx
     logic                     sel;
@@ -324,6 +326,7 @@ module lbv_regs
     assign disable_request = sel && (wr_ctx_reg == CtxCfg0) && locked && !enable_bit;
     assign abort_request = (sel && (wr_ctx_reg == CtxCmd) && w_data_q[0]) || disable_request;
     assign ctx_refused[c] = enable_request && !enable_ok;
+    assign abort_next[c] = abort_request;
 
     always_comb begin
       next = ctx_q[c];
@@ -381,6 +384,7 @@ module lbv_regs
   end : g_ctx
 
   assign regs_ing_abort = abort_q;
+  assign regs_ing_abort_next = |abort_next;
   assign regs_sch_abort = abort_q;
 
   // TABLE WINDOW

@@ -87,6 +87,7 @@ module lbv_top
   logic                           regs_all_tbl_valid;
   tbl_wr_t                        regs_all_tbl;
   logic        [      NumCtx-1:0] regs_ing_abort;
+  logic                           regs_ing_abort_next;
   logic        [      NumCtx-1:0] regs_sch_abort;
   logic                           regs_sch_struct_req;
   logic        [      NumCtx-1:0] regs_ing_tbl_bank;
@@ -260,6 +261,7 @@ module lbv_top
       .regs_all_tbl_valid      (regs_all_tbl_valid),
       .regs_all_tbl            (regs_all_tbl),
       .regs_ing_abort          (regs_ing_abort),
+      .regs_ing_abort_next     (regs_ing_abort_next),
       .regs_sch_abort          (regs_sch_abort),
       .ing_regs_status         (ing_regs_status),
       .ing_regs_bad_packet     (ing_regs_bad_packet),
@@ -282,6 +284,7 @@ module lbv_top
       .s_axis_syn_tlast   (s_axis_syn_tlast),
       .regs_ing_cfg       (regs_all_cfg),
       .regs_ing_abort     (regs_ing_abort),
+      .regs_ing_abort_next(regs_ing_abort_next),
       .regs_ing_tbl_bank  (regs_ing_tbl_bank),
       .ing_sch_job_valid  (ing_sch_job_valid),
       .ing_sch_job_ready  (ing_sch_job_ready),
