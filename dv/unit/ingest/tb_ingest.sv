@@ -39,6 +39,7 @@ module tb_ingest;
   logic                        s_axis_syn_tlast;
   ctx_cfg_t    [   NumCtx-1:0] regs_ing_cfg;
   logic        [   NumCtx-1:0] regs_ing_abort;
+  logic                        regs_ing_abort_next;
   logic                        ing_sch_job_valid;
   logic                        ing_sch_job_ready;
   job_t                        ing_sch_job;
@@ -71,6 +72,7 @@ module tb_ingest;
       .s_axis_syn_tlast   (s_axis_syn_tlast),
       .regs_ing_cfg       (regs_ing_cfg),
       .regs_ing_abort     (regs_ing_abort),
+      .regs_ing_abort_next(regs_ing_abort_next),
       .regs_ing_tbl_bank  (regs_ing_tbl_bank),
       .ing_sch_job_valid  (ing_sch_job_valid),
       .ing_sch_job_ready  (ing_sch_job_ready),
@@ -710,12 +712,38 @@ module tb_ingest;
     wait_stream();
     wait_cycles(3);
     @(negedge clk);
-    regs_ing_abort[c] = 1'b1;
+    regs_ing_abort_next = 1'b1;
+    @(negedge clk);
+    regs_ing_abort_next = 1'b0;
+    regs_ing_abort[c]   = 1'b1;
     @(posedge clk);
     model.abort(c);
     @(negedge clk);
     regs_ing_abort[c] = 1'b0;
     pause_stim = 1'b0;
+  endtask
+
+  // Offers the next experiment's rounds from the cycle in which the abort
+  // write is decoded, as the register block does it. The model takes the abort
+  // first, and no beat may be taken until the abort has reached the parser.
+  task automatic abort_then_rounds(int c, int rounds);
+    int taken_early;
+    pause_stim = 1'b1;
+    wait_stream();
+    @(negedge clk);
+    for (int r = 0; r < rounds; r++) push_round(c, r, r == 0, r == rounds - 1);
+    pause_stim = 1'b0;
+    @(negedge clk);
+    regs_ing_abort_next = 1'b1;
+    model.abort(c);
+    taken_early = beats_accepted;
+    @(negedge clk);
+    regs_ing_abort_next = 1'b0;
+    regs_ing_abort[c]   = 1'b1;
+    @(negedge clk);
+    regs_ing_abort[c] = 1'b0;
+    if (beats_accepted != taken_early)
+      fail($sformatf("ctx %0d: a beat was taken while the abort was on its way", c));
   endtask
 
   // Whole experiments on several contexts, rounds interleaved at random.
@@ -771,6 +799,7 @@ module tb_ingest;
       void'($urandom(seed));
     end
     regs_ing_abort = '0;
+    regs_ing_abort_next = 1'b0;
     eng_ing_rd_ctx = '0;
     eng_ing_rd_addr = '0;
     sch_ing_free = '0;
@@ -941,6 +970,22 @@ module tb_ingest;
     do_abort(0);
     pkts.q.push_back({1'b1, 64'h9abc});  // short: counted, nothing truncated
     checkpoint("abort mid-packet, short");
+
+    // ----------------------------------------------------------------------
+    // abort with the next experiment offered at once
+    set_cfg(1, 1'b1, 3, 2, 100);
+    carry_delay_max = 200;
+    for (int r = 0; r < 9; r++) push_round(1, r, r == 0, 1'b0);
+    wait_stream();
+    wait_cycles(40);
+    abort_then_rounds(1, 5);
+    checkpoint("first round after abort, open context");
+    for (int r = 0; r < 7; r++) push_round(1, r, r == 0, r == 6);
+    wait_stream();
+    wait_cycles(20);
+    abort_then_rounds(1, 5);
+    checkpoint("first round after abort, ended experiment");
+    carry_delay_max = 20;
 
     // ----------------------------------------------------------------------
     // ring full: frees held, the stream stalls for every context

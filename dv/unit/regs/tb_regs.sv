@@ -27,6 +27,7 @@ module tb_regs;
   logic tbl_valid;
   tbl_wr_t tbl;
   logic [NumCtx-1:0] ing_abort, sch_abort;
+  logic ing_abort_next;
   ctx_status_t [NumCtx-1:0] status = '0;
   logic bad_packet = 0;
   events_t eng_events = '0, cmt_events = '0, sch_events = '0;
@@ -69,6 +70,7 @@ module tb_regs;
       .regs_all_tbl_valid(tbl_valid),
       .regs_all_tbl(tbl),
       .regs_ing_abort(ing_abort),
+      .regs_ing_abort_next(ing_abort_next),
       .regs_sch_abort(sch_abort),
       .ing_regs_status(status),
       .ing_regs_bad_packet(bad_packet),
@@ -346,8 +348,14 @@ module tb_regs;
 
   // BUS MONITORS
   int abort_seen[NumCtx];
+  logic abort_next_q = 1'b0;
+  always @(posedge clk) abort_next_q <= rst_n && ing_abort_next;
   always @(posedge clk) begin
     if (rst_n) begin
+      if (abort_next_q !== (|ing_abort)) begin
+        $error("abort announcement %b, abort pulses %b", abort_next_q, ing_abort);
+        errors++;
+      end
       for (int c = 0; c < NumCtx; c++) begin
         if (ing_abort[c]) abort_seen[c]++;
         if (ing_abort[c] !== sch_abort[c]) begin
