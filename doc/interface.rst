@@ -474,6 +474,11 @@ packet. Each formed window that has
 not yet sent its result still sends exactly one: its normal result when its
 decode had been offered to the engine before the abort, otherwise a result
 flagged ``aborted``.
+A round whose header is taken in the same cycle as the ``CMD.abort`` write
+(the later of its address and data) belongs to the aborted experiment. From the
+next cycle ``s_axis_syn_tready`` stays low for at least three cycles, until the
+context is closed, and a first round taken after that opens the next
+experiment.
 The order of a context's results is kept, so once one window is reported
 aborted every later window of that context is too. An aborted result keeps the
 window's ``ctx``, ``truncated``, ``exp_last``, ``commit``, ``first_round`` and
