@@ -22,19 +22,14 @@ These run in ``make test`` and are reported without failing it.
 
 - ``dir_relay_late_leg``, ``dir_relay_register``, ``dir_relay_register_100``,
   ``dir_relay_two_solutions``, ``dir_relay_lighter``, ``dir_relay_long_reset``,
-  ``dir_long_leg0_reset`` and ``dir_relay_counters`` (every test of the
-  ``relay`` and ``relay_reset`` kinds): ``LEGS`` and ``UNCONVERGED`` read zero.
+  ``dir_long_leg0_reset``, ``dir_relay_counters``, ``dir_relay_long_abort`` and
+  ``dir_long_leg0_abort`` (every test of the ``relay``, ``relay_reset`` and
+  ``relay_abort`` kinds): ``LEGS`` and ``UNCONVERGED`` read zero.
   Every result packet of these tests matches the model, and the tests fail
   only at the final read of ``LEGS``. The register sweep of the other tests
-  leaves these two counters out until they count.
-- ``dir_relay_long_abort`` and ``dir_long_leg0_abort`` (cases
-  ``relay_long_legs`` and ``long_leg0``): a first round taken in the first or
-  second cycle after the ``CMD.abort`` write is lost. The new experiment's
-  windows never send a result, and the test ends on the stall watchdog. On
-  ``long_leg0`` before the relay controller was merged, a round offered from
-  the third cycle on (``+relay_abort_gap=2``) opened the experiment as the
-  specification requires, and the window in decode and the aborted windows
-  reported as expected.
+  leaves these two counters out until they count. The two abort tests check
+  the abort outcome after these reads. When run with
+  ``+verilator+error+limit+10``, they report only the two counters.
 
 Missed targets
 --------------
