@@ -28,8 +28,9 @@ These run in ``make test`` and are reported without failing it.
 
 - ``dir_relay_late_leg``, ``dir_relay_register``, ``dir_relay_register_100``,
   ``dir_relay_two_solutions``, ``dir_relay_lighter``, ``dir_relay_long_reset``,
-  ``dir_long_leg0_reset`` and ``dir_relay_counters`` (every test of the
-  ``relay`` and ``relay_reset`` kinds): ``LEGS`` and ``UNCONVERGED`` read zero.
+  ``dir_long_leg0_reset``, ``dir_relay_counters``, ``dir_relay_long_abort`` and
+  ``dir_long_leg0_abort`` (every test of the ``relay``, ``relay_reset`` and
+  ``relay_abort`` kinds): ``LEGS`` and ``UNCONVERGED`` read zero.
   Every result packet of these tests matches the model, and the tests fail
   only at the final read of ``LEGS``. The register sweep of the other tests
   leaves these two counters out until they count.
