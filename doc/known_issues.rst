@@ -7,45 +7,23 @@ feature not yet built, with its reason.
 Features not yet built
 ----------------------
 
-- Table banks, swaps and the structural-update grant (interface
-  specification, Table banks): specified, not built. Every table has one bank,
-  and a table write during traffic is accepted unchecked.
-- Descriptor queue: not built. ``lbv_top`` holds the DMA's request low and
-  leaves its table writes, completions and beat events unconnected, so
-  ``m_axi`` issues no read and tables are written through the indirect window
-  only.
-- Relay controller (legs 1 to 4, restart sweep, solution weight, best and
-  candidate buffers): not built. Every window runs leg 0, so ``RELAY.enable``
-  has no effect yet.
-- Mapping of the RAM wrappers to the ASAP7 macros: not built. Every wrapper is
-  the behavioural array, so synthesis builds flops for small arrays and cuts
-  large ones.
+- Parity at the top level: the reference model does not predict ``TBL_ERR``,
+  ``IRQ_STATUS.parity_error`` or the ``parity_error`` flag of a window, and no
+  top-level test stores a bad-parity word, because nothing at the ports can.
+  A testbench hook that flips the parity bit of one table-bus write is needed
+  first. Parity reporting is tested only in unit tests, among them the
+  registers' test of ``TBL_ERR`` with two errors in one cycle.
+- Prior generation ahead of the carry: a window's job is formed only once the
+  previous window's carry is applied, so with one context its priors cannot
+  overlap the previous decode (see the missed targets).
+- Synthesis reads the RAM wrappers without the macro mapping, so arrays over
+  4,096 bits are cut to one word there. ``make macro-sim`` runs the mapped
+  build in simulation only.
 
 Failing tests
 -------------
 
-These run in ``make test`` and are reported without failing it.
-
-- ``dir_relay_late_leg``, ``dir_relay_register``, ``dir_relay_register_100``,
-  ``dir_relay_two_solutions``, ``dir_relay_lighter``, ``dir_relay_long_reset``,
-  ``dir_long_leg0_reset``, ``dir_relay_counters``, ``dir_relay_long_abort`` and
-  ``dir_long_leg0_abort`` (every test of the ``relay``, ``relay_reset`` and
-  ``relay_abort`` kinds): ``LEGS`` and ``UNCONVERGED`` read zero.
-  Every result packet of these tests matches the model, and the tests fail
-  only at the final read of ``LEGS``. The register sweep of the other tests
-  leaves these two counters out until they count.
-- ``dir_relay_long_abort`` and ``dir_long_leg0_abort`` (cases
-  ``relay_long_legs`` and ``long_leg0``): a first round taken in the first or
-  second cycle after the ``CMD.abort`` write is lost. The new experiment's
-  windows never send a result, and the test ends on the stall watchdog. On
-  ``long_leg0`` before the relay controller was merged, a round offered from
-  the third cycle on (``+relay_abort_gap=2``) opened the experiment as the
-  specification requires, and the window in decode and the aborted windows
-  reported as expected.
-- ``dir_memory_sign`` and ``dir_memory_sign_bp`` (case ``memory_sign``): need
-  relay legs 1 and 2, which are not built.
-- ``dir_relay_all_fail`` and ``dir_relay_all_fail_noheat`` (case
-  ``relay_all_fail``): need relay legs 1 to 4, which are not built.
+None. Every line of ``dv/tests/top_tests.txt`` passes in ``make test``.
 
 Missed targets
 --------------
@@ -111,35 +89,21 @@ Missed targets
   against 162 with two contexts). Priors do not depend on the carry, so
   forming the job before it and holding only the detector load would hide
   them. With two contexts (``full_size``) the count is 0.
-- Zero-wait target: ``make perf`` measured 0 idle cycles waiting for priors,
-  detectors and carries over the 32 windows of the 2,048-column case, but
-  ``IDLE_CARRY`` counts nothing because the ingest does not yet tell the
-  scheduler that a context's next window waits for its carry.
-- Coverage: ``make coverage`` measured 97.8% of lines and 98.1% of branches
-  on ``rtl/`` over the unit tests and the 42 passing top-level tests, but it
-  is not yet in CI, and the checkers hold no cover points, so the test plan's
-  cover points are not measured.
-- Formal: the job-queue proof (``dv/formal/sched``) is bounded, not
-  unbounded. It runs two contexts of two jobs to 22 cycles for order, loss,
-  duplication, the structural grant and progress, and to 14 cycles for the
-  deadline rule, which is not enough for a context's queue to fill and drain
-  twice. Induction was not tried, because the job RAM and the unreset
-  deadline flops start from any value and would need invariants that tie them
-  to the queue pointers.
 - Relay leg gap: a leg ends ``words`` + ``LatPipe`` + 4 cycles before the
   next one starts, 183 cycles for a full-size window of 160 words, against the
   target of at most ``SlotWords`` + ``LatPipe`` (179). The drain waits the
   whole ``LatPipe`` after the last issue, and the next leg starts only after
   the sweep's last write.
+- Clock after the last merges: the abort hold adds a path from the register
+  write decode to ``s_axis_syn_tready``, and ``make synth`` has not been rerun
+  since, so its timing is not known.
+- DMA bursts are at most 16 beats, so that two bursts outstanding fit the
+  32-beat buffer with room reserved for every beat. AXI4 allows 256, and no
+  test issues a longer burst.
 
 Weaknesses
 ----------
 
-- The reference model does not predict ``TBL_ERR`` or
-  ``IRQ_STATUS.parity_error``, and does not flag a window for bad parity in
-  the leg table or the commit tables. Tests use no bad-parity words at the top
-  level, because nothing at the ports can store a word with bad parity. A test
-  hook on the table bus is needed first.
 - A load that ends in a read error leaves a number of its words in the table
   that depends on the DMA's buffer. The model writes the words of the beats
   before the error, and the tests load such a table again before any window
@@ -159,8 +123,7 @@ Weaknesses
   double-precision BP alike, because most of its columns have degree one, so
   its checks of convergence are weak.
 - No top-level test compares ``IDLE_CARRY`` with an expected value. The
-  count is checked only in the scheduler's unit test, and ``make perf``
-  reads 0 on the four-context case.
+  count is checked in the scheduler's unit test, and ``make perf`` reads 0.
 - The ingest's unit test checks ``ing_sch_carry_wait`` one way only: a
   context may report a wait only while a carry is owed to it, or up to 40
   cycles after the carry's last beat, because the carry queues behind round
@@ -182,3 +145,10 @@ Weaknesses
   of DR11 are not yet exercised beyond 128.
 - The full-size build simulates at about 300 cycles per second, so ``make
   perf-full`` takes about 15 minutes with ``-j2`` and stays outside CI.
+- Formal: the job-queue proof (``dv/formal/sched``) is bounded, not
+  unbounded. It runs two contexts of two jobs to 22 cycles for order, loss,
+  duplication, the structural grant and progress, and to 14 cycles for the
+  deadline rule, which is not enough for a context's queue to fill and drain
+  twice. Induction was not tried, because the job RAM and the unreset
+  deadline flops start from any value and would need invariants that tie them
+  to the queue pointers.
