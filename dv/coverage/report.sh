@@ -43,7 +43,18 @@ fi
 # passing build read has no coverage points at all, so it is listed and fails the target.
 compiled=$(for build in "${builds[@]}"; do cat "$build"/*__ver.d; done 2>/dev/null \
   | tr ' ' '\n' | grep -E '^rtl/.*\.sv$' | sort -u)
+# A file that the exclusions cover from its first line to its last is left out.
+whole_file_excluded() {
+  [ -f "$exclusions" ] || return 1
+  local lines
+  lines=$(wc -l <"$1")
+  awk -v file="$1" -v lines="$lines" '!/^ *(#|$)/ {
+      split($1, place, ":"); split(place[2], range, "-")
+      if (place[1] == file && range[1] + 0 == 1 && range[2] + 0 >= lines) found = 1
+    } END { exit !found }' "$exclusions"
+}
 for source in $(find rtl -name '*.sv' | sort); do
+  whole_file_excluded "$source" && continue
   if ! grep -qx "$source" <<<"$compiled"; then
     echo "coverage: $source is not measured, no passing test builds it"
     failed=1
@@ -126,7 +137,9 @@ for kind in line branch user; do
   fi
 done
 # Missed cover points, by source line
-awk '/^C / && /\001t\002user/ && / 0$/' "$dir/rtl.dat" | sed -n 's/.*\001f\002\([^\001]*\)\001l\002\([0-9]*\).*/coverage: cover point missed at \1:\2/p' | sort -u
+for annotated in "$dir"/annotated/*; do
+  grep -n '^%.*cover property' "$annotated" | sed "s|^\([0-9]*\):.*|coverage: cover point missed at $(basename "$annotated"):\1|"
+done
 for annotated in "$dir"/annotated/*; do
   missed=$(grep -c '^%' "$annotated")
   [ "$missed" -eq 0 ] || echo "coverage: $missed lines with uncovered points in $annotated"

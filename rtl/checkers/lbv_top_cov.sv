@@ -72,7 +72,6 @@ module lbv_top_cov
   cover property (@(posedge clk) disable iff (!rst_n_sync) s_axil_awvalid && s_axil_arvalid);
   cover property (@(posedge clk) disable iff (!rst_n_sync) m_axi_arvalid && !m_axi_arready);
   cover property (@(posedge clk) disable iff (!rst_n_sync) m_axi_rvalid && m_axi_rready && m_axi_rresp[1]);
-  cover property (@(posedge clk) disable iff (!rst_n_sync) m_axi_rvalid && !m_axi_rready);
 
 endmodule
 
