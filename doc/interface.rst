@@ -488,8 +488,8 @@ correction beats.
 Tables
 ------
 
-Tables are written one 32-bit word at a time through the indirect window or by
-the DMA. Every table entry is a fixed number of words, written in order from
+Tables are written one 32-bit word at a time through the indirect window, and
+up to four words in a cycle (one ``m_axi`` beat) by the DMA. Every table entry is a fixed number of words, written in order from
 word 0; the entry is stored when its last word arrives, and a write to word 0
 restarts the entry. A write with an unknown table id or a word index beyond
 the entry is ignored, and ``TBL_WORD`` and ``TBL_ENTRY`` do not move. Each
@@ -1010,8 +1010,8 @@ multiple of 16, ``first + entries`` passes the table's size in the build, the
 table is banked and its bank is in use, or the table is structural and the
 structural update is not granted. A refused load sets
 ``IRQ_STATUS.table_refused``. A read error ends the load with status error
-and ``IRQ_STATUS.dma_error``. The words taken before the error stay written,
-so a banked table's bank is then marked failed (see Table banks), and a
+and ``IRQ_STATUS.dma_error``. The words of the beats before the error stay
+written (see DMA), so a banked table's bank is then marked failed (see Table banks), and a
 structural table must be loaded again.
 
 A swap completes with status done, or refused as Table banks says. Contexts
@@ -1020,18 +1020,22 @@ of the set that the build does not have are ignored.
 DMA
 ~~~
 
-The DMA reads with INCR bursts of 16-byte beats (``arsize`` 4) of up to 16
+The DMA reads with INCR bursts of 16-byte beats (``arsize`` 4) of up to 256
 beats that never cross a 4 KB boundary, with at most two bursts outstanding.
-A burst is issued only when the DMA's 32-beat buffer has room for all of its
-beats, so ``rready`` stays high while beats are due. The last beat of a load
-may be partly used, and its unused words are read and dropped. The table bus
-takes one 32-bit word per cycle, so a long load runs at one beat every four
-cycles. On an error response (SLVERR or DECERR) on any
-beat the DMA writes no further word of that load, takes every beat still due
-on its outstanding bursts with ``rready`` high, and issues no new burst.
-``arvalid`` is never raised before the first load after reset. A reset with
-bursts outstanding drops them: the subordinate is reset with the block, and
-beats that arrive later are not expected.
+``rready`` is high whenever a burst is outstanding, because every table takes
+a beat's four words in one cycle and the DMA owns the table bus for the whole
+load. A load therefore runs at the rate the subordinate returns beats, one
+beat per cycle at most, and its descriptor completes within 8 cycles of the
+load's last beat. Word k of a beat (bits 32k to 32k+31) is the word after
+word k-1 in the load. The last beat of a load may be partly used, and its
+unused words are read and dropped.
+
+On an error response (SLVERR or DECERR) on a beat, every word of the load's
+earlier beats is written and no word of that beat or of a later one. The DMA
+takes every beat still due on its outstanding bursts with ``rready`` high and
+issues no new burst. ``arvalid`` is never raised before the first load after
+reset. A reset with bursts outstanding drops them: the subordinate is reset
+with the block, and beats that arrive later are not expected.
 
 Interrupt
 ~~~~~~~~~
