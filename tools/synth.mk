@@ -8,15 +8,27 @@ SYN_LIBS := $(addprefix $(SYN_LIB_DIR)/asap7sc7p5t_,\
   SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz)
 SYN_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
+# RAM macros of the platform that the tiling wrappers instantiate. Their
+# libraries come after the cells', because the first library sets the units.
+SYN_MACROS := fakeram7_64x256 fakeram7_256x256 fakeram7_2048x39 \
+  fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+SYN_MACRO_LIBS := $(addprefix $(SYN_LIB_DIR)/,$(addsuffix .lib,$(SYN_MACROS)))
+
 # RUNS
 SYN_SDC := syn/lbv.sdc
 SYN_DIR = $(BUILD)/synth
 SYN_THREADS ?= $(JOBS)
 
-# Arrays over this size become macros, which are not mapped yet. Synthesis cuts
-# them to one word, so the logic around them is built and timed but their
-# address decode is not.
+# Every run reads the RAM wrappers with the macro mapping. An array over this
+# size that is left as flops stops the run.
 SYN_MEM_BITS := 4096
+SYN_DEFINES := LBV_ASAP7_MACROS
+SYN_MACRO_FILES := $(shell sed -e 's|//.*||' rtl/lbv_asap7.f)
+
+# A macro address reaches every tile of its array, up to several dozen pins of
+# 5 fF each. Synthesis builds buffer trees for a net to this many register or
+# macro data pins, so that the netlist timing does not see those nets bare.
+SYN_PIN_TREES := 16
 
 SYN_TEST_PARAMS := NumCtx=4 SlotWords=24 CsWords=64 NumRecords=128 \
   MechEntries=4096 ObsEntries=1024 BndEntries=1024
@@ -32,15 +44,16 @@ SYN_FILES_vnu := lbv_ram_1r1w lbv_vnu_legs lbv_vnu_sweep lbv_vnu
 SYN_FILES_graph_store := lbv_ram_1r1w lbv_ram_1rw lbv_hazard_sb lbv_graph_store_pool \
   lbv_graph_store_load lbv_graph_store_seq lbv_graph_store_issue lbv_graph_store
 
-# Shipped file list without comments
-syn_top_files = $(shell sed -e 's|//.*||' rtl/lbv.f)
+# Shipped file list and the macro tiling, without comments
+syn_top_files = $(shell sed -e 's|//.*||' rtl/lbv.f) $(SYN_MACRO_FILES)
 
 # Worst setup path of one group, as slack, start, end and cells on the path.
 # $(1): from, $(2): to, $(3): group name, $(4): run folder
 syn_group = "report_checks -path_delay max -from $(1) -to $(2) -format full > $(4)/path_$(3).rpt"
 
-# Cells, area and the worst path of each group, with its logic depth in cells
+# Cells, area, macros and the worst path of each group, with its logic depth in cells
 syn_summary = { cat $(1)/results.rpt && grep -h "FLOW-040" $(1)/synth.log && \
+  awk '$$3 ~ /^fake/ { count += $$1; area += $$2 } END { printf "macros %d, area %.1f\n", count, area }' $(1)/cells.rpt && \
   awk 'FNR == 1 { group = FILENAME; sub(/.*path_/, "", group); sub(/\.rpt$$/, "", group) } \
        /^Startpoint/ { start = $$2; sub(/,$$/, "", start); from[group] = start } \
        /^Endpoint/ { end = $$2; sub(/,$$/, "", end); to[group] = end; slack[group] = $$4 } \
@@ -57,16 +70,18 @@ define SYN_RUN
 	@mkdir -p $(4)
 	printf '%s\n' $(2) > $(4)/files.f
 	$(GATESYN) -e "set_thread_count $(SYN_THREADS)" \
-	  "read_liberty {$(SYN_LIBS)}" \
+	  "read_liberty {$(SYN_LIBS) $(SYN_MACRO_LIBS)}" \
 	  "set_dont_use {$(SYN_DONT_USE)}" \
-	  "set_memory_limit -mock $(SYN_MEM_BITS)" \
+	  "set_memory_limit $(SYN_MEM_BITS)" \
 	  "set_design_rules -same_polarity" \
 	  "set_reset_inputs rst_n" \
-	  "read_rtl -top $(1) $(addprefix -parameter ,$(3)) $(2)" \
+	  "read_rtl -top $(1) $(addprefix -define ,$(SYN_DEFINES)) $(addprefix -parameter ,$(3)) $(2)" \
 	  "read_sdc $(SYN_SDC)" \
+	  "set_layout_estimate -figures {pin_trees $(SYN_PIN_TREES)}" \
 	  "synthesize" \
 	  "write_netlist $(4)/$(1).v" \
 	  "report_results > $(4)/results.rpt" \
+	  "report_cell_usage -flat > $(4)/cells.rpt" \
 	  "report_checks -path_delay max -group_count 5 -format full > $(4)/setup.rpt" \
 	  "report_checks -path_delay min -format full > $(4)/hold.rpt" \
 	  "report_checks -path_delay max -group_count 100000 -slack_max 0 -format end > $(4)/failing.rpt" \
@@ -106,7 +121,7 @@ synth-units:
 
 define syn_unit_rule
 synth-$(1):
-	$$(call SYN_RUN,lbv_$(1),rtl/lbv_pkg.sv $(addprefix rtl/,$(addsuffix .sv,$(SYN_FILES_$(1)))),,$(SYN_DIR)/$(1))
+	$$(call SYN_RUN,lbv_$(1),rtl/lbv_pkg.sv $(addprefix rtl/,$(addsuffix .sv,$(SYN_FILES_$(1)))) $(SYN_MACRO_FILES),,$(SYN_DIR)/$(1))
 endef
 $(foreach unit,$(SYN_UNITS),$(eval $(call syn_unit_rule,$(unit))))
 
