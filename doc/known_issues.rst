@@ -16,9 +16,6 @@ Features not yet built
 - Prior generation ahead of the carry: a window's job is formed only once the
   previous window's carry is applied, so with one context its priors cannot
   overlap the previous decode (see the missed targets).
-- Synthesis reads the RAM wrappers without the macro mapping, so arrays over
-  4,096 bits are cut to one word there. ``make macro-sim`` runs the mapped
-  build in simulation only.
 
 Failing tests
 -------------
@@ -28,14 +25,20 @@ None. Every line of ``dv/tests/top_tests.txt`` passes in ``make test``.
 Missed targets
 --------------
 
-- Clock: the block does not yet close at 2,222 ps. ``make synth-test`` at
-  commit 74d8701 and ``make synth-graph_store`` at cee48e0 (the same graph
-  store sources) meet the clock with no failing endpoint, and ``make synth``
-  at 74d8701 no longer fails on the ring free (worst register path
-  +88.0 ps). The full-size run fails by -59.9 ps at 2 endpoints
-  on the port path from ``m_axi_rvalid`` through the DMA's word count
-  decrement into ``u_dma.words_left_q``, which synthesis built as a ripple
-  chain. The DMA was not changed, and the path passed in earlier runs.
+- Clock: the block does not yet close at 2,222 ps. ``make synth``, which now
+  maps the arrays over 4,096 bits to the platform's macros, fails by
+  -265.3 ps at 45 endpoints on commit b7fa8bf, and ``make synth-test`` by
+  -355.7 ps at 16. No path at a macro pin fails. The failing paths are the
+  ingest's job sums (``u_ingest.u_issue.job_q``, -265.3 ps), the sweep's
+  weight sums (``u_vnu.u_sweep.group_s3``, -172.5 ps), the DMA port path from
+  ``m_axi_rvalid`` into ``credits_q`` (-110.2 ps, -355.7 ps in the test
+  build), the scheduler's pick (``u_sched.pick_ctx_q``, -64.0 ps, -106.1 ps in
+  the test build), the window's index sum into ``u_ring.cbuf_valid_q``
+  (-46.4 ps) and, in the test build only, the graph store sequencer into
+  ``u_seq.round_ends_q`` (-40.2 ps). These units are being changed on other
+  branches and were left as they are. The abort hold path to
+  ``s_axis_syn_tready`` meets the clock (+639.6 ps at that port). The layout
+  estimate meets the clock in both runs (+52 ps and +62 ps).
   ``doc/synthesis.rst`` has the figures.
 - Table load rate: the requirement of one ``m_axi`` beat per cycle into the
   tables is not met. The table bus carries one 32-bit word per cycle, so a
@@ -94,9 +97,6 @@ Missed targets
   target of at most ``SlotWords`` + ``LatPipe`` (179). The drain waits the
   whole ``LatPipe`` after the last issue, and the next leg starts only after
   the sweep's last write.
-- Clock after the last merges: the abort hold adds a path from the register
-  write decode to ``s_axis_syn_tready``, and ``make synth`` has not been rerun
-  since, so its timing is not known.
 - DMA bursts are at most 16 beats, so that two bursts outstanding fit the
   32-beat buffer with room reserved for every beat. AXI4 allows 256, and no
   test issues a longer burst.
@@ -104,6 +104,12 @@ Missed targets
 Weaknesses
 ----------
 
+- The platform's macro models give every macro the same 218 ps clock to
+  output and 50 ps setup, at a typical corner only, so the macro paths of
+  ``make synth`` are not slow-corner figures.
+- The engine units were not synthesized alone with the macro mapping, so
+  ``make synth-<unit>`` figures are those of the build that cut large arrays
+  to one word.
 - A load that ends in a read error leaves a number of its words in the table
   that depends on the DMA's buffer. The model writes the words of the beats
   before the error, and the tests load such a table again before any window

@@ -28,14 +28,32 @@ unit's worst register-to-register path.
 Memories
 --------
 
-Synthesis reads the RAM wrappers without ``LBV_ASAP7_MACROS``, so every array
-is the behavioural one. An array of up to 4,096 bits is built from flip-flops,
-as it will be in the shipped netlist (a posterior bank holds 1,760 bits and a
-memory-value bank 1,600). A larger array maps to the platform's macros in the
-layout flow (see the architecture note) and is cut to one word here. Its
-address decode is therefore neither built nor timed, and its read data leaves
-a flip-flop, which is faster than a macro output. Cells and area leave out
-every macro.
+Every run defines ``LBV_ASAP7_MACROS`` and reads the tiling modules of
+``rtl/lbv_asap7.f``, so the netlist holds the RAM macros that the layout will
+place. An array of up to 4,096 bits is built from flip-flops, as in the shipped
+netlist (a posterior bank holds 1,760 bits and a memory-value bank 1,600). A
+larger array is tiled from the platform's register files and RAMs (see the
+architecture note), and a run stops if such an array is still built from
+flops. The timing and area of the macros come from their Liberty models in the
+ASAP7 platform of OpenROAD-flow-scripts. Our behavioural macro models are for
+simulation only and are not read.
+
+Compared with the earlier runs, which cut every array over 4,096 bits to one
+word:
+
+- The tile enable decode, the row select, the read hold of the tiling and the
+  fan-out of each address and write word to its tiles are built and timed.
+- Read data leaves a macro 218 ps after the clock and passes the row select
+  and the hold multiplexer before its reader, where it used to leave a
+  flip-flop. A macro input needs 50 ps of setup.
+- Cells and area count the macros.
+
+The platform's macro models give every size the same clock-to-output delay and
+setup, at a typical corner (0.7 V, 25 C) only, while the cells are timed at the
+slow corner. Paths at macro pins are therefore only as good as those models.
+
+Results before the section on the macro mapping were taken on the cut build
+and leave the macros out of cells and area.
 
 Targets
 -------
@@ -59,7 +77,9 @@ Targets
 
 A run fails when the netlist timing or the layout estimate of synthesis shows
 negative setup slack. The netlist timing uses an ideal clock and leaves wide
-nets unbuffered. The layout estimate adds wires, the clock tree and buffers.
+nets unbuffered, except that synthesis builds buffer trees on a net that
+reaches 16 or more register or macro data pins. The layout estimate adds
+wires, the clock tree and buffers.
 
 Results
 -------
@@ -537,3 +557,196 @@ The beat buffer is 4,096 of the registers. The worst path runs from
 (``next_addr_q``, +628 ps, 32 cells). Synthesis reported that the clock leaves
 this unit much room and spent the spare time on area, which is why the layout
 estimate is close to zero.
+
+Macro mapping
+-------------
+
+Synthesis then read the macro-mapped build (see Memories). Both runs below are
+for the sources at commit b7fa8bf. Area counts cells and macros together, and
+the macro columns give the macros' share.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Cells
+     - Registers
+     - Macros
+     - Area
+     - Macro area
+     - Netlist slack
+     - Layout estimate
+     - Failing endpoints
+   * - ``make synth``
+     - 2,783,928
+     - 605,400
+     - 1,877
+     - 1,035,818
+     - 640,052
+     - -265
+     - +52
+     - 45
+   * - ``make synth-test``
+     - 1,552,811
+     - 310,428
+     - 1,184
+     - 581,142
+     - 360,186
+     - -356
+     - +62
+     - 16
+
+The worst paths of ``make synth``, with the worst path into a macro pin and out
+of a macro:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Start
+     - End
+     - Slack
+     - Depth
+   * - register to register
+     - ``u_ingest.u_issue.job_q[353]``
+     - ``u_ingest.u_issue.job_q[288]``
+     - -265.3
+     - 32
+   * - input to register
+     - ``m_axi_rvalid``
+     - ``u_dma.credits_q[5]``
+     - -110.2
+     - 15
+   * - register to output
+     - ``u_regs.ctx_q[137]``
+     - ``s_axis_syn_tready``
+     - +639.6
+     - 8
+   * - into a macro
+     - ``u_ingest.u_window.cur_idx_q[1]``
+     - read enable of a ring RAM tile (``u_ingest.u_ring.u_ring_ram``)
+     - +172.8
+     - 26
+   * - out of a macro
+     - a mechanism RAM tile (``u_prior_gen.g_mech[14].u_mech_ram``)
+     - ``u_prior_gen.slot_bad_q``
+     - +584.1
+     - 21
+
+Failing paths of ``make synth``, grouped by start and end register:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Start
+     - End
+     - Worst slack
+     - Endpoints
+   * - ``u_ingest.u_issue.job_q``
+     - ``u_ingest.u_issue.job_q``
+     - -265.3
+     - 6
+   * - ``u_bp_engine.u_vnu.u_sweep.signs_s2``
+     - ``u_bp_engine.u_vnu.u_sweep.g_weight.group_s3``
+     - -172.5
+     - 21
+   * - ``m_axi_rvalid``
+     - ``u_dma.credits_q``
+     - -110.2
+     - 3
+   * - ``u_sched.head_deadline_q``
+     - ``u_sched.pick_ctx_q``
+     - -64.0
+     - 3
+   * - ``u_ingest.u_window.cur_idx_q``
+     - ``u_ingest.u_ring.cbuf_valid_q``
+     - -46.4
+     - 12
+
+``make synth-test`` fails on the same job sums in the ingest (-248.0 ps at 5
+endpoints), on ``m_axi_rvalid`` into the DMA's ``credits_q``, ``fifo_count_q``
+and ``fifo_full_q`` (-355.7 ps at 8), on the scheduler's pick (-106.1 ps at 2)
+and on the graph store's issue sequencer, from ``u_seq.round_q`` to
+``u_seq.round_ends_q`` (-40.2 ps at 1, 24 cells).
+
+The macros of ``make synth``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Macro
+     - Count
+   * - prior generator schedule, 32 banks
+     - 128 x 64 register file
+     - 1,024
+   * - prior generator mechanisms
+     - 128 x 64 register file
+     - 256
+   * - commit columns
+     - 128 x 64 register file
+     - 256
+   * - prior tiles
+     - 128 x 64 register file
+     - 64
+   * - check state
+     - 128 x 64 register file
+     - 64
+   * - graph records
+     - 256 x 256 RAM
+     - 54
+   * - commit observables and boundaries
+     - 128 x 64 register file
+     - 64
+   * - bank address delay
+     - 32 x 46 register file
+     - 26
+   * - solution buffers
+     - 128 x 64 register file
+     - 20
+   * - Benes delay
+     - 32 x 46 register file
+     - 19
+   * - scheduler jobs
+     - 32 x 46 register file
+     - 8
+   * - ingest ring, job information and carries
+     - 128 x 64 register file
+     - 18
+   * - prior generator schedule directory
+     - 128 x 64 register file
+     - 4
+
+What the runs show:
+
+- Every path at a macro pin meets the clock. In the test build the latest
+  path into a macro has +382.4 ps and the latest out of one +441.7 ps.
+- A first run with the mapping but without buffer trees failed by -4,034.9 ps
+  at 812 endpoints, 778 of them macro address pins. An address that an adder
+  forms reached 32 tiles of the commit's boundary RAM unbuffered, and the
+  same happened at the schedule banks, the graph record pool (54 tiles) and
+  the bank address delay, whose pointer drives 26 tiles. The layout estimate
+  of that run met the clock (+57 ps) because it buffers those nets. With
+  trees on nets to 16 or more data pins no macro pin fails.
+- The abort hold path from the register write decode to
+  ``s_axis_syn_tready`` meets the clock. The latest path to that port starts
+  at a context register.
+- The DMA port path from ``m_axi_rvalid`` now fails into ``credits_q``, and
+  ``words_left_q`` passes. The DMA is being rewritten elsewhere and was not
+  changed here.
+- The other four groups are in the ingest, the sweep of the variable-node
+  update and the scheduler, which have all changed since commit 74d8701 and
+  are being changed on other branches, so they were left as they are. Each
+  starts at a register or inverter that drives 16 to 46 gates, which the
+  netlist timing leaves unbuffered (about 410 ps at ``job_q[353]`` and at
+  ``signs_s2``), and goes on through ripple adders: the ingest's job sums (two
+  chains of 15 full adders), the sweep's weight sums, the scheduler's deadline
+  compare (51 cells) and the window's index sum into the carry valid bits.
+- The layout estimate's latest path is the scoreboard lookup, from the issue
+  buffer's read pointer to ``ahead_blocked_q``.
+- The schedule banks of the prior generator hold 25-bit words in register
+  files 64 bits wide, so their 1,024 macros take 281,793 square micrometres,
+  44% of the macro area.
+
+The engine units were not synthesized alone with the mapping, so their figures
+above are still those of the cut build.
