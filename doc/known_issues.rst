@@ -107,9 +107,6 @@ Weaknesses
 - The platform's macro models give every macro the same 218 ps clock to
   output and 50 ps setup, at a typical corner only, so the macro paths of
   ``make synth`` are not slow-corner figures.
-- The engine units were not synthesized alone with the macro mapping, so
-  ``make synth-<unit>`` figures are those of the build that cut large arrays
-  to one word.
 - A load that ends in a read error leaves a number of its words in the table
   that depends on the DMA's buffer. The model writes the words of the beats
   before the error, and the tests load such a table again before any window

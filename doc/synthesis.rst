@@ -748,5 +748,149 @@ What the runs show:
   files 64 bits wide, so their 1,024 macros take 281,793 square micrometres,
   44% of the macro area.
 
-The engine units were not synthesized alone with the mapping, so their figures
-above are still those of the cut build.
+``make synth-units`` passes on the same commit. Only the check-node processor
+(its check state) and the graph store (its record pool) hold macros when
+synthesized alone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Cells
+     - Registers
+     - Macros
+     - Area
+     - Macro area
+     - Netlist slack
+     - Layout estimate
+     - Failing endpoints
+   * - ``make synth-cnp``
+     - 11,300
+     - 2,653
+     - 8
+     - 3,775
+     - 2,202
+     - +57
+     - +88
+     - 0
+   * - ``make synth-benes``
+     - 32,431
+     - 5,378
+     - 0
+     - 4,489
+     - 0
+     - +628
+     - +307
+     - 0
+   * - ``make synth-hazard_sb``
+     - 124,605
+     - 20,482
+     - 0
+     - 18,602
+     - 0
+     - +258
+     - +262
+     - 0
+   * - ``make synth-post_mem``
+     - 840,319
+     - 228,224
+     - 0
+     - 122,850
+     - 0
+     - +346
+     - +653
+     - 0
+   * - ``make synth-vnu``
+     - 919,253
+     - 227,891
+     - 0
+     - 130,798
+     - 0
+     - +118
+     - +46
+     - 0
+   * - ``make synth-graph_store``
+     - 329,215
+     - 57,968
+     - 54
+     - 195,962
+     - 148,602
+     - +19
+     - +12
+     - 0
+   * - ``make synth-dma``
+     - 15,993
+     - 4,488
+     - 0
+     - 2,383
+     - 0
+     - +110
+     - +21
+     - 0
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Worst path (start, end)
+     - Slack
+     - Depth
+     - Worst register path (start, end)
+     - Slack
+     - Depth
+   * - ``make synth-cnp``
+     - ``regs_cnp_alpha[1]``, ``scaled_t13[7]``
+     - +56.8
+     - 20
+     - ``g_cs_ram[1].u_cs_ram.g_macro.u_macro.rd_en_q``, ``r_old_t6[37]``
+     - +312.8
+     - 18
+   * - ``make synth-benes``
+     - ``src_benes_valid``, ``data_s1[384]``
+     - +627.8
+     - 5
+     - ``valid_s2``, ``benes_dst_data[1224]``
+     - +1,037.6
+     - 6
+   * - ``make synth-hazard_sb``
+     - ``gs_sb_ahead_addr[2198]``, ``ahead_blocked_q``
+     - +257.9
+     - 20
+     - ``pending_q[4622]``, ``ahead_blocked_q``
+     - +1,204.8
+     - 21
+   * - ``make synth-post_mem``
+     - ``vnu_pm_rd_word[824]``, ``g_bank[103].u_ram.rd_data[5]``
+     - +346.2
+     - 14
+     - ``g_bank[49].u_ram.g_flops.mem[105][7]``, ``g_bank[49].u_ram.rd_data[7]``
+     - +1,561.1
+     - 14
+   * - ``make synth-vnu``
+     - ``eng_vnu_wr_tag``, ``vnu_pm_wr_data[11]``
+     - +118.0
+     - 2
+     - ``u_sweep.g_weight.first_s4``, ``u_sweep.vnu_eng_weight[22]``
+     - +319.9
+     - 28
+   * - ``make synth-graph_store``
+     - ``regs_gs_tmpl[704]``, ``u_load.record_over_q``
+     - +19.2
+     - 21
+     - ``u_issue.u_seq.round_q[0]``, ``u_issue.u_seq.round_ends_q``
+     - +65.2
+     - 25
+   * - ``make synth-dma``
+     - ``m_axi_rvalid``, ``credits_q[5]``
+     - +110.0
+     - 17
+     - ``next_addr_q[4]``, ``next_addr_q[31]``
+     - +628.3
+     - 32
+
+The check-node processor's worst register path now starts at the read flag of
+its check-state tiling and runs through the hold multiplexer (+312.8 ps). The
+graph store alone keeps +19.2 ps on its template port and +65.2 ps on the
+sequencer's path into ``round_ends_q``, which fails by -40.2 ps in the test
+build. The other units hold no macro, and their figures match those of the
+cut build, but for the VNU, whose sources have changed since.
