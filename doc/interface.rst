@@ -493,13 +493,19 @@ up to four words in a cycle (one ``m_axi`` beat) by the DMA. Every table entry i
 word 0; the entry is stored when its last word arrives, and a write to word 0
 restarts the entry. A write with an unknown table id or a word index beyond
 the entry is ignored, and ``TBL_WORD`` and ``TBL_ENTRY`` do not move. Each
-stored word keeps an even-parity bit made on the write. The template directory is held in flops and never raises a parity
-error. A read that finds bad parity reports the table and entry in
-``TBL_ERR``, sets ``IRQ_STATUS.parity_error`` and flags the window that used the
-word with ``parity_error``.
-The count in ``TBL_ERR`` grows by one for each table that a unit reads with
-at least one bad word in a cycle, so several bad words of one read count once.
-When several such reads meet in one cycle, ``TBL_ERR`` keeps the first in the
+stored word keeps an even-parity bit made on the write. The template directory
+is held in flops and never raises a parity error. A read that finds bad parity
+reports the table and entry in ``TBL_ERR``, sets ``IRQ_STATUS.parity_error``
+and flags the window that used the word with ``parity_error``.
+
+A unit reads only the table words that its result depends on under this
+specification, so a bad word elsewhere never raises an error. A window that is
+aborted before its decode reads no table word, a graph error stops the reads
+of the engine before the offending group, and a build without the heating
+term never reads the heating table. The count in ``TBL_ERR`` grows by one for
+each window, table and reading unit in which the window reads at least one bad
+word, however many reads that takes. When several such first errors meet in
+one cycle, every one of them counts, and ``TBL_ERR`` keeps the first in the
 order engine, commit, prior generator, and within the prior generator in the
 order mechanism list, schedule directory, schedule table, PWL table, heating
 table, and within commit in table order.
