@@ -25,6 +25,16 @@ int lbvm_res_check(char *msg_out_256);
 int lbvm_outstanding(int ctx);
 int lbvm_violations(char *msg_out_256);
 
+/* TABLE PARITY
+   A flip is armed for the next write of one table word (the bank counts for
+   banked tables only), and that word is stored with bad parity.
+   lbvm_parity_tbl_err returns 0 when a TBL_ERR value read now fits the
+   model, 1 when it does not and 2 when nothing can be said yet. */
+void lbvm_parity_arm(int table_id, int bank, unsigned entry, unsigned word);
+int lbvm_parity_armed(void);
+int lbvm_parity_tbl_err(unsigned value, char *msg_out_256);
+void lbvm_parity_summary(int *flagged, int *open, int *certain, int *reads);
+
 /* The last message of lbvm_res_check or lbvm_violations, for an import that
    returns string */
 const char *lbvm_message(void);

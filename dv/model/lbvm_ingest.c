@@ -103,6 +103,7 @@ static void form_window(int ctx, long start, int rounds, int commit, int exp_las
     context->head = window;
   context->tail = window;
   context->pending++;
+  lbvm_parity_window(window);
   lbvm.read_bank = 0;
   if (lbvm.on_window) lbvm.on_window(window);
 }

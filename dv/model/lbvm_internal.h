@@ -218,6 +218,20 @@ struct lbvm_decode {
   int committed_leg;         /* -1 when undecoded */
 };
 
+/* TABLE WORD READ WITH BAD PARITY BY A WINDOW (lbvm_parity.c) */
+#define PARITY_UNIT_ENGINE 0
+#define PARITY_UNIT_COMMIT 1
+#define PARITY_UNIT_PRIOR 2
+#define MAX_PARITY_EVENTS 16
+
+struct lbvm_parity_event {
+  int unit;
+  int table_id;
+  unsigned entry;
+  int certain; /* the specification says the window reads the word */
+  int reads;   /* uses of the word, for the report only */
+};
+
 /* WINDOW AWAITING ITS RESULT */
 struct lbvm_window {
   int ctx;
@@ -240,6 +254,9 @@ struct lbvm_window {
   uint64_t flips;
   int abort_epoch; /* 0 while no abort has met the window */
   int tbl_bank;    /* latched at formation */
+  int parity_events;
+  int parity_open; /* a word the window may read has bad parity */
+  struct lbvm_parity_event parity_event[MAX_PARITY_EVENTS];
   struct lbvm_window *next;
 };
 
@@ -408,6 +425,20 @@ int lbvm_host_predict(unsigned addr, uint32_t *data, int *known);
 int lbvm_host_table_refused(int table_id);
 int lbvm_bank_in_use(int bank);
 int lbvm_struct_granted_now(void);
+
+/* PARITY (lbvm_parity.c) */
+void lbvm_parity_clear(void);
+void lbvm_parity_reset(void);
+void lbvm_parity_stage(int table_id, unsigned entry, unsigned word);
+int lbvm_parity_staged(int table_id, unsigned word);
+void lbvm_parity_stored(int table_id, int bank, unsigned entry);
+void lbvm_parity_window(struct lbvm_window *window);
+void lbvm_parity_mask(const struct lbvm_window *window, uint64_t *header);
+void lbvm_parity_done(const struct lbvm_window *window, int aborted);
+void lbvm_parity_irq_cleared(void);
+void lbvm_parity_err_cleared(void);
+int lbvm_parity_irq_known(void);
+int lbvm_parity_err_predict(uint32_t *value);
 
 /* ARITHMETIC */
 int lbvm_sat8(int value);

@@ -47,6 +47,7 @@ void lbvm_reset(void)
   lbvm.read_bank = 0;
   lbvm.write_bank = 0;
   lbvm_host_reset();
+  lbvm_parity_reset();
 }
 
 /* TABLE WINDOW */
@@ -85,6 +86,7 @@ static void irq_clear(uint32_t bits)
     }
   }
   if (bits & IRQ_GRAPH_ERROR) lbvm.graph_irq_known = !lbvm_pending_graph_errors();
+  if (bits & IRQ_PARITY_ERROR) lbvm_parity_irq_cleared();
 }
 
 static void context_write(int ctx, unsigned offset, uint32_t data)
@@ -130,7 +132,10 @@ void lbvm_reg_write(unsigned addr, unsigned data)
     case REG_TBL_ENTRY: lbvm.tbl_entry = data & 0xFFFFu; break;
     case REG_TBL_WORD: lbvm.tbl_word = data & 0x7Fu; break;
     case REG_TBL_DATA: table_data(data); break;
-    case REG_TBL_ERR: lbvm.tbl_err = 0; break;
+    case REG_TBL_ERR:
+      lbvm.tbl_err = 0;
+      lbvm_parity_err_cleared();
+      break;
     default: break;
   }
 }
@@ -199,7 +204,8 @@ int lbvm_reg_predict(unsigned addr, unsigned *data)
     case REG_CTRL: value = lbvm.ctrl; break;
     case REG_ALPHA_BETA: value = lbvm.alpha_beta; break;
     case REG_IRQ_STATUS:
-      if (lbvm.in.active || !lbvm.ingest_irq_known || !lbvm.graph_irq_known || lbvm_pending_graph_errors())
+      if (lbvm.in.active || !lbvm.ingest_irq_known || !lbvm.graph_irq_known || lbvm_pending_graph_errors() ||
+          !lbvm_parity_irq_known())
         known = 0;
       value = lbvm.irq_status;
       break;
@@ -210,7 +216,7 @@ int lbvm_reg_predict(unsigned addr, unsigned *data)
     case REG_TBL_ENTRY: value = lbvm.tbl_entry; break;
     case REG_TBL_WORD: value = lbvm.tbl_word; break;
     case REG_TBL_DATA: known = 0; break;
-    case REG_TBL_ERR: value = lbvm.tbl_err; break;
+    case REG_TBL_ERR: known = lbvm_parity_err_predict(&value); break;
     case REG_RESULTS:
       known = lbvm.rx_beats == 0;
       value = lbvm.results;

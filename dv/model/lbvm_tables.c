@@ -69,6 +69,7 @@ void lbvm_tables_clear(void)
   }
   for (index = 0; index <= lbvm.num_records; index++) lbvm.record_stale[index] = 1;
   lbvm_tables_clear_stage();
+  lbvm_parity_clear();
 }
 
 void lbvm_tables_clear_stage(void)
@@ -115,14 +116,16 @@ int lbvm_table_write(int table_id, unsigned entry, unsigned word, uint32_t data)
     table->stage_broken = 0;
   }
   table->stage[word] = data;
+  lbvm_parity_stage(table_id, entry, word);
   if (word != (unsigned)table->words - 1) return 1;
   if (entry >= (unsigned)table->entries || table->stage_broken) return 1;
 
   for (index = 0; index < table->words; index++) {
     size_t at = bank_offset(table, lbvm.write_bank) + (size_t)entry * (size_t)table->words + (size_t)index;
     table->data[at] = table->stage[index];
-    table->parity[at] = (uint8_t)even_parity(table->stage[index]);
+    table->parity[at] = (uint8_t)(even_parity(table->stage[index]) ^ lbvm_parity_staged(table_id, (unsigned)index));
   }
+  lbvm_parity_stored(table_id, lbvm.write_bank, entry);
   if (table_id == TBL_GRAPH) lbvm.record_stale[entry] = 1;
   return 1;
 }

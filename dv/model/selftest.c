@@ -831,6 +831,17 @@ static void corrupt(int table_id, int entry)
   lbvm.table[table_id].data[(size_t)entry * (size_t)lbvm.table[table_id].words] ^= 0x80000000u;
 }
 
+static void rewrite_flipped(int table_id, int entry, uint32_t data)
+{
+  lbvm_parity_arm(table_id, 0, (unsigned)entry, 0);
+  table_entry(table_id, entry, &data, 1);
+}
+
+static void rewrite_good(int table_id, int entry, uint32_t data)
+{
+  table_entry(table_id, entry, &data, 1);
+}
+
 static int prior_parity(int col_entry, int *prior)
 {
   int parity_error = 0;
@@ -904,18 +915,130 @@ static void test_schedule_parity(void)
   enable_ctx(0, 1, 1, 2, 5);
   send_round(0, 1, 1, 0, 0x3);
   check(!lbvm.ctx[0].tail->dec.parity_error, "parity: clean window");
-  corrupt(TBL_PWL, 0);
+  rewrite_flipped(TBL_PWL, 0, 30);
   send_round(0, 1, 1, 0, 0x3);
   check(lbvm.ctx[0].tail->dec.parity_error, "parity: window flagged by its PWL entry");
-  corrupt(TBL_PWL, 0);
-  corrupt(TBL_SCHED, 0);
+  rewrite_flipped(TBL_PWL, 0, 30);
+  rewrite_good(TBL_PWL, 0, 30);
+  rewrite_flipped(TBL_SCHED, 0, 2u << 16);
   send_round(0, 1, 1, 0, 0x3);
   check(lbvm.ctx[0].tail->dec.parity_error, "parity: window flagged by its schedule entry");
-  corrupt(TBL_SCHED, 0);
-  corrupt(TBL_HEAT, 2);
+  rewrite_good(TBL_SCHED, 0, 2u << 16);
+  rewrite_flipped(TBL_HEAT, 2, 40);
   send_round(0, 1, 1, 0, 0x3);
   check(!lbvm.ctx[0].tail->dec.parity_error, "parity: window without a transport prior ignores the heating table");
-  corrupt(TBL_HEAT, 2);
+  rewrite_good(TBL_HEAT, 2, 40);
+}
+
+/* PARITY MARKS, WINDOW FLAGS AND TBL_ERR */
+static void result_of_tail(int ctx, char *message)
+{
+  static uint64_t beats[MAX_RESULT_BEATS];
+  const struct lbvm_window *window = lbvm.ctx[ctx].head;
+  int count = lbvm_result_beats(window, 0, window->corr_at_form, beats);
+  receive(beats, count, message);
+}
+
+static void test_parity_reads(void)
+{
+  char message[256];
+  uint32_t words[33];
+  unsigned value;
+  int known;
+  int word;
+
+  lbvm_init(4, 24, 64, 128, 1, 1, 1);
+  load_tiny_graph(0);
+  enable_ctx(0, 1, 1, 2, 5);
+  value = predict(REG_TBL_ERR, &known);
+  check(known && value == 0, "parity: TBL_ERR clear after reset");
+
+  /* two bad words of one record, both marks dropped by a good rewrite */
+  lbvm_parity_arm(TBL_GRAPH, 0, 1, 80);
+  lbvm_parity_arm(TBL_GRAPH, 0, 1, 3);
+  load_tiny_graph(0);
+  check_value(lbvm_parity_armed(), 0, "parity: both flips taken by the record's writes");
+  send_round(0, 1, 1, 0, 0x3);
+  check(lbvm.ctx[0].tail->dec.parity_error, "parity: window flagged by its graph record");
+  check_value(lbvm.ctx[0].tail->parity_events, 1, "parity: two bad words of one record are one read");
+  value = predict(REG_IRQ_STATUS, &known);
+  check(!known, "parity: IRQ_STATUS open while the window is in flight");
+  check_value(lbvm_parity_tbl_err(0x00010100u, message), 2, "parity: TBL_ERR open while the window is in flight");
+  result_of_tail(0, message);
+  value = predict(REG_IRQ_STATUS, &known);
+  check(known && (value & IRQ_PARITY_ERROR), "parity: IRQ_STATUS.parity_error after the result");
+  value = predict(REG_TBL_ERR, &known);
+  check(!known, "parity: TBL_ERR not predicted as one value");
+  check_value(lbvm_parity_tbl_err(0x00010100u, message), 0, "parity: TBL_ERR table 0, entry 1, count 1");
+  check_value(lbvm_parity_tbl_err(0x00010300u, message), 0, "parity: TBL_ERR count above the bound");
+  check_value(lbvm_parity_tbl_err(0x00000100u, message), 1, "parity: TBL_ERR wrong entry");
+  check_value(lbvm_parity_tbl_err(0x00010101u, message), 1, "parity: TBL_ERR wrong table");
+  check_value(lbvm_parity_tbl_err(0u, message), 1, "parity: TBL_ERR without a count");
+  lbvm_reg_write(REG_TBL_ERR, 0);
+  value = predict(REG_TBL_ERR, &known);
+  check(known && value == 0, "parity: TBL_ERR cleared by a write");
+  lbvm_reg_write(REG_IRQ_STATUS, IRQ_PARITY_ERROR);
+  value = predict(REG_IRQ_STATUS, &known);
+  check(known && !(value & IRQ_PARITY_ERROR), "parity: IRQ_STATUS.parity_error cleared");
+
+  load_tiny_graph(0);
+  send_round(0, 1, 1, 0, 0x3);
+  check(!lbvm.ctx[0].tail->dec.parity_error && !lbvm.ctx[0].tail->parity_open,
+        "parity: rewritten record is good again");
+  result_of_tail(0, message);
+
+  /* the template directory keeps no parity */
+  lbvm_parity_arm(TBL_TMPL_DIR, 0, 0, 1);
+  load_tiny_graph(0);
+  send_round(0, 1, 1, 0, 0x3);
+  check(!lbvm.ctx[0].tail->dec.parity_error && lbvm.ctx[0].tail->parity_events == 0,
+        "parity: template directory never flags");
+  result_of_tail(0, message);
+
+  /* commit: column 1 decides 1, so its entry and observable are read; its
+     boundary list is left open in a window that ends the experiment */
+  lbvm_parity_arm(TBL_OBS, 0, 0, 0);
+  lbvm_parity_arm(TBL_BND, 0, 1, 0);
+  load_tiny_graph(0);
+  send_round(0, 1, 1, 0, 0x3);
+  check(lbvm.ctx[0].tail->dec.decision[1] && lbvm.ctx[0].tail->dec.parity_error,
+        "parity: observable of a committed 1 flags the window");
+  check_value(lbvm.ctx[0].tail->parity_events, 2, "parity: observable certain, boundary entry open");
+  check(lbvm.ctx[0].tail->parity_event[1].certain == 0, "parity: boundary list of the last window is open");
+  result_of_tail(0, message);
+  check_value(lbvm_parity_tbl_err(0x00010505u, message), 0, "parity: TBL_ERR may capture the open boundary read");
+  check_value(lbvm_parity_tbl_err(0x00000104u, message), 0, "parity: TBL_ERR captures the observable");
+  check_value(lbvm_parity_tbl_err(0x00000103u, message), 1, "parity: TBL_ERR of an unread table");
+  lbvm_reg_write(REG_TBL_ERR, 0);
+  load_tiny_graph(0);
+
+  /* leg table: leg 0 reads its gamma words only */
+  lbvm_parity_arm(TBL_LEG, 0, 0, 32);
+  load_tiny_graph(0);
+  send_round(0, 1, 1, 0, 0x3);
+  check(!lbvm.ctx[0].tail->dec.parity_error && lbvm.ctx[0].tail->parity_open,
+        "parity: limit word of leg 0 is open");
+  result_of_tail(0, message);
+  lbvm_parity_arm(TBL_LEG, 0, 0, 7);
+  load_tiny_graph(0);
+  send_round(0, 1, 1, 0, 0x3);
+  check(lbvm.ctx[0].tail->dec.parity_error, "parity: gamma word of leg 0 flags the window");
+  result_of_tail(0, message);
+  load_tiny_graph(0);
+
+  /* a bad word in the bank no window uses */
+  for (word = 0; word < 33; word++) words[word] = 0;
+  lbvm_parity_arm(TBL_LEG, 1, 0, 7);
+  lbvm_reg_write(REG_TBL_SEL, (unsigned)TBL_LEG | 0x100u);
+  lbvm_reg_write(REG_TBL_ENTRY, 0);
+  lbvm_reg_write(REG_TBL_WORD, 0);
+  for (word = 0; word < 33; word++) lbvm_reg_write(REG_TBL_DATA, words[word]);
+  check_value(lbvm_parity_armed(), 0, "parity: bank 1 write takes the flip");
+  send_round(0, 1, 1, 0, 0x3);
+  check(!lbvm.ctx[0].tail->dec.parity_error && lbvm.ctx[0].tail->parity_events == 0,
+        "parity: bank 1 is not read by a bank 0 window");
+  result_of_tail(0, message);
+  check_value(lbvm_violations(message), 0, "parity: no invariant violation");
 }
 
 /* HOST SIDE */
@@ -1027,6 +1150,7 @@ int main(void)
   test_graph_errors();
   test_relay_solutions();
   test_schedule_parity();
+  test_parity_reads();
   test_host();
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
