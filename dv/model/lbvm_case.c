@@ -242,13 +242,15 @@ static int compare_truth(struct runner *run, const char *dir)
 static void usage(const char *program)
 {
   fprintf(stderr,
-          "usage: %s [-b contexts,slot_words,cs_words,records] [-o relay,heat,corr] [-c] [-l] [-q] [-t] casedir\n"
+          "usage: %s [-b contexts,slot_words,cs_words,records] [-o relay,heat,corr] [-c] [-l] [-q] [-t]\n"
+          "          [-p table,bank,entry,word]... casedir\n"
           "  -b  build sizes (default 4,24,64,128)\n"
           "  -o  build options (default 1,1,1)\n"
           "  -c  turn CTRL.corr_out on after the case's configuration\n"
           "  -l  print each window's legs\n"
           "  -q  print the summary only\n"
-          "  -t  count logical failures against truth.txt\n",
+          "  -t  count logical failures against truth.txt\n"
+          "  -p  store that table word with bad parity, and report the windows it flags\n",
           program);
 }
 
@@ -258,6 +260,8 @@ int lbvm_case_main(int argc, char **argv, int use_double)
   struct runner run;
   const char *dir = NULL;
   char message[256];
+  int flips[8][4];
+  int flip_count = 0;
   int status = 0;
   int index;
   int ctx;
@@ -290,6 +294,12 @@ int lbvm_case_main(int argc, char **argv, int use_double)
       options.quiet = 1;
     } else if (!strcmp(argv[index], "-t")) {
       options.truth = 1;
+    } else if (!strcmp(argv[index], "-p") && index + 1 < argc && flip_count < 8) {
+      int *flip = flips[flip_count++];
+      if (sscanf(argv[++index], "%i,%i,%i,%i", &flip[0], &flip[1], &flip[2], &flip[3]) != 4) {
+        usage(argv[0]);
+        return 2;
+      }
     } else if (argv[index][0] == '-' || dir) {
       usage(argv[0]);
       return 2;
@@ -310,6 +320,8 @@ int lbvm_case_main(int argc, char **argv, int use_double)
   lbvm_init(options.num_ctx, options.slot_words, options.cs_words, options.num_records, options.relay,
             options.heat, options.corr);
   lbvm.use_double = use_double;
+  for (index = 0; index < flip_count; index++)
+    lbvm_parity_arm(flips[index][0], flips[index][1], (unsigned)flips[index][2], (unsigned)flips[index][3]);
   if (load_tables(dir) || load_config(dir)) status = 2;
   if (!status && options.force_corr) lbvm_reg_write(REG_CTRL, lbvm.ctrl | 1u);
   if (!status && run_stream(&run, dir)) status = 2;
@@ -317,6 +329,16 @@ int lbvm_case_main(int argc, char **argv, int use_double)
   if (!status) {
     fprintf(run.out, "# windows %d converged %d abortable %d\n", run.windows, run.converged,
             run.aborted_alternatives);
+    if (flip_count) {
+      int flagged;
+      int open;
+      int certain;
+      int reads;
+      lbvm_parity_summary(&flagged, &open, &certain, &reads);
+      lbvm_parity_tbl_err(0, message);
+      fprintf(run.out, "# parity: %d windows flagged, %d open, %d flips not taken; %s\n", flagged, open,
+              lbvm_parity_armed(), message);
+    }
     if (options.truth && compare_truth(&run, dir)) status = 2;
     if (lbvm_violations(message)) {
       fprintf(run.out, "# violations: %s\n", message);
