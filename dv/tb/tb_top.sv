@@ -902,6 +902,7 @@ module tb_top #(
 
   `include "tb_relay_tests.svh"
   `include "tb_host_tests.svh"
+  `include "tb_parity.svh"
 
   // MAIN
   initial begin : main
@@ -947,7 +948,8 @@ module tb_top #(
       end
       "case", "reset", "rand_init", "bad_packets", "abort", "zero_syndrome", "registers": ;
       "relay", "relay_reset", "relay_abort": ;
-      default: if (!host_test(test_name)) $fatal(1, "unknown test %s", test_name);
+      default:
+      if (!host_test(test_name) && !parity_test(test_name)) $fatal(1, "unknown test %s", test_name);
     endcase
 
     fork
@@ -982,6 +984,11 @@ module tb_top #(
 
     if (host_test(test_name)) begin
       run_host_test(test_case, stream);
+      finish_test();
+    end
+
+    if (parity_test(test_name)) begin
+      run_parity_test(test_case, stream);
       finish_test();
     end
 

@@ -1,0 +1,263 @@
+  // TABLE PARITY
+  import "DPI-C" function void lbvm_parity_arm(
+    int table_id,
+    int bank,
+    int unsigned entry,
+    int unsigned word
+  );
+  import "DPI-C" function int lbvm_parity_armed();
+  import "DPI-C" function int lbvm_parity_tbl_err(
+    int unsigned value,
+    output byte message[256]
+  );
+  import "DPI-C" function void lbvm_parity_summary(
+    output int flagged,
+    output int open,
+    output int certain,
+    output int reads
+  );
+
+  localparam int unsigned IrqParityError = 'h02;
+
+  typedef struct {
+    int unsigned table_id;
+    int unsigned bank;
+    int unsigned entry;
+    int unsigned word;
+  } parity_flip_t;
+
+  function automatic bit parity_test(string name);
+    return name inside {"parity", "parity_clear", "parity_rewrite"};
+  endfunction
+
+  // TABLE BUS
+  // Every access to the table bus and to the fields of tbl_wr_t is in this
+  // block. The bus carries one write per cycle.
+  localparam int unsigned TblBusLanes = 1;
+`define TB_TBL_VALID dut.regs_all_tbl_valid
+`define TB_TBL_BUS dut.regs_all_tbl
+
+  function automatic bit tbl_lane_valid(logic valid, lbv_pkg::tbl_wr_t bus, int unsigned lane);
+    return valid && lane == 0;
+  endfunction
+
+  function automatic bit tbl_lane_is(lbv_pkg::tbl_wr_t bus, int unsigned lane, parity_flip_t flip);
+    return 32'(bus.table_id) == flip.table_id && (flip.table_id < 6 || 32'(bus.bank) == flip.bank)
+        && 32'(bus.entry) == flip.entry && 32'(bus.word) == flip.word;
+  endfunction
+
+  function automatic lbv_pkg::tbl_wr_t tbl_lane_flipped(lbv_pkg::tbl_wr_t bus, int unsigned lane);
+    bus.parity = ~bus.parity;
+    return bus;
+  endfunction
+
+  // FLIP HOOK
+  // An armed flip takes the first bus write of its word. The bus is forced
+  // from the falling edge before the rising edge that takes the write to just
+  // after that edge. Assertions are off for that edge only, because the
+  // registers' checker rejects a bad parity bit on the bus. After the release
+  // the simulator keeps the forced value until the bus is next assigned, so a
+  // write in the very next cycle would be lost and fails the test.
+  parity_flip_t flips_armed[$];
+  int unsigned flips_taken;
+  lbv_pkg::tbl_wr_t flipped_bus;
+
+  task automatic parity_arm(parity_flip_t flip);
+    flips_armed.push_back(flip);
+    lbvm_parity_arm(int'(flip.table_id), int'(flip.bank), flip.entry, flip.word);
+  endtask
+
+  always @(negedge clk) begin
+    if (!block_in_reset && flips_armed.size() > 0) begin
+      lbv_pkg::tbl_wr_t bus;
+      bit hit;
+      bus = `TB_TBL_BUS;
+      hit = 0;
+      for (int unsigned lane = 0; lane < TblBusLanes; lane++) begin
+        if (!tbl_lane_valid(`TB_TBL_VALID, bus, lane)) continue;
+        foreach (flips_armed[i]) begin
+          if (tbl_lane_is(bus, lane, flips_armed[i])) begin
+            bus = tbl_lane_flipped(bus, lane);
+            flips_armed.delete(i);
+            flips_taken++;
+            hit = 1;
+            break;
+          end
+        end
+      end
+      if (hit) begin
+        flipped_bus = bus;
+        $assertoff;
+        force `TB_TBL_BUS = flipped_bus;
+        @(posedge clk);
+        #1 release `TB_TBL_BUS;
+        $asserton;
+        if (`TB_TBL_VALID && `TB_TBL_BUS == flipped_bus)
+          control.fail("parity hook: a table write in the cycle after a flip was lost");
+      end
+    end
+  end
+
+`undef TB_TBL_VALID
+`undef TB_TBL_BUS
+
+  // PLUSARGS
+  // +flip<n>=<table>,<bank>,<entry>,<word> arms flips for the table load,
+  // +later_flip<n> those for the rewrite in the middle of parity_clear.
+  function automatic void parity_plusargs(string prefix, ref parity_flip_t flips[$]);
+    for (int n = 0; n < 8; n++) begin
+      string text;
+      parity_flip_t flip;
+      if (!$value$plusargs($sformatf("%s%0d=%%s", prefix, n), text)) continue;
+      if ($sscanf(text, "%d,%d,%d,%d", flip.table_id, flip.bank, flip.entry, flip.word) != 4)
+        $fatal(1, "+%s%0d=%s: expected table,bank,entry,word", prefix, n, text);
+      flips.push_back(flip);
+    end
+  endfunction
+
+  function automatic bit banked_table(int unsigned table_id);
+    return table_id >= 6;
+  endfunction
+
+  // Writes one entry again through the window, from the case's own words
+  task automatic parity_rewrite_entry(tb_case test_case, parity_flip_t flip);
+    int unsigned words = 0;
+    host.write(RegTblSel, flip.table_id | (banked_table(flip.table_id) ? flip.bank << 8 : 0));
+    host.write(RegTblEntry, flip.entry);
+    host.write(RegTblWord, 0);
+    foreach (test_case.tbl_id[i]) begin
+      if (test_case.tbl_id[i] != flip.table_id || test_case.tbl_entry[i] != flip.entry) continue;
+      host.write(RegTblData, test_case.tbl_data[i]);
+      words++;
+    end
+    if (words != table_words(flip.table_id))
+      control.fail($sformatf("parity: the case holds %0d of the %0d words of table %0d entry %0d",
+                             words, table_words(flip.table_id), flip.table_id, flip.entry));
+  endtask
+
+  task automatic parity_rewrite_all(tb_case test_case, parity_flip_t rewrites[$],
+                                    parity_flip_t flips[$]);
+    bit structural = 0;
+    foreach (rewrites[i]) structural |= !banked_table(rewrites[i].table_id);
+    foreach (flips[i]) structural |= !banked_table(flips[i].table_id);
+    if (structural) struct_update_begin();
+    foreach (flips[i]) parity_arm(flips[i]);
+    foreach (rewrites[i]) parity_rewrite_entry(test_case, rewrites[i]);
+    foreach (flips[i]) parity_rewrite_entry(test_case, flips[i]);
+    if (structural) struct_update_end();
+    parity_flips_taken("rewrite");
+  endtask
+
+  task automatic parity_flips_taken(string when);
+    if (flips_armed.size() != 0 || lbvm_parity_armed() != 0)
+      control.fail($sformatf("parity: %0d flips not taken by the bus and %0d by the model after the %s",
+                             flips_armed.size(), lbvm_parity_armed(), when));
+  endtask
+
+  // CHECKS
+  // TBL_ERR is read once every result is in. Its count and capture are
+  // checked against the model's bounds, and IRQ_STATUS.parity_error must be
+  // set once a window has been flagged.
+  task automatic parity_check(string when, string expect_reads);
+    byte text[256];
+    int unsigned value;
+    int unsigned status;
+    int verdict;
+    int flagged;
+    int open;
+    int certain;
+    int reads;
+    wait_results(when);
+    host.read(RegTblErr, value);
+    verdict = lbvm_parity_tbl_err(value, text);
+    $display("[%0d] %s: %s", control.cycle, when, model_text(text));
+    if (verdict != 0)
+      control.fail($sformatf("%s: %s%s", when, verdict == 2 ? "not predicted: " : "", model_text(text)));
+    lbvm_parity_summary(flagged, open, certain, reads);
+    $display("[%0d] %s: %0d windows flagged, %0d with the flag open, %0d words read for certain",
+             control.cycle, when, flagged, open, certain);
+    host.read(RegIrqStatus, status);
+    if (flagged > 0 && !(status & IrqParityError))
+      control.fail($sformatf("%s: IRQ_STATUS %h without parity_error after %0d flagged windows", when,
+                             status, flagged));
+    case (expect_reads)
+      "flagged":
+      if (flagged == 0 || certain == 0)
+        control.fail($sformatf("%s: the model flags no window, so the test checks nothing", when));
+      "none":
+      if (flagged != 0 || open != 0 || certain != 0)
+        control.fail($sformatf("%s: the model expects %0d flagged and %0d open windows, none wanted",
+                               when, flagged, open));
+      "open":
+      if (open == 0)
+        control.fail($sformatf("%s: the model leaves no flag open", when));
+      default: control.fail($sformatf("%s: unknown expectation '%s'", when, expect_reads));
+    endcase
+  endtask
+
+  task automatic parity_clear_err();
+    int unsigned value;
+    int unsigned expected;
+    host.write(RegTblErr, 0);
+    host.write(RegIrqStatus, IrqParityError);
+    host.read(RegTblErr, value);
+    if (lbvm_reg_predict(RegTblErr, expected) == 0) control.fail("parity: TBL_ERR not predicted after its clear");
+    else if (value != expected)
+      control.fail($sformatf("parity: TBL_ERR reads %h after its clear, model %h", value, expected));
+    check_irq();
+  endtask
+
+  // TESTS
+  task automatic run_parity_test(tb_case test_case, tb_item stream[$]);
+    parity_flip_t flips[$];
+    parity_flip_t later[$];
+    parity_flip_t none[$];
+    string expect_reads = "flagged";
+    string later_reads = "flagged";
+    void'($value$plusargs("parity_expect=%s", expect_reads));
+    void'($value$plusargs("later_expect=%s", later_reads));
+    parity_plusargs("flip", flips);
+    parity_plusargs("later_flip", later);
+    if (flips.size() == 0) $fatal(1, "%s: no +flip0 given", test_name);
+
+    foreach (flips[i]) parity_arm(flips[i]);
+    load_tables(test_case);
+    parity_flips_taken("table load");
+
+    case (test_name)
+      "parity": begin
+        apply_config(test_case);
+        run_stream(stream);
+        parity_check("end of stream", expect_reads);
+      end
+
+      // Every flipped entry is written again with good parity before any
+      // context is enabled, so no window sees a bad word.
+      "parity_rewrite": begin
+        parity_rewrite_all(test_case, flips, none);
+        apply_config(test_case);
+        run_stream(stream);
+        parity_check("end of stream", "none");
+      end
+
+      // The first half of the stream runs on the first bad words, TBL_ERR is
+      // cleared, those entries are written again with good parity and the
+      // later flips are stored under the grant, then the second half runs.
+      "parity_clear": begin
+        tb_item first_half[$];
+        tb_item second_half[$];
+        if (later.size() == 0) $fatal(1, "%s: no +later_flip0 given", test_name);
+        foreach (stream[i])
+        if (i < stream.size() / 2) first_half.push_back(stream[i]);
+        else second_half.push_back(stream[i]);
+        apply_config(test_case);
+        run_stream(first_half);
+        parity_check("first half", expect_reads);
+        parity_clear_err();
+        parity_rewrite_all(test_case, flips, later);
+        run_stream(second_half);
+        parity_check("second half", later_reads);
+      end
+      default: ;
+    endcase
+  endtask
