@@ -7,12 +7,6 @@ feature not yet built, with its reason.
 Features not yet built
 ----------------------
 
-- Parity at the top level: the reference model does not predict ``TBL_ERR``,
-  ``IRQ_STATUS.parity_error`` or the ``parity_error`` flag of a window, and no
-  top-level test stores a bad-parity word, because nothing at the ports can.
-  A testbench hook that flips the parity bit of one table-bus write is needed
-  first. Parity reporting is tested only in unit tests, among them the
-  registers' test of ``TBL_ERR`` with two errors in one cycle.
 - Prior generation ahead of the carry: a window's job is formed only once the
   previous window's carry is applied, so with one context its priors cannot
   overlap the previous decode (see the missed targets).
@@ -143,6 +137,24 @@ Weaknesses
   Only ``full_size_tiles`` loads five templates of 128 records.
 - No window above 128 slot words has been decoded, so the 160 words per bank
   of DR11 are not yet exercised beyond 128.
+- Parity at the top level: ``TBL_ERR``'s count is checked only against a
+  lower bound of one per unit and table that read a bad word for certain,
+  because the specification does not say how often a unit reads a word. The
+  block counted 33 for one graph record used by windows of 31 iterations in
+  all, and 120 for one PWL entry behind 1,998 idle-prior lookups. No
+  top-level case makes two units
+  or two tables meet in one cycle, so that rule is checked only in the
+  registers' unit test.
+- Where the specification leaves a read open (the testbench README lists
+  the cases), the model takes the window's ``parity_error`` flag as received
+  and stops predicting ``IRQ_STATUS`` until the bit is cleared.
+  ``top_parity_obs``, ``top_parity_bnd`` and ``top_parity_leg_limit`` have
+  such windows besides flagged ones, and ``top_parity_leg_norelay`` has only
+  such windows. The model also takes the heating table as never read in a
+  build without heating, because transport mechanisms are skipped there.
+- The parity hook forces the table bus for one edge with every assertion
+  off, and cannot flip a write followed at once by another, so words loaded
+  by the DMA are never stored with bad parity in a top-level test.
 - The full-size build simulates at about 300 cycles per second, so ``make
   perf-full`` takes about 15 minutes with ``-j2`` and stays outside CI.
 - Formal: the job-queue proof (``dv/formal/sched``) is bounded, not
