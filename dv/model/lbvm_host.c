@@ -34,7 +34,6 @@ void lbvm_host_reset(void)
   state->dma_beats_known = 1;
   state->bank_failed[0] = 0;
   state->bank_failed[1] = 0;
-  state->unknown_tables = 0;
 }
 
 /* MEMORY IMAGE */
@@ -122,9 +121,10 @@ static int load_refused(int table_id, int bank, unsigned first, unsigned count, 
   return lbvm_bank_in_use(bank);
 }
 
-/* The words of the beats before an error are kept as an upper bound. How
-   many of them reach the table depends on the DMA's buffer, so the tables
-   of such a load are marked unknown until they are loaded again. */
+/* A read error keeps the words of the beats before the error beat, and an
+   entry whose last word lies beyond them keeps its old contents. The block
+   still takes the beats due on its outstanding bursts, which the model
+   cannot count, so DMA_BEATS is left to the testbench's memory. */
 static int run_load(const struct lbvm_desc *desc)
 {
   int table_id = (int)((desc->word[0] >> 8) & 0x1Fu);
@@ -158,12 +158,10 @@ static int run_load(const struct lbvm_desc *desc)
   if (error) {
     lbvm.irq_status |= IRQ_DMA_ERROR;
     host()->dma_beats_known = 0;
-    host()->unknown_tables |= 1 << table_id;
     if (!structural(table_id)) host()->bank_failed[bank] = 1;
     return 2;
   }
   host()->dma_beats += (count * words * 4u + 15u) / 16u;
-  host()->unknown_tables &= ~(1 << table_id);
   if (!structural(table_id)) host()->bank_failed[bank] = 0;
   return 1;
 }

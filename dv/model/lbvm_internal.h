@@ -332,7 +332,6 @@ struct lbvm_host {
   uint32_t dma_beats;
   int dma_beats_known;
   int bank_failed[2];
-  int unknown_tables; /* a load that ended in error leaves its words unknown */
   struct lbvm_mem_beat *bucket[MEM_BUCKETS];
 };
 

@@ -1012,6 +1012,52 @@ static void test_host(void)
   lbvm.host.rules = 0;
 }
 
+/* Words kept by a load that ends in a read error: the beats before the error
+   beat, and of those only complete entries. */
+static void test_failed_load(void)
+{
+  int parity_error = 0;
+  unsigned k;
+  int entry;
+
+  lbvm_init(2, 24, 64, 128, 1, 1, 1);
+  lbvm_host_init(4096, 1024, 1024, 65536, 256);
+  lbvm.read_bank = 1;
+
+  /* Leg table, 33 words an entry: the error on beat 12 cuts entry 1 */
+  for (k = 0; k < 99; k++) lbvm_mem_write(0x4000u + 4u * k, 0x1000u + k);
+  push_desc(1u | (TBL_LEG << 8) | (1u << 16), 0u | (3u << 16), 0x4000);
+  check_value(pop_done(), 0x90000000, "clean leg load done");
+  for (k = 0; k < 99; k++) lbvm_mem_write(0x5000u + 4u * k, 0x2000u + k);
+  lbvm_mem_error(0x5000u + 16u * 12u, 2);
+  push_desc(1u | (TBL_LEG << 8) | (1u << 16), 0u | (3u << 16), 0x5000);
+  check_value(pop_done(), 0xA0000001, "leg load ends in error");
+  for (entry = 0; entry < 3; entry++)
+    for (k = 0; k < 33; k++) {
+      unsigned base = entry == 0 ? 0x2000u : 0x1000u;
+      check_value(lbvm_table_read(TBL_LEG, (unsigned)entry, k, &parity_error), (int)(base + 33u * (unsigned)entry + k),
+                  entry == 0 ? "entry before the error beat written" : "entry cut by the error beat keeps its words");
+    }
+
+  /* PWL table, error on the last beat: the three beats before it stay */
+  for (k = 0; k < 16; k++) lbvm_mem_write(0x6000u + 4u * k, 0x300u + k);
+  lbvm_mem_error(0x6000u + 16u * 3u, 3);
+  push_desc(1u | (TBL_PWL << 8) | (1u << 16), 0u | (16u << 16), 0x6000);
+  check_value(pop_done(), 0xA0000002, "PWL load ends in error on its last beat");
+  for (k = 0; k < 16; k++)
+    check_value(lbvm_table_read(TBL_PWL, k, 0, &parity_error), k < 12 ? (int)(0x300u + k) : 0,
+                k < 12 ? "words of the beats before the error written" : "words of the error beat dropped");
+
+  /* Error on the first beat: nothing written */
+  lbvm_mem_error(0x6000u, 2);
+  for (k = 0; k < 16; k++) lbvm_mem_write(0x6000u + 4u * k, 0x400u + k);
+  push_desc(1u | (TBL_PWL << 8) | (1u << 16), 0u | (16u << 16), 0x6000);
+  check_value(pop_done(), 0xA0000003, "PWL load ends in error on its first beat");
+  check_value(lbvm_table_read(TBL_PWL, 0, 0, &parity_error), 0x300, "no word written");
+  lbvm.read_bank = 0;
+  lbvm.host.rules = 0;
+}
+
 int main(void)
 {
   test_numbers();
@@ -1028,6 +1074,7 @@ int main(void)
   test_relay_solutions();
   test_schedule_parity();
   test_host();
+  test_failed_load();
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
