@@ -33,24 +33,6 @@
     return table_id <= 5;
   endfunction
 
-  // M_AXI RULES
-  // At most two bursts outstanding: a burst ends with its last beat, and one
-  // ending in the same cycle as a new address makes room for it.
-  int unsigned axi_outstanding;
-  always @(posedge clk) begin
-    if (block_in_reset) axi_outstanding <= 0;
-    else begin
-      automatic int unsigned ending = int'(axi_if.rvalid && axi_if.rready && axi_if.rlast);
-      automatic int unsigned starting = int'(axi_if.arvalid && axi_if.arready);
-      if (starting && axi_outstanding - ending >= lbv_pkg::DmaMaxOutstanding)
-        control.fail($sformatf("m_axi: a third burst at %h with %0d outstanding", axi_if.araddr,
-                               axi_outstanding));
-      if (axi_if.arvalid && !memory.reads_expected)
-        control.fail("m_axi arvalid before the first load after reset");
-      axi_outstanding <= axi_outstanding + starting - ending;
-    end
-  end
-
   // DESCRIPTORS
   task automatic desc_push(int unsigned kind, int unsigned table_id, int unsigned bank,
                            int unsigned ctx_set, int unsigned first = 0, int unsigned count = 0,
@@ -58,7 +40,7 @@
     host.write(RegDesc0, kind | (table_id << 8) | (bank << 16) | (ctx_set << 24));
     host.write(RegDesc1, (first & 'hFFFF) | (count << 16));
     host.write(RegDesc2, addr);
-    if (kind == DescLoad) memory.reads_expected = 1;
+    if (kind == DescLoad) memory.expect_load(addr, count * table_words(table_id));
     host.write(RegDescPush, 0);
   endtask
 
@@ -296,8 +278,7 @@
   // TESTS
   task automatic test_dma_tables(tb_case test_case, tb_item stream[$]);
     int unsigned beats;
-    memory.ready_percent = 40;
-    memory.data_percent = 60;
+    memory.set_gaps(40, 60);
     dma_load_case(test_case, 1, 1, 0);
     check_registers("after the DMA loads");
     host.read(RegDmaBeats, beats);
@@ -322,7 +303,6 @@
     addr = place(4 * words.size());
     foreach (words[k]) memory.store(addr + 4 * k, words[k]);
     memory.inject_error(addr + 16 * 517, 2'b10);
-    memory.watch_load(addr, addr + 4 * words.size());
     desc_push(DescLoad, 7, 1, 0, 0, words.size(), 32'(addr));
     desc_push(DescSwap, 0, 1, AllContexts);
     desc_drain("error in mid-burst");
@@ -335,7 +315,6 @@
     addr = place(4 * words.size());
     foreach (words[k]) memory.store(addr + 4 * k, words[k]);
     memory.inject_error(addr + 4 * 60, 2'b11);
-    memory.watch_load(addr, addr + 4 * words.size());
     desc_push(DescLoad, 9, 1, 0, 0, 64, 32'(addr));
     desc_push(DescSwap, 0, 1, AllContexts);
     desc_drain("error on the last beat");
@@ -355,7 +334,6 @@
     addr = place(4 * words.size());
     foreach (words[k]) memory.store(addr + 4 * k, words[k]);
     memory.inject_error(addr + 16 * (words.size() / 8), 2'b10);
-    memory.watch_load(addr, addr + 4 * words.size());
     desc_push(DescLoad, 0, 0, 0, 0, words.size() / table_words(0), 32'(addr));
     desc_drain("structural load with an error");
     memory.clear_errors();
@@ -478,7 +456,6 @@
     addr = place(4 * words.size());
     foreach (words[k]) memory.store(addr + 4 * k, words[k]);
     memory.inject_error(addr + 16 * 20, 2'b10);
-    memory.watch_load(addr, addr + 4 * words.size());
     desc_push(DescLoad, 10, 0, 0, 0, 256, 32'(addr));
     desc_push(DescSwap, 0, 0, AllContexts);
     desc_drain("swap after a failed load");
