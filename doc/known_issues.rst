@@ -23,7 +23,19 @@ Features not yet built
 Failing tests
 -------------
 
-None. Every line of ``dv/tests/top_tests.txt`` passes in ``make test``.
+The lines marked ``known-fail`` in ``dv/tests/top_tests.txt`` run in ``make
+test`` without failing it. Every other line passes.
+
+- ``top_dma_rate``: the DMA still loads one beat every four cycles in bursts of
+  at most 16 beats. With no gaps and an address-to-data latency of 24 cycles,
+  the graph record load of 2,592 beats completed 10,397 cycles after its first
+  ``arvalid``, against the limit of 2,624 (beats + 8 + latency).
+- ``top_dma_partial``: under the previous rule the DMA writes no further word
+  once an error response arrives, so the words of the beats still in its
+  buffer are lost and a failed load leaves fewer words than the beats before
+  the error. The first window decoded on the partly loaded tables reports
+  other flips than the model (0x36D against 0x508). ``top_dma_partial_clean``
+  reaches the same tables with clean loads and passes.
 
 Missed targets
 --------------
@@ -40,7 +52,7 @@ Missed targets
 - Table load rate: the requirement of one ``m_axi`` beat per cycle into the
   tables is not met. The table bus carries one 32-bit word per cycle, so a
   load runs at one 128-bit beat every four cycles (4,096 words in 4,105 cycles
-  in the DMA unit test).
+  in the DMA unit test, and 2,592 beats in 10,397 cycles in ``top_dma_rate``).
 - Edge utilization and cycles per iteration: ``make perf-full`` measured
   75.2% and 1,189 cycles on ``full_size`` (the graph compiler's packing, two
   contexts, 20 windows) and 75.8% and 1,139 cycles on ``full_size_tiles``
@@ -104,10 +116,10 @@ Missed targets
 Weaknesses
 ----------
 
-- A load that ends in a read error leaves a number of its words in the table
-  that depends on the DMA's buffer. The model writes the words of the beats
-  before the error, and the tests load such a table again before any window
-  uses it, so which words were kept is not checked.
+- ``top_dma_partial`` fails when the kept words differ from the model's, but
+  how far its results depend on each of its three partly loaded tables was
+  not measured. A word kept against the rule goes unseen wherever no
+  window's result depends on it.
 - ``top_deadline`` checks only the first window of each context, and only
   where the deadlines, bracketed by the ``SEQ`` reads, do not overlap. Ties
   between contexts are not reached, because windows of two contexts cannot be

@@ -21,6 +21,7 @@
   localparam int unsigned MaxCtxTb = 8;
 
   function automatic bit host_test(string name);
+    if (dma_test(name)) return 1;
     case (name)
       "dma_tables", "dma_errors", "desc_queue", "table_rewrite", "bank_share", "idle_swap",
           "struct_update", "schedules", "reset_dma", "reset_swap", "reset_update", "deadline":
@@ -731,6 +732,10 @@
       "reset_swap": test_reset_swap(test_case, stream);
       "reset_update": test_reset_update(test_case, stream);
       "deadline": test_deadline(test_case, stream);
-      default: $fatal(1, "unknown test %s", test_name);
+      default:
+      if (dma_test(test_name)) run_dma_test(test_case, stream);
+      else $fatal(1, "unknown test %s", test_name);
     endcase
   endtask
+
+  `include "tb_dma_tests.svh"
