@@ -116,10 +116,11 @@ Missed targets
 Weaknesses
 ----------
 
-- ``top_dma_partial`` fails when the kept words differ from the model's, but
-  how far its results depend on each of its three partly loaded tables was
-  not measured. A word kept against the rule goes unseen wherever no
-  window's result depends on it.
+- ``top_dma_partial`` sees a word kept against the rule only where a window's
+  result depends on it. With ``+partial_clean``, giving the block the words
+  of the error beat (``+partial_probe``) fails the test for the schedule and
+  heating loads, but not for the mechanism list load, whose error beat holds
+  two entries that no result depends on.
 - ``top_deadline`` checks only the first window of each context, and only
   where the deadlines, bracketed by the ``SEQ`` reads, do not overlap. Ties
   between contexts are not reached, because windows of two contexts cannot be

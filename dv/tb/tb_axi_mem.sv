@@ -107,6 +107,15 @@ package tb_axi_mem_pkg;
       lbvm_mem_write(32'(addr), data);
     endfunction
 
+    // A word the block reads and the model does not, to probe what a test
+    // would see if the block took it
+    function void store_split(longint unsigned addr, int unsigned data, int unsigned model_data);
+      logic [127:0] beat = word_at(addr);
+      beat[32*addr[3:2]+:32] = data;
+      memory[addr>>4] = beat;
+      lbvm_mem_write(32'(addr), model_data);
+    endfunction
+
     function void inject_error(longint unsigned addr, logic [1:0] resp);
       error_at[addr>>4] = resp;
       lbvm_mem_error(32'(addr), int'(resp));

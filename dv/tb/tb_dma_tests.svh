@@ -230,23 +230,44 @@
 
   // With +partial_clean each failing load is replaced by a clean load of the
   // entries its error leaves written, so the same tables are reached without
-  // an error response. The swaps behind them are then taken.
+  // an error response. The swaps behind them are then taken. Adding
+  // +partial_probe=<table> makes that table's load one beat longer for the
+  // block while the model reads the old words there, so the test fails
+  // unless no window depends on the words of the error beat.
   task automatic partial_load(int unsigned table_id, int unsigned first, int unsigned words[$],
-                              longint unsigned addr, int unsigned error_beat, logic [1:0] resp);
-    if ($test$plusargs("partial_clean")) begin
-      int unsigned kept = 4 * error_beat;
-      kept -= kept % table_words(table_id);
-      while (words.size() > kept) void'(words.pop_back());
-    end else begin
+                              int unsigned old_words[$], longint unsigned addr,
+                              int unsigned error_beat, logic [1:0] resp);
+    int unsigned probe = NumTables;
+    int unsigned kept = 4 * error_beat;
+    int unsigned loaded;
+    if (!$test$plusargs("partial_clean")) begin
       memory.fail_beat(addr, error_beat, resp);
+      dma_load_at(table_id, 1, first, words, addr);
+      return;
     end
-    dma_load_at(table_id, 1, first, words, addr);
+    void'($value$plusargs("partial_probe=%d", probe));
+    loaded = probe == table_id ? kept + 4 : kept;
+    if (loaded > words.size()) loaded = words.size();
+    kept -= kept % table_words(table_id);
+    loaded -= loaded % table_words(table_id);
+    for (int unsigned k = 0; k < loaded; k++)
+      if (k < kept) memory.store(addr + 4 * k, words[k]);
+      else memory.store_split(addr + 4 * k, words[k], old_words[k]);
+    desc_push(DescLoad, table_id, 1, 0, first, loaded / table_words(table_id), 32'(addr));
   endtask
+
+  function automatic bit beat_unchanged(int unsigned words[$], int unsigned old_words[$],
+                                        int unsigned beat);
+    for (int unsigned k = 4 * beat; k < 4 * beat + 4 && k < words.size(); k++)
+      if (words[k] != old_words[k]) return 0;
+    return 1;
+  endfunction
 
   task automatic test_dma_partial(tb_case test_case, tb_item stream[$]);
     table_image_t image;
     table_image_t schedules;
     int unsigned words[$];
+    int unsigned old_words[$];
     longint unsigned addr;
     int unsigned total;
     int unsigned split_entry;
@@ -279,20 +300,24 @@
     split_entry = (ScheduleShift + total / 2) & ~32'd3;
     error_beat = split_entry / 4;
     words.delete();
+    old_words.delete();
     for (int unsigned entry = 0; entry < ScheduleShift + 2 * total; entry++) begin
       int unsigned case_entry = entry - ScheduleShift;
       int unsigned value = 32'(test_random.next()) & 'hFF_FFFF;
+      int unsigned old_value = 0;
       if (entry >= ScheduleShift && schedules.exists(case_entry)) begin
         int unsigned ticks = schedules[case_entry][0] & 'hFFFF;
         int unsigned moves = (schedules[case_entry][0] >> 16) & 'hFF;
         value = ((ticks * 3 + 500) & 'hFFFF) | ((moves != 0 ? 253 : 0) << 16);
+        old_value = schedules[case_entry][0];
       end
       words.push_back(value);
+      old_words.push_back(old_value);
     end
     if (words.size() / 4 < error_beat + PageBeats / 2)
       $fatal(1, "dma_partial: the schedule load is too short for its error beat");
     addr = place_in_page(4 * words.size(), PageBeats / 2 - error_beat % PageBeats + PageBeats);
-    partial_load(7, 0, words, addr, error_beat, 2'b10);
+    partial_load(7, 0, words, old_words, addr, error_beat, 2'b10);
     desc_push(DescSwap, 0, 1, AllContexts);
     desc_drain("schedules failing in mid-burst");
     check_registers("after the failed schedule load and its swap");
@@ -301,9 +326,10 @@
     // Changed heating LLRs, failing on the last beat
     case_table(test_case, 10, image);
     image_words(image, 10, 0, 256, words);
+    old_words = words;
     foreach (words[k]) words[k] ^= 32'h0000_0058;
     addr = place_odd(4 * words.size());
-    partial_load(10, 0, words, addr, words.size() / 4 - 1, 2'b11);
+    partial_load(10, 0, words, old_words, addr, words.size() / 4 - 1, 2'b11);
     desc_push(DescSwap, 0, 1, AllContexts);
     desc_drain("heating failing on the last beat");
     check_registers("after the failed heating load and its swap");
@@ -315,7 +341,8 @@
     desc_push(DescSwap, 0, 1, AllContexts);
     desc_drain("swap after a clean load");
 
-    // Mechanism lists with idle and transport swapped, failing halfway
+    // Mechanism lists with idle and transport swapped, failing halfway on a
+    // beat that the swap changes
     struct_update_begin();
     case_table(test_case, 2, image);
     mech_first = '1;
@@ -325,6 +352,7 @@
       mech_last = entry;
     end
     image_words(image, 2, mech_first, mech_last - mech_first + 1, words);
+    old_words = words;
     for (int k = 0; k + 1 < words.size(); k += 2) begin
       logic [63:0] entry_bits = {words[k+1], words[k]};
       for (int m = 0; m < 4; m++) if (entry_bits[10*m+9]) entry_bits[10*m+8] ^= 1'b1;
@@ -332,7 +360,10 @@
       words[k+1] = entry_bits[63:32];
     end
     addr = place_odd(4 * words.size());
-    partial_load(2, mech_first, words, addr, words.size() / 8, 2'b10);
+    error_beat = words.size() / 8;
+    while (error_beat + 1 < words.size() / 4 && beat_unchanged(words, old_words, error_beat))
+      error_beat++;
+    partial_load(2, mech_first, words, old_words, addr, error_beat, 2'b10);
     desc_drain("mechanism lists failing halfway");
     struct_update_end();
     memory.clear_errors();
