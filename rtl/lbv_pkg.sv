@@ -291,14 +291,24 @@ package lbv_pkg;
     TblHeat    = 5'd10
   } tbl_id_e;
 
+  // A table-bus write carries one to four consecutive words of a load, one DMA
+  // beat. Valid lanes start at lane 0, and lane k+1 holds the word after lane k,
+  // which is word 0 of the next entry when lane k is the last word of its entry.
+  localparam int unsigned TblLanes = 4;
+
   typedef struct packed {
-    tbl_id_e      table_id;
-    logic         bank;  // banked tables only
-    logic [15:0]  entry;
-    logic [6:0]   word;  // 32-bit word inside the entry
-    logic         last;  // last word of the entry: the entry is written
-    logic [31:0]  data;
-    logic         parity;  // even parity over data
+    logic [15:0] entry;
+    logic [6:0]  word;  // 32-bit word inside the entry
+    logic        last;  // last word of the entry: the entry is written
+    logic [31:0] data;
+    logic        parity;  // even parity over data
+  } tbl_lane_t;
+
+  typedef struct packed {
+    tbl_id_e                  table_id;
+    logic                     bank;  // banked tables only
+    logic [TblLanes-1:0]      valid;
+    tbl_lane_t [TblLanes-1:0] lane;
   } tbl_wr_t;
 
   // DESCRIPTOR QUEUE AND DMA
