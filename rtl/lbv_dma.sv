@@ -1,4 +1,4 @@
-// AXI4 read manager that streams table loads from memory onto the table bus.
+// AXI4 read manager that streams table loads from memory onto the table bus, one beat per cycle.
 module lbv_dma
   import lbv_pkg::*;
 (
@@ -14,7 +14,9 @@ module lbv_dma
 
     // table writes
     output logic    dma_tbl_valid,
+    /* verilator lint_off UNUSEDSIGNAL */  // high for the whole load, asserted in the checker
     input  logic    dma_tbl_ready,
+    /* verilator lint_on UNUSEDSIGNAL */
     output tbl_wr_t dma_tbl,
     output logic    dma_regs_beat,
 
@@ -37,40 +39,56 @@ module lbv_dma
   localparam int unsigned AddrW = 32;
   localparam int unsigned BeatW = 128;
   localparam int unsigned TblDataW = 32;
-  localparam int unsigned LanesPerBeat = BeatW / TblDataW;
-  localparam int unsigned LaneW = $clog2(LanesPerBeat);
+  localparam int unsigned LaneW = $clog2(TblLanes);
   localparam int unsigned BeatBytesW = $clog2(BeatW / 8);  // 4: arsize and address alignment
   localparam int unsigned PageBeats = 4096 / (BeatW / 8);
   localparam int unsigned PageBeatW = $clog2(PageBeats);
   localparam int unsigned BurstW = $clog2(DmaMaxBurst) + 1;  // 1 to 256 beats
-  localparam int unsigned BurstBeats = DmaBeatFifo / DmaMaxOutstanding;  // 16
-  localparam int unsigned FifoAddrW = $clog2(DmaBeatFifo);
-  localparam int unsigned FifoCountW = FifoAddrW + 1;
   localparam int unsigned OutstandingW = $clog2(DmaMaxOutstanding + 1);
   localparam int unsigned WordCountW = $bits(dq_dma_req.total_words);
   localparam int unsigned BeatCountW = WordCountW - LaneW + 1;
   localparam int unsigned EntryW = $bits(dq_dma_req.first);
   localparam int unsigned EntryWordW = $bits(dq_dma_req.entry_words);
+  localparam int unsigned WrapW = $clog2(TblLanes + 1);  // entries ended within one beat
   localparam logic [1:0] BurstIncr = 2'b01;
 
-  if (BurstBeats > DmaMaxBurst || PageBeats != DmaMaxBurst) begin : g_burst_check
-    $error("lbv_dma: bursts must fit the buffer share and the 4 KB page");
+  if (BeatW != TblLanes * TblDataW || PageBeats != DmaMaxBurst) begin : g_size_check
+    $error("lbv_dma: a beat must fill the table lanes, and a page must hold one longest burst");
   end
 
   typedef struct packed {
     tbl_id_e               table_id;
     logic                  bank;
-    logic [EntryWordW-1:0] last_word;  // words per entry minus one
+    logic [EntryWordW-1:0] last_word;   // words per entry minus one
+    logic [TblLanes-1:0]   tail_valid;  // lanes used in the last beat
   } load_t;
 
+  typedef struct packed {
+    logic [BeatW-1:0] data;
+    logic             last;
+    logic             error;
+  } beat_t;
+
+  // Lanes used in the last beat of a load
+  function automatic logic [TblLanes-1:0] tail_lanes(input logic [LaneW-1:0] tail_words);
+    logic [TblLanes-1:0] lanes;
+    for (int k = 0; k < TblLanes; k++) begin
+      lanes[k] = (tail_words == '0) || (k < int'(tail_words));
+    end
+    return lanes;
+  endfunction
+
   // REQUEST
-  logic  req_take;
-  logic  busy_q;
-  load_t load_q;
-  logic  complete;
+  logic                   req_take;
+  logic                   busy_q;
+  load_t                  load_q;
+  logic                   complete;
+  logic  [BeatCountW-1:0] req_beats;
 
   assign dq_dma_req_ready = rst_n && !busy_q;
   assign req_take = dq_dma_req_valid && dq_dma_req_ready;
+  assign req_beats = BeatCountW'(dq_dma_req.total_words[WordCountW-1:LaneW])
+                     + BeatCountW'(|dq_dma_req.total_words[LaneW-1:0]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -85,30 +103,51 @@ module lbv_dma
       load_q <= '{
           table_id: dq_dma_req.table_id,
           bank: dq_dma_req.bank,
-          last_word: dq_dma_req.entry_words - 1'b1
+          last_word: dq_dma_req.entry_words - 1'b1,
+          tail_valid: tail_lanes(dq_dma_req.total_words[LaneW-1:0])
       };
     end
   end
 
   // R CHANNEL
-  logic r_take;
-  logic r_error;
-  logic err_q;
-  logic fifo_full_q;
+  // Beats are registered straight off the ports, and nothing but the burst count and the address
+  // valid looks at the port error, because the ports arrive a third of a cycle late.
+  logic  r_take;
+  logic  r_error;
+  logic  beat_valid_q;
+  beat_t beat_q;
 
-  // Room is reserved for every beat asked for, so the buffer is full only when no beat is due,
-  // and rready is high whenever a beat can arrive, during an error drain as well.
-  assign m_axi_rready = rst_n && !fifo_full_q;
+  assign m_axi_rready = busy_q;
   assign r_take = m_axi_rvalid && m_axi_rready;
   assign r_error = r_take && m_axi_rresp[1];
 
-  // Once an error is seen the load writes nothing more, and its remaining beats are taken and
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_valid_q <= 1'b0;
+    end else if (r_take || beat_valid_q) begin
+      beat_valid_q <= r_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_take) begin
+      beat_q <= '{data: m_axi_rdata, last: m_axi_rlast, error: m_axi_rresp[1]};
+    end
+  end
+
+  // ERROR
+  // From the errored beat on the load writes nothing, and its remaining beats are taken and
   // dropped.
+  logic beat_error;
+  logic err_q;
+
+  assign beat_error = beat_valid_q && beat_q.error;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       err_q <= 1'b0;
-    end else if (req_take || r_error) begin
-      err_q <= r_error;
+    end else if (req_take || beat_error) begin
+      err_q <= beat_error;
     end
   end
 
@@ -123,16 +162,16 @@ module lbv_dma
   logic [    BurstW-1:0] left_capped;
   logic                  burst_issue;
 
-  assign plan_start = !plan_valid_q && (beats_left_q != '0);
+  assign plan_start = busy_q && !plan_valid_q && (beats_left_q != '0);
   assign page_room = BurstW'(PageBeats) - BurstW'(next_addr_q[BeatBytesW+:PageBeatW]);
-  assign left_capped = (beats_left_q >= BeatCountW'(BurstBeats)) ? BurstW'(BurstBeats)
-                                                                 : BurstW'(beats_left_q);
+  assign left_capped = (beats_left_q >= BeatCountW'(DmaMaxBurst)) ? BurstW'(DmaMaxBurst)
+                                                                  : BurstW'(beats_left_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       plan_valid_q <= 1'b0;
     end else if (plan_start || burst_issue || req_take) begin
-      plan_valid_q <= plan_start;
+      plan_valid_q <= plan_start && !req_take;
     end
   end
 
@@ -147,9 +186,8 @@ module lbv_dma
       next_addr_q  <= '0;
       beats_left_q <= '0;
     end else if (req_take) begin
-      next_addr_q <= dq_dma_req.addr;
-      beats_left_q <= BeatCountW'(dq_dma_req.total_words[WordCountW-1:LaneW])
-                      + BeatCountW'(|dq_dma_req.total_words[LaneW-1:0]);
+      next_addr_q  <= dq_dma_req.addr;
+      beats_left_q <= req_beats;
     end else if (burst_issue) begin
       next_addr_q  <= next_addr_q + AddrW'({plan_len_q, BeatBytesW'(0)});
       beats_left_q <= beats_left_q - BeatCountW'(plan_len_q);
@@ -157,26 +195,27 @@ module lbv_dma
   end
 
   // BURST ISSUE
-  // A burst goes out only when the buffer has a free slot for every beat it asks for.
-  logic [  FifoCountW-1:0] credits_q;
-  logic [  FifoCountW-1:0] due_q;
+  // A burst counts as outstanding from its issue until its last beat leaves the R register. The
+  // issue waits for the address slot to empty, which costs a cycle per burst of up to 256 beats.
   logic [OutstandingW-1:0] outstanding_q;
   logic                    ar_valid_q;
   logic [       AddrW-1:0] ar_addr_q;
   logic [             7:0] ar_len_q;
-  logic                    ar_slot_free;
-  logic                    fifo_rd_en;
+  logic                    ar_send;
+  logic                    burst_end;
 
-  assign ar_slot_free = !ar_valid_q || m_axi_arready;
-  assign burst_issue = plan_valid_q && !err_q && !r_error && ar_slot_free
-                       && (outstanding_q < OutstandingW'(DmaMaxOutstanding))
-                       && (BurstW'(credits_q) >= plan_len_q);
+  assign burst_issue = plan_valid_q && !ar_valid_q && !err_q && !beat_error
+                       && (outstanding_q < OutstandingW'(DmaMaxOutstanding));
+
+  // An error beat at the port cancels an issue in the same cycle.
+  assign ar_send = burst_issue && !r_error;
+  assign burst_end = beat_valid_q && beat_q.last;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ar_valid_q <= 1'b0;
     end else if (burst_issue || m_axi_arready) begin
-      ar_valid_q <= burst_issue;
+      ar_valid_q <= ar_send;
     end
   end
 
@@ -193,160 +232,99 @@ module lbv_dma
   assign m_axi_arsize  = 3'(BeatBytesW);
   assign m_axi_arburst = BurstIncr;
 
-  // OUTSTANDING BEATS AND BUFFER CREDITS
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       outstanding_q <= '0;
-    end else if (burst_issue || (r_take && m_axi_rlast)) begin
-      outstanding_q <= outstanding_q + OutstandingW'(burst_issue)
-                       - OutstandingW'(r_take && m_axi_rlast);
+    end else if (ar_send || burst_end) begin
+      outstanding_q <= outstanding_q + OutstandingW'(ar_send) - OutstandingW'(burst_end);
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      due_q <= '0;
-    end else if (burst_issue || r_take) begin
-      due_q <= due_q + (burst_issue ? FifoCountW'(plan_len_q) : '0) - FifoCountW'(r_take);
-    end
-  end
+  // LANE POSITIONS
+  // Entry and word of lane 0 of the next beat. Tables of fewer than four words per entry end
+  // several entries in one beat, so the lanes step through the entry one after the other.
+  logic [    EntryW-1:0]                 entry_q;
+  logic [EntryWordW-1:0]                 word_q;
+  logic [    TblLanes:0][EntryWordW-1:0] lane_word;
+  logic [    TblLanes:0][     WrapW-1:0] lane_wraps;
+  logic [  TblLanes-1:0]                 lane_last;
+
+  assign lane_word[0]  = word_q;
+  assign lane_wraps[0] = '0;
+
+  for (genvar k = 0; k < TblLanes; k++) begin : g_step
+    assign lane_last[k]    = (lane_word[k] == load_q.last_word);
+    assign lane_word[k+1]  = lane_last[k] ? '0 : lane_word[k] + 1'b1;
+    assign lane_wraps[k+1] = lane_wraps[k] + WrapW'(lane_last[k]);
+  end : g_step
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      credits_q <= FifoCountW'(DmaBeatFifo);
-    end else if (burst_issue || fifo_rd_en) begin
-      credits_q <= credits_q + FifoCountW'(fifo_rd_en)
-                   - (burst_issue ? FifoCountW'(plan_len_q) : '0);
-    end
-  end
-
-  // BEAT BUFFER
-  // 32 x 128 bits is exactly the 4,096-bit limit up to which the RAM wrapper is built from
-  // flops, so it sits behind lbv_ram_1r1w.
-  logic                  fifo_wr_en;
-  logic [ FifoAddrW-1:0] wr_ptr_q;
-  logic [ FifoAddrW-1:0] rd_ptr_q;
-  logic [FifoCountW-1:0] fifo_count_q;
-  logic [FifoCountW-1:0] fifo_count_next;
-  logic [     BeatW-1:0] fifo_rd_data;
-
-  assign fifo_wr_en = r_take;
-  assign fifo_count_next = fifo_count_q + FifoCountW'(fifo_wr_en) - FifoCountW'(fifo_rd_en);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wr_ptr_q     <= '0;
-      rd_ptr_q     <= '0;
-      fifo_count_q <= '0;
-      fifo_full_q  <= 1'b0;
-    end else if (fifo_wr_en || fifo_rd_en) begin
-      wr_ptr_q     <= wr_ptr_q + FifoAddrW'(fifo_wr_en);
-      rd_ptr_q     <= rd_ptr_q + FifoAddrW'(fifo_rd_en);
-      fifo_count_q <= fifo_count_next;
-      fifo_full_q  <= (fifo_count_next == FifoCountW'(DmaBeatFifo));
-    end
-  end
-
-  lbv_ram_1r1w #(
-      .Depth(DmaBeatFifo),
-      .Width(BeatW)
-  ) u_beats (
-      .clk    (clk),
-      .wr_en  (fifo_wr_en),
-      .wr_addr(wr_ptr_q),
-      .wr_data(m_axi_rdata),
-      .rd_en  (fifo_rd_en),
-      .rd_addr(rd_ptr_q),
-      .rd_data(fifo_rd_data)
-  );
-
-  // WORD SPLIT
-  // The RAM's read register holds the beat being split; the next beat is read in the cycle
-  // its last used word leaves, so words follow each other without a gap. After an error the
-  // buffer is still read out and its beats dropped, so every load leaves it empty.
-  logic                  rd_valid_q;
-  logic [     LaneW-1:0] lane_q;
-  logic [WordCountW-1:0] words_left_q;
-  logic [    EntryW-1:0] entry_q;
-  logic [EntryWordW-1:0] word_q;
-  logic                  out_free;
-  logic                  word_load;
-  logic                  final_word;
-  logic                  entry_end;
-  logic                  beat_drop;
-  logic                  beat_used;
-  logic [  TblDataW-1:0] lane_data;
-
-  assign out_free = !dma_tbl_valid || dma_tbl_ready;
-  assign word_load = rd_valid_q && !err_q && !r_error && out_free;
-  assign final_word = (words_left_q == WordCountW'(1));
-  assign entry_end = (word_q == load_q.last_word);
-  assign beat_drop = rd_valid_q && err_q;
-  assign beat_used  = (word_load && ((lane_q == LaneW'(LanesPerBeat - 1)) || final_word))
-                      || beat_drop;
-  assign fifo_rd_en = (fifo_count_q != '0) && (!rd_valid_q || beat_used);
-  assign lane_data = fifo_rd_data[lane_q*TblDataW+:TblDataW];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rd_valid_q <= 1'b0;
-    end else if (fifo_rd_en || beat_used) begin
-      rd_valid_q <= fifo_rd_en;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lane_q <= '0;
-    end else if (word_load || beat_drop) begin
-      lane_q <= beat_used ? '0 : lane_q + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      words_left_q <= '0;
-      entry_q      <= '0;
-      word_q       <= '0;
+      entry_q <= '0;
+      word_q  <= '0;
     end else if (req_take) begin
-      words_left_q <= dq_dma_req.total_words;
-      entry_q      <= dq_dma_req.first;
-      word_q       <= '0;
-    end else if (word_load) begin
-      words_left_q <= words_left_q - 1'b1;
-      entry_q      <= entry_q + EntryW'(entry_end);
-      word_q       <= entry_end ? '0 : word_q + 1'b1;
+      entry_q <= dq_dma_req.first;
+      word_q  <= '0;
+    end else if (beat_valid_q) begin
+      entry_q <= entry_q + EntryW'(lane_wraps[TblLanes]);
+      word_q  <= lane_word[TblLanes];
+    end
+  end
+
+  // BEATS TO WRITE
+  logic [BeatCountW-1:0] write_left_q;
+  logic                  final_beat;
+  logic                  beat_write;
+
+  assign final_beat = (write_left_q == BeatCountW'(1));
+  assign beat_write = beat_valid_q && !beat_q.error && !err_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_left_q <= '0;
+    end else if (req_take) begin
+      write_left_q <= req_beats;
+    end else if (beat_valid_q) begin
+      write_left_q <= write_left_q - 1'b1;
     end
   end
 
   // TABLE WRITE
-  logic    tbl_valid_q;
-  logic    tbl_final_q;
-  logic    tbl_take;
-  tbl_wr_t tbl_q;
+  logic                     tbl_valid_q;
+  logic                     tbl_final_q;
+  tbl_wr_t                  tbl_q;
+  tbl_lane_t [TblLanes-1:0] lanes;
 
-  assign tbl_take = tbl_valid_q && dma_tbl_ready;
+  for (genvar k = 0; k < TblLanes; k++) begin : g_lane
+    logic [TblDataW-1:0] data;
+
+    assign data = beat_q.data[k*TblDataW+:TblDataW];
+    assign lanes[k] = '{
+            entry: entry_q + EntryW'(lane_wraps[k]),
+            word: lane_word[k],
+            last: lane_last[k],
+            data: data,
+            parity: even_parity(data)
+        };
+  end : g_lane
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tbl_valid_q <= 1'b0;
       tbl_final_q <= 1'b0;
-    end else if (word_load || tbl_take) begin
-      tbl_valid_q <= word_load;
-      tbl_final_q <= word_load && final_word;
+    end else if (beat_write || tbl_valid_q) begin
+      tbl_valid_q <= beat_write;
+      tbl_final_q <= beat_write && final_beat;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (word_load) begin
+    if (beat_write) begin
       tbl_q <= '{
           table_id: load_q.table_id,
           bank: load_q.bank,
-          entry: entry_q,
-          word: word_q,
-          last: entry_end,
-          data: lane_data,
-          parity: even_parity(lane_data)
+          valid: final_beat ? load_q.tail_valid : '1,
+          lane: lanes
       };
     end
   end
@@ -355,30 +333,24 @@ module lbv_dma
   assign dma_tbl = tbl_q;
 
   // COMPLETION
-  // An errored load ends once every beat it asked for is in and dropped, and the word on the bus
-  // is taken.
+  // An errored load ends once the last beat of its bursts has left the R register.
   logic done_valid_q;
   logic done_error_q;
-  logic beat_pulse_q;
 
-  assign complete = busy_q && ((tbl_take && tbl_final_q)
-                               || (err_q && (due_q == '0) && (fifo_count_q == '0) && !rd_valid_q
-                                   && !tbl_valid_q));
+  assign complete = busy_q && ((tbl_valid_q && tbl_final_q) || (err_q && (outstanding_q == '0)));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       done_valid_q <= 1'b0;
       done_error_q <= 1'b0;
-      beat_pulse_q <= 1'b0;
-    end else begin
+    end else if (complete || done_valid_q) begin
       done_valid_q <= complete;
       done_error_q <= complete && err_q;
-      beat_pulse_q <= r_take;
     end
   end
 
   assign dma_dq_done_valid = done_valid_q;
   assign dma_dq_done_error = done_error_q;
-  assign dma_regs_beat = beat_pulse_q;
+  assign dma_regs_beat = beat_valid_q;
 
 endmodule

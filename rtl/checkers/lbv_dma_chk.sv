@@ -1,4 +1,4 @@
-// Assertions on the DMA: AXI4 manager rules, the table handshake, buffer accounting and completions.
+// Assertions on the DMA: AXI4 manager rules, table writes, burst accounting and completions.
 /* verilator lint_off SYNCASYNCNET */  // assertions sample the asynchronous reset as their disable
 module lbv_dma_chk
   import lbv_pkg::*;
@@ -27,14 +27,11 @@ module lbv_dma_chk
     input logic            m_axi_rvalid,
     input logic            m_axi_rready,
     input logic            busy_q,
-    input logic            rd_valid_q,
-    input logic     [ 5:0] fifo_count_q,
-    input logic     [ 5:0] credits_q,
-    input logic     [ 5:0] due_q,
-    input logic     [23:0] words_left_q
+    input logic     [ 1:0] outstanding_q
 );
 
   localparam int unsigned PageBeats = 256;
+  localparam int unsigned DoneLatency = 8;  // cycles from the last beat to the completion
 
   logic ar_take;
   logic r_take;
@@ -92,24 +89,47 @@ module lbv_dma_chk
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid |-> open_bursts_q != '0)
   else $error("dma: read data with no burst outstanding");
 
+  assert property (@(posedge clk) disable iff (!rst_n) open_bursts_q != '0 |-> m_axi_rready)
+  else $error("dma: rready low while a burst is outstanding");
+
+  // The DMA counts a burst from its issue until its last beat leaves the R register.
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+      !rst_n
+  ) |-> 32'(outstanding_q) == 32'(open_bursts_q) + 32'(m_axi_arvalid) + 32'($past(
+      r_take && m_axi_rlast
+  )))
+  else $error("dma: outstanding count %0d differs from the handshakes", outstanding_q);
+
   // LOADS AND COMPLETIONS
-  logic running_q;
-  logic error_seen_q;
+  logic       running_q;
+  logic       error_seen_q;
+  logic [3:0] since_beat_q;  // cycles since the load's last beat, saturating
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       running_q    <= 1'b0;
       error_seen_q <= 1'b0;
+      since_beat_q <= '0;
     end else begin
       if (req_take || dma_dq_done_valid) running_q <= req_take;
       if (req_take || dma_dq_done_valid || (r_take && m_axi_rresp[1])) begin
         error_seen_q <= r_take && m_axi_rresp[1];
       end
+      if (req_take || r_take) begin
+        since_beat_q <= '0;
+      end else if (since_beat_q != '1) begin
+        since_beat_q <= since_beat_q + 1'b1;
+      end
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) req_take |-> !running_q)
+  assert property (@(posedge clk) disable iff (!rst_n) req_take |-> !running_q || dma_dq_done_valid)
   else $error("dma: request taken while a load runs");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req_take |-> dq_dma_req.entry_words != '0 && dq_dma_req.total_words != '0
+      && dq_dma_req.addr[3:0] == 4'd0)
+  else $error("dma: request of no words or at an unaligned address");
 
   assert property (@(posedge clk) disable iff (!rst_n) dma_dq_done_valid |-> running_q)
   else $error("dma: completion without a request");
@@ -124,6 +144,10 @@ module lbv_dma_chk
   else $error("dma: completion status differs from the responses seen");
 
   assert property (@(posedge clk) disable iff (!rst_n)
+      dma_dq_done_valid |-> 32'(since_beat_q) < DoneLatency)
+  else $error("dma: completion more than %0d cycles after the last beat", DoneLatency);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
       !running_q |-> !m_axi_arvalid && !dma_tbl_valid && open_bursts_q == '0)
   else $error("dma: read or table write outside a load");
 
@@ -134,55 +158,108 @@ module lbv_dma_chk
   else $error("dma: request withdrawn or changed before it was taken");
 
   // ERROR DRAIN
-  assert property (@(posedge clk) disable iff (!rst_n)
-      error_seen_q && open_bursts_q != '0 |-> m_axi_rready)
-  else $error("dma: rready low while an errored load drains");
-
   assert property (@(posedge clk) disable iff (!rst_n) error_seen_q && !$past(
       m_axi_arvalid && !m_axi_arready
   ) |-> !m_axi_arvalid)
   else $error("dma: burst issued after an error response");
 
-  assert property (@(posedge clk) disable iff (!rst_n) error_seen_q && !$past(
-      dma_tbl_valid && !dma_tbl_ready
-  ) |-> !dma_tbl_valid)
-  else $error("dma: table word written after an error response");
+  // TABLE WRITES
+  // Every beat before an error is written exactly two cycles after it was taken, and no other.
+  logic beat_kept;
 
-  // TABLE HANDSHAKE
-  assert property (@(posedge clk) disable iff (!rst_n)
-      dma_tbl_valid && !dma_tbl_ready |=> dma_tbl_valid && $stable(
-      dma_tbl
+  assign beat_kept = r_take && !m_axi_rresp[1] && !error_seen_q;
+
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+      !rst_n
+  ) && !$past(
+      !rst_n, 2
+  ) |-> dma_tbl_valid == $past(
+      beat_kept, 2
   ))
-  else $error("dma: table word withdrawn or changed before it was taken");
+  else $error("dma: table write does not follow the beats kept");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      dma_tbl_valid |-> dma_tbl.parity == ^dma_tbl.data)
-  else $error("dma: table word parity is not even");
+  assert property (@(posedge clk) disable iff (!rst_n) dma_tbl_valid |-> dma_tbl_ready)
+  else $error("dma: table bus not ready during a load");
 
   assert property (@(posedge clk) disable iff (!rst_n) dma_regs_beat == $past(r_take))
   else $error("dma: beat pulse does not follow the beats taken");
 
-  // BUFFER ACCOUNTING
-  // Every buffer slot is free, reserved by a burst or holding a beat.
-  assert property (@(posedge clk) disable iff (!rst_n)
-      32'(credits_q) + 32'(due_q) + 32'(fifo_count_q) == DmaBeatFifo)
-  else $error("dma: buffer slots lost or doubled");
+  // LANE ORDER
+  // Each written word must be the next word of the load, starting at word 0 of entry first.
+  logic [ 4:0] table_id_q;
+  logic        bank_q;
+  logic [ 6:0] entry_words_q;
+  logic [23:0] total_words_q;
+  logic [15:0] next_entry_q;
+  logic [ 6:0] next_word_q;
+  logic [23:0] written_q;
+  logic [15:0] pos_entry;
+  logic [ 6:0] pos_word;
+  logic [23:0] pos_count;
+  logic        lanes_ok;
+  logic        lanes_prefix;
+
+  always_comb begin
+    pos_entry = next_entry_q;
+    pos_word  = next_word_q;
+    pos_count = written_q;
+    lanes_ok  = 1'b1;
+    for (int k = 0; k < TblLanes; k++) begin
+      if (dma_tbl.valid[k]) begin
+        if (dma_tbl.lane[k].entry != pos_entry || dma_tbl.lane[k].word != pos_word
+            || dma_tbl.lane[k].last != (pos_word == entry_words_q - 7'd1)
+            || dma_tbl.lane[k].parity != ^dma_tbl.lane[k].data) begin
+          lanes_ok = 1'b0;
+        end
+        if (pos_word == entry_words_q - 7'd1) begin
+          pos_entry = pos_entry + 16'd1;
+          pos_word  = '0;
+        end else begin
+          pos_word = pos_word + 7'd1;
+        end
+        pos_count = pos_count + 24'd1;
+      end
+    end
+  end
+
+  assign lanes_prefix = dma_tbl.valid inside {4'b0001, 4'b0011, 4'b0111, 4'b1111};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written_q <= '0;
+    end else if (req_take || dma_tbl_valid) begin
+      written_q <= req_take ? '0 : pos_count;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (req_take) begin
+      table_id_q    <= dq_dma_req.table_id;
+      bank_q        <= dq_dma_req.bank;
+      entry_words_q <= dq_dma_req.entry_words;
+      total_words_q <= dq_dma_req.total_words;
+      next_entry_q  <= dq_dma_req.first;
+      next_word_q   <= '0;
+    end else if (dma_tbl_valid) begin
+      next_entry_q <= pos_entry;
+      next_word_q  <= pos_word;
+    end
+  end
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      !busy_q |-> fifo_count_q == '0 && due_q == '0 && !rd_valid_q)
-  else $error("dma: load ended with beats left in the buffer");
+      dma_tbl_valid |-> lanes_prefix && lanes_ok && dma_tbl.table_id == table_id_q
+      && dma_tbl.bank == bank_q)
+  else $error("dma: table write out of order, with a gap in its lanes or with bad parity");
 
-  assert property (@(posedge clk) disable iff (!rst_n) r_take |-> 32'(fifo_count_q) < DmaBeatFifo)
-  else $error("dma: beat taken into a full buffer");
+  // A write of fewer than four lanes ends the load.
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dma_tbl_valid |-> pos_count <= total_words_q
+      && (dma_tbl.valid == 4'b1111 || pos_count == total_words_q))
+  else $error("dma: table write past the load or short before its end");
 
-  assert property (@(posedge clk) disable iff (!rst_n) r_take |-> due_q != '0)
-  else $error("dma: beat taken that no burst asked for");
-
-  assert property (@(posedge clk) disable iff (!rst_n) rd_valid_q |-> words_left_q != '0)
-  else $error("dma: beat held with no word left to write");
-
-  assert property (@(posedge clk) disable iff (!rst_n) dma_tbl_valid |-> busy_q)
-  else $error("dma: table word outside a load");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dma_dq_done_valid && !dma_dq_done_error |-> written_q == total_words_q)
+  else $error("dma: load completed after %0d of %0d words", written_q, total_words_q);
 
 endmodule
 
@@ -209,10 +286,6 @@ bind lbv_dma lbv_dma_chk u_dma_chk (
     .m_axi_rvalid     (m_axi_rvalid),
     .m_axi_rready     (m_axi_rready),
     .busy_q           (busy_q),
-    .rd_valid_q       (rd_valid_q),
-    .fifo_count_q     (fifo_count_q),
-    .credits_q        (credits_q),
-    .due_q            (due_q),
-    .words_left_q     (words_left_q)
+    .outstanding_q    (outstanding_q)
 );
 /* verilator lint_on SYNCASYNCNET */
