@@ -162,7 +162,7 @@ module lbv_dma
   logic [    BurstW-1:0] left_capped;
   logic                  burst_issue;
 
-  assign plan_start = busy_q && !plan_valid_q && (beats_left_q != '0);
+  assign plan_start = !plan_valid_q && (beats_left_q != '0);
   assign page_room = BurstW'(PageBeats) - BurstW'(next_addr_q[BeatBytesW+:PageBeatW]);
   assign left_capped = (beats_left_q >= BeatCountW'(DmaMaxBurst)) ? BurstW'(DmaMaxBurst)
                                                                   : BurstW'(beats_left_q);

@@ -528,6 +528,15 @@ module tb_dma;
     expect_done("error in the second burst", 1'b1);
     resp_at.delete();
 
+    // errors around the issue of the third burst, which comes as the second one starts
+    for (int seam = 254; seam <= 259; seam++) begin
+      base = 32'h000b_0000 + 32'(seam << 12);
+      resp_at[base+32'(16*seam)] = RespSlvErr;
+      run_load(make_req(TblSched, 0, 1, 2400, base));  // 600 beats
+      expect_done("error at the burst seam", 1'b1);
+      resp_at.delete();
+    end
+
     // error on the last beat, DECERR, with the last beat full and partly used
     set_knobs(80, 20, 2);
     base = 32'h0006_0100;
