@@ -25,7 +25,7 @@ SYN_TEST_PARAMS := NumCtx=4 SlotWords=24 CsWords=64 NumRecords=128 \
 SYN_UNITS := cnp benes hazard_sb post_mem vnu graph_store dma
 SYN_FILES_cnp := lbv_ram_1r1w lbv_cnp
 SYN_FILES_benes := lbv_benes
-SYN_FILES_dma := lbv_ram_1r1w lbv_dma
+SYN_FILES_dma := lbv_dma
 SYN_FILES_hazard_sb := lbv_ram_1r1w lbv_hazard_sb
 SYN_FILES_post_mem := lbv_ram_1r1w lbv_post_mem
 SYN_FILES_vnu := lbv_ram_1r1w lbv_vnu_legs lbv_vnu_sweep lbv_vnu
