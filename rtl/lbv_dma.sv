@@ -59,8 +59,8 @@ module lbv_dma
   typedef struct packed {
     tbl_id_e               table_id;
     logic                  bank;
-    logic [EntryWordW-1:0] last_word;   // words per entry minus one
-    logic [TblLanes-1:0]   tail_valid;  // lanes used in the last beat
+    logic [EntryWordW-1:0] last_word;  // words per entry minus one
+    logic [WordCountW-1:0] words;
   } load_t;
 
   typedef struct packed {
@@ -79,16 +79,22 @@ module lbv_dma
   endfunction
 
   // REQUEST
+  // The beat counters are loaded two cycles after the request is taken, from a registered beat
+  // count. An adder fed from the request ports, or sharing a counter's input with the counter's
+  // own decrement, is built by synthesis as one ripple chain behind the operand select.
   logic                   req_take;
   logic                   busy_q;
+  logic                   start_q;
+  logic                   count_q;
   load_t                  load_q;
   logic                   complete;
-  logic  [BeatCountW-1:0] req_beats;
+  logic  [BeatCountW-1:0] load_beats;
+  logic  [BeatCountW-1:0] beats_q;
 
   assign dq_dma_req_ready = rst_n && !busy_q;
   assign req_take = dq_dma_req_valid && dq_dma_req_ready;
-  assign req_beats = BeatCountW'(dq_dma_req.total_words[WordCountW-1:LaneW])
-                     + BeatCountW'(|dq_dma_req.total_words[LaneW-1:0]);
+  assign load_beats = BeatCountW'(load_q.words[WordCountW-1:LaneW])
+                      + BeatCountW'(|load_q.words[LaneW-1:0]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -98,13 +104,29 @@ module lbv_dma
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_q <= 1'b0;
+      count_q <= 1'b0;
+    end else if (req_take || start_q || count_q) begin
+      start_q <= req_take;
+      count_q <= start_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start_q) begin
+      beats_q <= load_beats;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (req_take) begin
       load_q <= '{
           table_id: dq_dma_req.table_id,
           bank: dq_dma_req.bank,
           last_word: dq_dma_req.entry_words - 1'b1,
-          tail_valid: tail_lanes(dq_dma_req.total_words[LaneW-1:0])
+          words: dq_dma_req.total_words
       };
     end
   end
@@ -183,13 +205,23 @@ module lbv_dma
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      next_addr_q  <= '0;
+      next_addr_q <= '0;
+    end else if (req_take) begin
+      next_addr_q <= dq_dma_req.addr;
+    end else if (burst_issue) begin
+      next_addr_q <= next_addr_q + AddrW'({plan_len_q, BeatBytesW'(0)});
+    end
+  end
+
+  // Cleared with the request, so that nothing is planned from the previous load's count.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       beats_left_q <= '0;
     end else if (req_take) begin
-      next_addr_q  <= dq_dma_req.addr;
-      beats_left_q <= req_beats;
+      beats_left_q <= '0;
+    end else if (count_q) begin
+      beats_left_q <= beats_q;
     end else if (burst_issue) begin
-      next_addr_q  <= next_addr_q + AddrW'({plan_len_q, BeatBytesW'(0)});
       beats_left_q <= beats_left_q - BeatCountW'(plan_len_q);
     end
   end
@@ -241,22 +273,79 @@ module lbv_dma
   end
 
   // LANE POSITIONS
-  // Entry and word of lane 0 of the next beat. Tables of fewer than four words per entry end
-  // several entries in one beat, so the lanes step through the entry one after the other.
-  logic [    EntryW-1:0]                 entry_q;
-  logic [EntryWordW-1:0]                 word_q;
-  logic [    TblLanes:0][EntryWordW-1:0] lane_word;
-  logic [    TblLanes:0][     WrapW-1:0] lane_wraps;
-  logic [  TblLanes-1:0]                 lane_last;
+  // Lanes 0 to 3 are the words of the next beat, and lane 4 is lane 0 of the beat after. An
+  // entry of four words or more ends at most once in a beat, at the lane whose distance to the
+  // entry's last word matches, so every lane is worked out in parallel from the word of lane 0.
+  // Shorter entries end up to four times per beat and come from a small table.
+  typedef struct packed {
+    logic [EntryWordW-1:0] word;
+    logic [WrapW-1:0]      wraps;  // entries ended in the lanes before
+    logic                  last;
+  } lane_pos_t;
 
-  assign lane_word[0]  = word_q;
-  assign lane_wraps[0] = '0;
+  function automatic lane_pos_t short_lane(input logic [1:0] last_word, input logic [1:0] word,
+                                           input int lane);
+    lane_pos_t pos;
+    int index;
+    index = int'(word) + lane;
+    pos.wraps = '0;
+    for (int n = 0; n < TblLanes; n++) begin
+      if (index > int'(last_word)) begin
+        index = index - int'(last_word) - 1;
+        pos.wraps = pos.wraps + 1'b1;
+      end
+    end
+    pos.word = EntryWordW'(index);
+    pos.last = (index == int'(last_word));
+    return pos;
+  endfunction
 
-  for (genvar k = 0; k < TblLanes; k++) begin : g_step
-    assign lane_last[k]    = (lane_word[k] == load_q.last_word);
-    assign lane_word[k+1]  = lane_last[k] ? '0 : lane_word[k] + 1'b1;
-    assign lane_wraps[k+1] = lane_wraps[k] + WrapW'(lane_last[k]);
-  end : g_step
+  logic      [    EntryW-1:0]                 entry_q;
+  logic      [EntryWordW-1:0]                 word_q;
+  logic                                       short_q;  // fewer than four words per entry
+  logic      [  TblLanes-1:0][EntryWordW-1:0] lane_end_q;  // last word minus the lane
+  logic      [  TblLanes-1:0]                 ends;
+  lane_pos_t [    TblLanes:0]                 lane_pos;
+
+  always_ff @(posedge clk) begin
+    if (start_q) begin
+      short_q <= (load_q.last_word < EntryWordW'(TblLanes - 1));
+      for (int k = 0; k < TblLanes; k++) begin
+        lane_end_q[k] <= load_q.last_word - EntryWordW'(k);
+      end
+    end
+  end
+
+  for (genvar k = 0; k <= TblLanes; k++) begin : g_lane_pos
+    logic                  wrapped;
+    logic [EntryWordW-1:0] wrap_word;
+
+    if (k < TblLanes) begin : g_end
+      assign ends[k] = (word_q == lane_end_q[k]);
+    end
+
+    // after the end at lane j, lane k holds word k - j - 1 of the next entry
+    always_comb begin
+      wrapped   = 1'b0;
+      wrap_word = '0;
+      for (int j = 0; j < k; j++) begin
+        if (ends[j]) begin
+          wrapped   = 1'b1;
+          wrap_word = EntryWordW'(k - j - 1);
+        end
+      end
+    end
+
+    always_comb begin
+      if (short_q) begin
+        lane_pos[k] = short_lane(load_q.last_word[1:0], word_q[1:0], k);
+      end else begin
+        lane_pos[k].word  = wrapped ? wrap_word : word_q + EntryWordW'(k);
+        lane_pos[k].wraps = WrapW'(wrapped);
+        lane_pos[k].last  = (k < TblLanes) && ends[k%TblLanes];
+      end
+    end
+  end : g_lane_pos
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -266,8 +355,8 @@ module lbv_dma
       entry_q <= dq_dma_req.first;
       word_q  <= '0;
     end else if (beat_valid_q) begin
-      entry_q <= entry_q + EntryW'(lane_wraps[TblLanes]);
-      word_q  <= lane_word[TblLanes];
+      entry_q <= entry_q + EntryW'(lane_pos[TblLanes].wraps);
+      word_q  <= lane_pos[TblLanes].word;
     end
   end
 
@@ -282,8 +371,8 @@ module lbv_dma
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_left_q <= '0;
-    end else if (req_take) begin
-      write_left_q <= req_beats;
+    end else if (count_q) begin
+      write_left_q <= beats_q;
     end else if (beat_valid_q) begin
       write_left_q <= write_left_q - 1'b1;
     end
@@ -300,9 +389,9 @@ module lbv_dma
 
     assign data = beat_q.data[k*TblDataW+:TblDataW];
     assign lanes[k] = '{
-            entry: entry_q + EntryW'(lane_wraps[k]),
-            word: lane_word[k],
-            last: lane_last[k],
+            entry: entry_q + EntryW'(lane_pos[k].wraps),
+            word: lane_pos[k].word,
+            last: lane_pos[k].last,
             data: data,
             parity: even_parity(data)
         };
@@ -323,7 +412,7 @@ module lbv_dma
       tbl_q <= '{
           table_id: load_q.table_id,
           bank: load_q.bank,
-          valid: final_beat ? load_q.tail_valid : '1,
+          valid: final_beat ? tail_lanes(load_q.words[LaneW-1:0]) : '1,
           lane: lanes
       };
     end

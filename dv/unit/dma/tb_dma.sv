@@ -7,7 +7,7 @@ module tb_dma;
   localparam logic [1:0] RespDecErr = 2'b11;
 
   // Latency bounds of the design, in cycles
-  localparam int IssueLatency = 3;  // request taken to the first arvalid
+  localparam int IssueLatency = 5;  // request taken to the first arvalid
   localparam int WriteLatency = 2;  // beat taken to its table write
   localparam int DoneLatency = 8;  // last beat taken to the completion pulse
 
