@@ -774,7 +774,7 @@ lbv_dma
    * - ``dma_tbl_valid/ready``, ``dma_tbl``
      - out
      - ``tbl_wr_t``
-     - table writes, one 32-bit word per cycle
+     - table writes, one beat of up to four words per cycle
    * - ``dma_regs_beat``
      - out
      - pulse
@@ -786,37 +786,75 @@ lbv_dma
 
 The DMA runs one load at a time, and can take the next request in the cycle of
 the completion pulse. A load of N words reads ``ceil(N/4)`` beats from the
-source address upward and writes the words as entries ``first`` onward, word 0
-of each entry first. The unused words of a partly used last beat are dropped.
+source address upward. Each beat becomes one table-bus write of four lanes,
+word k of the beat in lane k, and the last beat of the load has only the load's
+own words valid. The lane's entry and word follow from the words per entry
+that the queue passes with the request.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - 0
+     - the request is taken and registered
+   * - 1
+     - the beat count, ``ceil(N/4)``, is computed into a register
+   * - 2
+     - the burst and write counters are loaded
+   * - 3
+     - the first burst is planned
+   * - 4
+     - the burst is issued, and ``arvalid`` is high from cycle 5
+
+The beat counters are loaded from a register because synthesis built an adder
+fed from the request ports, or sharing a counter's input with its decrement,
+as one ripple chain behind the select. The two extra cycles are paid once per
+load.
 
 Bursts are INCR of 16-byte beats. A burst ends at the end of the load, at the
-next 4 KB boundary or after 16 beats, whichever comes first. The length is
+next 4 KB boundary or after 256 beats, whichever comes first. The length is
 planned one cycle ahead of the issue from the registered address (256 minus
-address bits 11:4, compared with the beats left), and the first ``arvalid``
-comes in the third cycle after the request is taken. We cap bursts at 16 beats
-because a burst is issued only when the buffer has a free slot for each of its
-beats, and two outstanding bursts of 16 fill the 32 slots. The specification
-allows up to 256. Because room is reserved for every beat asked for, the buffer
-holds 32 beats only when no beat is due, and ``rready`` is low only then.
+address bits 11:4, compared with the beats left). A burst counts as
+outstanding from its issue until its last beat leaves the R register, and the
+next one is issued when fewer than two are outstanding and the address slot is
+empty. The slot is not refilled in the cycle of ``arready``, so each burst
+costs one idle cycle on the address channel. That leaves the third burst of a
+long load issued two cycles after the first one ends, while the second one's
+256 beats are still due, so a subordinate without gaps streams the whole load
+without one.
 
-The buffer is 32 beats of 128 bits in ``lbv_ram_1r1w``. At 4,096 bits it is at
-the limit up to which synthesis builds the wrapper from flops. The wrapper's
-read register holds the beat being split into words, and the next beat is read
-in the cycle the last used word of the current one leaves, so table words
-follow each other without a gap. The table word and its parity are registered
-before ``dma_tbl``.
+``rready`` is ``busy_q``, high for the whole load. The R channel goes into a
+register straight from the ports (data, ``rlast`` and the error bit of
+``rresp``), because the ports arrive a third of the cycle late. The only
+logic behind the ports is the address valid and the two-bit burst count, which
+an error beat uses to cancel an issue in its own cycle. From the R register a
+beat goes through the lane step into the table-write register, so a beat taken
+in cycle t is on ``dma_tbl`` in cycle t+2, and the completion pulse follows
+the last write by one cycle (3 cycles after the last beat, against the bound
+of 8).
 
-The table bus takes one word per cycle, so a long load runs at one beat every
-four cycles. In the unit test a load of 4,096 words took 4,105 cycles from the
-request to the completion, with a table word in every cycle between the first
-and the last.
+The lane step works from the word of lane 0 of the beat. An entry of four
+words or more ends at most once in a beat, at the lane whose distance to the
+entry's last word matches, so the lanes are computed in parallel, with the
+distances registered per load. Entries of one to three words end up to four
+times in a beat, and their lanes come from a small table. The entry of each
+lane is the current entry plus the entries ended in the lanes before it.
 
-On SLVERR or DECERR the DMA writes no further word, from the cycle of the
-errored beat on. A word already offered on ``dma_tbl`` stays until it is taken.
-No burst is issued after the error. The beats still due are taken with
-``rready`` high and, with the beats already buffered, dropped. The completion
-reports the error once every beat is in and the buffer is empty. A reset drops
-the outstanding bursts with the rest of the state.
+``lbv_regs_tables`` takes a DMA write in every cycle of a load
+(``dma_tbl_ready`` is high for the whole load), so the DMA has no buffer and
+``dma_tbl_ready`` is only checked, by an assertion in the checker.
+
+On SLVERR or DECERR the errored beat and every later beat of the load are
+dropped at the R register, so the words of the earlier beats are all written
+and no other. No burst is issued from the cycle of the error beat on, the beats
+still due on the outstanding bursts are taken with ``rready`` high, and the
+completion reports the error once no burst is outstanding. A reset drops the
+outstanding bursts with the rest of the state.
+
+In the unit test a load of 4,096 beats with no gaps took 4,106 cycles from the
+request to the completion, with a write in each of 4,096 consecutive cycles
+(``make build/unit/pass.dma``).
 
 Memories
 --------
@@ -882,6 +920,3 @@ mapped build.
    * - PWL and heating tables, slot scratch
      - 1,088 bits, 2,304 bits, 2 x 256 slots
      - flops, because 32 lookups and 64 mechanism reads happen per cycle
-   * - DMA beat buffer
-     - 32 x 128
-     - ``lbv_ram_1r1w``, built from flops at 4,096 bits

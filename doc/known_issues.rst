@@ -37,10 +37,6 @@ Missed targets
   decrement into ``u_dma.words_left_q``, which synthesis built as a ripple
   chain. The DMA was not changed, and the path passed in earlier runs.
   ``doc/synthesis.rst`` has the figures.
-- Table load rate: the requirement of one ``m_axi`` beat per cycle into the
-  tables is not met. The table bus carries one 32-bit word per cycle, so a
-  load runs at one 128-bit beat every four cycles (4,096 words in 4,105 cycles
-  in the DMA unit test).
 - Edge utilization and cycles per iteration: ``make perf-full`` measured
   75.2% and 1,189 cycles on ``full_size`` (the graph compiler's packing, two
   contexts, 20 windows) and 75.8% and 1,139 cycles on ``full_size_tiles``
@@ -97,17 +93,15 @@ Missed targets
 - Clock after the last merges: the abort hold adds a path from the register
   write decode to ``s_axis_syn_tready``, and ``make synth`` has not been rerun
   since, so its timing is not known.
-- DMA bursts are at most 16 beats, so that two bursts outstanding fit the
-  32-beat buffer with room reserved for every beat. AXI4 allows 256, and no
-  test issues a longer burst.
 
 Weaknesses
 ----------
 
-- A load that ends in a read error leaves a number of its words in the table
-  that depends on the DMA's buffer. The model writes the words of the beats
-  before the error, and the tests load such a table again before any window
-  uses it, so which words were kept is not checked.
+- A load that ends in a read error keeps the words of the beats before the
+  error, which the DMA's unit test checks word by word. The model writes the
+  same words but still marks the table unknown, and the top-level tests load
+  it again before any window uses it, so the kept words are not compared at
+  the top level.
 - ``top_deadline`` checks only the first window of each context, and only
   where the deadlines, bracketed by the ``SEQ`` reads, do not overlap. Ties
   between contexts are not reached, because windows of two contexts cannot be

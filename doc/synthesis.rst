@@ -512,8 +512,9 @@ What the runs show:
 DMA
 ---
 
-``make synth-dma`` was run on the sources at commit 1fc71b2. The DMA meets the
-clock alone, with the usual port budgets.
+``make synth-dma`` was run on the sources at commit 27851c7, the DMA that
+writes one beat per cycle without a beat buffer. It meets the clock alone,
+with the usual port budgets.
 
 .. list-table::
    :header-rows: 1
@@ -524,16 +525,22 @@ clock alone, with the usual port budgets.
      - Netlist slack
      - Layout estimate
      - Failing endpoints
-   * - 15,993
-     - 4,488
-     - 2,383
-     - +110
-     - +21
+   * - 2,633
+     - 614
+     - 372
+     - +562
+     - +619
      - 0
 
-The beat buffer is 4,096 of the registers. The worst path runs from
-``m_axi_rvalid`` through the error check and the burst issue into
-``credits_q`` (17 cells), and the worst register path is the address increment
-(``next_addr_q``, +628 ps, 32 cells). Synthesis reported that the clock leaves
-this unit much room and spent the spare time on area, which is why the layout
-estimate is close to zero.
+The worst register path runs from the lane-0 word (``word_q``) through the
+lane step into the table-write register (+562 ps, 31 cells). The worst port
+path is the request valid into the burst counter's clear (+801 ps, 7 cells).
+Behind the R channel ports there is only the beat register's load enable, the
+address valid and the two-bit burst count. Two earlier versions of
+the same change failed or came close in this run. With the beat count added
+up from the request ports, the path from ``dq_dma_req_valid`` into
+``beats_left_q`` failed by -138.5 ps at 7 endpoints, because synthesis shared
+that adder with the counter's decrement as one ripple chain behind the select.
+With the count added up one cycle later but still loaded through the same
+select, the path from ``start_q`` passed with +29.7 ps. The counters are now
+loaded from a registered count.
