@@ -315,7 +315,6 @@ package lbv_pkg;
   localparam int unsigned DescDepth = 16;
   localparam int unsigned DmaMaxBurst = 256;  // beats, never across 4 KB
   localparam int unsigned DmaMaxOutstanding = 2;  // bursts
-  localparam int unsigned DmaBeatFifo = 32;  // 128-bit beats
 
   typedef enum logic [1:0] {
     DescNone = 2'd0,
