@@ -230,6 +230,7 @@ module tb_dma;
         if (int'(m_axi_araddr[11:0]) + 16 * (int'(m_axi_arlen) + 1) > 4096) begin
           fail($sformatf("burst at %h of %0d beats crosses 4 KB", m_axi_araddr, m_axi_arlen + 1));
         end
+        if (int'(m_axi_arlen) + 1 > DmaMaxBurst) fail("burst longer than 256 beats");
         if (error_before && !ar_hold) fail("burst issued after an error response");
         if (bursts.size() + 1 > DmaMaxOutstanding) fail("more than two bursts outstanding");
       end
