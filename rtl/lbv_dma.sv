@@ -325,7 +325,18 @@ module lbv_dma
   logic    tbl_take;
   tbl_wr_t tbl_q;
 
+  tbl_lane_t tbl_lane;
+
   assign tbl_take = tbl_valid_q && dma_tbl_ready;
+
+  // One word per write, in lane 0
+  assign tbl_lane = '{
+          entry: entry_q,
+          word: word_q,
+          last: entry_end,
+          data: lane_data,
+          parity: even_parity(lane_data)
+      };
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -342,11 +353,8 @@ module lbv_dma
       tbl_q <= '{
           table_id: load_q.table_id,
           bank: load_q.bank,
-          entry: entry_q,
-          word: word_q,
-          last: entry_end,
-          data: lane_data,
-          parity: even_parity(lane_data)
+          valid: TblLanes'(1),
+          lane: ($bits(tbl_lane_t) * TblLanes)'(tbl_lane)
       };
     end
   end

@@ -156,7 +156,7 @@ module lbv_dma_chk
   else $error("dma: table word withdrawn or changed before it was taken");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      dma_tbl_valid |-> dma_tbl.parity == ^dma_tbl.data)
+      dma_tbl_valid |-> dma_tbl.lane[0].parity == ^dma_tbl.lane[0].data)
   else $error("dma: table word parity is not even");
 
   assert property (@(posedge clk) disable iff (!rst_n) dma_regs_beat == $past(r_take))
