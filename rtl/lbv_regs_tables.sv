@@ -227,7 +227,18 @@ module lbv_regs_tables
     end
   end
 
-  // The data word is taken whole: a table word has no partial writes.
+  // A window write fills lane 0 only. The data word is taken whole, as a table word has no
+  // partial writes.
+  tbl_lane_t window_lane;
+
+  assign window_lane = '{
+          entry: entry_q,
+          word: word_q,
+          last: last,
+          data: reg_wr_data,
+          parity: even_parity(reg_wr_data)
+      };
+
   always_ff @(posedge clk) begin
     if (dma_take) begin
       bus_q <= dma_tbl;
@@ -235,11 +246,8 @@ module lbv_regs_tables
       bus_q <= '{
           table_id: tbl_id_e'(sel_table_q),
           bank: sel_bank_q,
-          entry: entry_q,
-          word: word_q,
-          last: last,
-          data: reg_wr_data,
-          parity: even_parity(reg_wr_data)
+          valid: TblLanes'(1),
+          lane: ($bits(tbl_lane_t) * TblLanes)'(window_lane)
       };
     end
   end
@@ -252,27 +260,62 @@ module lbv_regs_tables
   assign tbl_word_value = {25'd0, word_q};
 
   // TEMPLATE DIRECTORY
-  logic      [            31:0] tmpl_low_q;
-  logic                         tmpl_take;
-  tmpl_dir_t [MaxTemplates-1:0] tmpl_q;
+  // A write can hold two whole entries. An entry that ends in lane k takes its low word from lane
+  // k-1 when that lane holds it, and from the word kept from an earlier write otherwise.
+  logic      [            31:0]       tmpl_low_q;
+  logic      [    TblLanes-1:0]       tmpl_lane;
+  logic      [    TblLanes-1:0]       tmpl_low_lane;
+  logic      [    TblLanes-1:0][31:0] tmpl_low;
+  logic                               tmpl_low_take;
+  logic      [            31:0]       tmpl_low_next;
+  tmpl_dir_t [MaxTemplates-1:0]       tmpl_q;
 
-  assign tmpl_take = bus_valid_q && (bus_q.table_id == TblTmplDir) &&
-      (bus_q.entry < 16'(MaxTemplates));
+  always_comb begin
+    tmpl_low_take = 1'b0;
+    tmpl_low_next = tmpl_low_q;
+    for (int j = 0; j < TblLanes; j++) begin
+      tmpl_lane[j] = bus_valid_q && bus_q.valid[j] && (bus_q.table_id == TblTmplDir) &&
+          (bus_q.lane[j].entry < 16'(MaxTemplates));
+      tmpl_low_lane[j] = tmpl_lane[j] && (bus_q.lane[j].word == 7'd0);
+      if (tmpl_low_lane[j]) begin
+        tmpl_low_take = 1'b1;
+        tmpl_low_next = bus_q.lane[j].data;
+      end
+    end
+  end
+
+  always_comb begin
+    tmpl_low[0] = tmpl_low_q;
+    for (int j = 1; j < TblLanes; j++) begin
+      tmpl_low[j] = tmpl_low_lane[j-1] ? bus_q.lane[j-1].data : tmpl_low_q;
+    end
+  end
 
   always_ff @(posedge clk) begin
-    if (tmpl_take && (bus_q.word == 7'd0)) begin
-      tmpl_low_q <= bus_q.data;
+    if (tmpl_low_take) begin
+      tmpl_low_q <= tmpl_low_next;
     end
   end
 
   for (genvar t = 0; t < MaxTemplates; t++) begin : g_tmpl
-    logic store;
-    assign store = tmpl_take && bus_q.last && (bus_q.entry[TmplW-1:0] == TmplW'(t));
+    logic      store;
+    tmpl_dir_t store_entry;
+
+    always_comb begin
+      store = 1'b0;
+      store_entry = '0;
+      for (int j = 0; j < TblLanes; j++) begin
+        if (tmpl_lane[j] && bus_q.lane[j].last && (bus_q.lane[j].entry[TmplW-1:0] == TmplW'(t))) begin
+          store = 1'b1;
+          store_entry = tmpl_dir_t'({bus_q.lane[j].data, tmpl_low[j]});
+        end
+      end
+    end
 
     // Table contents survive a reset, like every other table.
     always_ff @(posedge clk) begin
       if (store) begin
-        tmpl_q[t] <= tmpl_dir_t'({bus_q.data, tmpl_low_q});
+        tmpl_q[t] <= store_entry;
       end
     end
   end : g_tmpl

@@ -57,17 +57,42 @@ module lbv_regs_chk
   endfunction
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   regs_all_tbl_valid |-> regs_all_tbl.parity == ^regs_all_tbl.data)
-  else $error("table word with bad parity");
+                   regs_all_tbl_valid |-> regs_all_tbl.valid[0] && (regs_all_tbl.table_id <= TblHeat))
+  else $error("table write without lane 0 or with an unknown table");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   regs_all_tbl_valid |-> (regs_all_tbl.table_id <= TblHeat) &&
-                   (int'(regs_all_tbl.word) < table_words(
-      regs_all_tbl.table_id
-  )) && (regs_all_tbl.last == (int'(regs_all_tbl.word) == table_words(
-      regs_all_tbl.table_id
-  ) - 1)))
-  else $error("table word outside its entry");
+  for (genvar j = 0; j < TblLanes; j++) begin : g_lane
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     regs_all_tbl_valid && regs_all_tbl.valid[j] |->
+                     regs_all_tbl.lane[j].parity == ^regs_all_tbl.lane[j].data)
+    else $error("table word with bad parity in lane %0d", j);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     regs_all_tbl_valid && regs_all_tbl.valid[j] |->
+                     (int'(regs_all_tbl.lane[j].word) < table_words(
+        regs_all_tbl.table_id
+    )) && (regs_all_tbl.lane[j].last == (int'(regs_all_tbl.lane[j].word) == table_words(
+        regs_all_tbl.table_id
+    ) - 1)))
+    else $error("table word outside its entry in lane %0d", j);
+
+    if (j > 0) begin : g_next
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       regs_all_tbl_valid && regs_all_tbl.valid[j] |-> regs_all_tbl.valid[j-1])
+      else $error("table lane %0d valid above an empty lane", j);
+
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       regs_all_tbl_valid && regs_all_tbl.valid[j] && regs_all_tbl.lane[j-1].last |->
+                       (regs_all_tbl.lane[j].word == '0) &&
+                       (regs_all_tbl.lane[j].entry == regs_all_tbl.lane[j-1].entry + 16'd1))
+      else $error("table lane %0d does not start the entry after lane %0d", j, j - 1);
+
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       regs_all_tbl_valid && regs_all_tbl.valid[j] && !regs_all_tbl.lane[j-1].last |->
+                       (regs_all_tbl.lane[j].word == regs_all_tbl.lane[j-1].word + 7'd1) &&
+                       (regs_all_tbl.lane[j].entry == regs_all_tbl.lane[j-1].entry))
+      else $error("table lane %0d does not hold the word after lane %0d", j, j - 1);
+    end : g_next
+  end : g_lane
 
   // ABORT PULSES AND ENABLED CONFIGURATIONS
   for (genvar c = 0; c < NumCtx; c++) begin : g_ctx

@@ -18,7 +18,8 @@ module lbv_regs_tables_chk
     input logic                     sch_regs_win_done_valid,
     input logic                     sch_regs_win_done_bank,
     input logic                     struct_grant,
-    input logic                     regs_sch_struct_req
+    input logic                     regs_sch_struct_req,
+    input tbl_wr_t                  regs_all_tbl
 );
 
   // RESET
@@ -35,9 +36,17 @@ module lbv_regs_tables_chk
   assert property (@(posedge clk) disable iff (!rst_n) dma_tbl_valid |-> dq_tbl_load_active)
   else $error("DMA table word outside a load");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   dma_tbl_valid |-> dma_tbl.parity == ^dma_tbl.data)
-  else $error("DMA table word with bad parity");
+  for (genvar j = 0; j < TblLanes; j++) begin : g_dma_lane
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     dma_tbl_valid && dma_tbl.valid[j] |-> dma_tbl.lane[j].parity == ^dma_tbl.lane[j].data)
+    else $error("DMA table word with bad parity in lane %0d", j);
+  end : g_dma_lane
+
+  // WINDOW WRITES
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      take
+  ) |-> regs_all_tbl.valid == TblLanes'(1))
+  else $error("window write on a lane other than lane 0");
 
   // BANK COUNTS
   for (genvar b = 0; b < 2; b++) begin : g_bank
@@ -76,5 +85,6 @@ bind lbv_regs_tables lbv_regs_tables_chk #(
     .sch_regs_win_done_valid(sch_regs_win_done_valid),
     .sch_regs_win_done_bank(sch_regs_win_done_bank),
     .struct_grant(struct_grant),
-    .regs_sch_struct_req(regs_sch_struct_req)
+    .regs_sch_struct_req(regs_sch_struct_req),
+    .regs_all_tbl(regs_all_tbl)
 );

@@ -181,6 +181,17 @@ module tb_regs;
   bit tmpl_written[16];
   bit [31:0] tmpl_low_m;
 
+  function automatic void tmpl_model(input int id, input int entry, input int word,
+                                     input bit [31:0] data);
+    if (id == 1 && entry < 16) begin
+      if (word == 0) tmpl_low_m = data;
+      if (word == 1) begin
+        tmpl_m[entry] = {data, tmpl_low_m};
+        tmpl_written[entry] = 1;
+      end
+    end
+  endfunction
+
   function automatic int words_per_entry(input int id);
     case (id)
       0: return 81;
@@ -357,24 +368,20 @@ module tb_regs;
             banked = tbl_sel_m >= 6;
             refused = load_active_m || (banked && bank_in_use_m(sel_bank_m)) ||
                 (!banked && !grant_m()) || (staged_refused_m && tbl_word_m != 0);
+            t = '0;
             t.table_id = tbl_id_e'(tbl_sel_m);
             t.bank = sel_bank_m;
-            t.entry = tbl_entry_m;
-            t.word = tbl_word_m;
-            t.last = (tbl_word_m == wpe - 1);
-            t.data = data;
-            t.parity = ^data;
-            staged_refused_m = refused && !t.last;
+            t.valid = 4'b0001;
+            t.lane[0].entry = tbl_entry_m;
+            t.lane[0].word = tbl_word_m;
+            t.lane[0].last = (tbl_word_m == wpe - 1);
+            t.lane[0].data = data;
+            t.lane[0].parity = ^data;
+            staged_refused_m = refused && !t.lane[0].last;
             if (refused) irq_status_m[3] = 1;
             else tbl_expected.push_back(t);
-            if (!refused && tbl_sel_m == 1 && tbl_entry_m < 16) begin
-              if (tbl_word_m == 0) tmpl_low_m = data;
-              if (t.last) begin
-                tmpl_m[tbl_entry_m] = {data, tmpl_low_m};
-                tmpl_written[tbl_entry_m] = 1;
-              end
-            end
-            if (t.last) begin
+            if (!refused) tmpl_model(tbl_sel_m, tbl_entry_m, tbl_word_m, data);
+            if (t.lane[0].last) begin
               tbl_word_m = 0;
               tbl_entry_m++;
             end else begin
@@ -1075,9 +1082,12 @@ module tb_regs;
   endtask
 
   // Serve one load: check the request, write its words, answer with or without an error.
+  // Writes carry 1 to 4 words at random, or with full_lanes 3 words and then 4 words per write.
   task automatic dma_serve(input int table_id, input bit bank, input int first, input int count,
                            input bit [31:0] addr, input bit error, input int words,
-                           input bit hold_done = 0);
+                           input bit hold_done = 0, input bit full_lanes = 0);
+    int k;
+    int wpe;
     int guard;
     guard = 0;
     while (!dma_req_valid && guard < 100) begin
@@ -1099,19 +1109,30 @@ module tb_regs;
     @(negedge clk);
     dma_req_ready = 0;
     check("DMA request taken", dma_req_valid, 0);
-    for (int k = 0; k < words; k++) begin
+    wpe = words_per_entry(table_id);
+    k = 0;
+    while (k < words) begin
+      int lanes;
+      lanes = full_lanes ? ((k == 0) ? 3 : 4) : $urandom_range(4, 1);
+      if (lanes > words - k) lanes = words - k;
+      dma_tbl = '0;
       dma_tbl_valid = 1;
       dma_tbl.table_id = tbl_id_e'(table_id);
       dma_tbl.bank = bank;
-      dma_tbl.entry = 16'(first + k / words_per_entry(table_id));
-      dma_tbl.word = 7'(k % words_per_entry(table_id));
-      dma_tbl.last = (k % words_per_entry(table_id)) == words_per_entry(table_id) - 1;
-      dma_tbl.data = $urandom;
-      dma_tbl.parity = ^dma_tbl.data;
+      for (int j = 0; j < lanes; j++) begin
+        dma_tbl.valid[j] = 1'b1;
+        dma_tbl.lane[j].entry = 16'(first + (k + j) / wpe);
+        dma_tbl.lane[j].word = 7'((k + j) % wpe);
+        dma_tbl.lane[j].last = ((k + j) % wpe) == wpe - 1;
+        dma_tbl.lane[j].data = $urandom;
+        dma_tbl.lane[j].parity = ^dma_tbl.lane[j].data;
+        tmpl_model(table_id, first + (k + j) / wpe, (k + j) % wpe, dma_tbl.lane[j].data);
+      end
       @(negedge clk);
       check("DMA word taken", dma_tbl_ready, 1);
       dma_tbl_valid = 0;
       if (k % 3 == 1) @(negedge clk);
+      k += lanes;
     end
     if (!hold_done) dma_finish(error);
   endtask
@@ -1174,6 +1195,12 @@ module tb_regs;
     push_desc(2'd1, 0, 0, 0, 2, 3, 32'hFFFF_FF00);
     dma_serve(0, 0, 2, 3, 32'hFFFF_FF00, 0, 3 * 81);
     expect_done(DescStatusDone);
+    // Template directory in full writes, entries ending in lanes 0 and 2
+    push_desc(2'd1, 1, 0, 0, 3, 9, 32'h0000_0400);
+    dma_serve(1, 0, 3, 9, 32'h0000_0400, 0, 18, 0, 1);
+    expect_done(DescStatusDone);
+    settle();
+    check_outputs();
     push_desc(2'd1, 6, 1, 0, 0, 5, 32'h0000_0010);
     dma_serve(6, 1, 0, 5, 32'h0000_0010, 0, 7);
     expect_done(DescStatusDone);
