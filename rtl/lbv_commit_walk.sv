@@ -55,68 +55,123 @@ module lbv_commit_walk
   localparam int unsigned ColDepth = 4;
 
   // TABLES
-  logic col_wr;
-  logic obs_wr;
-  logic bnd_wr;
+  // Each table is split over four banks by the low bits of the entry. The entries of one write
+  // are consecutive, so its lanes never meet in a bank.
+  localparam int unsigned TblBanks = TblLanes;
+  localparam int unsigned TblBankW = $clog2(TblBanks);
 
-  assign col_wr = regs_all_tbl_valid && regs_all_tbl.last && (regs_all_tbl.table_id == TblColCmt) &&
-                  (regs_all_tbl.word == '0) &&
-                  (32'(regs_all_tbl.entry) < MechEntries);
-  assign obs_wr = regs_all_tbl_valid && regs_all_tbl.last && (regs_all_tbl.table_id == TblObs) &&
-                  (regs_all_tbl.word == '0) &&
-                  (32'(regs_all_tbl.entry) < ObsEntries);
-  assign bnd_wr = regs_all_tbl_valid && regs_all_tbl.last && (regs_all_tbl.table_id == TblBnd) &&
-                  (regs_all_tbl.word == '0) &&
-                  (32'(regs_all_tbl.entry) < BndEntries);
+  logic      [TblLanes-1:0] tbl_single;
+  logic      [TblBanks-1:0] col_wr;
+  logic      [TblBanks-1:0] obs_wr;
+  logic      [TblBanks-1:0] bnd_wr;
+  tbl_lane_t [TblBanks-1:0] tbl_bank_lane;
 
-  logic             col_rd_en;
-  logic [ColAw-1:0] col_rd_addr;
-  logic [     32:0] col_rd_data;
-  logic             obs_rd_en;
-  logic [ObsAw-1:0] obs_rd_addr;
-  logic [      6:0] obs_rd_data;
-  logic             bnd_rd_en;
-  logic [BndAw-1:0] bnd_rd_addr;
-  logic [     11:0] bnd_rd_data;
+  always_comb begin
+    for (int j = 0; j < TblLanes; j++) begin
+      tbl_single[j] = regs_all_tbl_valid && regs_all_tbl.valid[j] && regs_all_tbl.lane[j].last &&
+          (regs_all_tbl.lane[j].word == '0);
+    end
+  end
 
-  lbv_ram_1r1w #(
-      .Depth(MechEntries),
-      .Width(33)
-  ) u_col_ram (
-      .clk    (clk),
-      .wr_en  (col_wr),
-      .wr_addr(ColAw'(regs_all_tbl.entry)),
-      .wr_data({regs_all_tbl.parity, regs_all_tbl.data}),
-      .rd_en  (col_rd_en),
-      .rd_addr(col_rd_addr),
-      .rd_data(col_rd_data)
-  );
+  for (genvar b = 0; b < TblBanks; b++) begin : g_tbl_bank
+    always_comb begin
+      col_wr[b] = 1'b0;
+      obs_wr[b] = 1'b0;
+      bnd_wr[b] = 1'b0;
+      tbl_bank_lane[b] = '0;
+      for (int j = 0; j < TblLanes; j++) begin
+        if (tbl_single[j] && (regs_all_tbl.lane[j].entry[TblBankW-1:0] == TblBankW'(b))) begin
+          tbl_bank_lane[b] = regs_all_tbl.lane[j];
+          col_wr[b] = (regs_all_tbl.table_id == TblColCmt) &&
+              (32'(regs_all_tbl.lane[j].entry) < MechEntries);
+          obs_wr[b] = (regs_all_tbl.table_id == TblObs) &&
+              (32'(regs_all_tbl.lane[j].entry) < ObsEntries);
+          bnd_wr[b] = (regs_all_tbl.table_id == TblBnd) &&
+              (32'(regs_all_tbl.lane[j].entry) < BndEntries);
+        end
+      end
+    end
+  end : g_tbl_bank
 
-  lbv_ram_1r1w #(
-      .Depth(ObsEntries),
-      .Width(7)
-  ) u_obs_ram (
-      .clk    (clk),
-      .wr_en  (obs_wr),
-      .wr_addr(ObsAw'(regs_all_tbl.entry)),
-      .wr_data({regs_all_tbl.parity, regs_all_tbl.data[5:0]}),
-      .rd_en  (obs_rd_en),
-      .rd_addr(obs_rd_addr),
-      .rd_data(obs_rd_data)
-  );
+  logic                      col_rd_en;
+  logic [   ColAw-1:0]       col_rd_addr;
+  logic [        32:0]       col_rd_data;
+  logic                      obs_rd_en;
+  logic [   ObsAw-1:0]       obs_rd_addr;
+  logic [         6:0]       obs_rd_data;
+  logic                      bnd_rd_en;
+  logic [   BndAw-1:0]       bnd_rd_addr;
+  logic [        11:0]       bnd_rd_data;
+  logic [TblBankW-1:0]       col_rd_bank_q;
+  logic [TblBankW-1:0]       obs_rd_bank_q;
+  logic [TblBankW-1:0]       bnd_rd_bank_q;
+  logic [TblBanks-1:0][32:0] col_bank_rd;
+  logic [TblBanks-1:0][ 6:0] obs_bank_rd;
+  logic [TblBanks-1:0][11:0] bnd_bank_rd;
 
-  lbv_ram_1r1w #(
-      .Depth(BndEntries),
-      .Width(12)
-  ) u_bnd_ram (
-      .clk    (clk),
-      .wr_en  (bnd_wr),
-      .wr_addr(BndAw'(regs_all_tbl.entry)),
-      .wr_data({regs_all_tbl.parity, regs_all_tbl.data[10:0]}),
-      .rd_en  (bnd_rd_en),
-      .rd_addr(bnd_rd_addr),
-      .rd_data(bnd_rd_data)
-  );
+  for (genvar b = 0; b < TblBanks; b++) begin : g_ram
+    lbv_ram_1r1w #(
+        .Depth(MechEntries / TblBanks),
+        .Width(33)
+    ) u_col_ram (
+        .clk    (clk),
+        .wr_en  (col_wr[b]),
+        .wr_addr((ColAw - TblBankW)'(tbl_bank_lane[b].entry >> TblBankW)),
+        .wr_data({tbl_bank_lane[b].parity, tbl_bank_lane[b].data}),
+        .rd_en  (col_rd_en && (col_rd_addr[TblBankW-1:0] == TblBankW'(b))),
+        .rd_addr(col_rd_addr[ColAw-1:TblBankW]),
+        .rd_data(col_bank_rd[b])
+    );
+
+    lbv_ram_1r1w #(
+        .Depth(ObsEntries / TblBanks),
+        .Width(7)
+    ) u_obs_ram (
+        .clk    (clk),
+        .wr_en  (obs_wr[b]),
+        .wr_addr((ObsAw - TblBankW)'(tbl_bank_lane[b].entry >> TblBankW)),
+        .wr_data({tbl_bank_lane[b].parity, tbl_bank_lane[b].data[5:0]}),
+        .rd_en  (obs_rd_en && (obs_rd_addr[TblBankW-1:0] == TblBankW'(b))),
+        .rd_addr(obs_rd_addr[ObsAw-1:TblBankW]),
+        .rd_data(obs_bank_rd[b])
+    );
+
+    lbv_ram_1r1w #(
+        .Depth(BndEntries / TblBanks),
+        .Width(12)
+    ) u_bnd_ram (
+        .clk    (clk),
+        .wr_en  (bnd_wr[b]),
+        .wr_addr((BndAw - TblBankW)'(tbl_bank_lane[b].entry >> TblBankW)),
+        .wr_data({tbl_bank_lane[b].parity, tbl_bank_lane[b].data[10:0]}),
+        .rd_en  (bnd_rd_en && (bnd_rd_addr[TblBankW-1:0] == TblBankW'(b))),
+        .rd_addr(bnd_rd_addr[BndAw-1:TblBankW]),
+        .rd_data(bnd_bank_rd[b])
+    );
+  end : g_ram
+
+  // The bank of the last read picks its data, which holds until the next read like a RAM output.
+  always_ff @(posedge clk) begin
+    if (col_rd_en) begin
+      col_rd_bank_q <= col_rd_addr[TblBankW-1:0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (obs_rd_en) begin
+      obs_rd_bank_q <= obs_rd_addr[TblBankW-1:0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (bnd_rd_en) begin
+      bnd_rd_bank_q <= bnd_rd_addr[TblBankW-1:0];
+    end
+  end
+
+  assign col_rd_data = col_bank_rd[col_rd_bank_q];
+  assign obs_rd_data = obs_bank_rd[obs_rd_bank_q];
+  assign bnd_rd_data = bnd_bank_rd[bnd_rd_bank_q];
 
   // WINDOW PARAMETERS
   logic [         RoundCntW-1:0] rounds_q;

@@ -135,32 +135,42 @@ module tb_commit;
     end
   end
 
-  task automatic tbl_write(tbl_id_e id, int entry, bit [31:0] data, bit bad_parity = 0);
+  // Entries entry to entry+lanes-1 in one write, one entry per lane
+  task automatic tbl_write_lanes(tbl_id_e id, int entry, int lanes, bit [3:0][31:0] data,
+                                 bit [3:0] bad_parity);
     @(negedge clk);
     regs_all_tbl_valid = 1'b1;
     regs_all_tbl = '0;
     regs_all_tbl.table_id = id;
-    regs_all_tbl.entry = 16'(entry);
-    regs_all_tbl.word = '0;
-    regs_all_tbl.last = 1'b1;
-    regs_all_tbl.data = data;
-    regs_all_tbl.parity = (^data) ^ bad_parity;
-    unique case (id)
-      TblColCmt: begin
-        col_tbl[entry] = data;
-        col_par[entry] = regs_all_tbl.parity;
-      end
-      TblObs: begin
-        obs_tbl[entry] = data;
-        obs_par[entry] = regs_all_tbl.parity;
-      end
-      default: begin
-        bnd_tbl[entry] = data;
-        bnd_par[entry] = regs_all_tbl.parity;
-      end
-    endcase
+    for (int j = 0; j < lanes; j++) begin
+      int e = entry + j;
+      regs_all_tbl.valid[j] = 1'b1;
+      regs_all_tbl.lane[j].entry = 16'(e);
+      regs_all_tbl.lane[j].word = '0;
+      regs_all_tbl.lane[j].last = 1'b1;
+      regs_all_tbl.lane[j].data = data[j];
+      regs_all_tbl.lane[j].parity = (^data[j]) ^ bad_parity[j];
+      unique case (id)
+        TblColCmt: begin
+          col_tbl[e] = data[j];
+          col_par[e] = regs_all_tbl.lane[j].parity;
+        end
+        TblObs: begin
+          obs_tbl[e] = data[j];
+          obs_par[e] = regs_all_tbl.lane[j].parity;
+        end
+        default: begin
+          bnd_tbl[e] = data[j];
+          bnd_par[e] = regs_all_tbl.lane[j].parity;
+        end
+      endcase
+    end
     @(negedge clk);
     regs_all_tbl_valid = 1'b0;
+  endtask
+
+  task automatic tbl_write(tbl_id_e id, int entry, bit [31:0] data, bit bad_parity = 0);
+    tbl_write_lanes(id, entry, 1, {96'd0, data}, {3'd0, bad_parity});
   endtask
 
   task automatic sol_write(int b, int w, bit [127:0] bits);
@@ -493,25 +503,47 @@ module tb_commit;
     end
   endtask
 
-  task automatic load_tables(int bad_per_mille);
+  // One to max_lanes entries per write, so the writes start in every bank
+  task automatic load_tables(int bad_per_mille, int max_lanes);
+    int lanes;
+    bit [3:0][31:0] data;
+    bit [3:0] bad;
     // every column entry of the templates' pools gets short random lists
-    for (int e = 0; e < MechEntries; e++) begin
-      bit [31:0] cc = '0;
-      cc[11:0]  = 12'($urandom_range(ObsEntries - 16));
-      cc[15:12] = 4'($urandom_range(3));
-      cc[27:16] = 12'($urandom_range(BndEntries - 16));
-      cc[31:28] = 4'($urandom_range(4));
-      if ($urandom_range(19) == 0) cc[15:12] = 4'd15;
-      tbl_write(TblColCmt, e, cc, $urandom_range(999) < bad_per_mille);
+    for (int e = 0; e < MechEntries; e += lanes) begin
+      lanes = $urandom_range(max_lanes, 1);
+      if (lanes > MechEntries - e) lanes = MechEntries - e;
+      for (int j = 0; j < 4; j++) begin
+        bit [31:0] cc = '0;
+        cc[11:0]  = 12'($urandom_range(ObsEntries - 16));
+        cc[15:12] = 4'($urandom_range(3));
+        cc[27:16] = 12'($urandom_range(BndEntries - 16));
+        cc[31:28] = 4'($urandom_range(4));
+        if ($urandom_range(19) == 0) cc[15:12] = 4'd15;
+        data[j] = cc;
+        bad[j]  = $urandom_range(999) < bad_per_mille;
+      end
+      tbl_write_lanes(TblColCmt, e, lanes, data, bad);
     end
-    for (int e = 0; e < ObsEntries; e++) begin
-      tbl_write(TblObs, e, 32'($urandom_range(63)), $urandom_range(999) < bad_per_mille);
+    for (int e = 0; e < ObsEntries; e += lanes) begin
+      lanes = $urandom_range(max_lanes, 1);
+      if (lanes > ObsEntries - e) lanes = ObsEntries - e;
+      for (int j = 0; j < 4; j++) begin
+        data[j] = 32'($urandom_range(63));
+        bad[j]  = $urandom_range(999) < bad_per_mille;
+      end
+      tbl_write_lanes(TblObs, e, lanes, data, bad);
     end
-    for (int e = 0; e < BndEntries; e++) begin
-      bit [31:0] be = '0;
-      be[8:0]  = 9'($urandom_range(511));
-      be[10:9] = 2'($urandom_range(3, 1));
-      tbl_write(TblBnd, e, be, $urandom_range(999) < bad_per_mille);
+    for (int e = 0; e < BndEntries; e += lanes) begin
+      lanes = $urandom_range(max_lanes, 1);
+      if (lanes > BndEntries - e) lanes = BndEntries - e;
+      for (int j = 0; j < 4; j++) begin
+        bit [31:0] be = '0;
+        be[8:0]  = 9'($urandom_range(511));
+        be[10:9] = 2'($urandom_range(3, 1));
+        data[j] = be;
+        bad[j]  = $urandom_range(999) < bad_per_mille;
+      end
+      tbl_write_lanes(TblBnd, e, lanes, data, bad);
     end
   endtask
 
@@ -595,7 +627,7 @@ module tb_commit;
     tmpl_words[15] = 3;
     tmpl_base[14]  = 256;
     tmpl_words[14] = 3;
-    load_tables(0);
+    load_tables(0, 4);
     for (int iter = 0; iter < 120; iter++) begin
       int   n = $urandom_range(12, 1);
       int   c = $urandom_range(n, 1);
@@ -621,8 +653,8 @@ module tb_commit;
     $display("%0t: random windows done (%0d)", $time, windows_run);
 
     // ----------------------------------------------------------------------
-    // parity errors in all three tables
-    load_tables(30);
+    // parity errors in all three tables, and writes of up to four entries
+    load_tables(30, 4);
     for (int iter = 0; iter < 40; iter++) begin
       int n = $urandom_range(8, 1);
       int c = $urandom_range(n, 1);
@@ -658,7 +690,7 @@ module tb_commit;
       wait_cycles(3);
       p_res_ready = 100;
       // the solution store and the tables are written while the unit is in reset
-      load_tables(0);
+      load_tables(0, 1);
       fill_solution(b, 20);
       run_window(make_job(4, 3, 1'b0, 1'b0, 1'b0), make_sum(), b, 1'b1, 1'b1);
     end
