@@ -63,34 +63,74 @@ module lbv_prior_gen
   localparam int unsigned MechWordW = $bits(mech_word_t);
 
   // MECHANISM TABLE WRITES
-  logic       [         31:0] tbl_low_q;
-  logic                       tbl_low_parity_q;
-  logic                       tbl_mech;
-  logic                       tbl_store;
-  logic       [MechAddrW-1:0] tbl_row;
-  logic       [    LaneW-1:0] tbl_lane;
-  mech_word_t                 tbl_word;
+  // A write can end two entries, which are consecutive and so land in different lane RAMs. An
+  // entry that ends in lane k takes its low word from lane k-1 when that lane holds it, and from
+  // the word kept from an earlier write otherwise.
+  logic       [          31:0]                tbl_low_q;
+  logic                                       tbl_low_parity_q;
+  logic       [  TblLanes-1:0]                tbl_mech;
+  logic       [  TblLanes-1:0]                tbl_low_lane;
+  logic                                       tbl_low_take;
+  tbl_lane_t                                  tbl_low_next;
+  mech_word_t [  TblLanes-1:0]                tbl_lane_word;
+  logic       [PriorLanes-1:0]                tbl_store;
+  logic       [PriorLanes-1:0][MechAddrW-1:0] tbl_row;
+  mech_word_t [PriorLanes-1:0]                tbl_word;
 
-  assign tbl_mech = regs_all_tbl_valid && (regs_all_tbl.table_id == TblMech) &&
-      (regs_all_tbl.entry < 16'(MechEntries));
-  assign tbl_store = tbl_mech && regs_all_tbl.last;
-  assign tbl_row = MechAddrW'(regs_all_tbl.entry >> LaneW);
-  assign tbl_lane = regs_all_tbl.entry[LaneW-1:0];
+  always_comb begin
+    tbl_low_take = 1'b0;
+    tbl_low_next = '0;
+    for (int j = 0; j < TblLanes; j++) begin
+      tbl_mech[j] = regs_all_tbl_valid && regs_all_tbl.valid[j] &&
+          (regs_all_tbl.table_id == TblMech) && (regs_all_tbl.lane[j].entry < 16'(MechEntries));
+      tbl_low_lane[j] = tbl_mech[j] && (regs_all_tbl.lane[j].word == 7'd0);
+      if (tbl_low_lane[j]) begin
+        tbl_low_take = 1'b1;
+        tbl_low_next = regs_all_tbl.lane[j];
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
-    if (tbl_mech && (regs_all_tbl.word == 7'd0)) begin
-      tbl_low_q        <= regs_all_tbl.data;
-      tbl_low_parity_q <= regs_all_tbl.parity;
+    if (tbl_low_take) begin
+      tbl_low_q        <= tbl_low_next.data;
+      tbl_low_parity_q <= tbl_low_next.parity;
     end
   end
 
   // Bits 31:8 of word 1 are dropped, so they are folded out of its parity bit.
-  assign tbl_word = '{
-          parity_high: regs_all_tbl.parity ^ (^regs_all_tbl.data[31:8]),
+  always_comb begin
+    for (int j = 0; j < TblLanes; j++) begin
+      tbl_lane_word[j] = '{
+          parity_high: regs_all_tbl.lane[j].parity ^ (^regs_all_tbl.lane[j].data[31:8]),
           parity_low: tbl_low_parity_q,
-          high: regs_all_tbl.data[7:0],
+          high: regs_all_tbl.lane[j].data[7:0],
           low: tbl_low_q
       };
+    end
+    for (int j = 1; j < TblLanes; j++) begin
+      if (tbl_low_lane[j-1]) begin
+        tbl_lane_word[j].parity_low = regs_all_tbl.lane[j-1].parity;
+        tbl_lane_word[j].low = regs_all_tbl.lane[j-1].data;
+      end
+    end
+  end
+
+  for (genvar l = 0; l < PriorLanes; l++) begin : g_mech_wr
+    always_comb begin
+      tbl_store[l] = 1'b0;
+      tbl_row[l]   = '0;
+      tbl_word[l]  = '0;
+      for (int j = 0; j < TblLanes; j++) begin
+        if (tbl_mech[j] && regs_all_tbl.lane[j].last &&
+            (regs_all_tbl.lane[j].entry[LaneW-1:0] == LaneW'(l))) begin
+          tbl_store[l] = 1'b1;
+          tbl_row[l]   = MechAddrW'(regs_all_tbl.lane[j].entry >> LaneW);
+          tbl_word[l]  = tbl_lane_word[j];
+        end
+      end
+    end
+  end : g_mech_wr
 
   // JOB STATE
   logic                                      busy_q;
@@ -282,9 +322,9 @@ module lbv_prior_gen
         .Width(MechWordW)
     ) u_mech_ram (
         .clk    (clk),
-        .wr_en  (tbl_store && (tbl_lane == LaneW'(l))),
-        .wr_addr(tbl_row),
-        .wr_data(tbl_word),
+        .wr_en  (tbl_store[l]),
+        .wr_addr(tbl_row[l]),
+        .wr_data(tbl_word[l]),
         .rd_en  (issue),
         .rd_addr(rd_row),
         .rd_data(rd_word[l])

@@ -123,31 +123,52 @@ module lbv_prior_gen_sched
   endfunction
 
   // TABLE WRITES
-  logic tbl_single;
-  logic sched_store;
-  logic dir_store;
-  logic pwl_store;
+  // A write holds up to four consecutive one-word entries. The directory, PWL and heating tables
+  // take them through four ports picked by the low entry bits, and the schedule table through its
+  // 32 banks, so the lanes of one write never meet at a port.
+  localparam int unsigned TblPorts = TblLanes;
+  localparam int unsigned TblPortW = $clog2(TblPorts);
 
-  assign tbl_single = regs_all_tbl_valid && regs_all_tbl.last && (regs_all_tbl.word == 7'd0);
-  assign sched_store = tbl_single && (regs_all_tbl.table_id == TblSched) &&
-      (32'(regs_all_tbl.entry) < SchedEntries);
-  assign dir_store = tbl_single && (regs_all_tbl.table_id == TblSchedDir) &&
-      (32'(regs_all_tbl.entry) < NumSchedules);
-  assign pwl_store = tbl_single && (regs_all_tbl.table_id == TblPwl) &&
-      (32'(regs_all_tbl.entry) < PwlEntries);
+  logic      [TblLanes-1:0] tbl_single;
+  logic      [TblPorts-1:0] port_valid;
+  tbl_lane_t [TblPorts-1:0] port_lane;
+  logic      [TblPorts-1:0] dir_store;
+  logic      [TblPorts-1:0] pwl_store;
+
+  always_comb begin
+    for (int j = 0; j < TblLanes; j++) begin
+      tbl_single[j] = regs_all_tbl_valid && regs_all_tbl.valid[j] && regs_all_tbl.lane[j].last &&
+          (regs_all_tbl.lane[j].word == 7'd0);
+    end
+  end
+
+  for (genvar p = 0; p < TblPorts; p++) begin : g_port
+    always_comb begin
+      port_valid[p] = 1'b0;
+      port_lane[p]  = '0;
+      for (int j = 0; j < TblLanes; j++) begin
+        if (tbl_single[j] && (regs_all_tbl.lane[j].entry[TblPortW-1:0] == TblPortW'(p))) begin
+          port_valid[p] = 1'b1;
+          port_lane[p]  = regs_all_tbl.lane[j];
+        end
+      end
+    end
+
+    assign dir_store[p] = port_valid[p] && (regs_all_tbl.table_id == TblSchedDir) &&
+        (32'(port_lane[p].entry) < NumSchedules);
+    assign pwl_store[p] = port_valid[p] && (regs_all_tbl.table_id == TblPwl) &&
+        (32'(port_lane[p].entry) < PwlEntries);
+  end : g_port
 
   // DIRECTORY
-  dir_word_t dir_wr;
-  dir_word_t dir_rd;
+  // Four banks by the low bits of the schedule ID, bank 1 of the table above bank 0 in each
+  localparam int unsigned DirRowW = SchedIdW - TblPortW;
 
-  assign dir_wr = '{
-          parity: fold_parity(regs_all_tbl.data, regs_all_tbl.parity, TicksW + CountW),
-          count: regs_all_tbl.data[TicksW+:CountW],
-          first: regs_all_tbl.data[TicksW-1:0]
-      };
+  dir_word_t [TblPorts-1:0] dir_wr;
+  dir_word_t [TblPorts-1:0] dir_bank_rd;
+  dir_word_t                dir_rd;
 
-  // Bank 1 of each table lies above bank 0 in the same memory.
-  logic bank_q;  // bank of the running job
+  logic                     bank_q;  // bank of the running job
 
   always_ff @(posedge clk) begin
     if (job_start) begin
@@ -155,20 +176,28 @@ module lbv_prior_gen_sched
     end
   end
 
-  lbv_ram_1r1w #(
-      .Depth(2 * NumSchedules),
-      .Width($bits(dir_word_t))
-  ) u_dir_ram (
-      .clk    (clk),
-      .wr_en  (dir_store),
-      .wr_addr({regs_all_tbl.bank, SchedIdW'(regs_all_tbl.entry)}),
-      .wr_data(dir_wr),
-      .rd_en  (dir_rd_en),
-      .rd_addr({bank_q, dir_rd_sched}),
-      .rd_data(dir_rd)
-  );
+  for (genvar p = 0; p < TblPorts; p++) begin : g_dir
+    assign dir_wr[p] = '{
+            parity: fold_parity(port_lane[p].data, port_lane[p].parity, TicksW + CountW),
+            count: port_lane[p].data[TicksW+:CountW],
+            first: port_lane[p].data[TicksW-1:0]
+        };
 
-  // The schedule ID is kept for a parity report on its entry.
+    lbv_ram_1r1w #(
+        .Depth(2 * NumSchedules / TblPorts),
+        .Width($bits(dir_word_t))
+    ) u_dir_ram (
+        .clk    (clk),
+        .wr_en  (dir_store[p]),
+        .wr_addr({regs_all_tbl.bank, DirRowW'(port_lane[p].entry >> TblPortW)}),
+        .wr_data(dir_wr[p]),
+        .rd_en  (dir_rd_en && (dir_rd_sched[TblPortW-1:0] == TblPortW'(p))),
+        .rd_addr({bank_q, dir_rd_sched[SchedIdW-1:TblPortW]}),
+        .rd_data(dir_bank_rd[p])
+    );
+  end : g_dir
+
+  // The schedule ID is kept for a parity report on its entry, and its low bits pick the bank.
   logic [SchedIdW-1:0] dir_rd_sched_q;
 
   always_ff @(posedge clk) begin
@@ -177,19 +206,28 @@ module lbv_prior_gen_sched
     end
   end
 
+  assign dir_rd = dir_bank_rd[dir_rd_sched_q[TblPortW-1:0]];
+
   // PWL TABLE
   pwl_word_t [1:0][PwlEntries-1:0] pwl_q;
   pwl_word_t [PwlEntries-1:0] pwl_table;
 
-  always_ff @(posedge clk) begin
-    if (pwl_store) begin
-      pwl_q[regs_all_tbl.bank][PwlIdxW'(regs_all_tbl.entry)] <= '{
-          parity: fold_parity(regs_all_tbl.data, regs_all_tbl.parity, 2 * LlrW),
-          slope: regs_all_tbl.data[LlrW+:LlrW],
-          llr: regs_all_tbl.data[LlrW-1:0]
-      };
-    end
-  end
+  for (genvar k = 0; k < 2; k++) begin : g_pwl_bank
+    for (genvar e = 0; e < PwlEntries; e++) begin : g_pwl_entry
+      localparam int unsigned Port = e % TblPorts;
+
+      always_ff @(posedge clk) begin
+        if (pwl_store[Port] && (regs_all_tbl.bank == 1'(k)) &&
+            (port_lane[Port].entry[PwlIdxW-1:0] == PwlIdxW'(e))) begin
+          pwl_q[k][e] <= '{
+              parity: fold_parity(port_lane[Port].data, port_lane[Port].parity, 2 * LlrW),
+              slope: port_lane[Port].data[LlrW+:LlrW],
+              llr: port_lane[Port].data[LlrW-1:0]
+          };
+        end
+      end
+    end : g_pwl_entry
+  end : g_pwl_bank
 
   assign pwl_table = pwl_q[bank_q];
 
@@ -197,29 +235,38 @@ module lbv_prior_gen_sched
   heat_word_t [HeatEntries-1:0] heat_table;
 
   if (HasHeat) begin : g_heat
-    logic                         heat_store;
+    logic       [   TblPorts-1:0] heat_store;
+    heat_word_t [   TblPorts-1:0] heat_wr;
     heat_word_t [HeatEntries-1:0] heat_low_q;  // bank 0
     heat_word_t [HeatEntries-1:0] heat_high_q;  // bank 1
-    heat_word_t                   heat_wr;
 
-    assign heat_store = tbl_single && (regs_all_tbl.table_id == TblHeat) &&
-        (32'(regs_all_tbl.entry) < HeatEntries);
-    assign heat_wr = '{
-            parity: fold_parity(regs_all_tbl.data, regs_all_tbl.parity, LlrW),
-            llr: regs_all_tbl.data[LlrW-1:0]
-        };
+    for (genvar p = 0; p < TblPorts; p++) begin : g_port
+      assign heat_store[p] = port_valid[p] && (regs_all_tbl.table_id == TblHeat) &&
+          (32'(port_lane[p].entry) < HeatEntries);
+      assign heat_wr[p] = '{
+              parity: fold_parity(port_lane[p].data, port_lane[p].parity, LlrW),
+              llr: port_lane[p].data[LlrW-1:0]
+          };
+    end : g_port
 
-    always_ff @(posedge clk) begin
-      if (heat_store && !regs_all_tbl.bank) begin
-        heat_low_q[TransW'(regs_all_tbl.entry)] <= heat_wr;
+    for (genvar e = 0; e < HeatEntries; e++) begin : g_entry
+      localparam int unsigned Port = e % TblPorts;
+      logic store;
+
+      assign store = heat_store[Port] && (port_lane[Port].entry[TransW-1:0] == TransW'(e));
+
+      always_ff @(posedge clk) begin
+        if (store && !regs_all_tbl.bank) begin
+          heat_low_q[e] <= heat_wr[Port];
+        end
       end
-    end
 
-    always_ff @(posedge clk) begin
-      if (heat_store && regs_all_tbl.bank) begin
-        heat_high_q[TransW'(regs_all_tbl.entry)] <= heat_wr;
+      always_ff @(posedge clk) begin
+        if (store && regs_all_tbl.bank) begin
+          heat_high_q[e] <= heat_wr[Port];
+        end
       end
-    end
+    end : g_entry
 
     assign heat_table = bank_q ? heat_high_q : heat_low_q;
   end : g_heat
@@ -276,23 +323,35 @@ module lbv_prior_gen_sched
   // Slots 32c to 32c+31 are 32 consecutive entries, so each bank holds exactly one of them.
   logic        [   TicksW-1:0] chunk_base;
   logic        [FillLanes-1:0] bank_wrap;  // banks whose slot lies in the next row
-  sched_word_t                 sched_wr;
   sched_word_t [FillLanes-1:0] sched_rd;
 
-  assign sched_wr = '{
-          parity: fold_parity(regs_all_tbl.data, regs_all_tbl.parity, TicksW + TransW),
-          transports: regs_all_tbl.data[TicksW+:TransW],
-          ticks: regs_all_tbl.data[TicksW-1:0]
-      };
-
   assign chunk_base = first_q + TicksW'({chunk_q, FillLaneW'(0)});
-  assign bank_wrap = (FillLanes'(1) << chunk_base[FillLaneW-1:0]) - 1'b1;
+  assign bank_wrap  = (FillLanes'(1) << chunk_base[FillLaneW-1:0]) - 1'b1;
 
   for (genvar b = 0; b < FillLanes; b++) begin : g_sched_bank
-    logic sched_bank_store;
-    logic [SchedRowW-1:0] sched_row;
+    logic                        sched_bank_store;
+    tbl_lane_t                   sched_lane;
+    sched_word_t                 sched_wr;
+    logic        [SchedRowW-1:0] sched_row;
 
-    assign sched_bank_store = sched_store && (regs_all_tbl.entry[FillLaneW-1:0] == FillLaneW'(b));
+    always_comb begin
+      sched_bank_store = 1'b0;
+      sched_lane = '0;
+      for (int j = 0; j < TblLanes; j++) begin
+        if (tbl_single[j] && (regs_all_tbl.table_id == TblSched) &&
+            (32'(regs_all_tbl.lane[j].entry) < SchedEntries) &&
+            (regs_all_tbl.lane[j].entry[FillLaneW-1:0] == FillLaneW'(b))) begin
+          sched_bank_store = 1'b1;
+          sched_lane = regs_all_tbl.lane[j];
+        end
+      end
+    end
+
+    assign sched_wr = '{
+            parity: fold_parity(sched_lane.data, sched_lane.parity, TicksW + TransW),
+            transports: sched_lane.data[TicksW+:TransW],
+            ticks: sched_lane.data[TicksW-1:0]
+        };
     assign sched_row = SchedRowW'(chunk_base >> FillLaneW) + SchedRowW'(bank_wrap[b]);
 
     lbv_ram_1r1w #(
@@ -301,7 +360,7 @@ module lbv_prior_gen_sched
     ) u_sched_ram (
         .clk    (clk),
         .wr_en  (sched_bank_store),
-        .wr_addr({regs_all_tbl.bank, SchedRowW'(regs_all_tbl.entry >> FillLaneW)}),
+        .wr_addr({regs_all_tbl.bank, SchedRowW'(sched_lane.entry >> FillLaneW)}),
         .wr_data(sched_wr),
         .rd_en  (active_q),
         .rd_addr({bank_q, sched_row}),

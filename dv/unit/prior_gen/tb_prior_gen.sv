@@ -341,22 +341,63 @@ module tb_prior_gen;
   endfunction
 
   // DRIVERS
-  task automatic table_word(input tbl_id_e table_id, input int entry, input int word,
-                            input bit last, input bit [31:0] data, input bit bad);
+  // With pack_lanes above 1 the words of a load are packed into writes of 1 to pack_lanes
+  // consecutive words, sent back to back, and table_flush sends the rest.
+  int pack_lanes = 1;
+  int pack_target = 1;
+  tbl_wr_t pend = '0;
+  int pend_lanes = 0;
+
+  task automatic table_send();
     @(negedge clk);
     tbl_valid = 1;
-    tbl.table_id = table_id;
-    tbl.bank = wr_bank;
-    tbl.entry = 16'(entry);
-    tbl.word = 7'(word);
-    tbl.last = last;
-    tbl.data = data;
-    tbl.parity = (^data) ^ bad;
+    tbl = pend;
+    pend = '0;
+    pend_lanes = 0;
+    pack_target = $urandom_range(pack_lanes, 1);
+  endtask
+
+  task automatic table_word(input tbl_id_e table_id, input int entry, input int word,
+                            input bit last, input bit [31:0] data, input bit bad);
+    if (pend_lanes > 0) begin
+      tbl_lane_t prev;
+      bit follows;
+      prev = pend.lane[pend_lanes-1];
+      follows = (pend.table_id == table_id) && (pend.bank == wr_bank) &&
+          (prev.last ? (word == 0 && entry == int'(prev.entry) + 1)
+                     : (entry == int'(prev.entry) && word == int'(prev.word) + 1));
+      if (!follows) table_send();
+    end
+    pend.table_id = table_id;
+    pend.bank = wr_bank;
+    pend.valid[pend_lanes] = 1'b1;
+    pend.lane[pend_lanes] = '{
+        entry: 16'(entry),
+        word: 7'(word),
+        last: last,
+        data: data,
+        parity: (^data) ^ bad
+    };
+    pend_lanes++;
+    if (pend_lanes >= pack_target) table_send();
   endtask
 
   task automatic table_idle();
+    if (pack_lanes > 1) return;
     @(negedge clk);
     tbl_valid = 0;
+  endtask
+
+  task automatic table_flush();
+    if (pend_lanes > 0) table_send();
+    @(negedge clk);
+    tbl_valid = 0;
+  endtask
+
+  task automatic table_pack(input int lanes);
+    table_flush();
+    pack_lanes  = lanes;
+    pack_target = $urandom_range(lanes, 1);
   endtask
 
   task automatic write_mech(input int entry, input int kinds[4], input int args[4], input bit bad);
@@ -725,13 +766,17 @@ module tb_prior_gen;
   task automatic test_banks();
     save_bank(0);
     wr_bank = 1;
+    table_pack(4);
     load_directory();
     load_schedule_table();
     load_pwl(-100, 3);
     load_heat();
+    table_pack(1);
     save_bank(1);
     wr_bank = 0;
+    table_pack(4);
     for (int e = 0; e < MechEntries; e++) random_sched_entry(e, 0);
+    table_pack(1);
     for (int k = 0; k < 8; k++) begin
       job_t job;
       bit   bank;
@@ -1029,10 +1074,12 @@ module tb_prior_gen;
     check("start ready after reset", start_ready, 3);
 
     test_boxplus_cell();
+    table_pack(4);
     load_directory();
     load_schedule_table();
     load_pwl(100, -20);
     load_heat();
+    table_pack(1);
     test_directed_merges();
     set_templates();
     random_pos_maps(9);
@@ -1063,9 +1110,12 @@ module tb_prior_gen;
       job_and_check(job, 1, 1);
     end
 
-    // Random lists rewritten over the same entries, with bad parity on a few.
+    // Random lists rewritten over the same entries, with bad parity on a few, in writes of up to
+    // four words.
     for (int k = 0; k < 6; k++) begin
+      table_pack(4);
       for (int e = 0; e < MechEntries; e++) random_entry(e, ($urandom_range(0, 599) == 0));
+      table_pack(1);
       random_pos_maps(9);
       for (int j = 0; j < 4; j++) begin
         job_t job;
