@@ -27,28 +27,54 @@ module lbv_graph_store_pool
 
   // STAGING
   // Words are staged in order and the entry goes to the pool whole with its last word, so an
-  // entry that is restarted or abandoned never reaches the records that issue reads.
+  // entry that is restarted or abandoned never reaches the records that issue reads. An entry is
+  // longer than a write, so at most one lane ends an entry, and the lanes after it already stage
+  // the next entry. The ending entry takes its words from the lanes up to the ending one and from
+  // the stage otherwise.
   logic [GraphRecWords-1:0][StoredW-1:0] stage_q;
   logic [GraphRecWords-1:0][StoredW-1:0] entry_word;
-  logic tbl_graph;
-  logic tbl_commit;
+  logic [     TblLanes-1:0]              tbl_graph;
+  logic [     TblLanes-1:0]              tbl_end;
+  logic [     TblLanes-1:0]              tbl_ending;  // lane holds a word of the ending entry
+  logic                                  tbl_commit;
+  logic [    PoolAddrW-1:0]              tbl_entry;
 
-  assign tbl_graph = regs_all_tbl_valid && (regs_all_tbl.table_id == TblGraph)
-                     && (int'(regs_all_tbl.word) < GraphRecWords);
-  assign tbl_commit = tbl_graph && regs_all_tbl.last && (int'(regs_all_tbl.entry) < NumRecords);
+  always_comb begin
+    tbl_commit = 1'b0;
+    tbl_entry  = '0;
+    for (int j = 0; j < TblLanes; j++) begin
+      tbl_graph[j] = regs_all_tbl_valid && regs_all_tbl.valid[j] &&
+          (regs_all_tbl.table_id == TblGraph) && (int'(regs_all_tbl.lane[j].word) < GraphRecWords);
+      tbl_end[j] = tbl_graph[j] && regs_all_tbl.lane[j].last &&
+          (int'(regs_all_tbl.lane[j].entry) < NumRecords);
+      if (tbl_end[j]) begin
+        tbl_commit = 1'b1;
+        tbl_entry  = PoolAddrW'(regs_all_tbl.lane[j].entry);
+      end
+    end
+    for (int j = 0; j < TblLanes; j++) begin
+      tbl_ending[j] = tbl_graph[j] && ((tbl_end >> j) != '0);
+    end
+  end
 
   always_ff @(posedge clk) begin
     for (int k = 0; k < GraphRecWords; k++) begin
-      if (tbl_graph && (int'(regs_all_tbl.word) == k)) begin
-        stage_q[k] <= {regs_all_tbl.parity, regs_all_tbl.data};
+      for (int j = 0; j < TblLanes; j++) begin
+        if (tbl_graph[j] && (int'(regs_all_tbl.lane[j].word) == k)) begin
+          stage_q[k] <= {regs_all_tbl.lane[j].parity, regs_all_tbl.lane[j].data};
+        end
       end
     end
   end
 
   always_comb begin
     for (int k = 0; k < GraphRecWords; k++) begin
-      entry_word[k] = (int'(regs_all_tbl.word) == k) ? {regs_all_tbl.parity, regs_all_tbl.data}
-                                                     : stage_q[k];
+      entry_word[k] = stage_q[k];
+      for (int j = 0; j < TblLanes; j++) begin
+        if (tbl_ending[j] && (int'(regs_all_tbl.lane[j].word) == k)) begin
+          entry_word[k] = {regs_all_tbl.lane[j].parity, regs_all_tbl.lane[j].data};
+        end
+      end
     end
   end
 
@@ -62,7 +88,7 @@ module lbv_graph_store_pool
 
   assign pool_busy = tbl_commit;
   assign read_in_range = int'(issue_pool_rd_addr) < NumRecords;
-  assign tile_addr = tbl_commit ? PoolAddrW'(regs_all_tbl.entry) : PoolAddrW'(issue_pool_rd_addr);
+  assign tile_addr = tbl_commit ? tbl_entry : PoolAddrW'(issue_pool_rd_addr);
 
   always_comb begin
     tile_wr_word = '0;
@@ -101,7 +127,7 @@ module lbv_graph_store_pool
   // Table contents survive a reset like the records themselves.
   always_ff @(posedge clk) begin
     if (tbl_commit) begin
-      group_last_q[PoolAddrW'(regs_all_tbl.entry)] <= entry_bits[GroupLastBit];
+      group_last_q[tbl_entry] <= entry_bits[GroupLastBit];
     end
   end
 

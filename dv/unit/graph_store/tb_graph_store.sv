@@ -211,18 +211,20 @@ module tb_graph_store;
       return bits;
     endfunction
 
-    // Table words wait in a queue and go onto the bus one per now.
+    // Table words wait in a queue, each in lane 0, and the bus driver packs them into writes.
     tbl_wr_t table_words[$];
 
     function void queue_word(input int index, input int k, input bit last, input logic [31:0] data,
                              input logic parity);
       tbl_wr_t word;
+      word = '0;
       word.table_id = TblGraph;
-      word.entry = 16'(index);
-      word.word = 7'(k);
-      word.last = last;
-      word.data = data;
-      word.parity = parity;
+      word.valid = 4'b0001;
+      word.lane[0].entry = 16'(index);
+      word.lane[0].word = 7'(k);
+      word.lane[0].last = last;
+      word.lane[0].data = data;
+      word.lane[0].parity = parity;
       table_words.push_back(word);
     endfunction
 
@@ -935,10 +937,30 @@ module tb_graph_store;
       if (gs_eng_parity_event) parity_events.push_back(int'(gs_eng_parity_entry));
     end
   end
+  // A write takes up to bus_lanes words, as long as each is the word after the one before it.
+  // Records are 81 words long, so full writes end consecutive records in every lane in turn.
+  int bus_lanes = 1;
+
+  function automatic bit word_follows(input tbl_lane_t prev, input tbl_lane_t next);
+    return prev.last ? ((next.word == '0) && (next.entry == prev.entry + 16'd1))
+                     : ((next.entry == prev.entry) && (next.word == prev.word + 7'd1));
+  endfunction
+
   always @(posedge clk) begin
     if (rst_n && (m.table_words.size() != 0)) begin
+      tbl_wr_t wr;
+      tbl_wr_t next;
+      wr = m.table_words.pop_front();
+      for (int j = 1; j < bus_lanes; j++) begin
+        if (m.table_words.size() == 0) break;
+        next = m.table_words[0];
+        if (!word_follows(wr.lane[j-1], next.lane[0])) break;
+        void'(m.table_words.pop_front());
+        wr.valid[j] = 1'b1;
+        wr.lane[j]  = next.lane[0];
+      end
       regs_all_tbl_valid <= 1'b1;
-      regs_all_tbl <= m.table_words.pop_front();
+      regs_all_tbl <= wr;
     end else begin
       regs_all_tbl_valid <= 1'b0;
     end
@@ -1017,8 +1039,9 @@ module tb_graph_store;
     m.legs_run++;
     count = m.issued.size();
 
-    // order, stitched addresses and flags
-    if (stop_after < 0) begin
+    // order, stitched addresses and flags; a leg that ended before its stop was raised is
+    // checked whole
+    if ((stop_after < 0) || (stop_cycle < 0)) begin
       if (count != m.expected.size()) begin
         m.fail($sformatf("%0d records issued, model expects %0d", count, m.expected.size()));
       end
@@ -1084,8 +1107,18 @@ module tb_graph_store;
     repeat (LatPipe + 2) @(posedge clk);
   endtask
   localparam int NumSteps = 36;
+  // A load takes as many cycles as it has words, even when its writes carry four, because the
+  // ring stimulus draws random numbers every cycle and the legs would otherwise see other random
+  // values. +packed_loads starts the step as soon as the load is written.
   task automatic wait_tables();
+    int words;
+    int start;
+    words = m.table_words.size();
+    start = cycle;
     while (m.table_words.size() != 0) @(posedge clk);
+    if (!$test$plusargs("packed_loads")) begin
+      while (cycle < start + words) @(posedge clk);
+    end
     repeat (2) @(posedge clk);
   endtask
   // WATCHDOG
@@ -1114,7 +1147,12 @@ module tb_graph_store;
     conv_gs_stop = 1'b0;
     m.tmpl = '0;
     m.cfg = '0;
-    void'($urandom(1));
+    begin
+      int seed;
+      seed = 1;
+      void'($value$plusargs("seed=%d", seed));
+      void'($urandom(seed));
+    end
     for (int c = 0; c < NumCtx; c++) begin
       for (int a = 0; a < RingBeats; a++) m.ring[c][a] = {$urandom(), $urandom()};
     end
@@ -1126,6 +1164,7 @@ module tb_graph_store;
     for (int index = 0; index < NumSteps; index++) begin
       step_t step;
       step = m.plan_step(index);
+      bus_lanes = (index % 2 == 1) ? 4 : 1;
       regs_gs_tmpl = m.tmpl;
       regs_gs_cfg = m.cfg;
       wait_tables();
