@@ -71,30 +71,33 @@ module lbv_prior_gen
   logic       [  TblLanes-1:0]                tbl_mech;
   logic       [  TblLanes-1:0]                tbl_low_lane;
   logic                                       tbl_low_take;
-  tbl_lane_t                                  tbl_low_next;
+  logic       [          31:0]                tbl_low_data;
+  logic                                       tbl_low_parity;
   mech_word_t [  TblLanes-1:0]                tbl_lane_word;
   logic       [PriorLanes-1:0]                tbl_store;
   logic       [PriorLanes-1:0][MechAddrW-1:0] tbl_row;
   mech_word_t [PriorLanes-1:0]                tbl_word;
 
   always_comb begin
-    tbl_low_take = 1'b0;
-    tbl_low_next = '0;
+    tbl_low_take   = 1'b0;
+    tbl_low_data   = '0;
+    tbl_low_parity = 1'b0;
     for (int j = 0; j < TblLanes; j++) begin
       tbl_mech[j] = regs_all_tbl_valid && regs_all_tbl.valid[j] &&
           (regs_all_tbl.table_id == TblMech) && (regs_all_tbl.lane[j].entry < 16'(MechEntries));
       tbl_low_lane[j] = tbl_mech[j] && (regs_all_tbl.lane[j].word == 7'd0);
       if (tbl_low_lane[j]) begin
-        tbl_low_take = 1'b1;
-        tbl_low_next = regs_all_tbl.lane[j];
+        tbl_low_take   = 1'b1;
+        tbl_low_data   = regs_all_tbl.lane[j].data;
+        tbl_low_parity = regs_all_tbl.lane[j].parity;
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (tbl_low_take) begin
-      tbl_low_q        <= tbl_low_next.data;
-      tbl_low_parity_q <= tbl_low_next.parity;
+      tbl_low_q        <= tbl_low_data;
+      tbl_low_parity_q <= tbl_low_parity;
     end
   end
 

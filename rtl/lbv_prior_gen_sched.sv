@@ -330,7 +330,9 @@ module lbv_prior_gen_sched
 
   for (genvar b = 0; b < FillLanes; b++) begin : g_sched_bank
     logic                        sched_bank_store;
+    /* verilator lint_off UNUSEDSIGNAL */  // word and last already checked in the select
     tbl_lane_t                   sched_lane;
+    /* verilator lint_on UNUSEDSIGNAL */
     sched_word_t                 sched_wr;
     logic        [SchedRowW-1:0] sched_row;
 
