@@ -20,7 +20,6 @@ module lbv_vnu_legs
   localparam int unsigned GammaWords = NumBanks / 4;  // four gammas per word
   localparam int unsigned EntryWords = GammaWords + 1;  // last word holds the iteration limit
   localparam int unsigned WordIdxW = $clog2(EntryWords);
-  localparam int unsigned GammaIdxW = $clog2(GammaWords);
   localparam int unsigned EntryIdxW = (Entries > 1) ? $clog2(Entries) : 1;
 
   // Four gammas of one word and a parity bit that covers them. The bits between
@@ -60,22 +59,64 @@ module lbv_vnu_legs
   endfunction
 
   // STAGING
-  // An entry is stored only when its last word arrives in order, so a partly
-  // written entry never replaces the stored one.
+  // An entry is stored only when its last word arrives in order, so a partly written entry never
+  // replaces the stored one. Lane 0 is checked against the staged position. A later lane holds the
+  // word after the lane before it, so it is in order when that lane was in order or started the
+  // entry. An entry is longer than a write, so at most one lane ends an entry, and the lanes after
+  // it stage the next one.
   logic                         leg_write;
   logic                         stage_ok;
   logic        [  WordIdxW-1:0] stage_next;
   logic        [          15:0] stage_entry;
   logic                         stage_bank;
   gamma_word_t [GammaWords-1:0] stage_words;
-  logic                         stage_in_order;
+  logic        [  TblLanes-1:0] lane_write;
+  logic        [  TblLanes-1:0] lane_in_order;
+  logic        [  TblLanes-1:0] lane_stage;
+  logic        [  TblLanes-1:0] lane_commit;
+  logic        [  TblLanes-1:0] lane_ending;  // lane holds a word of the entry being stored
   logic                         stage_commit;
+  /* verilator lint_off UNUSEDSIGNAL */  // fields already checked in the lane select
+  tbl_lane_t                    commit_lane;
+  tbl_lane_t                    final_lane;  // last lane of the write
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                         final_in_order;
 
   assign leg_write = regs_all_tbl_valid && (regs_all_tbl.table_id == TblLeg);
-  assign stage_in_order = stage_ok && (regs_all_tbl.entry == stage_entry) &&
-      (regs_all_tbl.bank == stage_bank) && (regs_all_tbl.word == 7'(stage_next));
-  assign stage_commit = leg_write && regs_all_tbl.last && (regs_all_tbl.word == 7'(GammaWords)) &&
-      stage_in_order && (regs_all_tbl.entry < 16'(Entries));
+
+  assign lane_in_order[0] = stage_ok && (regs_all_tbl.lane[0].entry == stage_entry) &&
+      (regs_all_tbl.bank == stage_bank) && (regs_all_tbl.lane[0].word == 7'(stage_next));
+
+  for (genvar j = 1; j < TblLanes; j++) begin : g_in_order
+    assign lane_in_order[j] = (lane_in_order[j-1] || (regs_all_tbl.lane[j-1].word == '0)) &&
+        !regs_all_tbl.lane[j-1].last;
+  end : g_in_order
+
+  always_comb begin
+    stage_commit = 1'b0;
+    commit_lane = '0;
+    final_lane = regs_all_tbl.lane[0];
+    final_in_order = 1'b0;
+    for (int j = 0; j < TblLanes; j++) begin
+      lane_write[j] = leg_write && regs_all_tbl.valid[j];
+      lane_stage[j] = lane_write[j] && (regs_all_tbl.lane[j].word < 7'(GammaWords)) &&
+          ((regs_all_tbl.lane[j].word == '0) || lane_in_order[j]);
+      lane_commit[j] = lane_write[j] && regs_all_tbl.lane[j].last &&
+          (regs_all_tbl.lane[j].word == 7'(GammaWords)) && lane_in_order[j] &&
+          (regs_all_tbl.lane[j].entry < 16'(Entries));
+      if (lane_commit[j]) begin
+        stage_commit = 1'b1;
+        commit_lane  = regs_all_tbl.lane[j];
+      end
+      if (lane_write[j]) begin
+        final_lane = regs_all_tbl.lane[j];
+        final_in_order = lane_in_order[j];
+      end
+    end
+    for (int j = 0; j < TblLanes; j++) begin
+      lane_ending[j] = lane_stage[j] && ((lane_commit >> j) != '0);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -84,13 +125,16 @@ module lbv_vnu_legs
       stage_entry <= '0;
       stage_bank  <= 1'b0;
     end else if (leg_write) begin
-      if (regs_all_tbl.word == '0) begin
+      if (final_lane.word == '0) begin
         stage_ok    <= 1'b1;
         stage_next  <= WordIdxW'(1);
-        stage_entry <= regs_all_tbl.entry;
+        stage_entry <= final_lane.entry;
         stage_bank  <= regs_all_tbl.bank;
-      end else if (stage_in_order && !regs_all_tbl.last) begin
-        stage_next <= stage_next + 1'b1;
+      end else if (final_in_order && !final_lane.last) begin
+        stage_ok    <= 1'b1;
+        stage_next  <= WordIdxW'(final_lane.word) + 1'b1;
+        stage_entry <= final_lane.entry;
+        stage_bank  <= regs_all_tbl.bank;
       end else begin
         stage_ok <= 1'b0;
       end
@@ -98,20 +142,30 @@ module lbv_vnu_legs
   end
 
   always_ff @(posedge clk) begin
-    if (leg_write && (regs_all_tbl.word < 7'(GammaWords)) &&
-        ((regs_all_tbl.word == '0) || stage_in_order)) begin
-      stage_words[regs_all_tbl.word[GammaIdxW-1:0]] <=
-          pack_word(regs_all_tbl.data, regs_all_tbl.parity);
+    for (int k = 0; k < GammaWords; k++) begin
+      for (int j = 0; j < TblLanes; j++) begin
+        if (lane_stage[j] && (regs_all_tbl.lane[j].word == 7'(k))) begin
+          stage_words[k] <= pack_word(regs_all_tbl.lane[j].data, regs_all_tbl.lane[j].parity);
+        end
+      end
     end
   end
 
-  // The limit word is the last word and goes straight into the table with the
-  // staged gammas.
+  // The limit word is the last word and goes straight into the table with the staged gammas and
+  // the gammas of the same write.
   leg_entry_t commit_entry;
 
   always_comb begin
     commit_entry.gammas = stage_words;
-    commit_entry.limit  = pack_limit(regs_all_tbl.data, regs_all_tbl.parity);
+    for (int k = 0; k < GammaWords; k++) begin
+      for (int j = 0; j < TblLanes; j++) begin
+        if (lane_ending[j] && (regs_all_tbl.lane[j].word == 7'(k))) begin
+          commit_entry.gammas[k] =
+              pack_word(regs_all_tbl.lane[j].data, regs_all_tbl.lane[j].parity);
+        end
+      end
+    end
+    commit_entry.limit = pack_limit(commit_lane.data, commit_lane.parity);
   end
 
   // TABLE
@@ -121,7 +175,7 @@ module lbv_vnu_legs
     for (genvar e = 0; e < Entries; e++) begin : g_entry
       always_ff @(posedge clk) begin
         if (stage_commit && (regs_all_tbl.bank == 1'(k)) &&
-            (regs_all_tbl.entry[EntryIdxW-1:0] == EntryIdxW'(e))) begin
+            (commit_lane.entry[EntryIdxW-1:0] == EntryIdxW'(e))) begin
           table_words[k][e] <= commit_entry;
         end
       end

@@ -320,16 +320,48 @@ module tb_vnu;
   // TABLE BUS
   task automatic table_word(input int entry, input int word, input logic [31:0] data,
                             input bit corrupt = 1'b0, input bit bank = 1'b0);
+    tbl = '0;
     tbl_valid = 1'b1;
     tbl.table_id = TblLeg;
     tbl.bank = bank;
-    tbl.entry = 16'(entry);
-    tbl.word = 7'(word);
-    tbl.last = (word == EntryWords - 1);
-    tbl.data = data;
-    tbl.parity = (^data) ^ corrupt;
+    tbl.valid = 4'b0001;
+    tbl.lane[0].entry = 16'(entry);
+    tbl.lane[0].word = 7'(word);
+    tbl.lane[0].last = (word == EntryWords - 1);
+    tbl.lane[0].data = data;
+    tbl.lane[0].parity = (^data) ^ corrupt;
     @(posedge clk);
     #1;
+    tbl_valid = 1'b0;
+  endtask
+
+  // The words of a load, four to a write and back to back, so that entries end in every lane
+  typedef struct {
+    int entry;
+    int word;
+    logic [31:0] data;
+  } load_word_t;
+
+  task automatic table_load(input load_word_t words[$], input bit bank);
+    int k;
+    k = 0;
+    while (k < words.size()) begin
+      tbl = '0;
+      tbl_valid = 1'b1;
+      tbl.table_id = TblLeg;
+      tbl.bank = bank;
+      for (int j = 0; j < 4 && k < words.size(); j++) begin
+        tbl.valid[j] = 1'b1;
+        tbl.lane[j].entry = 16'(words[k].entry);
+        tbl.lane[j].word = 7'(words[k].word);
+        tbl.lane[j].last = (words[k].word == EntryWords - 1);
+        tbl.lane[j].data = words[k].data;
+        tbl.lane[j].parity = ^words[k].data;
+        k++;
+      end
+      @(posedge clk);
+      #1;
+    end
     tbl_valid = 1'b0;
   endtask
 
@@ -870,13 +902,24 @@ module tb_vnu;
     traffic(300, SlotWords);
     sweep(SlotWords, 1'b0, 0, 5, 0);
 
-    // bank 1 of the leg table, then legs that restart from the posteriors of
-    // the leg before, and a last leg-end sweep that only weighs
-    for (int e = 0; e < MaxLegs; e++) begin
-      random_gammas(gammas);
-      limit_table[1][e] = $urandom_range(255, 0);
-      write_entry(e, gammas, -1, EntryWords, 1'b1, limit_table[1][e]);
-      for (int b = 0; b < NumBanks; b++) bank1_gamma[e][b] = gammas[b];
+    // bank 1 of the leg table in one load of four-word writes, then legs that restart from the
+    // posteriors of the leg before, and a last leg-end sweep that only weighs
+    begin
+      load_word_t words[$];
+      for (int e = 0; e < MaxLegs; e++) begin
+        random_gammas(gammas);
+        limit_table[1][e] = $urandom_range(255, 0);
+        for (int k = 0; k < EntryWords; k++) begin
+          load_word_t w;
+          w.entry = e;
+          w.word = k;
+          w.data = (k < 32) ? gamma_word(gammas, k, k % 3 == 1) :
+              {24'($urandom), 8'(limit_table[1][e])};
+          words.push_back(w);
+        end
+        for (int b = 0; b < NumBanks; b++) bank1_gamma[e][b] = gammas[b];
+      end
+      table_load(words, 1'b1);
     end
     sweep(SlotWords, 1'b0, 1, SlotWords, 1);
     start_leg(0);
