@@ -93,6 +93,12 @@ Missed targets
 - Clock after the last merges: the abort hold adds a path from the register
   write decode to ``s_axis_syn_tready``, and ``make synth`` has not been rerun
   since, so its timing is not known.
+- Test-build synthesis with the four-lane table writers: ``make synth-test``
+  at commit 6ac8296, where the new DMA meets the four-lane table writers, was
+  killed after about 7 minutes, before any timing report. Its log puts 85% of
+  the gates in 365 copies of a 4,096 x 25 array placed at
+  ``rtl/lbv_prior_gen_sched.sv`` line 362, so the test build's timing with
+  the new table bus is not known.
 
 Weaknesses
 ----------
