@@ -46,10 +46,6 @@ Missed targets
   ``s_axis_syn_tready`` meets the clock (+639.6 ps at that port). The layout
   estimate meets the clock in both runs (+52 ps and +62 ps).
   ``doc/synthesis.rst`` has the figures.
-- Table load rate: the requirement of one ``m_axi`` beat per cycle into the
-  tables is not met. The table bus carries one 32-bit word per cycle, so a
-  load runs at one 128-bit beat every four cycles (4,096 words in 4,105 cycles
-  in the DMA unit test, and 2,592 beats in 10,397 cycles in ``top_dma_rate``).
 - Edge utilization and cycles per iteration: ``make perf-full`` measured
   75.2% and 1,189 cycles on ``full_size`` (the graph compiler's packing, two
   contexts, 20 windows) and 75.8% and 1,139 cycles on ``full_size_tiles``
@@ -103,9 +99,6 @@ Missed targets
   target of at most ``SlotWords`` + ``LatPipe`` (179). The drain waits the
   whole ``LatPipe`` after the last issue, and the next leg starts only after
   the sweep's last write.
-- DMA bursts are at most 16 beats, so that two bursts outstanding fit the
-  32-beat buffer with room reserved for every beat. AXI4 allows 256, and no
-  test issues a longer burst.
 
 Weaknesses
 ----------
