@@ -32,22 +32,22 @@
 
   // TABLE BUS
   // Every access to the table bus and to the fields of tbl_wr_t is in this
-  // block. The bus carries one write per cycle.
-  localparam int unsigned TblBusLanes = 1;
+  // block. A write carries up to four words in lanes.
+  localparam int unsigned TblBusLanes = lbv_pkg::TblLanes;
 `define TB_TBL_VALID dut.regs_all_tbl_valid
 `define TB_TBL_BUS dut.regs_all_tbl
 
   function automatic bit tbl_lane_valid(logic valid, lbv_pkg::tbl_wr_t bus, int unsigned lane);
-    return valid && lane == 0;
+    return valid && bus.valid[lane];
   endfunction
 
   function automatic bit tbl_lane_is(lbv_pkg::tbl_wr_t bus, int unsigned lane, parity_flip_t flip);
     return 32'(bus.table_id) == flip.table_id && (flip.table_id < 6 || 32'(bus.bank) == flip.bank)
-        && 32'(bus.entry) == flip.entry && 32'(bus.word) == flip.word;
+        && 32'(bus.lane[lane].entry) == flip.entry && 32'(bus.lane[lane].word) == flip.word;
   endfunction
 
   function automatic lbv_pkg::tbl_wr_t tbl_lane_flipped(lbv_pkg::tbl_wr_t bus, int unsigned lane);
-    bus.parity = ~bus.parity;
+    bus.lane[lane].parity = ~bus.lane[lane].parity;
     return bus;
   endfunction
 
