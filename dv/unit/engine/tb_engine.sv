@@ -343,21 +343,39 @@ module tb_engine;
   endtask
 
   // TABLE BUS
-  task automatic table_write(input tbl_id_e id, input int entry, input int word,
-                             input logic [31:0] data, input bit last);
+  // The words of a table go four to a write, back to back, as a DMA load writes them.
+  int pend_lanes = 0;
+
+  task automatic table_send();
     tbl_valid = 1'b1;
-    tbl.table_id = id;
-    tbl.entry = 16'(entry);
-    tbl.word = 7'(word);
-    tbl.last = last;
-    tbl.data = data;
-    tbl.parity = ^data;
     @(posedge clk);
     #1;
-    tbl_valid = 1'b0;
+    tbl_valid  = 1'b0;
+    tbl        = '0;
+    pend_lanes = 0;
+  endtask
+
+  task automatic table_write(input tbl_id_e id, input int entry, input int word,
+                             input logic [31:0] data, input bit last);
+    tbl.table_id = id;
+    tbl.valid[pend_lanes] = 1'b1;
+    tbl.lane[pend_lanes] = '{
+        entry: 16'(entry),
+        word: 7'(word),
+        last: last,
+        data: data,
+        parity: ^data
+    };
+    pend_lanes++;
+    if (pend_lanes == TblLanes) table_send();
+  endtask
+
+  task automatic table_flush();
+    if (pend_lanes != 0) table_send();
   endtask
 
   task automatic load_tables();
+    tbl = '0;
     for (int i = 0; i < record_count; i++) begin
       logic [GraphRecWords*32-1:0] bits;
       bits = (GraphRecWords * 32)'(records[i]);
@@ -365,6 +383,7 @@ module tb_engine;
         table_write(TblGraph, i, w, bits[32*w+:32], w == GraphRecWords - 1);
       end
     end
+    table_flush();
     for (int k = 0; k < LegWords; k++) begin
       logic [31:0] data;
       data = '0;
@@ -375,6 +394,7 @@ module tb_engine;
       end
       table_write(TblLeg, 0, k, data, k == LegWords - 1);
     end
+    table_flush();
   endtask
 
   // WINDOW LAYOUT
