@@ -31,7 +31,7 @@ Conventions
 - Every unit takes ``clk`` and the synchronized ``rst_n``.
 - Table owners watch ``regs_all_tbl_valid`` with ``regs_all_tbl`` (``tbl_wr_t``)
   and take the writes whose ``table_id`` is theirs. Each stores the parity
-  bit beside each 32-bit word and checks it on every read.
+  bit beside each 32-bit word and checks it on every read (see Table writes).
 
 Window life
 -----------
@@ -58,6 +58,40 @@ event, and no new round starts in its place.
 A job flagged ``aborted`` passes every stage as a no-op, so a context's results
 stay in order. The scheduler flags a job aborted when the context was aborted
 after the job was formed and before its decode started.
+
+Table writes
+------------
+
+A table-bus write carries up to four consecutive words of one load in its
+lanes, one ``m_axi`` beat. Valid lanes start at lane 0, and lane k+1 holds the
+word after lane k, which is word 0 of the next entry when lane k ends its
+entry. Each lane has its own entry, word, last and parity fields. A register
+write to ``TBL_DATA`` uses lane 0 only. Every table takes a full write in every
+cycle, so the bus never stalls, and ``lbv_regs_chk`` asserts the lane rules on
+the bus.
+
+How a table takes the lanes depends on its entry size:
+
+- One-word entries are spread over banks by the low bits of the entry, so the
+  four entries of a write land in four different banks. The column commit,
+  observable and boundary lists and the schedule directory are each four
+  ``lbv_ram_1r1w`` banks, and the schedule table uses its 32 fill banks. The
+  PWL and heating tables stay in flops, written through four ports picked by
+  the low two entry bits. A read names its bank with the low address bits and
+  registers them, and the data of that bank is picked after the RAM, so the
+  read latency is unchanged.
+- Two-word entries (mechanism lists and the template directory) can end twice
+  in a write. An entry that ends in lane k takes its word 0 from lane k-1 when
+  that lane holds it, and from the word 0 kept from an earlier write
+  otherwise. The mechanism lists already sit in 16 lane RAMs by entry, so the
+  two entries of a write never meet in a RAM.
+- Wide entries (graph records of 81 words, leg entries of 33 words) are staged
+  word by word and stored whole with their last word. An entry is longer than
+  a write, so at most one lane ends an entry. The stored entry takes the words
+  of the lanes up to the ending one straight from the bus, while the lanes
+  after it already stage the next entry. The leg table checks only lane 0
+  against the staged position and takes a later lane as in order when the lane
+  before it was in order or started the entry.
 
 Pipeline timing
 ---------------
@@ -689,7 +723,8 @@ unit in the cycle after both its address and data are taken, and a read of
    * - ``regs_all_tbl_valid``, ``regs_all_tbl``
      - out
      - ``tbl_wr_t``
-     - table bus, one word a cycle from the window or the DMA
+     - table bus, up to four words a cycle from the DMA, one (lane 0) from
+       the window
    * - ``regs_ing_abort``, ``regs_sch_abort``
      - out
      - ``[NumCtx]``
@@ -806,8 +841,9 @@ in the cycle the last used word of the current one leaves, so table words
 follow each other without a gap. The table word and its parity are registered
 before ``dma_tbl``.
 
-The table bus takes one word per cycle, so a long load runs at one beat every
-four cycles. In the unit test a load of 4,096 words took 4,105 cycles from the
+The DMA still writes one word per table-bus write, in lane 0, so a long load
+runs at one beat every four cycles although the tables take four words a
+cycle. In the unit test a load of 4,096 words took 4,105 cycles from the
 request to the completion, with a table word in every cycle between the first
 and the last.
 
@@ -874,11 +910,11 @@ mapped build.
      - ``lbv_ram_1r1w``, 16 entries per word
    * - column commit, observable, boundary
      - 32,768 x 33, 4,096 x 7, 4,096 x 12
-     - ``lbv_ram_1r1w``
+     - ``lbv_ram_1r1w``, four banks each by entry
    * - schedule table, directory
      - 65,536 x 25, 256 x 26
      - ``lbv_ram_1r1w``, the table in 32 banks so that one read gives 32
-       ion slots
+       ion slots, the directory in four banks by entry
    * - PWL and heating tables, slot scratch
      - 1,088 bits, 2,304 bits, 2 x 256 slots
      - flops, because 32 lookups and 64 mechanism reads happen per cycle
