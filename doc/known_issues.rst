@@ -122,9 +122,6 @@ Weaknesses
   ``TBL_DATA`` write meet a running load, a swap meet the forming of a window,
   or ``CTRL.struct_update`` fall during a structural load. Those races are
   left to the unit tests.
-- Writes of more than one table word are seen only in the unit tests of the
-  table owners and of the register block. The DMA writes one word per cycle,
-  so no top-level test loads a table four words at a time.
 - The graph store's issue can wait one cycle for fetch after a hazard stall,
   which its unit test counts as an error. With its four-word loads sent back
   to back (``+packed_loads``) the test fails at seed 1 on record 13 of step
