@@ -22,6 +22,9 @@ module tb_top #(
   localparam int unsigned SlotWords = lbv_pkg::MaxSlotWords;
   localparam int unsigned CsWords = lbv_pkg::MaxCsWords;
   localparam int unsigned NumRecords = lbv_pkg::MaxRecords;
+  localparam int unsigned MechEntries = lbv_pkg::MaxMechEntries;
+  localparam int unsigned ObsEntries = lbv_pkg::MaxObsEntries;
+  localparam int unsigned BndEntries = lbv_pkg::MaxBndEntries;
 `define TB_SIZE_PARAMS
 `else
   localparam int unsigned NumCtx = 4;
