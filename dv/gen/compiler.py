@@ -307,6 +307,36 @@ def compile_template(template, own, prev, interleave=1, latency=0, tries=16, see
     return Compiled(template, own, records, [len(g.records) for g in groups], max(cs_load), words)
 
 
+def compile_groups(template, own, prev, members, route=True):
+    """Pack rows given as groups of detector indices, in the given order.
+
+    Every group must hold rows of disjoint banks. Without route the records
+    carry no Benes control, which is enough for the hazard model.
+    """
+    rows = []
+    for i, edges in enumerate(template.rows):
+        placed = [(o, c, (own if o == 0 else prev).word(c), (own if o == 0 else prev).bank(c)) for o, c in edges]
+        rows.append(Row(i, placed))
+    groups = []
+    cs_load = [0] * NUM_CNP
+    for indices in members:
+        group = Group()
+        for index in indices:
+            if not group.try_add(rows[index], cs_load):
+                raise RuntimeError(f"row {index} does not fit its group")
+        processor_load(group, cs_load)
+        groups.append(group)
+    cs_load = [0] * NUM_CNP
+    for group in groups:
+        assign_check_state(group, cs_load)
+        group.records[-1].group_last = True
+    records = [record for group in groups for record in group.records]
+    for record in records:
+        record.control = route_record(record) if route else None
+    return Compiled(template, own, records, [len(g.records) for g in groups], max(cs_load),
+                    own.words(template.block_size))
+
+
 def greedy_groups(rows, reuse_records, tries, seed):
     rng = np.random.default_rng(seed)
     remaining = list(rows)

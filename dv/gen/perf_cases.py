@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import itertools
 import shutil
 import sys
 from pathlib import Path
@@ -20,15 +21,16 @@ FULL_BUILD = {"contexts": 8, "slot_words": 160, "cs_words": 512, "records": 768,
 
 CASES = [
     {"name": "full_size", "l": 16, "m": 32, "terms_seed": 5, "W": 8, "C": 4, "P": 2, "contexts": 2,
-     "experiments": [24, 23], "parity_split": False, "idle_scale": 2.5, "seed": 1101,
+     "experiments": [24, 23], "parity_split": True, "packing": "translates", "idle_scale": 2.5, "seed": 1101,
      "build": FULL_BUILD, "observables": 8,
      "about": "Full-size graph: windows of 8 rounds of 512 detectors and 2,048 columns (16,384 columns, "
-              "4,096 detectors), rows of 24 and 32 edges, columns of degree 8."},
+              "4,096 detectors), rows of 24 and 32 edges, columns of degree 8. Every group is full (eight "
+              "rows in two records) and odd rounds have their own templates: five templates of 128 records, "
+              "640 of the pool's 768."},
     {"name": "full_size_tiles", "l": 16, "m": 32, "terms_seed": 5, "W": 8, "C": 4, "P": 2, "contexts": 1,
-     "experiments": [24, 23], "parity_split": True, "packing": "tiles", "idle_scale": 2.5, "seed": 1103,
+     "experiments": [24, 23], "parity_split": True, "packing": "translates", "idle_scale": 2.5, "seed": 1103,
      "build": FULL_BUILD, "observables": 8,
-     "about": "The full-size graph with every group full (eight rows in two records) and odd rounds on "
-              "their own templates: five templates of 128 records, 640 of the pool's 768."},
+     "about": "The full-size graph packed as full_size, from one context."},
     {"name": "cols2048", "l": 8, "m": 16, "terms_seed": 7, "W": 4, "C": 2, "P": 2, "contexts": 4,
      "experiments": [18], "parity_split": False, "idle_scale": 0.25, "seed": 1202,
      "build": make_cases.TEST_BUILD, "observables": 6,
@@ -225,84 +227,141 @@ def placement(code, odd):
     return compiler.Placement(slots)
 
 
-def tiles(code):
-    """Groups of eight checks, one per residue x mod 8 with y = x mod 8, and their translates."""
-    groups = []
-    for shift_x in range(0, code.l, 8):
-        for shift_y in range(code.m):
-            groups.append([((i + shift_x) % code.l) * code.m + (i + shift_y) % code.m for i in range(8)])
-    return groups
+def shift_sum(a, b, code):
+    return ((a[0] + b[0]) % code.l, (a[1] + b[1]) % code.m)
 
 
-def tile_order(code, groups, interleave, latency, tries=40, seed=1):
-    """Greedy orders that keep groups sharing a qubit apart, the fastest of several draws kept."""
-    qubits = [set().union(*(code.support[c] for c in group)) for group in groups]
-    gap = -(-latency // (2 * interleave))
-    rng = np.random.default_rng(seed)
-    best = None
-    for _ in range(tries):
-        jitter = rng.random(len(groups))
-        order, pending = [], list(range(len(groups)))
-        while pending:
-            def nearest(g):
-                for back, other in enumerate(reversed(order[-gap:])):
-                    if qubits[g] & qubits[other]:
-                        return back
-                return gap
-            pick = max(pending, key=lambda g: (nearest(g), jitter[g]))
-            order.append(pick)
-            pending.remove(pick)
-        cost = issue_cycles([qubits[g] for g in order], interleave, latency)
-        if best is None or cost < best[0]:
-            best = (cost, order)
-    return [groups[g] for g in best[1]]
+def shift_times(shift, k, code):
+    return ((shift[0] * k) % code.l, (shift[1] * k) % code.m)
 
 
-def issue_cycles(qubit_sets, interleave, latency):
-    """One round's issue time under the scoreboard rule, with qubits standing for their columns."""
-    write_at = {}
-    cycle = 0
-    for qubits in qubit_sets:
-        cycle = max([cycle] + [write_at.get(q, 0) for q in qubits])
-        for q in qubits:
-            write_at[q] = cycle + 1 + latency
-        cycle += 2 * interleave
-    return cycle
+def conflict_shifts(code):
+    """Shifts d such that checks c and c + d share a qubit: differences of two terms of A or of B."""
+    shifts = set()
+    for terms in (code.a_terms, code.b_terms):
+        for (x1, y1), (x2, y2) in itertools.permutations(terms, 2):
+            shifts.add(((x1 - x2) % code.l, (y1 - y2) % code.m))
+    shifts.discard((0, 0))
+    return shifts
 
 
-def tiled_template(template, own, prev, groups):
-    """Every group full: eight rows of disjoint banks in two records."""
-    rows = []
-    for i, edges in enumerate(template.rows):
-        placed = [(o, c, (own if o == 0 else prev).word(c), (own if o == 0 else prev).bank(c)) for o, c in edges]
-        rows.append(compiler.Row(i, placed))
-    packed = []
-    cs_load = [0] * compiler.NUM_CNP
-    for members in groups:
-        group = compiler.Group()
-        for check in members:
-            if not group.try_add(rows[check], cs_load):
-                raise RuntimeError(f"check {check} does not fit its group")
-        compiler.processor_load(group, cs_load)
-        packed.append(group)
-    cs_load = [0] * compiler.NUM_CNP
-    for group in packed:
-        compiler.assign_check_state(group, cs_load)
-        group.records[-1].group_last = True
-    records = [record for group in packed for record in group.records]
-    for record in records:
-        record.control = compiler.route_record(record)
-    return compiler.Compiled(template, own, records, [len(g.records) for g in packed], max(cs_load),
-                             own.words(template.block_size))
+def seed_groups(code, conflict, shift, rng, wanted=2, limit=20000):
+    """Groups of eight checks on disjoint banks that share no qubit with their translates.
+
+    A group takes one check per residue x mod 8 with distinct y mod 8, so its rows
+    cover the 128 banks. It must share no qubit with its own translates by one and
+    two steps of the shift either way, and it takes one check per coset of the
+    shift, so that its translates along the shift never meet.
+    """
+    steps = [shift_times(shift, k, code) for k in (1, 2, -1, -2)]
+    inverse = pow(shift[1], -1, code.m)
+
+    def coset(check):
+        return (check[0] - shift[0] * (check[1] * inverse % code.m)) % code.l
+
+    def fits(check, group):
+        for other in group + [check]:
+            for step in steps:
+                moved = shift_sum(other, step, code)
+                if ((moved[0] - check[0]) % code.l, (moved[1] - check[1]) % code.m) in conflict:
+                    return False
+        return True
+
+    found, calls = [], [0]
+
+    def extend(group, residues, cosets):
+        calls[0] += 1
+        if calls[0] > limit or len(found) >= wanted:
+            return
+        u = len(group)
+        if u == 8:
+            found.append(list(group))
+            return
+        options = [(u + 8 * hx, v + 8 * hy) for v in range(8) if v not in residues
+                   for hx in range(code.l // 8) for hy in range(code.m // 8)]
+        for i in rng.permutation(len(options)):
+            check = options[i]
+            if coset(check) in cosets or not fits(check, group):
+                continue
+            group.append(check)
+            extend(group, residues | {check[1] % 8}, cosets | {coset(check)})
+            group.pop()
+
+    extend([], set(), set())
+    return found, coset
 
 
-def compile_templates(model, code, width, phases, parity_split, positions, packing="compiler"):
+def junction_cost(last, first, conflict, code, gap, latency):
+    """Stall cycles where one run of groups meets the next, a round's groups issuing gap cycles apart."""
+    def meet(a, b):
+        return any(((y[0] - x[0]) % code.l, (y[1] - x[1]) % code.m) in conflict for x in a for y in b)
+
+    near, far = max(0, latency + 1 - gap), max(0, latency + 1 - 2 * gap)
+    cost = near if meet(last[-1], first[0]) else 0
+    return cost + far * (meet(last[-2], first[0]) + meet(last[-1], first[1]))
+
+
+def translate_runs(code, conflict, group, shift, coset, gap, latency):
+    """Runs of translates group + s + k * shift, each on cosets of its own, joined where they meet least."""
+    order = [k for k in range(1, code.m + 1) if shift_times(shift, k, code) == (0, 0)][0]
+    runs = [[[shift_sum(check, shift_times(shift, k, code), code) for check in group] for k in range(order)]]
+    covered = {coset(check) for check in group}
+    while len(covered) < code.l:
+        best = None
+        for offset in range(code.l):
+            moved = [shift_sum(check, (offset, 0), code) for check in group]
+            cosets = {coset(check) for check in moved}
+            if cosets & covered or len(cosets) < len(group):
+                continue
+            for start in range(order):
+                for direction in (1, -1):
+                    run = [[shift_sum(check, shift_times(shift, start + direction * k, code), code)
+                            for check in moved] for k in range(order)]
+                    cost = junction_cost(runs[-1], run, conflict, code, gap, latency)
+                    if best is None or cost < best[0]:
+                        best = (cost, run, cosets)
+        if best is None:
+            raise RuntimeError("the translates of the group do not cover the checks")
+        runs.append(best[1])
+        covered |= best[2]
+    return [[x * code.m + y for x, y in members] for run in runs for members in run]
+
+
+def translate_groups(model, code, width, phases, positions, rng, shifts=4):
+    """Full groups as runs of translates, the run set that the hazard model issues fastest."""
+    conflict = conflict_shifts(code)
+    latency = compiler.pipeline_latency()
+    gap = 2 * max(1, -(-width // phases))
+    interior = dem.window_positions(width, False, False)
+    candidates = []
+    for x in range(code.l):
+        for y in range(1, code.m, 2):
+            shift = (x, y)
+            if shift in conflict or shift_times(shift, 2, code) in conflict:
+                continue
+            groups, coset = seed_groups(code, conflict, shift, rng)
+            candidates += [translate_runs(code, conflict, group, shift, coset, gap, latency) for group in groups]
+            if len(candidates) >= 2 * shifts:
+                break
+        if len(candidates) >= 2 * shifts:
+            break
+    if not candidates:
+        raise RuntimeError("no group shares no qubit with its translates")
+
+    def cycles(order):
+        tset = compile_templates(model, code, width, phases, True, positions, "translates", order, route=False)
+        return compiler.hazard_report(tset, interior, phases, latency)[-1]["cycles"]
+
+    return min(candidates, key=cycles)
+
+
+def compile_templates(model, code, width, phases, parity_split, positions, packing="compiler", groups=None,
+                      route=True):
     latency = compiler.pipeline_latency()
     interleave = max(1, -(-width // phases))
     even = placement(code, False)
     odd = placement(code, True) if parity_split else even
     compiled, index_of, position_map = [], {}, {}
-    order = None
     for parity in (0, 1) if parity_split else (0,):
         own, prev = (even, odd) if parity == 0 else (odd, even)
         for pos in positions:
@@ -312,10 +371,8 @@ def compile_templates(model, code, width, phases, parity_split, positions, packi
             key = compiler.signature(template, own, prev)
             if key not in index_of:
                 index_of[key] = len(compiled)
-                if packing == "tiles":
-                    if order is None:
-                        order = tile_order(code, tiles(code), interleave, latency)
-                    compiled.append(tiled_template(template, own, prev, order))
+                if packing == "translates":
+                    compiled.append(compiler.compile_groups(template, own, prev, groups, route))
                 else:
                     compiled.append(compiler.compile_template(template, own, prev, interleave, latency))
             position_map[pos + parity * dem.NUM_POSITIONS] = index_of[key]
@@ -384,8 +441,11 @@ def generate(case, root):
             shapes.add((count, start == 0, last))
     positions = sorted({pos for count, first, last in shapes
                         for pos in dem.window_positions(count, first, last)})
-    tset = compile_templates(model, code, width, phases, case["parity_split"], positions,
-                             case.get("packing", "compiler"))
+    packing = case.get("packing", "compiler")
+    groups = None
+    if packing == "translates":
+        groups = translate_groups(model, code, width, phases, positions, np.random.default_rng(seed + 2))
+    tset = compile_templates(model, code, width, phases, case["parity_split"], positions, packing, groups)
 
     images = tables.template_images(tset, tables.Images())
     tables.schedule_images(idle, transport, ion_slots, images)
