@@ -41,54 +41,16 @@ Missed targets
   tables is not met. The table bus carries one 32-bit word per cycle, so a
   load runs at one 128-bit beat every four cycles (4,096 words in 4,105 cycles
   in the DMA unit test).
-- Edge utilization and cycles per iteration: ``make perf-full`` measured
-  75.2% and 1,189 cycles on ``full_size`` (the graph compiler's packing, two
-  contexts, 20 windows) and 75.8% and 1,139 cycles on ``full_size_tiles``
-  (every group full, one context, 10 windows), against at least 85% and
-  about 1,100, so the target fails. Every result matched the reference
-  model. The cycles go as
-  follows, as shares of ``DECODE_CYCLES``:
-
-  .. list-table::
-     :header-rows: 1
-
-     * - Case
-       - Issue
-       - Hazard stalls
-       - Sweeps and leg ends
-       - Lane fill of the issued records
-     * - ``full_size``
-       - 95.9%
-       - 1.6%
-       - 2.6%
-       - 78.4%
-     * - ``full_size_tiles``
-       - 79.5%
-       - 15.7%
-       - 4.8%
-       - 95.3%
-
-  The compiler keeps the columns of a round 19 cycles apart by leaving
-  groups partly filled (158 records per round where 128 suffice). Filling
-  every group moves the loss into hazard stalls instead (178 cycles per
-  iteration, 168 inside phases and 22 at seams in the compiler's model).
-  With W = 8 and P = 2 a round's next group issues 8 cycles after its last,
-  while a write becomes readable 20 cycles after issue, and nearly every pair
-  of groups of a full-degree round at M = 512 shares a column. The
-  compiler's model of ``full_size_tiles`` gives 81.7% per interior iteration
-  at ``LatPipe`` = 19, 86.3% at 15 and 88.7% at 13. Reaching the target
-  therefore needs full groups from the compiler together with a shorter loop
-  from issue to a readable write, or an issue order that returns to a round
-  less often than every 8 cycles.
 - Priors wait for the carry with one context: on ``full_size_tiles``
-  ``IDLE_PRIOR`` counted 9,185 cycles over 9 window switches, about the
-  1,049 cycles of ``FIRST_PRIOR`` each time. A window's job is formed only
-  once the previous window's carry is applied, so its prior generation starts
-  after the previous decode ends, and each switch also runs an export-only
-  and a load-only sweep (282 cycles per window outside issue and stalls,
-  against 162 with two contexts). Priors do not depend on the carry, so
-  forming the job before it and holding only the detector load would hide
-  them. With two contexts (``full_size``) the count is 0.
+  ``make perf-full`` counted 8,152 cycles of ``IDLE_PRIOR`` over 9 window
+  switches, most of the 1,051 cycles of ``FIRST_PRIOR`` each time, and 2,966
+  of ``IDLE_CARRY``. A window's job is formed only once the previous window's
+  carry is applied, so its prior generation starts after the previous decode
+  ends, and each switch also runs an export-only and a load-only sweep (269
+  cycles per window outside issue and stalls, against 162 with two contexts).
+  Priors do not depend on the carry, so forming the job before it and holding
+  only the detector load would hide them. With two contexts (``full_size``)
+  both counts are 0.
 - Relay leg gap: a leg ends ``words`` + ``LatPipe`` + 4 cycles before the
   next one starts, 183 cycles for a full-size window of 160 words, against the
   target of at most ``SlotWords`` + ``LatPipe`` (179). The drain waits the
@@ -137,10 +99,14 @@ Weaknesses
   the test.
 - Windows stopped by a graph error end in their first iteration, so the check
   of their partial hard decisions is weak.
-- With the graph compiler's packing a full-degree template at M = 512 takes
-  158 records, so five such templates (790 records) would not fit the pool of
-  768. ``full_size`` therefore uses one template set for both round parities.
-  Only ``full_size_tiles`` loads five templates of 128 records.
+- The full-size figures of edge utilization and cycles per iteration rest on
+  groups that the case generator builds from translates of one group, which
+  needs a code whose checks are translates of each other (a bivariate-bicycle
+  code here). The graph compiler's own packing still leaves groups of a
+  full-degree template at M = 512 part-filled (158 records), so five such
+  templates (790 records) would not fit the pool of 768. With that packing
+  ``make perf-full`` measured 75.2% and 1,189 cycles per iteration, with one
+  template set for both round parities.
 - No window above 128 slot words has been decoded, so the 160 words per bank
   of DR11 are not yet exercised beyond 128.
 - The full-size build simulates at about 300 cycles per second, so ``make
