@@ -14,6 +14,9 @@ module lbv_bp_engine_chk
     input logic                      gs_eng_issue_valid,
     input logic                      ctl_leg_start,
     input logic                      eng_vnu_sweep_start,
+    input logic                      eng_vnu_sweep_leg_end,
+    input logic                      eng_vnu_sweep_restart,
+    input logic       [     WordW:0] eng_vnu_load_words,
     input logic                      vnu_eng_sweep_done,
     input logic       [   LatPipe:0] pipe_valid,
     input logic       [  NumCnp-1:0] cnp_vnu_valid,
@@ -44,6 +47,40 @@ module lbv_bp_engine_chk
       else if (pipe_valid[ConvTap] && conv_eng_kill) killed <= 1'b1;
     end
   end
+
+  // Leg gap, from the last issue of a leg to the first issue of the leg that
+  // its restart sweep starts. A leg without issue (an iteration limit of 0)
+  // leaves the gap after it unmeasured. Below GapMinWords the next leg's own
+  // start, through the graph store's fetch, sets the gap instead of the sweep.
+  localparam int unsigned GapW = 16;
+  localparam int unsigned GapMinWords = 12;
+
+  logic [GapW-1:0] idle_cycles;  // since the last issue
+  logic            gap_armed;
+  logic [ WordW:0] gap_words;
+  logic [GapW-1:0] gap;
+  logic [GapW-1:0] gap_limit;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_cycles <= '0;
+      gap_armed   <= 1'b0;
+      gap_words   <= '0;
+    end else begin
+      if (gs_eng_issue_valid) idle_cycles <= '0;
+      else if (idle_cycles != '1) idle_cycles <= idle_cycles + 1'b1;
+      if (eng_vnu_sweep_start) begin
+        gap_armed <= eng_vnu_sweep_leg_end && eng_vnu_sweep_restart && !gap_armed;
+        gap_words <= eng_vnu_load_words;
+      end else if (gs_eng_issue_valid) begin
+        gap_armed <= 1'b0;
+      end
+    end
+  end
+
+  assign gap = idle_cycles + 1'b1;
+  assign gap_limit = GapW'(LatPipe) +
+      ((gap_words > GapMinWords) ? GapW'(gap_words) : GapW'(GapMinWords));
 
   /* verilator lint_off SYNCASYNCNET */  // the disable condition samples the asynchronous reset
 
@@ -82,6 +119,12 @@ module lbv_bp_engine_chk
         wnb_bank[b].valid
     ) == bank_wb[b].valid);
   end
+
+  // LEG GAP
+  a_leg_gap :
+  assert property (@(posedge clk) disable iff (!rst_n) gs_eng_issue_valid && gap_armed |->
+      gap <= gap_limit)
+  else $error("leg gap %0d cycles for %0d words, limit %0d", gap, gap_words, gap_limit);
 
   // CONVERGENCE KILL
   a_kill_holds :
