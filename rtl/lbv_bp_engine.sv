@@ -75,6 +75,8 @@ module lbv_bp_engine
   logic                                   eng_gs_buf;
   logic        [   LegW-1:0]              eng_gs_leg;
   logic        [  IterW-1:0]              eng_gs_max_iter;
+  logic                                   eng_gs_issue_hold;
+  logic                                   gs_eng_issue_valid;
   logic                                   eng_vnu_leg_load;
   logic                                   eng_vnu_leg_bank;
   logic        [  IterW-1:0]              vnu_eng_max_iter;
@@ -138,10 +140,12 @@ module lbv_bp_engine
       .eng_gs_buf              (eng_gs_buf),
       .eng_gs_leg              (eng_gs_leg),
       .eng_gs_max_iter         (eng_gs_max_iter),
+      .eng_gs_issue_hold       (eng_gs_issue_hold),
       .eng_vnu_leg_load        (eng_vnu_leg_load),
       .eng_vnu_leg_bank        (eng_vnu_leg_bank),
       .vnu_eng_max_iter        (vnu_eng_max_iter),
       .eng_conv_rows           (eng_conv_rows),
+      .gs_eng_issue_valid      (gs_eng_issue_valid),
       .gs_eng_leg_done         (gs_eng_leg_done),
       .gs_eng_graph_error      (gs_eng_graph_error),
       .gs_eng_parity_error     (gs_eng_parity_error),
@@ -169,7 +173,6 @@ module lbv_bp_engine
   );
 
   // GRAPH STORE AND ISSUE
-  logic                      gs_eng_issue_valid;
   issue_rec_t                gs_eng_issue;
   logic                      eng_gs_wb_valid;
   bank_addr_t [NumBanks-1:0] eng_gs_wb_addr;
@@ -215,6 +218,7 @@ module lbv_bp_engine
       .eng_gs_buf         (eng_gs_buf),
       .eng_gs_leg         (eng_gs_leg),
       .eng_gs_max_iter    (eng_gs_max_iter),
+      .eng_gs_issue_hold  (eng_gs_issue_hold),
       .gs_eng_leg_done    (gs_eng_leg_done),
       .gs_eng_iterations  (gs_eng_iterations),
       .gs_eng_graph_error (gs_eng_graph_error),

@@ -36,10 +36,12 @@ module lbv_bp_engine_ctl
     output logic                                   eng_gs_buf,
     output logic        [   LegW-1:0]              eng_gs_leg,
     output logic        [  IterW-1:0]              eng_gs_max_iter,
+    output logic                                   eng_gs_issue_hold,
     output logic                                   eng_vnu_leg_load,
     output logic                                   eng_vnu_leg_bank,
     input  logic        [  IterW-1:0]              vnu_eng_max_iter,
     output logic        [WinRowW-1:0]              eng_conv_rows,
+    input  logic                                   gs_eng_issue_valid,
     input  logic                                   gs_eng_leg_done,
     input  logic                                   gs_eng_graph_error,
     input  logic                                   gs_eng_parity_error,
@@ -96,13 +98,18 @@ module lbv_bp_engine_ctl
 
   localparam logic [WordW:0] SlotWordsW = (WordW + 1)'(SlotWords);
   localparam int unsigned DrainW = $clog2(LatPipe + 1);
+  localparam int unsigned DrainCycles = LatPipe - 3;  // from the cycle after the last issue
 
   state_e                    state;
   window_t                   current;
   logic                      current_valid;
   window_t                   waiting;
   logic                      waiting_valid;
-  logic        [ DrainW-1:0] drain_count;
+  logic        [ DrainW-1:0] idle_cycles;
+  logic                      drained;
+  logic                      sweep_busy;
+  logic                      weight_busy;
+  logic                      leg_done;
   logic        [  IterW-1:0] iterations;
   logic                      start_accept;
   window_t                   start_window;
@@ -223,18 +230,43 @@ module lbv_bp_engine_ctl
   end
 
   assign eng_vnu_export_zero = current.export_zero;
-  assign eng_vnu_export_sol = current.sol;
+  assign eng_vnu_export_sol  = current.sol;
+
+  // DRAIN
+  // A leg ends LatPipe - 2 cycles after its last issue, when convergence and
+  // the iteration count have settled, and its sweep starts in the next cycle.
+  // The sweep's first read then meets the last bank write and is forwarded.
+  // A leg that ends while the sweep before it still runs waits for the sweep
+  // and its weight, because the relay takes the next weight as its own.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_cycles <= '0;
+      sweep_busy  <= 1'b0;
+      weight_busy <= 1'b0;
+    end else begin
+      if (gs_eng_issue_valid) idle_cycles <= '0;
+      else if (!drained) idle_cycles <= idle_cycles + 1'b1;
+      if (eng_vnu_sweep_start) sweep_busy <= 1'b1;
+      else if (vnu_eng_sweep_done) sweep_busy <= 1'b0;
+      if ((state == StRestart) && (current.export_words != '0)) weight_busy <= 1'b1;
+      else if (vnu_eng_weight_valid) weight_busy <= 1'b0;
+    end
+  end
+
+  assign drained = (idle_cycles == DrainW'(DrainCycles));
 
   // SEQUENCER
+  // The leg may end in the cycle its done arrives, when it stopped on
+  // convergence after its last issue had waited at the scoreboard.
   assign window_begin = (state == StSweep) && vnu_eng_sweep_done && waiting_valid && waiting.decode;
-  assign leg_end = (state == StDrain) && (drain_count == DrainW'(1));
+  assign leg_done = (state == StDrain) || ((state == StLeg) && gs_eng_leg_done);
+  assign leg_end = leg_done && drained && !sweep_busy && !weight_busy && !relay_ctl_busy;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state         <= StIdle;
       current_valid <= 1'b0;
       waiting_valid <= 1'b0;
-      drain_count   <= '0;
       restart_q     <= 1'b0;
       export_q      <= 1'b0;
     end else begin
@@ -254,25 +286,21 @@ module lbv_bp_engine_ctl
         StLegStart: begin
           state <= StLeg;
         end
-        StLeg: begin
-          if (gs_eng_leg_done) begin
-            state       <= StDrain;
-            drain_count <= DrainW'(LatPipe);
-          end
-        end
-        StDrain: begin
-          drain_count <= drain_count - 1'b1;
+        StLeg, StDrain: begin
           if (leg_end) begin
             restart_q <= relay_ctl_restart;
             export_q  <= relay_ctl_export;
             state     <= relay_ctl_leg_sweep ? StRestart : StExport;
+          end else if (gs_eng_leg_done) begin
+            state <= StDrain;
           end
         end
         StRestart: begin
           state <= StLegSweep;
         end
         StLegSweep: begin
-          if (vnu_eng_sweep_done) state <= restart_q ? StLegStart : StExport;
+          if (restart_q) state <= StLegStart;
+          else if (vnu_eng_sweep_done) state <= StExport;
         end
         StExport: begin
           if (!relay_ctl_busy) state <= StSweep;
@@ -352,7 +380,8 @@ module lbv_bp_engine_ctl
   end
 
   // CNP SETTINGS
-  // Sampled at each decode start, when the pipeline is empty.
+  // Sampled at each decode start, when every record left in the pipeline is
+  // past the check-node units.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctl_cnp_alpha <= '0;
@@ -375,6 +404,30 @@ module lbv_bp_engine_ctl
   assign eng_vnu_leg_load = HasRelay &&
       (((state == StLegStart) && (relay_ctl_leg == '0)) || ((state == StRestart) && restart_q));
   assign eng_vnu_leg_bank = current.job.tbl_bank;
+
+  // ISSUE HOLD
+  // The next leg starts two cycles after its restart sweep, and its first group
+  // is held until the sweep reads its second-last word. The group is looked up
+  // in that cycle and issues right after the sweep's last read, when the
+  // sweep's last write is forwarded to it.
+  logic [WordW:0] hold_count;
+  logic [WordW:0] hold_cycles;
+
+  assign hold_cycles = (current.export_words > (WordW + 1)'(2)) ?
+      current.export_words - (WordW + 1)'(2) : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_count        <= '0;
+      eng_gs_issue_hold <= 1'b0;
+    end else if ((state == StRestart) && restart_q) begin
+      hold_count        <= hold_cycles;
+      eng_gs_issue_hold <= (hold_cycles != '0);
+    end else if (eng_gs_issue_hold) begin
+      hold_count        <= hold_count - 1'b1;
+      eng_gs_issue_hold <= (hold_count != (WordW + 1)'(1));
+    end
+  end
 
   assign ctl_busy = (state != StIdle);
 

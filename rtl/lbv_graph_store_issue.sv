@@ -16,6 +16,7 @@ module lbv_graph_store_issue
     input  logic       [    RoundCntW-1:0]                              leg_rounds,
     input  logic       [         LegW-1:0]                              eng_gs_leg,
     input  logic       [        IterW-1:0]                              eng_gs_max_iter,
+    input  logic                                                        eng_gs_issue_hold,
     output logic                                                        gs_eng_leg_done,
     output logic       [        IterW-1:0]                              gs_eng_iterations,
     output logic                                                        gs_eng_graph_error,
@@ -375,7 +376,9 @@ module lbv_graph_store_issue
   assign head_next_bank = fifo_q[rd_ptr_next].rec.bank;
   assign head_next_error = fifo_q[rd_ptr_next].error;
   assign head_two = !head.rec.flags.group_last;
-  assign head_ready = (count_q != '0) && (!head_two || (count_q >= CountW'(2)));
+  // A held head is neither looked up nor checked, so it issues two cycles after the hold ends.
+  assign head_ready = !eng_gs_issue_hold && (count_q != '0) &&
+      (!head_two || (count_q >= CountW'(2)));
   assign head_error = head.error || (head_two && head_next_error);
 
   assign follow_two = !fifo_q[rd_ptr_next].rec.flags.group_last;

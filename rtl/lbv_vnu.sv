@@ -122,7 +122,9 @@ module lbv_vnu
   );
 
   // BANK PORTS
-  // The sweep runs only with the pipeline drained, so it takes the ports alone.
+  // A sweep reads from the cycle of the last pipeline write on, and its last
+  // write shares a cycle with the next leg's first read, so the ports are
+  // never wanted by both.
   always_comb begin
     for (int unsigned b = 0; b < NumBanks; b++) begin
       if (sweep_active) begin

@@ -139,31 +139,61 @@ module lbv_vnu_sweep
     if (issue) word_s1 <= word[WordW-1:0];
   end
 
-  // WRITE STAGE
-  // The old word is read two cycles before the new one is written, so the bank
-  // forwarding path never hands the prior back as the exported value.
-  logic                 valid_s2;
-  logic                 last_s2;
-  logic                 export_s2;
-  logic                 load_s2;
-  logic                 weigh_s2;
-  logic  [   WordW-1:0] word_s2;
-  logic  [NumBanks-1:0] signs_s2;
-  llr_t  [NumBanks-1:0] prior_s2;
-  post_t [NumBanks-1:0] term_s2;
+  // BANK WRITE
+  // P and M are written in the data stage, one cycle after the read, so that
+  // the next leg may issue right after the last read. The word read in the same
+  // cycle is the next one, so the forwarding path never hands the new value to
+  // the export.
+  logic load_write;
+
+  assign load_write = load_s1 && (!leg_end || restart);
+
+  if (HasRelay) begin : g_restart
+    // g = floor(gamma * P / 32) of the new leg's gamma and the P the last leg ended with
+    always_comb begin
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        logic signed [ProductW-1:0] product;
+        product = ProductW'(legs_sweep_gamma[b]) * ProductW'(pm_vnu_rd_data[b].post);
+        sweep_wr_memory[b] = restart ? post_t'(product >>> GammaFrac) : '0;
+      end
+    end
+  end else begin : g_no_restart
+    logic unused_gamma;
+
+    assign unused_gamma = ^legs_sweep_gamma;
+    assign sweep_wr_memory = '0;
+  end
+
+  assign sweep_wr_en   = load_write;
+  assign sweep_wr_word = word_s1;
+
+  always_comb begin
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      logic signed [SumW-1:0] sum;
+      sum = SumW'(pg_vnu_rd_prior[b]) + SumW'(sweep_wr_memory[b]);
+      sweep_wr_data[b].post = sat_post(16'(sum));
+      sweep_wr_data[b].tag = 1'b0;
+    end
+  end
+
+  // EXPORT STAGE
+  logic                valid_s2;
+  logic                last_s2;
+  logic                export_s2;
+  logic                weigh_s2;
+  logic [   WordW-1:0] word_s2;
+  logic [NumBanks-1:0] signs_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_s2  <= 1'b0;
       last_s2   <= 1'b0;
       export_s2 <= 1'b0;
-      load_s2   <= 1'b0;
       weigh_s2  <= 1'b0;
     end else begin
       valid_s2  <= valid_s1;
       last_s2   <= last_s1;
       export_s2 <= export_s1;
-      load_s2   <= load_s1 && (!leg_end || restart);
       weigh_s2  <= export_s1 && load_s1 && leg_end;
     end
   end
@@ -174,39 +204,6 @@ module lbv_vnu_sweep
       for (int unsigned b = 0; b < NumBanks; b++) begin
         signs_s2[b] <= !zero_s1 && pm_vnu_rd_data[b].post[PostW-1];
       end
-    end
-    if (load_s1) prior_s2 <= pg_vnu_rd_prior;
-  end
-
-  // RESTART TERM
-  // g = floor(gamma * P / 32) of the new leg's gamma and the P the last leg ended with.
-  if (HasRelay) begin : g_restart
-    always_ff @(posedge clk) begin
-      if (load_s1) begin
-        for (int unsigned b = 0; b < NumBanks; b++) begin
-          logic signed [ProductW-1:0] product;
-          product = ProductW'(legs_sweep_gamma[b]) * ProductW'(pm_vnu_rd_data[b].post);
-          term_s2[b] <= restart ? post_t'(product >>> GammaFrac) : '0;
-        end
-      end
-    end
-  end else begin : g_no_restart
-    logic unused_gamma;
-
-    assign unused_gamma = ^legs_sweep_gamma;
-    assign term_s2 = '0;
-  end
-
-  assign sweep_wr_en   = load_s2;
-  assign sweep_wr_word = word_s2;
-
-  always_comb begin
-    for (int unsigned b = 0; b < NumBanks; b++) begin
-      logic signed [SumW-1:0] sum;
-      sum = SumW'(prior_s2[b]) + SumW'(term_s2[b]);
-      sweep_wr_data[b].post = sat_post(16'(sum));
-      sweep_wr_data[b].tag  = 1'b0;
-      sweep_wr_memory[b]    = term_s2[b];
     end
   end
 
@@ -220,19 +217,20 @@ module lbv_vnu_sweep
 
   // SOLUTION WEIGHT
   // Sum of the priors whose decision is 1, as a three-stage adder tree behind
-  // the write stage: groups of eight, then two halves, then the running total.
+  // the export stage: groups of eight, then two halves, then the running total.
   if (HasRelay) begin : g_weight
     typedef logic signed [GroupSumW-1:0] group_sum_t;
     typedef logic signed [HalfSumW-1:0] half_sum_t;
 
-    logic                    weigh_s3;
-    logic                    first_s3;
-    logic                    last_s3;
-    group_sum_t [Groups-1:0] group_s3;
-    logic                    weigh_s4;
-    logic                    first_s4;
-    logic                    last_s4;
-    half_sum_t  [Halves-1:0] half_s4;
+    llr_t       [NumBanks-1:0] prior_s2;
+    logic                      weigh_s3;
+    logic                      first_s3;
+    logic                      last_s3;
+    group_sum_t [  Groups-1:0] group_s3;
+    logic                      weigh_s4;
+    logic                      first_s4;
+    logic                      last_s4;
+    half_sum_t  [  Halves-1:0] half_s4;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -252,6 +250,10 @@ module lbv_vnu_sweep
         last_s4              <= last_s3;
         vnu_eng_weight_valid <= last_s4;
       end
+    end
+
+    always_ff @(posedge clk) begin
+      if (load_s1) prior_s2 <= pg_vnu_rd_prior;
     end
 
     always_ff @(posedge clk) begin

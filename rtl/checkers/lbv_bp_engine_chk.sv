@@ -30,19 +30,15 @@ module lbv_bp_engine_chk
 
   // Windows started and not yet reported.
   logic [1:0] outstanding;
-  logic       sweep_busy;
   logic       killed;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       outstanding <= '0;
-      sweep_busy  <= 1'b0;
       killed      <= 1'b0;
     end else begin
       outstanding <= outstanding + 2'(sch_eng_start_valid && sch_eng_start_ready) -
           2'(eng_sch_done_valid);
-      if (eng_vnu_sweep_start) sweep_busy <= 1'b1;
-      else if (vnu_eng_sweep_done) sweep_busy <= 1'b0;
       if (ctl_leg_start) killed <= 1'b0;
       else if (pipe_valid[ConvTap] && conv_eng_kill) killed <= 1'b1;
     end
@@ -99,14 +95,14 @@ module lbv_bp_engine_chk
   assert property (@(posedge clk) disable iff (!rst_n) outstanding <= 2'd2);
 
   // SWEEP AGAINST THE PIPELINE
-  a_sweep_on_empty_pipeline :
-  assert property (@(posedge clk) disable iff (!rst_n) eng_vnu_sweep_start |-> pipe_valid == '0);
+  // A sweep's first read, in the cycle after its start, may share a cycle
+  // with the last bank write.
+  a_sweep_after_drain :
+  assert property (@(posedge clk) disable iff (!rst_n) eng_vnu_sweep_start |->
+      pipe_valid[LatPipe-2:0] == '0);
 
   a_leg_on_empty_pipeline :
   assert property (@(posedge clk) disable iff (!rst_n) ctl_leg_start |-> pipe_valid == '0);
-
-  a_no_issue_in_sweep :
-  assert property (@(posedge clk) disable iff (!rst_n) sweep_busy |-> !gs_eng_issue_valid);
 
   // PIPELINE ALIGNMENT
   a_processors_aligned :

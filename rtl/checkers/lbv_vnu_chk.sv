@@ -6,6 +6,7 @@ module lbv_vnu_chk
     input logic                    rst_n,
     input logic                    eng_vnu_leg_load,
     input logic                    eng_vnu_rd_valid,
+    input logic                    eng_vnu_first_iter,
     input logic                    eng_vnu_wr_valid,
     input logic                    eng_vnu_sweep_start,
     input logic                    vnu_eng_sweep_done,
@@ -43,15 +44,25 @@ module lbv_vnu_chk
   a_done_after_start :
   assert property (@(posedge clk) disable iff (!rst_n) vnu_eng_sweep_done |-> sweep_busy);
 
-  // The last sweep write shares its cycle with done, and a pipeline read of the
-  // same word in that cycle is served by the bank forwarding path.
-  a_sweep_alone :
+  // A sweep's first read may meet the last pipeline write, and its last write
+  // the next leg's first read. The bank forwarding path serves both. The
+  // memory-value banks do not forward, and a leg's first iteration does not
+  // read them.
+  a_sweep_reads_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ((sweep_busy && !vnu_eng_sweep_done) || eng_vnu_sweep_start) |-> !eng_vnu_rd_valid &&
-      !eng_vnu_wr_valid);
+      (sweep_active || eng_vnu_sweep_start) |-> !eng_vnu_rd_valid);
+
+  a_no_write_after_sweep_read :
+  assert property (@(posedge clk) disable iff (!rst_n) eng_vnu_wr_valid && sweep_active |-> !$past(
+      sweep_active
+  ));
 
   a_no_write_clash :
   assert property (@(posedge clk) disable iff (!rst_n) sweep_wr_en |-> !eng_vnu_wr_valid);
+
+  a_no_memory_read_in_sweep_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eng_vnu_rd_valid && !eng_vnu_first_iter |-> !sweep_wr_en);
 
   a_sweep_writes_inside :
   assert property (@(posedge clk) disable iff (!rst_n)

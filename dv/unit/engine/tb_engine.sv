@@ -767,39 +767,40 @@ module tb_engine;
   endtask
 
   // POSTERIORS AT THE END OF EACH LEG
-  // Every bank word of the window is compared with the model once the
-  // pipeline has drained, so a write-back that should have been dropped is
-  // seen even when it leaves the sign alone.
-  localparam logic [2:0] StateExport = 3'd7;
+  // Every bank word of the window is compared with the model as the export
+  // sweep reads it, so a write-back that should have been dropped is seen even
+  // when it leaves the sign alone. The sweep's first read may meet the leg's
+  // last bank write, so the words are taken from the read port, not the array.
   int post_errors = 0;
   int post_checks = 0;
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_probe
     always @(posedge clk) begin
-      if (rst_n && u_dut.u_ctl.state == StateExport && u_dut.u_ctl.current.decode) begin
-        for (int w = 0; w < windows[done_count].words; w++) begin
-          post_word_t stored;
-          stored = u_dut.u_post_mem.g_bank[b].u_ram.g_flops.mem[w];
-          post_checks++;
-          if (int'($signed(
-                  stored.post
-              )) != windows[done_count].final_post[w][b] ||
-                  stored.tag != windows[done_count].final_tag[w][b]) begin
-            post_errors++;
-            if (post_errors < report_limit)
-              $error(
-                  "window %0d bank %0d word %0d: P %0d tag %b expected %0d tag %b",
-                  done_count,
-                  b,
-                  w,
-                  int'($signed(
-                      stored.post
-                  )),
-                  stored.tag,
-                  windows[done_count].final_post[w][b],
-                  windows[done_count].final_tag[w][b]
-              );
-          end
+      if (rst_n && u_dut.u_vnu.u_sweep.valid_s1 && u_dut.u_vnu.u_sweep.export_s1 &&
+          !u_dut.u_vnu.u_sweep.zero_s1 && u_dut.u_ctl.current.decode) begin
+        int w;
+        post_word_t stored;
+        w = int'(u_dut.u_vnu.u_sweep.word_s1);
+        stored = u_dut.u_vnu.pm_vnu_rd_data[b];
+        post_checks++;
+        if (int'($signed(
+                stored.post
+            )) != windows[done_count].final_post[w][b] ||
+                stored.tag != windows[done_count].final_tag[w][b]) begin
+          post_errors++;
+          if (post_errors < report_limit)
+            $error(
+                "window %0d bank %0d word %0d: P %0d tag %b expected %0d tag %b",
+                done_count,
+                b,
+                w,
+                int'($signed(
+                    stored.post
+                )),
+                stored.tag,
+                windows[done_count].final_post[w][b],
+                windows[done_count].final_tag[w][b]
+            );
         end
       end
     end
