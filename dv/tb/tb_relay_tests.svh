@@ -204,6 +204,50 @@
              control.cycle, taken_at[0], taken_at[1], taken_at[2]);
   endtask
 
+  // LEG GAP
+  // Cycles from the last issue of a leg to the first issue of the leg that its
+  // restart sweep starts, printed at the end for the largest excess over the
+  // window's words. The engine's checker asserts the bound.
+  int unsigned leg_gaps;
+  int leg_gap_excess;
+  int unsigned leg_gap_cycles;
+  int unsigned leg_gap_words;
+  int unsigned gap_idle;
+  bit gap_armed;
+  int unsigned gap_words;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      gap_idle  = 0;
+      gap_armed = 0;
+    end else begin
+      if (dut.u_bp_engine.gs_eng_issue_valid) begin
+        if (gap_armed && (leg_gaps == 0 || int'(gap_idle + 1) - int'(gap_words) > leg_gap_excess))
+        begin
+          leg_gap_excess = int'(gap_idle + 1) - int'(gap_words);
+          leg_gap_cycles = gap_idle + 1;
+          leg_gap_words  = gap_words;
+        end
+        if (gap_armed) leg_gaps++;
+        gap_idle  = 0;
+        gap_armed = 0;
+      end else begin
+        gap_idle++;
+      end
+      if (dut.u_bp_engine.eng_vnu_sweep_start) begin
+        gap_armed = dut.u_bp_engine.eng_vnu_sweep_leg_end &&
+            dut.u_bp_engine.eng_vnu_sweep_restart && !gap_armed;
+        gap_words = dut.u_bp_engine.eng_vnu_load_words;
+      end
+    end
+  end
+
+  function automatic void report_leg_gaps();
+    if (leg_gaps != 0)
+      $display("relay leg gap: %0d legs, largest %0d cycles over %0d words (LatPipe %0d)",
+               leg_gaps, leg_gap_cycles, leg_gap_words, lbv_pkg::LatPipe);
+  endfunction
+
   // Reads LEGS and UNCONVERGED once every result is in, and checks the abort
   // outcome.
   task automatic relay_end();

@@ -709,6 +709,7 @@ module tb_top #(
         "results: %0d converged, %0d truncated, %0d aborted, %0d graph error, %0d parity error",
         res_flags[0], res_flags[1], res_flags[2], res_flags[3], res_flags[4]);
     report_counters();
+    report_leg_gaps();
     if ($test$plusargs("perf")) report_perf();
     if (control.errors != 0) $fatal(1, "FAIL %s: %0d errors", test_name, control.errors);
     $display("PASS %s", test_name);
