@@ -577,7 +577,7 @@ buffer, sums the priors of the slots with decision 1 and writes
 ``P = sat10(prior + g)`` and ``M = g`` with the next leg's gamma, whose table
 entry is loaded as the sweep starts. The weight leaves a three-stage adder
 tree (groups of 8 lanes, two halves, running total) three cycles after the
-sweep, while the next leg starts. A converged candidate is kept when no
+sweep, while the next leg runs. A converged candidate is kept when no
 solution is held or it is strictly lighter, and keeping it exchanges the spare
 with the window's buffer in ``lbv_sol_store``.
 
@@ -587,22 +587,54 @@ go to the window's buffer in the export sweep, or nothing is exported when an
 earlier solution stands. A graph error ends the window at once and exports the
 stopped leg.
 
-.. list-table:: Leg timing, from the leg's ``gs_eng_leg_done``
+The sweep overlaps both legs. Its first read shares a cycle with the last
+bank write of the leg before, and its last write shares a cycle with the first
+read of the leg after, and the bank forwarding path serves both. P and M are
+written one cycle after they are read, so the restart term, the sum and the
+saturation sit between the bank read and the bank write. The next leg starts
+two cycles after the sweep, while the sweep still runs, and the controller
+holds its first group (``eng_gs_issue_hold``) until the sweep reads its
+second-last word. A held group is neither looked up nor checked, so it issues
+two cycles after the hold ends. The memory-value banks do not forward, and a
+leg reads them only from its second iteration on.
+
+.. list-table:: Leg timing, from the leg's last issue in cycle t
    :header-rows: 1
 
    * - Cycle
      - Step
-   * - 0 to ``LatPipe``
-     - drain, the decision in the last cycle
-   * - ``LatPipe`` + 1
+   * - t + 1
+     - ``gs_eng_leg_done``, or as late as t + ``LatPipe`` - 2 when the leg
+       stops on convergence while its next group waits at the scoreboard
+   * - t + ``LatPipe`` - 2
+     - leg end and the decision, once the leg is done, the sweep before it
+       is done and its weight is taken
+   * - t + ``LatPipe`` - 1
      - leg-end sweep starts, the next leg's entry is loaded
-   * - ``LatPipe`` + ``words`` + 3
-     - sweep done
-   * - ``LatPipe`` + ``words`` + 4
-     - next leg starts (``ctl_leg_start``)
+   * - t + ``LatPipe``
+     - last bank write, and the sweep reads word 0
+   * - t + ``LatPipe`` + 1
+     - next leg starts (``ctl_leg_start``) with its first group held
+   * - t + ``LatPipe`` + ``words`` - 2
+     - hold ends, and the first group is looked up
+   * - t + ``LatPipe`` + ``words``
+     - first issue of the next leg, and the sweep's last write
+   * - t + ``LatPipe`` + ``words`` + 1
+     - sweep done, and the weight three cycles later
 
-The gap from one leg's end to the next leg's start is therefore ``words`` +
-``LatPipe`` + 4 cycles, 183 cycles for a full-size window of 160 words.
+The gap from a leg's last issue to the next leg's first issue is therefore
+``words`` + ``LatPipe`` cycles, 179 cycles for a full-size window of 160
+words. In a window of fewer than about ten words the next leg's own fetch
+takes longer than the sweep, and sets the gap. The engine's checker asserts
+a gap of at most ``LatPipe`` + max(``words``, 12) on every restart. The
+largest gaps printed were 35 cycles over 16 words
+(``make build/top/pass.top_relay_cols2048``, 128 restarts) and 31 cycles over
+12 words (``make build/top/pass.top_relay_bb144``). The relay cases of 3 and
+4 words give 27.
+
+A leg that ends while the sweep before it still runs, or before that sweep's
+weight is out, waits for both, so the relay always takes the weight of the
+last leg-end sweep.
 
 lbv_sol_store
 ~~~~~~~~~~~~~

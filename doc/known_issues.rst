@@ -89,14 +89,11 @@ Missed targets
   against 162 with two contexts). Priors do not depend on the carry, so
   forming the job before it and holding only the detector load would hide
   them. With two contexts (``full_size``) the count is 0.
-- Relay leg gap: a leg ends ``words`` + ``LatPipe`` + 4 cycles before the
-  next one starts, 183 cycles for a full-size window of 160 words, against the
-  target of at most ``SlotWords`` + ``LatPipe`` (179). The drain waits the
-  whole ``LatPipe`` after the last issue, and the next leg starts only after
-  the sweep's last write.
 - Clock after the last merges: the abort hold adds a path from the register
   write decode to ``s_axis_syn_tready``, and ``make synth`` has not been rerun
-  since, so its timing is not known.
+  since, so its timing is not known. The same holds for the sweep's bank
+  write, which now follows its read in the next cycle through the restart
+  product, the sum with the prior and the saturation.
 - DMA bursts are at most 16 beats, so that two bursts outstanding fit the
   32-beat buffer with room reserved for every beat. AXI4 allows 256, and no
   test issues a longer burst.
@@ -131,6 +128,12 @@ Weaknesses
 - No relay case has two converged legs of equal weight with different
   decisions, so the tie rule (the earliest solution is committed) is seen only
   with identical solutions. A seed search over about 2,000 windows found none.
+- The relay cases have windows of 3 or 4 words, so the overlap of a restart
+  sweep with the next leg, whose first group is held until the sweep's
+  second-last read, is exercised only by ``top_relay_bb144`` and
+  ``top_relay_cols2048`` (12 and 16 words, every window running five legs).
+  The leg gap of a full-size window (160 words) is not measured, because no
+  relay window above 16 words is decoded.
 - The relay tests that land a reset or an abort inside a leg rely on leg 0
   ending within 800 cycles of the previous result, which the specification
   does not bound. A target window that ends before the reset or abort fails
