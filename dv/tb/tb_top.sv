@@ -22,6 +22,9 @@ module tb_top #(
   localparam int unsigned SlotWords = lbv_pkg::MaxSlotWords;
   localparam int unsigned CsWords = lbv_pkg::MaxCsWords;
   localparam int unsigned NumRecords = lbv_pkg::MaxRecords;
+  localparam int unsigned MechEntries = 32768;
+  localparam int unsigned ObsEntries = 4096;
+  localparam int unsigned BndEntries = 4096;
 `define TB_SIZE_PARAMS
 `else
   localparam int unsigned NumCtx = 4;
