@@ -19,10 +19,11 @@ module lbv_ingest
     input logic                  regs_ing_abort_next,
     input logic     [NumCtx-1:0] regs_ing_tbl_bank,
 
-    output logic              ing_sch_job_valid,
-    input  logic              ing_sch_job_ready,
-    output job_t              ing_sch_job,
-    output logic [NumCtx-1:0] ing_sch_carry_wait,
+    output logic                        ing_sch_job_valid,
+    input  logic                        ing_sch_job_ready,
+    output job_t                        ing_sch_job,
+    output logic [NumCtx-1:0]           ing_sch_carry_wait,
+    output logic [NumCtx-1:0][SeqW-1:0] ing_sch_carry_seq,
 
     input  logic                 eng_ing_rd_valid,
     output logic                 eng_ing_rd_ready,
@@ -269,7 +270,8 @@ module lbv_ingest
       .win_issue_flags          (win_issue_flags),
       .win_parse_exp_done       (win_parse_exp_done),
       .win_ing_seq              (win_ing_seq),
-      .win_ing_carry_wait       (ing_sch_carry_wait)
+      .win_ing_carry_wait       (ing_sch_carry_wait),
+      .win_ing_carry_seq        (ing_sch_carry_seq)
   );
 
   lbv_ingest_issue #(
@@ -280,6 +282,7 @@ module lbv_ingest
       .ing_cycle              (cycle_q),
       .regs_ing_cfg           (regs_ing_cfg),
       .regs_ing_tbl_bank      (regs_ing_tbl_bank),
+      .regs_ing_abort         (regs_ing_abort),
       .win_issue_ready        (win_issue_ready),
       .issue_win_take_valid   (issue_win_take_valid),
       .issue_win_take_ctx     (issue_win_take_ctx),

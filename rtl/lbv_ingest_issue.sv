@@ -11,6 +11,7 @@ module lbv_ingest_issue
     input logic     [DeadlineW-1:0] ing_cycle,
     input ctx_cfg_t [   NumCtx-1:0] regs_ing_cfg,
     input logic     [   NumCtx-1:0] regs_ing_tbl_bank,
+    input logic     [   NumCtx-1:0] regs_ing_abort,
 
     // formed windows
     input  logic       [   NumCtx-1:0] win_issue_ready,
@@ -167,6 +168,13 @@ module lbv_ingest_issue
         end
         default: state_q <= StIdle;
       endcase
+
+      // A window can be taken ahead of its carry, which an aborted window
+      // never sends, so an abort also marks the job being built.
+      if (((state_q == StIdle) && pick_any && regs_ing_abort[pick_idx]) ||
+          ((state_q != StIdle) && regs_ing_abort[job_q.ctx[CtxIdxW-1:0]])) begin
+        job_q.flags.aborted <= 1'b1;
+      end
     end
   end
 

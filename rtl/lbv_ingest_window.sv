@@ -52,7 +52,8 @@ module lbv_ingest_window
 
     output logic [NumCtx-1:0]           win_parse_exp_done,
     output logic [NumCtx-1:0][SeqW-1:0] win_ing_seq,
-    output logic [NumCtx-1:0]           win_ing_carry_wait
+    output logic [NumCtx-1:0]           win_ing_carry_wait,
+    output logic [NumCtx-1:0][SeqW-1:0] win_ing_carry_seq
 );
 
   // An experiment as far as it has arrived. The window cursor walks the older
@@ -79,7 +80,11 @@ module lbv_ingest_window
   logic [NumCtx-1:0][RingAddrW-1:0] cur_base_q;
   logic [NumCtx-1:0][RingAddrW-1:0] cur_slot_q;
   logic [NumCtx-1:0]                cur_first_q;
-  logic [NumCtx-1:0]                carry_wait_q;
+  logic [NumCtx-1:0]                carry_wait_q;  // the newest window owes its carry
+  logic [NumCtx-1:0]                ahead_q;  // the newest window waits for the carry before it
+  logic [NumCtx-1:0][   RoundW-1:0] ahead_start_q;
+  logic [NumCtx-1:0][RingAddrW-1:0] ahead_base_q;
+  logic [NumCtx-1:0][     SeqW-1:0] ahead_seq_q;
   logic [NumCtx-1:0][     SeqW-1:0] seq_q;
 
   // WINDOW FORMATION
@@ -114,13 +119,14 @@ module lbv_ingest_window
       form_normal[c] = (present[c] > width) || ((present[c] == width) && !cur_exp[c].final_seen);
       form_last[c] = !form_normal[c] && (cur_exp[c].final_seen || cur_exp[c].trunc) &&
                      (present[c] != '0);
-      exp_finished[c] = cur_exp[c].valid && ended && !form_normal[c] && !form_last[c];
+      exp_finished[c] = cur_exp[c].valid && ended && !form_normal[c] && !form_last[c] &&
+                        !ahead_q[c];
       exp_switch[c] = !cur_exp[c].valid && exp_q[c][!cur_idx_q[c]].valid;
 
       win_rounds[c] = form_normal[c] ? cur_exp[c].rounds : RoundCntW'(present[c]);
       win_commit[c] = form_normal[c] ? cur_exp[c].commit : RoundCntW'(present[c]);
       ready_next[c] = cur_exp[c].valid && (form_normal[c] || form_last[c]) &&
-                      (!carry_wait_q[c] || cur_exp[c].aborted);
+                      (!ahead_q[c] || cur_exp[c].aborted);
     end
   end
 
@@ -153,17 +159,10 @@ module lbv_ingest_window
   assign win_issue_ready = ready_q;
 
   // CARRY WAIT
-  // A window whose rounds are all in waits only for the carry of the window before it.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      win_ing_carry_wait <= '0;
-    end else begin
-      for (int c = 0; c < NumCtx; c++) begin
-        win_ing_carry_wait[c] <= cur_exp[c].valid && (form_normal[c] || form_last[c]) &&
-                                 carry_wait_q[c] && !cur_exp[c].aborted;
-      end
-    end
-  end
+  // A window is formed while the carry of the window before it is still owed,
+  // so its priors can start, and only its detector load waits for the carry.
+  assign win_ing_carry_wait = ahead_q;
+  assign win_ing_carry_seq = ahead_seq_q;
 
   // SELECTED WINDOW
   logic [CtxIdxW-1:0] take_idx;
@@ -190,21 +189,27 @@ module lbv_ingest_window
   end
 
   // CARRY LOOKUP
-  // The offset is formed for every context and the carry's context picks the
-  // answer, so the context select is not in front of the subtraction.
-  logic [CtxIdxW-1:0]             qry_idx;
-  logic [ NumCtx-1:0][RoundW-1:0] qry_offset;
-  logic [ NumCtx-1:0]             qry_in_range;
-  logic [ NumCtx-1:0]             qry_present;
+  // A carry is aimed at the window formed ahead of it when there is one, and
+  // at the window still to be formed otherwise. The offset is formed for every
+  // context and the carry's context picks the answer, so the context select
+  // is not in front of the subtraction.
+  logic [CtxIdxW-1:0]                qry_idx;
+  logic [ NumCtx-1:0][   RoundW-1:0] qry_start;
+  logic [ NumCtx-1:0][RingAddrW-1:0] qry_base;
+  logic [ NumCtx-1:0][   RoundW-1:0] qry_offset;
+  logic [ NumCtx-1:0]                qry_in_range;
+  logic [ NumCtx-1:0]                qry_present;
   assign qry_idx = ring_win_qry_ctx;
 
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
-      qry_offset[c] = ring_win_qry_round - cur_start_q[c];
+      qry_start[c] = ahead_q[c] ? ahead_start_q[c] : cur_start_q[c];
+      qry_base[c] = ahead_q[c] ? ahead_base_q[c] : cur_base_q[c];
+      qry_offset[c] = ring_win_qry_round - qry_start[c];
       qry_in_range[c] = (qry_offset[c] < RoundW'(3));
       qry_present[c]  = cur_idx_q[c] ?
-          (qry_offset[c] < (exp_q[c][1].arrived - cur_start_q[c])) :
-          (qry_offset[c] < (exp_q[c][0].arrived - cur_start_q[c]));
+          (qry_offset[c] < (exp_q[c][1].arrived - qry_start[c])) :
+          (qry_offset[c] < (exp_q[c][0].arrived - qry_start[c]));
     end
   end
 
@@ -218,7 +223,7 @@ module lbv_ingest_window
         qry_entry_live[c][e] = exp_q[c][e].valid && !exp_q[c][e].aborted &&
                                (exp_q[c][e].tag == ring_win_qry_tag);
       end
-      qry_live[c] = carry_wait_q[c] && qry_entry_live[c][cur_idx_q[c]];
+      qry_live[c] = (carry_wait_q[c] || ahead_q[c]) && qry_entry_live[c][cur_idx_q[c]];
     end
   end
 
@@ -228,7 +233,7 @@ module lbv_ingest_window
   assign win_ring_qry_ended = cur_exp[qry_idx].final_seen || cur_exp[qry_idx].trunc ||
                               cur_exp[qry_idx].aborted;
   assign win_ring_qry_offset = qry_offset[qry_idx][1:0];
-  assign win_ring_qry_base = cur_base_q[qry_idx];
+  assign win_ring_qry_base = qry_base[qry_idx];
   assign win_ring_qry_bpr = cur_exp[qry_idx].bpr;
 
   // CONTEXT UPDATES
@@ -247,26 +252,37 @@ module lbv_ingest_window
       cur_slot_q         <= '0;
       cur_first_q        <= '0;
       carry_wait_q       <= '0;
+      ahead_q            <= '0;
+      ahead_start_q      <= '0;
+      ahead_base_q       <= '0;
+      ahead_seq_q        <= '0;
       seq_q              <= '0;
       win_parse_exp_done <= '0;
     end else begin
       for (int c = 0; c < NumCtx; c++) begin
         logic take;
         logic evt_here;
+        logic done_here;
         take = issue_win_take_valid && (take_idx == CtxIdxW'(c));
         evt_here = (evt_idx == CtxIdxW'(c));
+        done_here = ring_win_carry_done_valid && (done_idx == CtxIdxW'(c));
         win_parse_exp_done[c] <= 1'b0;
 
         // cursor
         // A take is tested first. Its window was ready a cycle earlier, so the
-        // experiment can neither switch nor finish in the cycle of the take.
+        // experiment can neither switch nor finish in the cycle of the take, and
+        // no window waits ahead of it.
         if (take) begin
-          cur_start_q[c]  <= cur_start_q[c] + RoundW'(commit_q[c]);
-          cur_base_q[c]   <= cur_base_q[c] + (last_q[c] ? step_last_q[c] : step_q[c]);
-          cur_slot_q[c]   <= cur_slot_q[c] + RingAddrW'(commit_q[c]);
-          cur_first_q[c]  <= 1'b0;
-          seq_q[c]        <= seq_q[c] + 1'b1;
-          carry_wait_q[c] <= !last_q[c] && !cur_exp[c].aborted;
+          cur_start_q[c]   <= cur_start_q[c] + RoundW'(commit_q[c]);
+          cur_base_q[c]    <= cur_base_q[c] + (last_q[c] ? step_last_q[c] : step_q[c]);
+          cur_slot_q[c]    <= cur_slot_q[c] + RingAddrW'(commit_q[c]);
+          cur_first_q[c]   <= 1'b0;
+          seq_q[c]         <= seq_q[c] + 1'b1;
+          carry_wait_q[c]  <= !last_q[c] && !cur_exp[c].aborted;
+          ahead_q[c]       <= carry_wait_q[c] && !done_here && !cur_exp[c].aborted;
+          ahead_start_q[c] <= cur_start_q[c];
+          ahead_base_q[c]  <= cur_base_q[c];
+          ahead_seq_q[c]   <= seq_q[c];
         end else if (exp_switch[c]) begin
           cur_idx_q[c]    <= !cur_idx_q[c];
           cur_start_q[c]  <= '0;
@@ -279,8 +295,14 @@ module lbv_ingest_window
           win_parse_exp_done[c] <= 1'b1;
         end
 
-        if (ring_win_carry_done_valid && (done_idx == CtxIdxW'(c))) begin
-          carry_wait_q[c] <= 1'b0;
+        // The carry that ends is the one the window ahead waits for, when
+        // there is one. A take in the same cycle has seen the end already.
+        if (done_here && !take) begin
+          if (ahead_q[c]) begin
+            ahead_q[c] <= 1'b0;
+          end else begin
+            carry_wait_q[c] <= 1'b0;
+          end
         end
 
         // arrivals
@@ -315,6 +337,7 @@ module lbv_ingest_window
           exp_q[c][0].aborted <= 1'b1;
           exp_q[c][1].aborted <= 1'b1;
           carry_wait_q[c] <= 1'b0;
+          ahead_q[c] <= 1'b0;
         end
       end
     end

@@ -9,11 +9,12 @@ module lbv_sched
     input logic rst_n,
 
     // formed windows
-    input  logic              ing_sch_job_valid,
-    output logic              ing_sch_job_ready,
-    input  job_t              ing_sch_job,
-    input  logic [NumCtx-1:0] ing_sch_carry_wait,
-    input  logic [NumCtx-1:0] regs_sch_abort,
+    input  logic                        ing_sch_job_valid,
+    output logic                        ing_sch_job_ready,
+    input  job_t                        ing_sch_job,
+    input  logic [NumCtx-1:0]           ing_sch_carry_wait,
+    input  logic [NumCtx-1:0][SeqW-1:0] ing_sch_carry_seq,
+    input  logic [NumCtx-1:0]           regs_sch_abort,
 
     // structural update
     input  logic regs_sch_struct_req,
@@ -66,18 +67,23 @@ module lbv_sched
   localparam int unsigned CtxSlots = 1 << CtxSelW;
   localparam int unsigned PtrW = (JobDepth > 1) ? $clog2(JobDepth) : 1;
   localparam int unsigned JobAddrW = CtxSelW + PtrW;
+  // A job and the newest one its context formed are at most JobDepth + 1 windows apart, so the
+  // low bits of the sequence number name a job among those of its context still waiting.
+  localparam int unsigned TagW = PtrW + 2;
   localparam int unsigned SolBufs = 4;
   localparam int unsigned SolW = 2;
 
   typedef struct packed {
     logic                 valid;
+    logic                 held;      // formed ahead of a carry not yet applied
     logic [DeadlineW-1:0] deadline;
     logic [CtxSelW-1:0]   ctx;
   } head_t;
 
-  // Deadlines compare modulo 2^32. Low holds the lower contexts and keeps a tie. Two deadlines
-  // exactly 2^31 apart are each earlier than the other, and count as a tie: both differences
-  // are formed in parallel to keep the check off the subtractor's carry chain.
+  // A head that waits for its carry goes after every head that does not. Deadlines compare
+  // modulo 2^32. Low holds the lower contexts and keeps a tie. Two deadlines exactly 2^31 apart
+  // are each earlier than the other, and count as a tie: both differences are formed in
+  // parallel to keep the check off the subtractor's carry chain.
   function automatic head_t earlier(input head_t low, input head_t high);
     logic [DeadlineW-1:0] ahead;
     logic [DeadlineW-1:0] behind;
@@ -85,6 +91,7 @@ module lbv_sched
     behind = low.deadline - high.deadline;
     if (!high.valid) return low;
     if (!low.valid) return high;
+    if (low.held != high.held) return low.held ? high : low;
     return (ahead[DeadlineW-1] && !behind[DeadlineW-1]) ? high : low;
   endfunction
 
@@ -93,6 +100,7 @@ module lbv_sched
   logic [NumCtx-1:0][PtrW:0] rd_ptr_q;
   logic [NumCtx-1:0][JobDepth-1:0] entry_aborted_q;
   logic [NumCtx-1:0][JobDepth-1:0][DeadlineW-1:0] entry_deadline_q;
+  logic [NumCtx-1:0][JobDepth-1:0][TagW-1:0] entry_tag_q;
   logic [NumCtx-1:0] queue_empty;
   logic [NumCtx-1:0] queue_full;
   logic [CtxSelW-1:0] push_ctx;
@@ -150,6 +158,7 @@ module lbv_sched
       always_ff @(posedge clk) begin
         if (push_entry) begin
           entry_deadline_q[c][e] <= ing_sch_job.deadline;
+          entry_tag_q[c][e]      <= ing_sch_job.win_seq[TagW-1:0];
         end
       end
     end : g_entry
@@ -184,6 +193,7 @@ module lbv_sched
   logic                                  prep_valid_q;
   logic                                  pick;
   logic  [    NumCtx-1:0]                head_valid_q;
+  logic  [    NumCtx-1:0]                head_held_q;
   logic  [    NumCtx-1:0][DeadlineW-1:0] head_deadline_q;
   head_t [2*CtxSlots-1:1]                node;
 
@@ -198,6 +208,8 @@ module lbv_sched
 
     always_ff @(posedge clk) begin
       head_deadline_q[c] <= entry_deadline_q[c][rd_ptr_q[c][PtrW-1:0]];
+      head_held_q[c] <= ing_sch_carry_wait[c] &&
+          (ing_sch_carry_seq[c][TagW-1:0] == entry_tag_q[c][rd_ptr_q[c][PtrW-1:0]]);
     end
   end : g_head
 
@@ -206,6 +218,7 @@ module lbv_sched
       node[CtxSlots+c] = '0;
       if (c < NumCtx) begin
         node[CtxSlots+c].valid    = head_valid_q[c];
+        node[CtxSlots+c].held     = head_held_q[c];
         node[CtxSlots+c].deadline = head_deadline_q[c];
         node[CtxSlots+c].ctx      = CtxSelW'(c);
       end
@@ -239,6 +252,8 @@ module lbv_sched
   logic               prep_skip_q;  // aborted before the pick: no priors, no load
   logic               prep_aborted_q;
   logic [CtxSelW-1:0] prep_ctx_q;
+  logic [   TagW-1:0] prep_tag_q;
+  logic               ld_hold;
   logic               prep_half_q;
   logic               pg_sent_q;
   logic               pg_done_q;
@@ -266,9 +281,11 @@ module lbv_sched
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prep_ctx_q  <= '0;
+      prep_tag_q  <= '0;
       prep_skip_q <= 1'b0;
     end else if (pop) begin
       prep_ctx_q  <= pop_ctx;
+      prep_tag_q  <= entry_tag_q[pop_ctx][rd_ptr_q[pop_ctx][PtrW-1:0]];
       prep_skip_q <= pop_aborted;
     end
   end
@@ -296,7 +313,12 @@ module lbv_sched
   assign sch_pg_start_half = prep_half_q;
   assign pg_take = sch_pg_start_valid && sch_pg_start_ready;
 
-  assign sch_eng_load_valid = prep_valid_q && !prep_skip_q && !ld_sent_q;
+  // The detector load of a job formed ahead of its carry waits until the ingest has applied the
+  // carry. An aborted job loads at once, because its carry may never come.
+  assign ld_hold = ing_sch_carry_wait[prep_ctx_q] && !prep_aborted_q &&
+      (ing_sch_carry_seq[prep_ctx_q][TagW-1:0] == prep_tag_q);
+
+  assign sch_eng_load_valid = prep_valid_q && !prep_skip_q && !ld_sent_q && !ld_hold;
   assign sch_eng_load_job = job_rd;
   assign sch_eng_load_buf = prep_half_q;
   assign ld_take = sch_eng_load_valid && sch_eng_load_ready;
@@ -501,6 +523,7 @@ module lbv_sched
   logic    first_prior_q;
   logic    engine_idle;
   logic    job_waiting;
+  logic    carry_waiting;
   events_t events_d;
   events_t events_q;
 
@@ -528,16 +551,18 @@ module lbv_sched
     end
   end
 
-  assign engine_idle = counting_q && (alloc_ptr_q == done_ptr_q) && !start_fire;
-  assign job_waiting = prep_valid_q || pick_valid_q || (queue_empty != '1);
+  assign engine_idle   = counting_q && (alloc_ptr_q == done_ptr_q) && !start_fire;
+  assign job_waiting   = prep_valid_q || pick_valid_q || (queue_empty != '1);
+  assign carry_waiting = prep_valid_q && !prep_skip_q && !ld_sent_q && ld_hold;
 
   always_comb begin
     events_d = '0;
-    // A window held back by a structural update waits for the host and counts in no cause.
-    events_d.idle_prior = engine_idle && ((prep_valid_q && !pg_done_q) ||
+    // A window held back by a structural update waits for the host and counts in no cause. One
+    // that waits for its carry counts there, whatever its priors.
+    events_d.idle_prior = engine_idle && ((prep_valid_q && !pg_done_q && !carry_waiting) ||
         (!prep_valid_q && job_waiting && !admit_hold));
-    events_d.idle_ingest = engine_idle && prep_valid_q && pg_done_q && !ld_done_q;
-    events_d.idle_carry = engine_idle && !job_waiting && (ing_sch_carry_wait != '0);
+    events_d.idle_ingest = engine_idle && prep_valid_q && pg_done_q && !ld_done_q && !carry_waiting;
+    events_d.idle_carry = engine_idle && carry_waiting;
     events_d.first_prior = first_prior_q;
   end
 

@@ -287,6 +287,9 @@ module lbv_top
       .m_axi_rready     (m_axi_rready)
   );
 
+  // windows formed ahead of their carry
+  logic [NumCtx-1:0][SeqW-1:0] ing_sch_carry_seq;
+
   lbv_ingest #(
       .NumCtx(NumCtx)
   ) u_ingest (
@@ -304,6 +307,7 @@ module lbv_top
       .ing_sch_job_ready  (ing_sch_job_ready),
       .ing_sch_job        (ing_sch_job),
       .ing_sch_carry_wait (ing_sch_carry_wait),
+      .ing_sch_carry_seq  (ing_sch_carry_seq),
       .eng_ing_rd_valid   (eng_ing_rd_valid),
       .eng_ing_rd_ready   (eng_ing_rd_ready),
       .eng_ing_rd_ctx     (eng_ing_rd_ctx),
@@ -330,6 +334,7 @@ module lbv_top
       .ing_sch_job_ready      (ing_sch_job_ready),
       .ing_sch_job            (ing_sch_job),
       .ing_sch_carry_wait     (ing_sch_carry_wait),
+      .ing_sch_carry_seq      (ing_sch_carry_seq),
       .regs_sch_abort         (regs_sch_abort),
       .regs_sch_struct_req    (regs_sch_struct_req),
       .sch_regs_struct_grant  (sch_regs_struct_grant),

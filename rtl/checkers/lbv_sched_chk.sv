@@ -10,6 +10,8 @@ module lbv_sched_chk
     input logic ing_sch_job_valid,
     input logic ing_sch_job_ready,
     input job_t ing_sch_job,
+    input logic [NumCtx-1:0] ing_sch_carry_wait,
+    input logic [NumCtx-1:0][SeqW-1:0] ing_sch_carry_seq,
     input logic sch_pg_start_valid,
     input logic sch_pg_start_ready,
     input job_t sch_pg_start_job,
@@ -39,6 +41,7 @@ module lbv_sched_chk
     input logic pg_done_q,
     input logic ld_sent_q,
     input logic ld_done_q,
+    input logic prep_aborted_q,
     input logic freed_q,
     input logic free_fire,
     input logic [2:0] alloc_ptr_q,
@@ -56,6 +59,7 @@ module lbv_sched_chk
     input logic sch_regs_win_done_valid,
     input logic [$clog2(NumCtx)-1:0] pick_ctx,
     input logic [NumCtx-1:0] head_valid_q,
+    input logic [NumCtx-1:0] head_held_q,
     input logic [NumCtx-1:0][DeadlineW-1:0] head_deadline_q
 );
 
@@ -179,7 +183,8 @@ module lbv_sched_chk
 
   // DEADLINE ORDER
   // The pick is a waiting head, and no other waiting head is strictly earlier, or tied and of a
-  // lower context. Two deadlines exactly 2^31 apart count as a tie.
+  // lower context. Two deadlines exactly 2^31 apart count as a tie. A head that waits for its
+  // carry goes after every head that does not.
   function automatic logic earlier(input logic [DeadlineW-1:0] a, input logic [DeadlineW-1:0] b);
     logic [DeadlineW-1:0] distance;
     distance = a - b;
@@ -197,9 +202,23 @@ module lbv_sched_chk
 
     assert property (@(posedge clk) disable iff (!rst_n)
                      pick && head_valid_q[c] && (pick_ctx != c) |->
+                     !(head_held_q[pick_ctx] && !head_held_q[c]))
+    else $error("context %0d passed over by a head that waits for its carry", c);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     pick && head_valid_q[c] && (pick_ctx != c) &&
+                     (head_held_q[c] == head_held_q[pick_ctx]) |->
                      !(first && !second) && !((first == second) && (c < pick_ctx)))
     else $error("context %0d passed over with an earlier deadline", c);
   end : g_deadline
+
+  // CARRY BEFORE DETECTORS
+  // A job formed ahead of its carry offers its detector load only once the carry is applied.
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   sch_eng_load_valid && !prep_aborted_q |->
+                   !(ing_sch_carry_wait[sch_eng_load_job.ctx] &&
+                     (ing_sch_carry_seq[sch_eng_load_job.ctx] == sch_eng_load_job.win_seq)))
+  else $error("detector load offered before the window's carry");
 
   // EVERY JOB HANDED ON ONCE, IN ORDER
   // Per context, jobs arrive with consecutive sequence numbers and start decode and commit in
@@ -296,6 +315,8 @@ bind lbv_sched lbv_sched_chk #(
     .ing_sch_job_valid(ing_sch_job_valid),
     .ing_sch_job_ready(ing_sch_job_ready),
     .ing_sch_job(ing_sch_job),
+    .ing_sch_carry_wait(ing_sch_carry_wait),
+    .ing_sch_carry_seq(ing_sch_carry_seq),
     .sch_pg_start_valid(sch_pg_start_valid),
     .sch_pg_start_ready(sch_pg_start_ready),
     .sch_pg_start_job(sch_pg_start_job),
@@ -325,6 +346,7 @@ bind lbv_sched lbv_sched_chk #(
     .pg_done_q(pg_done_q),
     .ld_sent_q(ld_sent_q),
     .ld_done_q(ld_done_q),
+    .prep_aborted_q(prep_aborted_q),
     .freed_q(freed_q),
     .free_fire(free_fire),
     .alloc_ptr_q(alloc_ptr_q),
@@ -342,5 +364,6 @@ bind lbv_sched lbv_sched_chk #(
     .sch_regs_win_done_valid(sch_regs_win_done_valid),
     .pick_ctx(node[1].ctx),
     .head_valid_q(head_valid_q),
+    .head_held_q(head_held_q),
     .head_deadline_q(head_deadline_q)
 );

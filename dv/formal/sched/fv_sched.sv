@@ -9,26 +9,27 @@ module fv_sched
     parameter int unsigned StallBound = 8,  // cycles with work and no step
     parameter bit CheckDeadline = 1'b1  // the deadline rule and the deadlines handed on
 ) (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic                  job_valid,
-    input logic                  job_ctx,
-    input logic     [       3:0] job_deadline,  // top bits of the deadline
-    input logic                  job_aborted,
-    input logic                  job_bank,
-    input logic     [NumCtx-1:0] carry_wait,
-    input logic     [NumCtx-1:0] abort,
-    input logic                  struct_req,
-    input logic                  pg_ready,
-    input logic                  pg_done,
-    input logic                  pg_parity,
-    input logic                  ld_ready,
-    input logic                  loaded,
-    input logic                  st_ready,
-    input logic                  dec_done,
-    input dec_sum_t              dec_sum,
-    input logic                  cm_ready,
-    input logic                  cm_done
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            job_valid,
+    input logic                            job_ctx,
+    input logic     [       3:0]           job_deadline,  // top bits of the deadline
+    input logic                            job_aborted,
+    input logic                            job_bank,
+    input logic     [NumCtx-1:0]           carry_wait,
+    input logic     [NumCtx-1:0][SeqW-1:0] carry_seq,
+    input logic     [NumCtx-1:0]           abort,
+    input logic                            struct_req,
+    input logic                            pg_ready,
+    input logic                            pg_done,
+    input logic                            pg_parity,
+    input logic                            ld_ready,
+    input logic                            loaded,
+    input logic                            st_ready,
+    input logic                            dec_done,
+    input dec_sum_t                        dec_sum,
+    input logic                            cm_ready,
+    input logic                            cm_done
 );
 
   localparam int unsigned CountW = 8;
@@ -77,6 +78,7 @@ module fv_sched
       .ing_sch_job_ready      (job_ready),
       .ing_sch_job            (job),
       .ing_sch_carry_wait     (carry_wait),
+      .ing_sch_carry_seq      (carry_seq),
       .regs_sch_abort         (abort),
       .regs_sch_struct_req    (struct_req),
       .sch_regs_struct_grant  (grant),
@@ -222,6 +224,21 @@ module fv_sched
     if (started && rst_n && job_hold_q) assume (job_valid && (job == job_held_q));
   end
 
+  // CARRY WAITS
+  // As in the ingest: a context's newest window, pushed or about to be, may wait for its carry
+  // while the window before it has not started its commit.
+  always @(*) begin
+    if (started && rst_n) begin
+      for (int c = 0; c < NumCtx; c++) begin
+        if (carry_wait[c]) begin
+          assume (((carry_seq[c] == SeqW'(pushed_q[c] - 1'b1)) &&
+                   (committed_q[c] + 1'b1 < pushed_q[c])) ||
+                  ((carry_seq[c] == SeqW'(pushed_q[c])) && (committed_q[c] < pushed_q[c])));
+        end
+      end
+    end
+  end
+
   // NEIGHBOURS
   // Each takes its start within MaxWait cycles and answers within MaxBusy cycles. The engine
   // holds at most two decodes and the commit unit one commit.
@@ -306,16 +323,38 @@ module fv_sched
     return distance[3];
   endfunction
 
-  logic [3:0] pick_deadline;
-  logic       pick_passes;  // a waiting head of another context goes before the pick
+  // A head waits for its carry when the wait names it. The pick sees that a cycle late.
+  logic [NumCtx-1:0] head_held;
+  logic [NumCtx-1:0] head_held_d1_q;
 
   always @(*) begin
-    pick_deadline = deadline_q[pick_ctx][picked_q[pick_ctx][1:0]];
-    pick_passes   = 1'b0;
+    for (int c = 0; c < NumCtx; c++) begin
+      head_held[c] = carry_wait[c] && (carry_seq[c] == SeqW'(picked_q[c]));
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) head_held_d1_q <= '0;
+    else head_held_d1_q <= head_held;
+  end
+
+  logic [3:0] pick_deadline;
+  logic       pick_passes;  // a waiting head of another context goes before the pick
+  logic       pick_held_first;  // the pick waits for its carry and another head does not
+
+  always @(*) begin
+    pick_deadline   = deadline_q[pick_ctx][picked_q[pick_ctx][1:0]];
+    pick_passes     = 1'b0;
+    pick_held_first = 1'b0;
     for (int c = 0; c < NumCtx; c++) begin
       logic [3:0] other;
       other = deadline_q[c][picked_q[c][1:0]];
-      if ((c != int'(pick_ctx)) && (picked_q[c] != pushed_d2_q[c]) && ((earlier(
+      if ((c != int'(pick_ctx)) && (picked_q[c] != pushed_d2_q[c]) &&
+          head_held_d1_q[pick_ctx] && !head_held_d1_q[c]) begin
+        pick_held_first = 1'b1;
+      end
+      if ((c != int'(pick_ctx)) && (picked_q[c] != pushed_d2_q[c]) &&
+          (head_held_d1_q[c] == head_held_d1_q[pick_ctx]) && ((earlier(
               other, pick_deadline
           ) && !earlier(
               pick_deadline, other
@@ -327,6 +366,15 @@ module fv_sched
         pick_passes = 1'b1;
       end
     end
+  end
+
+  // A detector load that waited for its carry
+  logic ld_held_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ld_held_q <= 1'b0;
+    else if (ld_take) ld_held_q <= 1'b0;
+    else if (u_dut.prep_valid_q && u_dut.ld_hold && !u_dut.ld_sent_q) ld_held_q <= 1'b1;
   end
 
   // PROPERTIES
@@ -363,6 +411,7 @@ module fv_sched
       if (pick) begin
         assert (picked_q[pick_ctx] != pushed_q[pick_ctx]);
         if (CheckDeadline) assert (!pick_passes);
+        if (CheckDeadline) assert (!pick_held_first);
       end
       // no admission during a structural update, and the grant only with nothing in flight
       if (struct_req || grant) assert (!pick);
@@ -376,6 +425,10 @@ module fv_sched
       cover (pick && (pushed_d2_q[0] != picked_q[0]) && (pushed_d2_q[1] != picked_q[1]) &&
              (pick_ctx == 1'b1));
       cover (grant && (pushed_q[0] != picked_q[0]));
+      cover (ld_take && ld_held_q);
+      cover (pick && head_held_d1_q[0] && (pick_ctx == 1'b1) && earlier(
+          deadline_q[0][picked_q[0][1:0]], deadline_q[1][picked_q[1][1:0]]
+      ));
     end
   end
 

@@ -33,33 +33,34 @@ module tb_ingest;
   end
 
   // DUT
-  logic                        s_axis_syn_tvalid;
-  logic                        s_axis_syn_tready;
-  logic        [         63:0] s_axis_syn_tdata;
-  logic                        s_axis_syn_tlast;
-  ctx_cfg_t    [   NumCtx-1:0] regs_ing_cfg;
-  logic        [   NumCtx-1:0] regs_ing_abort;
-  logic                        regs_ing_abort_next;
-  logic                        ing_sch_job_valid;
-  logic                        ing_sch_job_ready;
-  job_t                        ing_sch_job;
-  logic        [   NumCtx-1:0] ing_sch_carry_wait;
-  logic                        eng_ing_rd_valid;
-  logic                        eng_ing_rd_ready;
-  logic        [     CtxW-1:0] eng_ing_rd_ctx;
-  logic        [RingAddrW-1:0] eng_ing_rd_addr;
-  logic                        ing_eng_rd_valid;
-  logic        [         63:0] ing_eng_rd_data;
-  logic                        sch_ing_free_valid;
-  ring_free_t                  sch_ing_free;
-  logic                        cmt_ing_carry_valid;
-  logic                        cmt_ing_carry_ready;
-  carry_t                      cmt_ing_carry;
-  ctx_status_t [   NumCtx-1:0] ing_regs_status;
-  logic                        ing_regs_bad_packet;
-  logic        [   NumCtx-1:0] regs_ing_tbl_bank;
-  logic                        ing_regs_form_valid;
-  logic                        ing_regs_form_bank;
+  logic                                  s_axis_syn_tvalid;
+  logic                                  s_axis_syn_tready;
+  logic        [         63:0]           s_axis_syn_tdata;
+  logic                                  s_axis_syn_tlast;
+  ctx_cfg_t    [   NumCtx-1:0]           regs_ing_cfg;
+  logic        [   NumCtx-1:0]           regs_ing_abort;
+  logic                                  regs_ing_abort_next;
+  logic                                  ing_sch_job_valid;
+  logic                                  ing_sch_job_ready;
+  job_t                                  ing_sch_job;
+  logic        [   NumCtx-1:0]           ing_sch_carry_wait;
+  logic        [   NumCtx-1:0][SeqW-1:0] ing_sch_carry_seq;
+  logic                                  eng_ing_rd_valid;
+  logic                                  eng_ing_rd_ready;
+  logic        [     CtxW-1:0]           eng_ing_rd_ctx;
+  logic        [RingAddrW-1:0]           eng_ing_rd_addr;
+  logic                                  ing_eng_rd_valid;
+  logic        [         63:0]           ing_eng_rd_data;
+  logic                                  sch_ing_free_valid;
+  ring_free_t                            sch_ing_free;
+  logic                                  cmt_ing_carry_valid;
+  logic                                  cmt_ing_carry_ready;
+  carry_t                                cmt_ing_carry;
+  ctx_status_t [   NumCtx-1:0]           ing_regs_status;
+  logic                                  ing_regs_bad_packet;
+  logic        [   NumCtx-1:0]           regs_ing_tbl_bank;
+  logic                                  ing_regs_form_valid;
+  logic                                  ing_regs_form_bank;
 
   lbv_ingest #(
       .NumCtx(NumCtx)
@@ -78,6 +79,7 @@ module tb_ingest;
       .ing_sch_job_ready  (ing_sch_job_ready),
       .ing_sch_job        (ing_sch_job),
       .ing_sch_carry_wait (ing_sch_carry_wait),
+      .ing_sch_carry_seq  (ing_sch_carry_seq),
       .eng_ing_rd_valid   (eng_ing_rd_valid),
       .eng_ing_rd_ready   (eng_ing_rd_ready),
       .eng_ing_rd_ctx     (eng_ing_rd_ctx),
@@ -163,7 +165,9 @@ module tb_ingest;
   // MOCK SCHEDULER AND COMMIT
   // Jobs are checked against the model when they arrive, their detectors are
   // read back through the ring port, the ring is freed and a random carry is
-  // returned for every window that does not end its experiment.
+  // returned for every window that does not end its experiment. A job formed
+  // ahead of the carry before it is read only once the ingest no longer
+  // reports it waiting.
   typedef struct {
     job_t      job;
     WinModel   w;
@@ -171,17 +175,18 @@ module tb_ingest;
     bit [63:0] exp_mask[$];
   } pend_job_t;
 
-  pend_job_t  pend_q              [     $];
+  pend_job_t  pend_q                                                [     $];
   int         p_job_ready = 100;
   int         p_rd = 100;
   int         carry_delay_max = 0;
   bit         carry_enable = 1'b1;
-  bit         hold_free           [NumCtx];
-  ring_free_t held_free_q         [     $];
+  bit         hold_free                                             [NumCtx];
+  ring_free_t held_free_q                                           [     $];
   int         jobs_seen = 0;
   int         jobs_aborted = 0;
   int         carries_sent = 0;
   int         loads_checked = 0;
+  int         loads_held = 0;  // cycles a load waited for its carry
 
   typedef enum {
     MkIdle,
@@ -346,10 +351,17 @@ module tb_ingest;
              w.e.arrive[w.start+w.rounds-1],
              cycle
              ));
-      for (int i = 0; i < w.rounds * int'(j.bpr); i++) begin
-        p.exp_beat.push_back(model.window_beat(w, i));
-        p.exp_mask.push_back(model.window_mask(w, i));
-      end
+    end
+  endfunction
+
+  // The expected detectors are taken when the load starts, because a job can
+  // arrive before the carry of the window before it.
+  function automatic void expect_load(ref pend_job_t p);
+    p.exp_beat.delete();
+    p.exp_mask.delete();
+    for (int i = 0; i < p.w.rounds * int'(p.job.bpr); i++) begin
+      p.exp_beat.push_back(model.window_beat(p.w, i));
+      p.exp_mask.push_back(model.window_mask(p.w, i));
     end
   endfunction
 
@@ -440,6 +452,7 @@ module tb_ingest;
         MkIdle: begin
           if (pend_q.size() > 0) begin
             mk_job = pend_q.pop_front();
+            if (!mk_job.job.flags.aborted) expect_load(mk_job);
             mk_stale = 1'b0;
             mk_rd_issued = 0;
             mk_rd_done = 0;
@@ -454,9 +467,20 @@ module tb_ingest;
         end
         MkLoad: begin
           int total;
+          bit held;
           total = int'(mk_job.job.rounds) * int'(mk_job.job.bpr);
+          held = ing_sch_carry_wait[mk_job.job.ctx] &&
+              (ing_sch_carry_seq[mk_job.job.ctx] == mk_job.job.win_seq);
+          if (held) loads_held++;
+          if (held && mk_rd_issued != 0) begin
+            fail($sformatf(
+                 "ctx %0d seq %0d waits for its carry during its load",
+                 mk_job.job.ctx,
+                 mk_job.job.win_seq
+                 ));
+          end
           if (!(eng_ing_rd_valid && !eng_ing_rd_ready)) begin
-            if (mk_rd_issued < total && ($urandom_range(99) < p_rd)) begin
+            if (mk_rd_issued < total && !held && ($urandom_range(99) < p_rd)) begin
               eng_ing_rd_valid <= 1'b1;
               eng_ing_rd_ctx   <= mk_job.job.ctx;
               eng_ing_rd_addr  <= RingAddrW'(int'(mk_job.job.ring_base) + mk_rd_issued);
@@ -658,8 +682,9 @@ module tb_ingest;
     if (bad_pulses != model.bad_count)
       fail($sformatf("%s: %0d bad packets counted, expected %0d", phase, bad_pulses, model.bad_count
            ));
-    $display("%0t: %s done: jobs %0d (aborted %0d), loads %0d, carries %0d, bad %0d", $time, phase,
-             jobs_seen, jobs_aborted, loads_checked, carries_sent, bad_pulses);
+    $display(
+        "%0t: %s done: jobs %0d (aborted %0d), loads %0d (%0d cycles held), carries %0d, bad %0d",
+        $time, phase, jobs_seen, jobs_aborted, loads_checked, loads_held, carries_sent, bad_pulses);
   endtask
 
   // Drains the traffic and checks every context against the model. The work
@@ -707,6 +732,14 @@ module tb_ingest;
 
   bit pause_stim = 1'b0;
 
+  // Jobs of the context not yet loaded are aborted by the scheduler, so their
+  // detectors are not checked. A job formed ahead of its carry never gets a
+  // carry that arrives after the abort.
+  function automatic void abort_pending(int c);
+    foreach (pend_q[i]) if (int'(pend_q[i].job.ctx) == c) pend_q[i].w.may_abort = 1;
+    if (mk_state == MkLoad && int'(mk_job.job.ctx) == c) mk_job.w.may_abort = 1;
+  endfunction
+
   task automatic do_abort(int c);
     pause_stim = 1'b1;
     wait_stream();
@@ -718,6 +751,7 @@ module tb_ingest;
     regs_ing_abort[c]   = 1'b1;
     @(posedge clk);
     model.abort(c);
+    abort_pending(c);
     @(negedge clk);
     regs_ing_abort[c] = 1'b0;
     pause_stim = 1'b0;
@@ -736,6 +770,7 @@ module tb_ingest;
     @(negedge clk);
     regs_ing_abort_next = 1'b1;
     model.abort(c);
+    abort_pending(c);
     taken_early = beats_accepted;
     @(negedge clk);
     regs_ing_abort_next = 1'b0;
@@ -1067,8 +1102,10 @@ module tb_ingest;
     if (cov_carry_ring == 0 || cov_carry_buf == 0 || cov_carry_acc == 0 || cov_carry_drop == 0 ||
         cov_commit_buf == 0 || cov_ring_full == 0)
       fail("a carry or ring path was never exercised");
-    $display("carry wait reported in %0d context cycles", carry_wait_cycles);
-    if (carry_wait_cycles == 0) fail("no window was ever held for its carry");
+    $display("carry wait reported in %0d context cycles, loads held %0d cycles", carry_wait_cycles,
+             loads_held);
+    if (carry_wait_cycles == 0) fail("no window was ever formed ahead of its carry");
+    if (loads_held == 0) fail("no detector load waited for its carry");
     if (errors != 0) $fatal(1, "FAIL tb_ingest: %0d errors", errors);
     $display("PASS tb_ingest");
     $finish;

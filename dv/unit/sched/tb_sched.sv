@@ -1,4 +1,4 @@
-// Scheduler test: four contexts, job order, aborts, buffer allocation, ring frees and idle events.
+// Scheduler test: four contexts, job order, aborts, carry holds, buffer allocation, ring frees and idle events.
 module tb_sched;
   import lbv_pkg::*;
 
@@ -12,6 +12,7 @@ module tb_sched;
   logic job_valid = 0, job_ready;
   job_t job_data = '0;
   logic [NumCtx-1:0] carry_wait = '0;
+  logic [NumCtx-1:0][SeqW-1:0] carry_seq = '0;
   logic [NumCtx-1:0] abort = '0;
   logic struct_req = 0, struct_grant;
   logic win_done_valid, win_done_bank;
@@ -41,6 +42,7 @@ module tb_sched;
       .ing_sch_job_ready(job_ready),
       .ing_sch_job(job_data),
       .ing_sch_carry_wait(carry_wait),
+      .ing_sch_carry_seq(carry_seq),
       .regs_sch_abort(abort),
       .regs_sch_struct_req(struct_req),
       .sch_regs_struct_grant(struct_grant),
@@ -113,10 +115,11 @@ module tb_sched;
   int ready_rate = 80;
   bit check_idle = 1;
   bit [NumCtx-1:0] ctx_mask = '1;  // contexts that send jobs
-  // A context on a carry chain sends its next job only once the previous one's result is out,
-  // as the ingest holds a window for the carry of the one before, and reports the wait.
+  // A context on a carry chain sends a job while the one before it is not yet committed, and
+  // reports that the job waits for its carry until that commit is taken, as the ingest does for
+  // a window formed ahead of its carry. It sends no further job meanwhile.
   bit [NumCtx-1:0] carry_chain = '0;
-  bit random_carry = 1;  // other contexts' waits toggle at random
+  bit random_carry = 1;  // other contexts' waits toggle at random, naming their newest job
   typedef enum {
     DeadlineBudget,   // formation cycle plus the context's budget, plus a base
     DeadlineConstant  // every job the same
@@ -170,7 +173,11 @@ module tb_sched;
   int overtakes_by_ctx[NumCtx];
   int ties = 0;
   int wrapped_picks = 0;  // picks whose deadline is past 2^32 from a later one
-  int carry_passes = 0;  // picks made while a carry-chain context waited
+  int carry_passes = 0;  // picks past an earlier head that waited for its carry
+  int carry_holds = 0;  // cycles a prepared job's detector load waited for its carry
+  localparam int HeldHistory = 5;
+  bit [NumCtx-1:0] held_wait_q[HeldHistory];  // carry waits of the last cycles, newest first
+  bit [NumCtx-1:0][SeqW-1:0] held_seq_q[HeldHistory];
   int struct_since = -1;  // first cycle of the running request
   bit struct_req_prev = 0;
   int struct_quiet = 0;  // cycles requested, drained and not yet granted
@@ -208,10 +215,32 @@ module tb_sched;
     return 1;
   endfunction
 
-  function automatic bit carry_owed(input int c);
-    if (!carry_chain[c]) return 0;
-    foreach (ctx_order[c][i]) if (recs[ctx_order[c][i]].cm_done < 0) return 1;
+  // The newest job of a chain context waits for its carry while the job before it has not
+  // started its commit.
+  function automatic bit chain_ahead(input int c);
+    int pred;
+    if (!carry_chain[c] || next_seq[c] < 2) return 0;
+    pred = c * 65536 + next_seq[c] - 2;
+    return recs.exists(pred) && recs[pred].commit < 0;
+  endfunction
+
+  function automatic bit held_now(input int c, input int seq);
+    return carry_wait[c] && (int'(carry_seq[c]) == seq);
+  endfunction
+
+  // The pick sees the wait a few cycles before the job appears, so these look back.
+  function automatic bit held_any(input int c, input int seq);
+    for (int i = 0; i < HeldHistory; i++) begin
+      if (held_wait_q[i][c] && (int'(held_seq_q[i][c]) == seq)) return 1;
+    end
     return 0;
+  endfunction
+
+  function automatic bit held_all(input int c, input int seq);
+    for (int i = 0; i < HeldHistory; i++) begin
+      if (!(held_wait_q[i][c] && (int'(held_seq_q[i][c]) == seq))) return 0;
+    end
+    return 1;
   endfunction
 
   // Deadline a is earlier than b when (a - b) mod 2^32 has its top bit set.
@@ -247,7 +276,6 @@ module tb_sched;
            ));
     end
     if (struct_grant) fail("window started during a structural grant");
-    if (pick_seen && (carry_wait & carry_chain & ~(1 << j.job.ctx)) != 0) carry_passes++;
     foreach (ctx_order[c]) begin
       rec_t h;
       int   hk;
@@ -268,10 +296,27 @@ module tb_sched;
       end else if (pick_seen && h.push <= cycle - 5) begin
         bit head_first;
         bit pick_first;
+        bit head_held;
+        bit pick_held;
         // at exactly 2^31 apart each is earlier than the other, which counts as a tie
         head_first = earlier(h.job.deadline, j.job.deadline);
         pick_first = earlier(j.job.deadline, h.job.deadline);
-        if ((head_first && !pick_first) || (head_first == pick_first && c < j.job.ctx)) begin
+        // a head that waits for its carry goes after every head that does not
+        head_held  = held_any(c, int'(h.job.win_seq));
+        pick_held  = held_any(int'(j.job.ctx), int'(j.job.win_seq));
+        if (held_all(int'(j.job.ctx), int'(j.job.win_seq)) && !head_held) begin
+          fail($sformatf(
+               "context %0d window %0d, waiting for its carry, went before context %0d window %0d",
+               j.job.ctx,
+               j.job.win_seq,
+               c,
+               h.job.win_seq
+               ));
+        end
+        if (head_held && !pick_held && (head_first || c < j.job.ctx)) carry_passes++;
+        if (head_held || pick_held) begin
+          // either order may hold while a wait changes
+        end else if ((head_first && !pick_first) || (head_first == pick_first && c < j.job.ctx)) begin
           fail($sformatf(
                "context %0d window %0d (deadline %0d) passed over for context %0d (deadline %0d)",
                c,
@@ -443,6 +488,17 @@ module tb_sched;
       int k;
       k = key_of(ld_job);
       appear(k);
+      if (ld_valid && held_now(
+              int'(ld_job.ctx), int'(ld_job.win_seq)
+          ) && !ld_job.flags.aborted && !abort_in(
+              int'(ld_job.ctx), recs[k].push - 1, cycle
+          )) begin
+        fail($sformatf(
+             "context %0d window %0d: detector load offered before its carry",
+             ld_job.ctx,
+             ld_job.win_seq
+             ));
+      end
       if (ld_take) begin
         if (engine_reader() >= 0 && recs[engine_reader()].ld_buf == ld_buf &&
             recs[engine_reader()].ld_take >= 0) begin
@@ -588,6 +644,7 @@ module tb_sched;
       bit prep;
       bit prep_pg;
       bit prep_ld;
+      bit prep_carry;
       bit engine_idle;
       int started;
       int finished;
@@ -597,6 +654,7 @@ module tb_sched;
       prep = 0;
       prep_pg = 0;
       prep_ld = 0;
+      prep_carry = 0;
       foreach (order[i]) begin
         rec_t r;
         r = recs[order[i]];
@@ -608,6 +666,8 @@ module tb_sched;
             prep = 1;
             prep_pg = r.pg_done >= 0 && r.pg_done < cycle;
             prep_ld = r.ld_done >= 0 && r.ld_done < cycle;
+            prep_carry = !r.job.flags.aborted && (r.ld_take < 0 || r.ld_take >= cycle) &&
+                held_now(int'(r.job.ctx), int'(r.job.win_seq));
           end
         end
       end
@@ -618,10 +678,10 @@ module tb_sched;
         idle_ingest_expected += pending_events[1];
         idle_carry_expected += pending_events[2];
         first_prior_expected += pending_events[3];
-        pending_events[0] = engine_idle && ((prep && !prep_pg) ||
+        pending_events[0] = engine_idle && ((prep && !prep_pg && !prep_carry) ||
             (!prep && waiting && !struct_req && !struct_grant));
-        pending_events[1] = engine_idle && prep && prep_pg && !prep_ld;
-        pending_events[2] = engine_idle && !waiting && (carry_wait != '0);
+        pending_events[1] = engine_idle && prep && prep_pg && !prep_ld && !prep_carry;
+        pending_events[2] = engine_idle && prep && prep_carry;
         pending_events[3] = first_push >= 0 && first_push < cycle &&
             (first_pg_done < 0 || first_pg_done >= cycle);
         idle_prior_seen += events.idle_prior;
@@ -629,6 +689,7 @@ module tb_sched;
         idle_carry_seen += events.idle_carry;
         first_prior_seen += events.first_prior;
       end
+      if (prep && prep_carry) carry_holds++;
       begin
         int n;
         n = 0;
@@ -673,7 +734,7 @@ module tb_sched;
       c = rnd(0, NumCtx - 1);
       if (offered_jobs < jobs_to_send && rnd(
               0, 99
-          ) < job_rate && ctx_mask[c] && !carry_owed(
+          ) < job_rate && ctx_mask[c] && !chain_ahead(
               c
           )) begin
         job_valid <= 1;
@@ -684,8 +745,15 @@ module tb_sched;
       end
     end
     for (int c = 0; c < NumCtx; c++) abort[c] <= (rnd(0, 9999) < abort_rate);
+    for (int i = HeldHistory - 1; i > 0; i--) begin
+      held_wait_q[i] = held_wait_q[i-1];
+      held_seq_q[i]  = held_seq_q[i-1];
+    end
+    held_wait_q[0] = carry_wait;
+    held_seq_q[0]  = carry_seq;
     for (int c = 0; c < NumCtx; c++) begin
-      if (carry_chain[c]) carry_wait[c] <= carry_owed(c);
+      carry_seq[c] <= SeqW'(next_seq[c] - 1);
+      if (carry_chain[c]) carry_wait[c] <= chain_ahead(c);
       else if (!random_carry) carry_wait[c] <= 0;
       else if (rnd(0, 399) == 0) carry_wait[c] <= !carry_wait[c];
     end
@@ -960,6 +1028,7 @@ module tb_sched;
     budget = '{0, 3000, 3000, 3000};
     run_phase("carry wait", 200);
     if (carry_passes == 0) fail("no window went ahead of a context waiting for its carry");
+    if (carry_holds == 0) fail("no detector load waited for its carry");
     begin
       int idle_before;
       idle_before = idle_carry_seen;
@@ -1009,8 +1078,8 @@ module tb_sched;
 
     if (releases == 0) fail("no bank was released");
     $display(
-        "%0d checks, %0d cycles, %0d bank releases, %0d overtakes, %0d ties, %0d wrapped picks, %0d picks past a carry wait",
-        checks, cycle, releases, overtakes, ties, wrapped_picks, carry_passes);
+        "%0d checks, %0d cycles, %0d bank releases, %0d overtakes, %0d ties, %0d wrapped picks, %0d picks past a carry wait, %0d cycles of held loads",
+        checks, cycle, releases, overtakes, ties, wrapped_picks, carry_passes, carry_holds);
     if (errors != 0) $fatal(1, "FAIL tb_sched: %0d errors", errors);
     $display("PASS tb_sched");
     $finish;
