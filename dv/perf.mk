@@ -1,4 +1,4 @@
-.PHONY: perf perf-full
+.PHONY: perf perf-one perf-full
 
 # FULL-SIZE TESTBENCH
 # The block at its default sizes, all options built in.
@@ -33,6 +33,18 @@ perf: $(BUILD)/tb/111/Vtb_top
 	      bad = $$3 + $$5 + $$7 != 0 } END { exit (!found || bad) }' $$log || failed=1; \
 	done; \
 	exit $$failed
+
+# The same graph on one context, 16 windows of several iterations each, where
+# every window's priors and detectors wait on the decode before it. The case
+# is written from a fixed seed into the build folder.
+perf-one: $(BUILD)/tb/111/Vtb_top $(PERF_DIR)/cases/cols2048_one/stream.txt
+	$(BUILD)/tb/111/Vtb_top +test=case +case=$(PERF_DIR)/cases/cols2048_one +seed=3 +perf \
+	  > $(PERF_DIR)/cols2048_one.log 2>&1 || { tail -30 $(PERF_DIR)/cols2048_one.log; exit 1; }
+	@grep -E "^perf|^PASS" $(PERF_DIR)/cols2048_one.log
+	@awk '/^perf idle_prior/ { found = 1; \
+	    printf "cols2048_one: engine idle %d cycles for priors, %d for detectors (target 0), %d for carries\n", \
+	      $$3, $$5, $$7; \
+	    bad = $$3 + $$5 != 0 } END { exit (!found || bad) }' $(PERF_DIR)/cols2048_one.log
 
 # Edge utilization and cycles per iteration on the full-size graph, as the
 # compiler packs it and with every group full. The cases are written from

@@ -35,6 +35,12 @@ CASES = [
      "about": "2,048-column windows (4 rounds of 128 detectors and 512 columns) from four contexts, "
               "8 windows each, with schedule priors and noise light enough that most windows converge "
               "in one or two iterations."},
+    {"name": "cols2048_one", "l": 8, "m": 16, "terms_seed": 7, "W": 4, "C": 2, "P": 2, "contexts": 1,
+     "experiments": [34], "parity_split": False, "idle_scale": 1.0, "seed": 1203,
+     "build": make_cases.TEST_BUILD, "observables": 6,
+     "about": "The 2,048-column graph of cols2048 on one context, 16 windows back to back, with noise "
+              "heavy enough that windows take several iterations, so that each window's priors and "
+              "detectors must be ready when the decode before it ends."},
 ]
 
 
