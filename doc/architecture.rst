@@ -36,14 +36,16 @@ Conventions
 Window life
 -----------
 
-The ingest forms a job once its rounds are in the ring and the previous
-window's carry is applied, and passes it to the scheduler. The scheduler picks
-the next job, starts its prior generation into the free prior half and its
-detector load into the free detector buffer, both during the current decode.
-When the engine is free and both are done, the scheduler starts the decode
-with a free solution buffer. The engine's sweep exports the previous window's
-hard decisions and loads the new window's priors in one pass, runs the legs,
-and reports a decode summary. The scheduler then hands the job, the summary
+The ingest forms a job once its rounds are in the ring, and passes it to the
+scheduler. A job can be formed while the carry of the window before it is
+still owed, but a context has at most one such job. The scheduler picks the
+next job and starts its prior generation into the free prior half during the
+current decode. It starts the detector load into the free detector buffer at
+the same time, or, for a job formed ahead of its carry, once the ingest has
+applied that carry. When the engine is free and both are done, the scheduler
+starts the decode with a free solution buffer. The engine's sweep exports the
+previous window's hard decisions and loads the new window's priors in one
+pass, runs the legs, and reports a decode summary. The scheduler then hands the job, the summary
 and the solution buffer to the commit unit, which sends the carry to the
 ingest and the result packet out, then releases the buffer. After a window's
 detectors are loaded the scheduler tells the ingest up to which ring beat
@@ -158,11 +160,12 @@ lbv_ingest
      - out
      - ``job_t``
      - formed windows
-   * - ``ing_sch_carry_wait``
+   * - ``ing_sch_carry_wait``, ``ing_sch_carry_seq``
      - out
-     - ``[NumCtx]``
-     - the context's next window has all its rounds and waits only for the
-       carry of the window before it
+     - ``[NumCtx]``, ``[NumCtx][SeqW]``
+     - the context's newest job was formed before the carry of the window
+       before it was applied, that carry is still owed, and the job's
+       sequence number
    * - ``ing_regs_form_valid``, ``ing_regs_form_bank``
      - out
      - pulse, 1
@@ -196,7 +199,17 @@ The job builder takes one formed window at a time. In the cycle of the take
 the window gets its sequence number, latches its context's bit of
 ``regs_ing_tbl_bank`` into ``job_t.tbl_bank`` and raises
 ``ing_regs_form_valid`` with that bank, so a window formed in the cycle of a
-swap keeps the old bank.
+swap keeps the old bank. An abort of the context from the take until the job
+is handed over flags the job aborted, as the abort would have flagged it in
+the scheduler's queue.
+
+A window is taken while the carry of the window before it is still owed, but
+the next one waits until that carry has ended. The window bookkeeping keeps
+the start, ring beat and sequence number of the window taken ahead, aims the
+owed carry at it, and reports it in ``ing_sch_carry_wait`` and
+``ing_sch_carry_seq`` until the carry's last beat is applied or the context is
+aborted. The experiment of a window taken ahead stays open until then, so
+that the carry finds its tag.
 
 lbv_sched
 ~~~~~~~~~
@@ -212,10 +225,10 @@ lbv_sched
      - in
      - ``job_t``
      - formed windows
-   * - ``ing_sch_carry_wait``
+   * - ``ing_sch_carry_wait``, ``ing_sch_carry_seq``
      - in
-     - ``[NumCtx]``
-     - windows held in the ingest for their carry
+     - ``[NumCtx]``, ``[NumCtx][SeqW]``
+     - jobs formed ahead of their carry
    * - ``regs_sch_abort``
      - in
      - ``[NumCtx]`` pulse
@@ -276,24 +289,28 @@ lbv_sched
 
 The engine is idle when every decode start has been answered by its done and
 no start is taken in that cycle. Counting starts the cycle after the first
-decode start. An idle cycle counts as ``IDLE_PRIOR`` while a job waits and the
-job in preparation has not finished its priors (or none is in preparation
-yet), and as ``IDLE_INGEST`` while its priors are done and its detector load is
-not. Cycles in which a prepared window waits for a free solution buffer count
-in neither. An idle cycle counts as ``IDLE_CARRY`` while no job waits in the
-scheduler and ``ing_sch_carry_wait`` has a bit set. The ingest registers that
-vector, so it lags the carry by a cycle. ``FIRST_PRIOR`` counts the cycles
-from the first job's hand-over to its prior generation done.
+decode start. An idle cycle counts as ``IDLE_CARRY`` while the detector load
+of the job in preparation waits for its carry, whatever the state of its
+priors. Otherwise it counts as ``IDLE_PRIOR`` while a job waits and the job in
+preparation has not finished its priors (or none is in preparation yet), and
+as ``IDLE_INGEST`` while its priors are done and its detector load is not.
+Cycles in which a prepared window waits for a free solution buffer count in
+neither. ``FIRST_PRIOR`` counts the cycles from the first job's hand-over to
+its prior generation done.
 
 Each context has a queue of ``JobDepth`` jobs (4). The job RAM holds the jobs,
-and flops hold each entry's deadline. The ingest stamps a job's deadline in
+and flops hold each entry's deadline and the low ``PtrW`` + 2 bits of its
+sequence number. A job and the newest job of its context are at most
+``JobDepth`` + 1 windows apart, so those bits name the job that
+``ing_sch_carry_seq`` reports. The ingest stamps a job's deadline in
 the cycle of its take, from the free-running cycle count and the context's
 ``BUDGET``. The pick runs in three registered steps:
 
-- the deadline of each context's oldest job, and whether it has one, are
-  registered;
+- the deadline of each context's oldest job, whether it has one, and whether
+  that job waits for its carry are registered;
 - a tree of three levels compares them in one cycle and the choice is
-  registered. A deadline is earlier when the top bit of its 32-bit difference
+  registered. A job that waits for its carry loses to one that does not.
+  Otherwise a deadline is earlier when the top bit of its 32-bit difference
   to the other is set, and the left branch of each node holds the lower
   contexts and keeps a tie. Two deadlines exactly 2^31 apart are each earlier
   than the other, and count as a tie;
@@ -301,11 +318,13 @@ the cycle of its take, from the free-running cycle count and the context's
 
 One job at a time is in preparation, and the next pick waits until that job's
 decode has started. The head registers therefore never show a job that has
-already been popped. A context whose window is in decode can have its next job
-picked, because a job reaches the queue only after the carry it needs has been
-applied (see lbv_ingest). So when the oldest window of a context in decode
-waits for that decode's carry, the window is still in the ingest and another
-context's job is picked.
+already been popped. A head that waits for its carry loses the pick to every
+head that does not, because its decode cannot start before the window it
+waits for is committed. A job of that kind in preparation starts its priors
+at once and holds its detector load while ``ing_sch_carry_wait`` of its
+context is set and ``ing_sch_carry_seq`` names it. A job flagged aborted
+in preparation loads at once, because the carry of an aborted window may
+never come.
 
 While ``regs_sch_struct_req`` is high, and for as long as the grant stays
 high, the scheduler picks no job. Jobs already picked run through
@@ -326,21 +345,28 @@ stays held for one cycle past the last beat of its result.
 The checker ``lbv_sched_chk`` asserts in simulation that each context's jobs
 arrive, start decode and commit in sequence, that no start or commit happens
 for a job not handed over, that a pick never passes a waiting head with an
-earlier deadline, that nothing is admitted while the structural update is
-requested or granted, and that the grant comes only with nothing in flight.
+earlier deadline or, waiting for its carry, a head that does not, that no
+detector load is offered while the job's carry is owed, that nothing is
+admitted while the structural update is requested or granted, and that the
+grant comes only with nothing in flight.
 
 The proof in ``dv/formal/sched`` runs the scheduler with two contexts of two
 jobs against neighbours that take each start within two cycles and answer
 within three. A neighbour model counts, per context, the jobs pushed, picked,
 started and committed, and keeps their deadlines. Deadlines are multiples of
-2^28, so ties, the wrap and differences of exactly 2^31 all occur. It checks:
+2^28, so ties, the wrap and differences of exactly 2^31 all occur. As the
+ingest does, a context may report its newest job, pushed or about to be, as
+waiting for its carry while the job before it has not started its commit.
+It checks:
 
 - each context's jobs start and commit in sequence, and the job started
   carries the deadline that was pushed with it;
 - no context starts more jobs than were picked, picks more than were pushed,
   or commits more than it started, and at most ``JobDepth`` jobs wait;
 - a pick never passes another context's head that has waited two cycles and
-  has an earlier deadline, or the same deadline and a lower context;
+  has an earlier deadline, or the same deadline and a lower context, unless
+  only the other head waits for its carry, and a head that waits for its
+  carry never passes one that does not;
 - nothing is picked while the structural update is requested or granted, the
   grant comes only with nothing in flight and no start offered, and it rises
   in the cycle after a request meets an empty pipeline;
@@ -351,7 +377,8 @@ The proof is bounded with ``abc bmc3``: 22 cycles for every check but the
 deadline ones, and 14 cycles with them. ``make formal`` ran both tasks, the
 cover task and the scoreboard proof in about two minutes. A cover task of
 30 cycles reaches two commits of each context, an earliest-deadline pick of
-the higher context, and a grant with a job waiting.
+the higher context, a grant with a job waiting, a detector load that waited
+for its carry, and a pick that passes an earlier head waiting for its carry.
 
 The engine takes the next start when it begins the sweep that exports the
 window it has just decoded, so one sweep exports the old window and loads the

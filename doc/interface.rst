@@ -177,10 +177,11 @@ modulo 2^32. Deadline a is earlier than b when ``(a - b) mod 2^32`` is at
 least 2^31. The next window to enter prior generation is the earliest-deadline
 window among the contexts' oldest waiting windows, ties going to the lower
 context. A context's windows enter in their own order, so each context's
-results keep their order. When the oldest window of the context in decode
-waits for that decode's carry, another context's window goes first. The order
-of results between contexts follows from this rule but is timing-dependent,
-so the reference model does not predict it.
+results keep their order. A window whose carry has not yet been applied goes
+after every other context's oldest waiting window, and only the reading of
+its detectors waits for the carry. The order of results between contexts
+follows from this rule but is timing-dependent, so the reference model does
+not predict it.
 
 Result packets
 --------------
@@ -849,12 +850,14 @@ registers of contexts the build does not have read as zero and ignore writes.
      - ``IDLE_PRIOR``
      - RO
      - 0
-     - engine idle while a window waits for priors, from the first decode
+     - engine idle while a window waits for priors but not for its carry,
+       from the first decode
    * - 0x05C
      - ``IDLE_INGEST``
      - RO
      - 0
-     - engine idle while a window waits for its detectors
+     - engine idle while a window waits for its detectors but not for its
+       carry
    * - 0x060
      - ``IDLE_CARRY``
      - RO
