@@ -13,9 +13,18 @@ Features not yet built
   A testbench hook that flips the parity bit of one table-bus write is needed
   first. Parity reporting is tested only in unit tests, among them the
   registers' test of ``TBL_ERR`` with two errors in one cycle.
-- Prior generation ahead of the carry: a window's job is formed only once the
-  previous window's carry is applied, so with one context its priors cannot
-  overlap the previous decode (see the missed targets).
+- Decode start ahead of the detector load: a window is formed once its
+  rounds are in the ring, and only its detector load waits for the carry of
+  the window before it. Its decode still starts only after that load, so with
+  one context a window switch runs an export-only and a load-only sweep with
+  the commit, the carry and the load in between (see the missed targets). The
+  load-only sweep reads the new window's priors and not its detectors, which
+  are first needed at its first issue, so the engine could take the start as
+  the export sweep begins and hold only the first leg until the load is done.
+  The start takes the window's words, rows and layout error from the loader,
+  so the loader's layout walk would first have to be split from its detector
+  fill. A carry reaches only the first three rounds of a window, so the other
+  rounds could also be loaded before it.
 - Synthesis reads the RAM wrappers without the macro mapping, so arrays over
   4,096 bits are cut to one word there. ``make macro-sim`` runs the mapped
   build in simulation only.
@@ -80,15 +89,19 @@ Missed targets
   therefore needs full groups from the compiler together with a shorter loop
   from issue to a readable write, or an issue order that returns to a round
   less often than every 8 cycles.
-- Priors wait for the carry with one context: on ``full_size_tiles``
-  ``IDLE_PRIOR`` counted 9,185 cycles over 9 window switches, about the
-  1,049 cycles of ``FIRST_PRIOR`` each time. A window's job is formed only
-  once the previous window's carry is applied, so its prior generation starts
-  after the previous decode ends, and each switch also runs an export-only
-  and a load-only sweep (282 cycles per window outside issue and stalls,
-  against 162 with two contexts). Priors do not depend on the carry, so
-  forming the job before it and holding only the detector load would hide
-  them. With two contexts (``full_size``) the count is 0.
+- Engine idle with one context: ``make perf-one`` (``cols2048_one``, 16
+  windows of 5.4 iterations on average) counts ``IDLE_PRIOR`` 0,
+  ``IDLE_INGEST`` 180 and ``IDLE_CARRY`` 463 over 15 window switches, against
+  a target of zero for priors and detectors. Before windows were formed ahead
+  of their carry the same run counted 2,325, 0 and 562. The next window's
+  detector load can start only once the carry is applied, and takes about 12
+  cycles per switch at this size, so the target fails. Cycles per iteration
+  (374.5) and the cycles per window outside issue and stalls (64.0) did not
+  change. On ``full_size_tiles`` ``make perf-full`` counted, before the
+  change, ``IDLE_PRIOR`` 8,152 and ``IDLE_CARRY`` 1,708 over 9 window
+  switches (``FIRST_PRIOR`` 1,051), with 269.4 cycles per window outside
+  issue and stalls against 162.1 with two contexts. It has not been rerun
+  since.
 - Relay leg gap: a leg ends ``words`` + ``LatPipe`` + 4 cycles before the
   next one starts, 183 cycles for a full-size window of 160 words, against the
   target of at most ``SlotWords`` + ``LatPipe`` (179). The drain waits the
@@ -123,11 +136,14 @@ Weaknesses
   double-precision BP alike, because most of its columns have degree one, so
   its checks of convergence are weak.
 - No top-level test compares ``IDLE_CARRY`` with an expected value. The
-  count is checked in the scheduler's unit test, and ``make perf`` reads 0.
+  count is checked in the scheduler's unit test, ``make perf`` reads 0 and
+  ``make perf-one`` reads it without a target.
 - The ingest's unit test checks ``ing_sch_carry_wait`` one way only: a
   context may report a wait only while a carry is owed to it, or up to 40
   cycles after the carry's last beat, because the carry queues behind round
-  commits. A missing report is not detected there.
+  commits. Its mock scheduler sends a window's whole carry before it loads
+  the next window, so a missing report shows only as detectors read while the
+  carry's last beat still waits in the ingest.
 - No relay case has two converged legs of equal weight with different
   decisions, so the tie rule (the earliest solution is committed) is seen only
   with identical solutions. A seed search over about 2,000 windows found none.
@@ -148,7 +164,8 @@ Weaknesses
 - Formal: the job-queue proof (``dv/formal/sched``) is bounded, not
   unbounded. It runs two contexts of two jobs to 22 cycles for order, loss,
   duplication, the structural grant and progress, and to 14 cycles for the
-  deadline rule, which is not enough for a context's queue to fill and drain
-  twice. Induction was not tried, because the job RAM and the unreset
-  deadline flops start from any value and would need invariants that tie them
-  to the queue pointers.
+  deadline rule and the rule for jobs that wait for their carry, which is not
+  enough for a context's queue to fill and drain twice. Induction was not
+  tried, because the job RAM and the unreset deadline and sequence flops
+  start from any value and would need invariants that tie them to the queue
+  pointers.
