@@ -539,6 +539,29 @@ module lbv_bp_engine
     end
   end
 
+  // PARITY REPORTS
+  // Each table is reported once per window, over all of its legs. The window's
+  // reads have all ended before the next window is accepted.
+  logic graph_parity_reported;
+  logic leg_parity_reported;
+  logic graph_parity_report;
+  logic leg_parity_report;
+  logic window_accept;
+
+  assign window_accept = sch_eng_start_valid && sch_eng_start_ready;
+  assign graph_parity_report = gs_eng_parity_event && !graph_parity_reported;
+  assign leg_parity_report = vnu_eng_parity_event && !leg_parity_reported;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      graph_parity_reported <= 1'b0;
+      leg_parity_reported   <= 1'b0;
+    end else if (window_accept || graph_parity_report || leg_parity_report) begin
+      graph_parity_reported <= !window_accept && (graph_parity_reported || graph_parity_report);
+      leg_parity_reported   <= !window_accept && (leg_parity_reported || leg_parity_report);
+    end
+  end
+
   // EVENTS
   // A parity error of the leg table waits one cycle when it meets one of the
   // graph pool, so that both reach the registers.
@@ -549,10 +572,10 @@ module lbv_bp_engine
     if (!rst_n) begin
       leg_parity_pending <= 1'b0;
       leg_parity_entry   <= '0;
-    end else if (vnu_eng_parity_event && gs_eng_parity_event) begin
+    end else if (leg_parity_report && graph_parity_report) begin
       leg_parity_pending <= 1'b1;
       leg_parity_entry   <= vnu_eng_parity_entry;
-    end else if (!gs_eng_parity_event) begin
+    end else if (!graph_parity_report) begin
       leg_parity_pending <= 1'b0;
     end
   end
@@ -571,14 +594,14 @@ module lbv_bp_engine
     events.iteration    = pipe_ctl_iteration;
     events.graph_error  = ctl_graph_error_done;
     events.parity_table = TblGraph;
-    if (gs_eng_parity_event) begin
+    if (graph_parity_report) begin
       events.parity_error = 1'b1;
       events.parity_entry = gs_eng_parity_entry;
     end else if (leg_parity_pending) begin
       events.parity_error = 1'b1;
       events.parity_table = TblLeg;
       events.parity_entry = leg_parity_entry;
-    end else if (vnu_eng_parity_event) begin
+    end else if (leg_parity_report) begin
       events.parity_error = 1'b1;
       events.parity_table = TblLeg;
       events.parity_entry = vnu_eng_parity_entry;
