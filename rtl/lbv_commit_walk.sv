@@ -41,7 +41,7 @@ module lbv_commit_walk
     output logic [     1:0] walk_carry_round,  // target round minus the first uncommitted one
     output logic [DetW-1:0] walk_carry_det,
 
-    // parity errors, every bad word counted
+    // parity errors, first bad word of each table in a window
     output logic           walk_parity_valid,
     output logic    [ 1:0] walk_parity_count,
     output tbl_id_e        walk_parity_table,
@@ -519,14 +519,24 @@ module lbv_commit_walk
   assign walk_carry_det = bnd_data.det;
 
   // PARITY REPORTS
-  // Every bad word of a cycle is counted, and the lowest table of the three is reported.
+  // Each table is reported at its first bad word of the window. Reports of
+  // different tables in one cycle all count, and the lowest table is named.
   logic [2:0]       perr_valid_q;
   logic [2:0][15:0] perr_entry_q;
+  logic [2:0]       perr_reported_q;
   logic [2:0]       perr_new;
   logic [2:0][15:0] perr_new_entry;
 
-  assign perr_new = {bnd_parity_bad, obs_parity_bad, look_parity_bad};
+  assign perr_new = {bnd_parity_bad, obs_parity_bad, look_parity_bad} & ~perr_reported_q;
   assign perr_new_entry = {16'(bnd_entry_q), 16'(obs_entry_q), look_entry_q};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      perr_reported_q <= '0;
+    end else if (walk_start || (perr_new != '0)) begin
+      perr_reported_q <= walk_start ? '0 : (perr_reported_q | perr_new);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
