@@ -458,12 +458,26 @@ module lbv_prior_gen
     end
   end
 
+  // The mechanism table is reported at its first bad word of the job.
+  logic mech_reported_q;
+  logic mech_report;
+
+  assign mech_report = stage_valid_q[1] && (parity_bad != '0) && !mech_reported_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mech_reported_q <= 1'b0;
+    end else if (start_take || mech_report) begin
+      mech_reported_q <= !start_take;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       parity_valid_q <= 1'b0;
       slot_bad_q     <= 1'b0;
     end else if (stage_valid_q[1] || parity_valid_q || slot_bad_q) begin
-      parity_valid_q <= stage_valid_q[1] && (parity_bad != '0);
+      parity_valid_q <= mech_report;
       slot_bad_q     <= stage_valid_q[1] && (slot_bad != '0);
     end
   end

@@ -587,8 +587,8 @@ module lbv_prior_gen_sched
   end : g_read_lane
 
   // PARITY REPORTS
-  // Each table read with a bad word in a cycle counts once, and the directory, then the lowest
-  // slot of the schedule, PWL and heating checks is reported. Each check is reported from the
+  // Every table reported in a cycle counts, and the directory, then the lowest slot of the
+  // schedule, PWL and heating checks is named. Each check is reported from the
   // stage after it, so that the lookup and the lane search are not in one cycle.
   logic    [FillLaneW-1:0] sched_bad_lane;
   logic    [FillLaneW-1:0] pwl_bad_lane;
@@ -622,17 +622,31 @@ module lbv_prior_gen_sched
     end
   end
 
-  // The directory is read only while the stages are empty, so at most three reports meet.
-  assign sched_report = stage_valid_q[2] && (stage2_sched_bad_q != '0);
-  assign pwl_report   = stage_valid_q[3] && (stage3_pwl_word_bad_q != '0);
-  assign heat_report  = stage_valid_q[3] && (stage3_heat_word_bad_q != '0);
-  assign report_count = 2'(dir_bad) + 2'(sched_report) + 2'(pwl_report) + 2'(heat_report);
+  // Each table is reported at its first bad word of the job. The directory is read only while
+  // the stages are empty, so at most three reports meet.
+  logic [3:0] reported_q;  // directory, schedule, PWL, heating
+  logic       dir_report;
+
+  assign dir_report   = dir_bad && !reported_q[0];
+  assign sched_report = stage_valid_q[2] && (stage2_sched_bad_q != '0) && !reported_q[1];
+  assign pwl_report   = stage_valid_q[3] && (stage3_pwl_word_bad_q != '0) && !reported_q[2];
+  assign heat_report  = stage_valid_q[3] && (stage3_heat_word_bad_q != '0) && !reported_q[3];
+  assign report_count = 2'(dir_report) + 2'(sched_report) + 2'(pwl_report) + 2'(heat_report);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reported_q <= '0;
+    end else if (job_start || report) begin
+      reported_q <= job_start ? '0 :
+          (reported_q | {heat_report, pwl_report, sched_report, dir_report});
+    end
+  end
 
   always_comb begin
     report       = 1'b1;
     report_table = TblSchedDir;
     report_entry = 16'(dir_rd_sched_q);
-    if (dir_bad) begin
+    if (dir_report) begin
       report_table = TblSchedDir;
     end else if (sched_report) begin
       report_table = TblSched;
