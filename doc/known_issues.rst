@@ -104,6 +104,18 @@ Missed targets
 Weaknesses
 ----------
 
+- The prior generator reads more table words than a window's priors depend
+  on. Each slot fill reads the schedule directory entry and, for every ion
+  slot of the schedule, its schedule, PWL and heating words, whether or not
+  a mechanism of the window names that slot, and a bad word among them is
+  counted in ``TBL_ERR``. The window's ``parity_error`` flag follows only
+  the slots that mechanisms use. Reporting at the mechanism read needs the
+  table and entry of each slot's bad words kept in the slot scratch, which
+  was left for later.
+- A window that is aborted after its prior generation but before its decode
+  has already read the mechanism lists and schedule tables, so a bad word
+  there is counted in ``TBL_ERR``. Prior generation runs ahead of the decode
+  start, where the scheduler takes the abort into the job.
 - The platform's macro models give every macro the same 218 ps clock to
   output and 50 ps setup, at a typical corner only, so the macro paths of
   ``make synth`` are not slow-corner figures.
