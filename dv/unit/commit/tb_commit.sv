@@ -52,6 +52,7 @@ module tb_commit;
   logic      [            63:0] m_axis_res_tdata;
   logic                         m_axis_res_tlast;
   events_t                      cmt_regs_events;
+  logic      [             1:0] cmt_regs_parity_count;
 
   lbv_commit #(
       .NumCtx     (NumCtx),
@@ -61,31 +62,32 @@ module tb_commit;
       .BndEntries (BndEntries),
       .HasCorr    (1'b1)
   ) dut (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .sch_cmt_start_valid(sch_cmt_start_valid),
-      .sch_cmt_start_ready(sch_cmt_start_ready),
-      .sch_cmt_start_job  (sch_cmt_start_job),
-      .sch_cmt_start_sum  (sch_cmt_start_sum),
-      .sch_cmt_start_sol  (sch_cmt_start_sol),
-      .cmt_sch_done       (cmt_sch_done),
-      .regs_cmt_cfg       (regs_cmt_cfg),
-      .regs_cmt_tmpl      (regs_cmt_tmpl),
-      .regs_cmt_corr_out  (regs_cmt_corr_out),
-      .regs_all_tbl_valid (regs_all_tbl_valid),
-      .regs_all_tbl       (regs_all_tbl),
-      .cmt_sol_rd_en      (cmt_sol_rd_en),
-      .cmt_sol_rd_buf     (cmt_sol_rd_buf),
-      .cmt_sol_rd_word    (cmt_sol_rd_word),
-      .sol_cmt_rd_bits    (sol_cmt_rd_bits),
-      .cmt_ing_carry_valid(cmt_ing_carry_valid),
-      .cmt_ing_carry_ready(cmt_ing_carry_ready),
-      .cmt_ing_carry      (cmt_ing_carry),
-      .m_axis_res_tvalid  (m_axis_res_tvalid),
-      .m_axis_res_tready  (m_axis_res_tready),
-      .m_axis_res_tdata   (m_axis_res_tdata),
-      .m_axis_res_tlast   (m_axis_res_tlast),
-      .cmt_regs_events    (cmt_regs_events)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .sch_cmt_start_valid  (sch_cmt_start_valid),
+      .sch_cmt_start_ready  (sch_cmt_start_ready),
+      .sch_cmt_start_job    (sch_cmt_start_job),
+      .sch_cmt_start_sum    (sch_cmt_start_sum),
+      .sch_cmt_start_sol    (sch_cmt_start_sol),
+      .cmt_sch_done         (cmt_sch_done),
+      .regs_cmt_cfg         (regs_cmt_cfg),
+      .regs_cmt_tmpl        (regs_cmt_tmpl),
+      .regs_cmt_corr_out    (regs_cmt_corr_out),
+      .regs_all_tbl_valid   (regs_all_tbl_valid),
+      .regs_all_tbl         (regs_all_tbl),
+      .cmt_sol_rd_en        (cmt_sol_rd_en),
+      .cmt_sol_rd_buf       (cmt_sol_rd_buf),
+      .cmt_sol_rd_word      (cmt_sol_rd_word),
+      .sol_cmt_rd_bits      (sol_cmt_rd_bits),
+      .cmt_ing_carry_valid  (cmt_ing_carry_valid),
+      .cmt_ing_carry_ready  (cmt_ing_carry_ready),
+      .cmt_ing_carry        (cmt_ing_carry),
+      .m_axis_res_tvalid    (m_axis_res_tvalid),
+      .m_axis_res_tready    (m_axis_res_tready),
+      .m_axis_res_tdata     (m_axis_res_tdata),
+      .m_axis_res_tlast     (m_axis_res_tlast),
+      .cmt_regs_events      (cmt_regs_events),
+      .cmt_regs_parity_count(cmt_regs_parity_count)
   );
 
   lbv_sol_store #(
@@ -180,6 +182,7 @@ module tb_commit;
     bit [63:0] carry[int];  // key: target offset * 8 + beat
     bit        parity_bad;
     int        bad_reads;
+    bit [2:0]  bad_tables;  // column commit, observable, boundary
     int        words;       // committed words
   } expect_t;
 
@@ -202,6 +205,7 @@ module tb_commit;
     e.frame = '0;
     e.parity_bad = 0;
     e.bad_reads = 0;
+    e.bad_tables = '0;
     for (int r = 0; r < int'(j.commit); r++) begin
       int t = pos_map[j.ctx][position(r, j.rounds, j.flags.exp_first, j.flags.exp_last)];
       for (int w = 0; w < tmpl_words[t]; w++) begin
@@ -218,6 +222,7 @@ module tb_commit;
             if ((^cc) != col_par[entry]) begin
               e.parity_bad = 1;
               e.bad_reads++;
+              e.bad_tables[0] = 1;
             end
             os = cc[11:0];
             oc = cc[15:12];
@@ -228,6 +233,7 @@ module tb_commit;
               if ((^obs_tbl[os+i][5:0]) != obs_par[os+i]) begin
                 e.parity_bad = 1;
                 e.bad_reads++;
+                e.bad_tables[1] = 1;
               end
               e.frame[obs_tbl[os+i][5:0]] ^= 1'b1;
             end
@@ -239,6 +245,7 @@ module tb_commit;
                 if ((^bnd_tbl[bs+i][10:0]) != bnd_par[bs+i]) begin
                   e.parity_bad = 1;
                   e.bad_reads++;
+                  e.bad_tables[2] = 1;
                 end
                 delta = bnd_tbl[bs+i][10:9];
                 det   = bnd_tbl[bs+i][8:0];
@@ -261,10 +268,11 @@ module tb_commit;
   // SINKS
   int            p_res_ready = 100;
   int            p_carry_ready = 100;
-  bit     [63:0] res_beats           [$];
+  bit     [63:0] res_beats                            [$];
   bit            res_done = 0;
-  carry_t        carry_beats         [$];
+  carry_t        carry_beats                          [$];
   int            parity_events = 0;
+  int            parity_reports = 0;  // summed counts
   int            done_pulses = 0;
   int            result_events = 0;
 
@@ -278,7 +286,10 @@ module tb_commit;
         if (m_axis_res_tlast) res_done = 1;
       end
       if (cmt_ing_carry_valid && cmt_ing_carry_ready) carry_beats.push_back(cmt_ing_carry);
-      if (cmt_regs_events.parity_error) parity_events++;
+      if (cmt_regs_events.parity_error) begin
+        parity_events++;
+        parity_reports += int'(cmt_regs_parity_count);
+      end
       if (cmt_regs_events.result) result_events++;
       if (cmt_sch_done) done_pulses++;
       m_axis_res_tready   <= ($urandom_range(99) < p_res_ready);
@@ -313,12 +324,14 @@ module tb_commit;
   int flips_seen = 0;
   int corr_beats_seen = 0;
   int parity_windows = 0;
+  int last_bad_reads = 0;
 
   task automatic run_window(job_t j, dec_sum_t s, int b, bit corr, bit release_reset = 0);
     expect_t         e;
     res_hdr_t        h;
     int              nbeats;
     int              events_before = parity_events;
+    int              reports_before = parity_reports;
     int              done_before = done_pulses;
     bit              want_carry = !j.flags.aborted && !j.flags.exp_last;
     bit       [63:0] got                                                [int];
@@ -440,13 +453,16 @@ module tb_commit;
     end else if (parity_events != events_before) begin
       fail($sformatf("seq %0d: parity event without a bad word", j.win_seq));
     end
-    if (parity_events - events_before > e.bad_reads)
+    // one report for each table read with a bad word, however many reads
+    if (parity_reports - reports_before != $countones(e.bad_tables))
       fail($sformatf(
-           "seq %0d: %0d parity events for %0d bad reads",
+           "seq %0d: %0d parity reports for tables %b (%0d bad reads)",
            j.win_seq,
-           parity_events - events_before,
+           parity_reports - reports_before,
+           e.bad_tables,
            e.bad_reads
            ));
+    last_bad_reads = e.bad_reads;
     windows_run++;
   endtask
 
@@ -582,6 +598,28 @@ module tb_commit;
       sol_write(0, 2, 128'd1 << 2);
       j = make_job(3, 2, 1'b1, 1'b0, 1'b0);
       run_window(j, s, 0, 1'b1);
+
+      // bad words of slot 3's column entry and first observable, read in both
+      // committed rounds of each of two windows: two reports in each window
+      for (int c = 0; c < NumCtx; c++) for (int p = 0; p < NumPositions; p++) pos_map[c][p] = '0;
+      sol_write(0, 2, '0);
+      tbl_write(TblColCmt, 3, {4'd2, 12'd100, 4'd2, 12'd10}, 1'b1);
+      tbl_write(TblObs, 10, 32'd5, 1'b1);
+      for (int k = 0; k < 2; k++) begin
+        int reports_before;
+        reports_before = parity_reports;
+        j = make_job(3, 2, 1'b0, 1'b0, 1'b0);
+        run_window(j, s, 0, 1'b0);
+        if (parity_reports - reports_before != 2 || last_bad_reads != 4)
+          fail($sformatf(
+               "window %0d with repeated bad reads: %0d reports, %0d bad reads",
+               k,
+               parity_reports - reports_before,
+               last_bad_reads
+               ));
+      end
+      tbl_write(TblColCmt, 3, {4'd2, 12'd100, 4'd2, 12'd10});
+      tbl_write(TblObs, 10, 32'd5);
     end
     $display("%0t: directed windows done (%0d)", $time, windows_run);
 

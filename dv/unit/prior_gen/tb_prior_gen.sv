@@ -37,6 +37,7 @@ module tb_prior_gen;
   logic [NumDut-1:0] parity_valid;
   tbl_id_e parity_table[NumDut];
   logic [15:0] parity_entry[NumDut];
+  logic [2:0] parity_count[NumDut];
   llr_t [NumBanks-1:0] rd_prior[NumDut];
 
   for (genvar d = 0; d < NumDut; d++) begin : g_dut
@@ -67,7 +68,8 @@ module tb_prior_gen;
         .pg_eng_rd_prior(rd_prior[d]),
         .pg_regs_parity_valid(parity_valid[d]),
         .pg_regs_parity_table(parity_table[d]),
-        .pg_regs_parity_entry(parity_entry[d])
+        .pg_regs_parity_entry(parity_entry[d]),
+        .pg_regs_parity_count(parity_count[d])
     );
   end : g_dut
 
@@ -319,6 +321,39 @@ module tb_prior_gen;
     expect_words = base;
   endfunction
 
+  // Tables holding a bad word, the most a job can report.
+  function automatic int tables_bad(input int d);
+    int n;
+    n = 0;
+    foreach (entry_bad[e])
+    if (entry_bad[e]) begin
+      n++;
+      break;
+    end
+    foreach (sched_bad[e])
+    if (sched_bad[e]) begin
+      n++;
+      break;
+    end
+    foreach (dir_bad[e])
+    if (dir_bad[e]) begin
+      n++;
+      break;
+    end
+    foreach (pwl_bad[e])
+    if (pwl_bad[e]) begin
+      n++;
+      break;
+    end
+    if (d == 0)
+      foreach (heat_bad[e])
+      if (heat_bad[e]) begin
+        n++;
+        break;
+      end
+    return n;
+  endfunction
+
   function automatic bit any_table_bad();
     foreach (entry_bad[e]) if (entry_bad[e]) return 1;
     foreach (sched_bad[e]) if (sched_bad[e]) return 1;
@@ -464,8 +499,12 @@ module tb_prior_gen;
     end while (!start_ready[0]);
   endtask
 
+  int mech_reports = 0;  // of generator 0 in the last job
+
   task automatic run_job(input job_t job, input bit half, input bit overlap_read);
     int parity_pulses[NumDut];
+    int parity_total [NumDut];
+    int parity_named [NumDut] [32];  // reports naming each table
     int fills;
     int start_cycle;
     int latency;
@@ -492,6 +531,8 @@ module tb_prior_gen;
     start_valid = 0;
     start_job = '0;
     parity_pulses = '{default: 0};
+    parity_total = '{default: 0};
+    parity_named = '{default: '{default: 0}};
     fills = 0;
     latency = 0;
     done_seen = 0;
@@ -505,6 +546,8 @@ module tb_prior_gen;
           for (int d = 0; d < NumDut; d++) begin
             if (parity_valid[d]) begin
               parity_pulses[d]++;
+              parity_total[d] += int'(parity_count[d]);
+              parity_named[d][int'(parity_table[d])]++;
               if (!report_known(d, parity_table[d], parity_entry[d])) begin
                 $error("generator %0d: parity report for table %0d entry %0d not expected", d,
                        parity_table[d], parity_entry[d]);
@@ -538,7 +581,24 @@ module tb_prior_gen;
         check($sformatf("generator %0d parity reported", d), parity_pulses[d] > 0, 1);
       if (!any_table_bad())
         check($sformatf("generator %0d parity reports", d), parity_pulses[d], 0);
+      // Each table is reported at most once in a job, and the mechanism table exactly when a
+      // bad entry was read.
+      for (int t = 0; t < 32; t++) begin
+        if (parity_named[d][t] > 1) begin
+          $error("generator %0d: table %0d reported %0d times in one job", d, t,
+                 parity_named[d][t]);
+          errors++;
+        end
+      end
+      if (parity_total[d] > tables_bad(d)) begin
+        $error("generator %0d: %0d reports with %0d tables holding bad words", d, parity_total[d],
+               tables_bad(d));
+        errors++;
+      end
+      check($sformatf("generator %0d mechanism reports", d), parity_named[d][int'(TblMech)],
+            (bad_entries.size() != 0) ? 1 : 0);
     end
+    mech_reports = parity_named[0][int'(TblMech)];
     if (expect_fills >= 0) begin
       check("slot fills", fills, expect_fills);
       if (latency - 8 * expect_words > worst_overhead) begin
@@ -1074,6 +1134,22 @@ module tb_prior_gen;
       end
     end
     foreach (entry_bad[e]) entry_bad[e] = 0;
+
+    // One bad entry of a template that every round uses, read in each round of each of two
+    // windows: one report in each window.
+    for (int c = 0; c < NumCtx; c++) cfg[c].pos_map = {NumPositions{4'd1}};
+    random_entry(tmpl[1].col_base + 5, 1);
+    for (int k = 0; k < 2; k++) begin
+      job_t job;
+      job = random_job(1);
+      job.rounds = 6;
+      job.commit = 6;
+      job_and_check(job, 1'(k % 2), 1);
+      check("reads of the bad mechanism entry", bad_entries.size(), 6);
+      check("mechanism reports of a window", mech_reports, 1);
+    end
+    random_entry(tmpl[1].col_base + 5, 0);
+    random_pos_maps(9);
 
     // Schedule-driven mechanisms.
     test_pwl_corners();
