@@ -19,7 +19,8 @@ module lbv_bp_engine_chk
     input logic       [  NumCnp-1:0] cnp_vnu_valid,
     input logic                      conv_eng_kill,
     input lane_wr_t   [NumBanks-1:0] wnb_bank,
-    input bank_addr_t [NumBanks-1:0] bank_wb
+    input bank_addr_t [NumBanks-1:0] bank_wb,
+    input events_t                   eng_regs_events
 );
 
   localparam int unsigned LaneTap = LatPostRd + LatMemTerm + LatBenes + LatCnp;
@@ -42,6 +43,28 @@ module lbv_bp_engine_chk
       else if (vnu_eng_sweep_done) sweep_busy <= 1'b0;
       if (ctl_leg_start) killed <= 1'b0;
       else if (pipe_valid[ConvTap] && conv_eng_kill) killed <= 1'b1;
+    end
+  end
+
+  // Tables reported since the last window was accepted.
+  logic graph_seen;
+  logic leg_seen;
+  logic graph_event;
+  logic leg_event;
+
+  assign graph_event = eng_regs_events.parity_error && (eng_regs_events.parity_table == TblGraph);
+  assign leg_event   = eng_regs_events.parity_error && (eng_regs_events.parity_table == TblLeg);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      graph_seen <= 1'b0;
+      leg_seen   <= 1'b0;
+    end else if (sch_eng_start_valid && sch_eng_start_ready) begin
+      graph_seen <= 1'b0;
+      leg_seen   <= 1'b0;
+    end else begin
+      if (graph_event) graph_seen <= 1'b1;
+      if (leg_event) leg_seen <= 1'b1;
     end
   end
 
@@ -82,6 +105,13 @@ module lbv_bp_engine_chk
         wnb_bank[b].valid
     ) == bank_wb[b].valid);
   end
+
+  // PARITY REPORTS
+  a_graph_report_once :
+  assert property (@(posedge clk) disable iff (!rst_n) graph_event |-> !graph_seen);
+
+  a_leg_report_once :
+  assert property (@(posedge clk) disable iff (!rst_n) leg_event |-> !leg_seen);
 
   // CONVERGENCE KILL
   a_kill_holds :
