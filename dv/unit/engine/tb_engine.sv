@@ -344,27 +344,29 @@ module tb_engine;
 
   // TABLE BUS
   task automatic table_write(input tbl_id_e id, input int entry, input int word,
-                             input logic [31:0] data, input bit last);
+                             input logic [31:0] data, input bit last, input bit bad = 1'b0);
     tbl_valid = 1'b1;
     tbl.table_id = id;
     tbl.entry = 16'(entry);
     tbl.word = 7'(word);
     tbl.last = last;
     tbl.data = data;
-    tbl.parity = ^data;
+    tbl.parity = (^data) ^ bad;
     @(posedge clk);
     #1;
     tbl_valid = 1'b0;
   endtask
 
-  task automatic load_tables();
-    for (int i = 0; i < record_count; i++) begin
-      logic [GraphRecWords*32-1:0] bits;
-      bits = (GraphRecWords * 32)'(records[i]);
-      for (int w = 0; w < GraphRecWords; w++) begin
-        table_write(TblGraph, i, w, bits[32*w+:32], w == GraphRecWords - 1);
-      end
+  // A bad word keeps its data and only carries a wrong parity bit.
+  task automatic write_record(input int i, input int bad_word);
+    logic [GraphRecWords*32-1:0] bits;
+    bits = (GraphRecWords * 32)'(records[i]);
+    for (int w = 0; w < GraphRecWords; w++) begin
+      table_write(TblGraph, i, w, bits[32*w+:32], w == GraphRecWords - 1, w == bad_word);
     end
+  endtask
+
+  task automatic write_leg(input int bad_word);
     for (int k = 0; k < LegWords; k++) begin
       logic [31:0] data;
       data = '0;
@@ -373,8 +375,13 @@ module tb_engine;
       end else begin
         data = 32'd9;
       end
-      table_write(TblLeg, 0, k, data, k == LegWords - 1);
+      table_write(TblLeg, 0, k, data, k == LegWords - 1, k == bad_word);
     end
+  endtask
+
+  task automatic load_tables();
+    for (int i = 0; i < record_count; i++) write_record(i, -1);
+    write_leg(-1);
   endtask
 
   // WINDOW LAYOUT
@@ -421,6 +428,7 @@ module tb_engine;
     bit decision[SlotWords][NumBanks];
     int final_post[SlotWords][NumBanks];
     bit final_tag[SlotWords][NumBanks];
+    bit parity_error;
   } window_t;
 
   function automatic int sat(input int value, input int limit);
@@ -655,6 +663,11 @@ module tb_engine;
   int expected_windows;
   int expected_graph;
   int converged_windows;
+  bit parity_phase = 1'b0;
+  int bad_record;
+  int graph_reports = 0;
+  int leg_reports = 0;
+  int graph_reads_bad = 0;
 
   function automatic job_t make_job(input int n, input bit aborted, input bit big);
     job_t job;
@@ -674,6 +687,7 @@ module tb_engine;
     int error_slots[$];
     win.aborted = job.flags.aborted;
     win.layout_error = (job.rounds == BigRounds);
+    win.parity_error = 1'b0;
     win.words = win.layout_error ? SlotWords : block_base(Rounds);
     win.alpha = (n % 3 == 0) ? 16 : random_in(8, 31);
     win.beta = (n % 3 == 0) ? 0 : random_in(0, 3);
@@ -826,9 +840,19 @@ module tb_engine;
       if (events.iteration) iteration_events++;
       if (events.graph_error) graph_events++;
       if (events.parity_error) begin
-        errors++;
-        $error("unexpected parity event");
+        if (!parity_phase) begin
+          errors++;
+          $error("unexpected parity event");
+        end else if (events.parity_table == TblGraph && events.parity_entry == 16'(bad_record)) begin
+          graph_reports++;
+        end else if (events.parity_table == TblLeg && events.parity_entry == 16'd0) begin
+          leg_reports++;
+        end else begin
+          errors++;
+          $error("parity event for table %0d entry %0d", events.parity_table, events.parity_entry);
+        end
       end
+      if (parity_phase && u_dut.gs_eng_parity_event) graph_reads_bad++;
     end
     if (done_valid) begin
       window_t win;
@@ -841,6 +865,7 @@ module tb_engine;
       expect_sum.graph_error = win.layout_error;
       expect_sum.iterations = IterW'(win.iterations);
       expect_sum.legs = (win.aborted || win.layout_error) ? LegW'(0) : LegW'(1);
+      expect_sum.parity_error = win.parity_error;
       if (done_sum !== expect_sum) begin
         errors++;
         $error("window %0d: summary %p expected %p", n, done_sum, expect_sum);
@@ -965,6 +990,37 @@ module tb_engine;
       @(posedge clk);
     end
     repeat (5) @(posedge clk);
+
+    // PARITY REPORTS
+    // A bad record of round 0 is read in every iteration, and a bad gamma word of
+    // leg 0 in every window. Each table is reported once in each window.
+    #1;
+    parity_phase = 1'b1;
+    bad_record   = rec_base_of[template_of(0, Rounds)];
+    write_record(bad_record, 2);
+    write_leg(5);
+    for (int i = 0; i < 2; i++) begin
+      int n;
+      n = jobs.size();
+      jobs.push_back(make_job(n, 1'b0, 1'b0));
+      prepare_window(n, jobs[n], 0);
+      windows[n].parity_error = 1'b1;
+    end
+    for (int n = jobs.size() - 2; n < jobs.size(); n++) begin
+      detector_load(jobs[n], n % 2, n);
+      offer_start(jobs[n], n);
+      while (done_count <= n) begin
+        @(posedge clk);
+      end
+      #1;
+    end
+    repeat (5) @(posedge clk);
+    $display("parity: %0d reads of the bad record, %0d graph and %0d leg reports", graph_reads_bad,
+             graph_reports, leg_reports);
+    if (graph_reports != 2 || leg_reports != 2 || graph_reads_bad <= 2) begin
+      errors++;
+      $error("parity: expected one graph and one leg report in each of two windows");
+    end
 
     expected_windows = 0;
     expected_iterations = 0;
