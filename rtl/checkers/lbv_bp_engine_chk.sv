@@ -22,7 +22,8 @@ module lbv_bp_engine_chk
     input logic       [  NumCnp-1:0] cnp_vnu_valid,
     input logic                      conv_eng_kill,
     input lane_wr_t   [NumBanks-1:0] wnb_bank,
-    input bank_addr_t [NumBanks-1:0] bank_wb
+    input bank_addr_t [NumBanks-1:0] bank_wb,
+    input events_t                   eng_regs_events
 );
 
   localparam int unsigned LaneTap = LatPostRd + LatMemTerm + LatBenes + LatCnp;
@@ -78,6 +79,29 @@ module lbv_bp_engine_chk
   assign gap_limit = GapW'(LatPipe) +
       ((gap_words > GapMinWords) ? GapW'(gap_words) : GapW'(GapMinWords));
 
+
+  // Tables reported since the last window was accepted.
+  logic graph_seen;
+  logic leg_seen;
+  logic graph_event;
+  logic leg_event;
+
+  assign graph_event = eng_regs_events.parity_error && (eng_regs_events.parity_table == TblGraph);
+  assign leg_event   = eng_regs_events.parity_error && (eng_regs_events.parity_table == TblLeg);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      graph_seen <= 1'b0;
+      leg_seen   <= 1'b0;
+    end else if (sch_eng_start_valid && sch_eng_start_ready) begin
+      graph_seen <= 1'b0;
+      leg_seen   <= 1'b0;
+    end else begin
+      if (graph_event) graph_seen <= 1'b1;
+      if (leg_event) leg_seen <= 1'b1;
+    end
+  end
+
   /* verilator lint_off SYNCASYNCNET */  // the disable condition samples the asynchronous reset
 
   // START AND DONE
@@ -121,6 +145,13 @@ module lbv_bp_engine_chk
   assert property (@(posedge clk) disable iff (!rst_n) gs_eng_issue_valid && gap_armed |->
       gap <= gap_limit)
   else $error("leg gap %0d cycles for %0d words, limit %0d", gap, gap_words, gap_limit);
+
+  // PARITY REPORTS
+  a_graph_report_once :
+  assert property (@(posedge clk) disable iff (!rst_n) graph_event |-> !graph_seen);
+
+  a_leg_report_once :
+  assert property (@(posedge clk) disable iff (!rst_n) leg_event |-> !leg_seen);
 
   // CONVERGENCE KILL
   a_kill_holds :
