@@ -33,7 +33,7 @@ int lbvm_violations(char *msg_out_256);
 void lbvm_parity_arm(int table_id, int bank, unsigned entry, unsigned word);
 int lbvm_parity_armed(void);
 int lbvm_parity_tbl_err(unsigned value, char *msg_out_256);
-void lbvm_parity_summary(int *flagged, int *open, int *certain, int *reads);
+void lbvm_parity_summary(int *flagged, int *count, int *candidates);
 
 /* The last message of lbvm_res_check or lbvm_violations, for an import that
    returns string */

@@ -331,13 +331,12 @@ int lbvm_case_main(int argc, char **argv, int use_double)
             run.aborted_alternatives);
     if (flip_count) {
       int flagged;
-      int open;
-      int certain;
-      int reads;
-      lbvm_parity_summary(&flagged, &open, &certain, &reads);
+      int count;
+      int candidates;
+      lbvm_parity_summary(&flagged, &count, &candidates);
       lbvm_parity_tbl_err(0, message);
-      fprintf(run.out, "# parity: %d windows flagged, %d open, %d flips not taken; %s\n", flagged, open,
-              lbvm_parity_armed(), message);
+      fprintf(run.out, "# parity: %d windows flagged, %d flips not taken; %s\n", flagged, lbvm_parity_armed(),
+              message);
     }
     if (options.truth && compare_truth(&run, dir)) status = 2;
     if (lbvm_violations(message)) {

@@ -222,14 +222,13 @@ struct lbvm_decode {
 #define PARITY_UNIT_ENGINE 0
 #define PARITY_UNIT_COMMIT 1
 #define PARITY_UNIT_PRIOR 2
-#define MAX_PARITY_EVENTS 16
+#define MAX_PARITY_EVENTS 32
 
 struct lbvm_parity_event {
   int unit;
   int table_id;
   unsigned entry;
-  int certain; /* the specification says the window reads the word */
-  int reads;   /* uses of the word, for the report only */
+  int first; /* may be the window's first bad read */
 };
 
 /* WINDOW AWAITING ITS RESULT */
@@ -255,7 +254,6 @@ struct lbvm_window {
   int abort_epoch; /* 0 while no abort has met the window */
   int tbl_bank;    /* latched at formation */
   int parity_events;
-  int parity_open; /* a word the window may read has bad parity */
   struct lbvm_parity_event parity_event[MAX_PARITY_EVENTS];
   struct lbvm_window *next;
 };
@@ -432,7 +430,6 @@ void lbvm_parity_stage(int table_id, unsigned entry, unsigned word);
 int lbvm_parity_staged(int table_id, unsigned word);
 void lbvm_parity_stored(int table_id, int bank, unsigned entry);
 void lbvm_parity_window(struct lbvm_window *window);
-void lbvm_parity_mask(const struct lbvm_window *window, uint64_t *header);
 void lbvm_parity_done(const struct lbvm_window *window, int aborted);
 void lbvm_parity_irq_cleared(void);
 void lbvm_parity_err_cleared(void);

@@ -4,7 +4,7 @@
 
 #define MAX_ARMED 8
 #define MAX_BAD 64
-#define MAX_SEEN 32
+#define MAX_CANDIDATES 32
 
 struct word_key {
   int table_id;
@@ -20,16 +20,15 @@ static uint8_t stage_flip[NUM_TABLES][GRAPH_REC_WORDS];
 static struct word_key bad[MAX_BAD];
 static int bad_count;
 
-/* READS SINCE THE LAST CLEAR OF TBL_ERR */
-static struct lbvm_parity_event seen[MAX_SEEN];
-static int seen_count;
-static int seen_overflow;
+/* TBL_ERR SINCE ITS LAST CLEAR */
+static int err_count;
+static struct lbvm_parity_event candidate[MAX_CANDIDATES]; /* possible first errors */
+static int candidate_count;
 static int err_fuzzy; /* cleared while windows with bad reads were in flight */
 static int irq_known = 1;
 
 /* TOTALS FOR THE TESTS */
 static int flagged_windows;
-static int open_windows;
 
 static int banked(int table_id) { return table_id >= TBL_LEG; }
 
@@ -78,15 +77,14 @@ void lbvm_parity_clear(void)
   bad_count = 0;
   armed_count = 0;
   flagged_windows = 0;
-  open_windows = 0;
   memset(stage_flip, 0, sizeof(stage_flip));
 }
 
 void lbvm_parity_reset(void)
 {
   memset(stage_flip, 0, sizeof(stage_flip));
-  seen_count = 0;
-  seen_overflow = 0;
+  err_count = 0;
+  candidate_count = 0;
   err_fuzzy = 0;
   irq_known = 1;
 }
@@ -138,41 +136,27 @@ void lbvm_parity_stored(int table_id, int bank, unsigned entry)
 }
 
 /* READS OF ONE WINDOW */
-static void note(struct lbvm_window *window, int unit, int table_id, unsigned entry, int certain, int reads)
+static void note(struct lbvm_window *window, int unit, int table_id, unsigned entry, int first)
 {
   struct lbvm_parity_event *event;
   int i;
 
   for (i = 0; i < window->parity_events; i++) {
     event = &window->parity_event[i];
-    if (event->unit == unit && event->table_id == table_id && event->entry == entry) {
-      event->certain |= certain;
-      event->reads += reads;
+    if (event->table_id == table_id && event->entry == entry) {
+      event->first |= first;
       return;
     }
   }
   if (window->parity_events >= MAX_PARITY_EVENTS) {
-    window->parity_open = 1;
+    lbvm_violation("window %u reads more than %d entries with bad parity", window->seq, MAX_PARITY_EVENTS);
     return;
   }
   event = &window->parity_event[window->parity_events++];
   event->unit = unit;
   event->table_id = table_id;
   event->entry = entry;
-  event->certain = certain;
-  event->reads = reads;
-}
-
-static int unit_of(int table_id)
-{
-  switch (table_id) {
-    case TBL_GRAPH:
-    case TBL_LEG: return PARITY_UNIT_ENGINE;
-    case TBL_COL_CMT:
-    case TBL_OBS:
-    case TBL_BND: return PARITY_UNIT_COMMIT;
-    default: return PARITY_UNIT_PRIOR;
-  }
+  event->first = first;
 }
 
 static uint32_t word_of(int table_id, unsigned entry, unsigned word)
@@ -181,38 +165,78 @@ static uint32_t word_of(int table_id, unsigned entry, unsigned word)
   return lbvm_table_read(table_id, entry, word, &ignored);
 }
 
+static int bad_leg(int bank, int leg)
+{
+  unsigned word;
+  for (word = 0; word < 32; word++)
+    if (bad_word(TBL_LEG, bank, (unsigned)leg, word)) return 1;
+  return leg > 0 && bad_word(TBL_LEG, bank, (unsigned)leg, 32);
+}
+
+/* Every group up to a graph error issues in the first iteration, in the
+   order of the graph builder, and later iterations and legs read the same
+   records. Only the first group with a bad record can hold the first error.
+   A window without rows converges after its first group. */
 static void engine_reads(struct lbvm_window *window)
 {
   const struct lbvm_graph *graph = &window->graph;
   const struct lbvm_decode *dec = &window->dec;
-  int ran = dec->decoded && !dec->graph_error;
+  struct lbvm_tmpl tmpl[MAX_ROUNDS];
+  int next[MAX_ROUNDS];
+  int groups = graph->row_count == 0 && graph->num_groups > 0 ? 1 : graph->num_groups;
+  int issued_groups = 0;
+  int graph_bad = 0;
+  int leg_bad = 0;
   int round;
+  int phase;
   int leg;
-  unsigned word;
 
   for (round = 0; round < graph->rounds; round++) {
-    struct lbvm_tmpl tmpl;
-    int record;
-    lbvm_tmpl_read(graph->tmpl[round], &tmpl);
-    for (record = tmpl.rec_base; record < tmpl.rec_base + tmpl.rec_count; record++)
-      if (bad_entry(TBL_GRAPH, 0, (unsigned)record))
-        note(window, PARITY_UNIT_ENGINE, TBL_GRAPH, (unsigned)record, ran, dec->iterations);
+    lbvm_tmpl_read(graph->tmpl[round], &tmpl[round]);
+    next[round] = 0;
   }
 
-  /* Leg 0 reads its gamma words, later legs also their limit. */
-  for (leg = 0; leg < MAX_LEGS; leg++) {
-    for (word = 0; word <= 32; word++) {
-      int certain;
-      if (!bad_word(TBL_LEG, window->tbl_bank, (unsigned)leg, word)) continue;
-      certain = lbvm.has_relay && ran && leg < dec->legs && (word < 32 || leg > 0);
-      note(window, PARITY_UNIT_ENGINE, TBL_LEG, (unsigned)leg, certain, 1);
+  /* graph records in issue order */
+  for (phase = 0; phase < graph->phases && issued_groups < groups; phase++) {
+    int issued = 1;
+    while (issued && issued_groups < groups) {
+      issued = 0;
+      for (round = phase; round < graph->rounds && issued_groups < groups; round += graph->phases) {
+        int at = next[round];
+        int record = tmpl[round].rec_base + at;
+        int count;
+        int k;
+        int bad_here = 0;
+
+        if (at >= tmpl[round].rec_count) continue;
+        count = lbvm_record(record)->group_last ? 1 : 2;
+        for (k = 0; k < count; k++) {
+          if (!bad_entry(TBL_GRAPH, 0, (unsigned)(record + k))) continue;
+          note(window, PARITY_UNIT_ENGINE, TBL_GRAPH, (unsigned)(record + k), !graph_bad);
+          bad_here = 1;
+        }
+        graph_bad |= bad_here;
+        next[round] = at + count;
+        issued_groups++;
+        issued = 1;
+      }
     }
+  }
+
+  /* Leg 0 may read its gammas before or after the first group, a later leg
+     only after leg 0 has issued every group. */
+  if (!lbvm.has_relay) return;
+  for (leg = 0; leg < dec->legs && leg < MAX_LEGS; leg++) {
+    if (!bad_leg(window->tbl_bank, leg)) continue;
+    note(window, PARITY_UNIT_ENGINE, TBL_LEG, (unsigned)leg, !leg_bad && (leg == 0 || !graph_bad));
+    leg_bad = 1;
   }
 }
 
 /* Idle and transport mechanisms read the round's directory entry, the ion
    slot's schedule entry below the count, and the PWL or heating entry. A
-   transport mechanism without the heating term is skipped. */
+   transport mechanism without the heating term is skipped. The order of the
+   slots is not specified, so every bad read may be the first. */
 static void prior_reads(struct lbvm_window *window)
 {
   const struct lbvm_graph *graph = &window->graph;
@@ -236,36 +260,35 @@ static void prior_reads(struct lbvm_window *window)
         unsigned entry = (unsigned)(graph->col_base[round] + NUM_BANKS * word + b);
         uint64_t bits = ((uint64_t)word_of(TBL_MECH, entry, 1) << 32) | word_of(TBL_MECH, entry, 0);
 
-        if (bad_entry(TBL_MECH, 0, entry)) note(window, PARITY_UNIT_PRIOR, TBL_MECH, entry, 1, 1);
+        if (bad_entry(TBL_MECH, 0, entry)) note(window, PARITY_UNIT_PRIOR, TBL_MECH, entry, 1);
         for (i = 0; i < 4; i++) {
           int kind = (int)((bits >> (10 * i + 8)) & 3u);
           unsigned arg = (unsigned)((bits >> (10 * i)) & 0xFFu);
-          int used = kind == 2 || (kind == 3 && lbvm.has_heat);
           unsigned ticks = 0;
           unsigned transports = 0;
 
-          if (kind < 2) continue;
-          directory_used |= used;
+          if (kind < 2 || (kind == 3 && !lbvm.has_heat)) continue;
+          directory_used = 1;
           if (arg < count) {
             unsigned slot = (first + arg) & 0xFFFFu;
             uint32_t entry_word = word_of(TBL_SCHED, slot, 0);
             ticks = entry_word & 0xFFFFu;
             transports = (entry_word >> 16) & 0xFFu;
-            if (bad_word(TBL_SCHED, bank, slot, 0)) note(window, PARITY_UNIT_PRIOR, TBL_SCHED, slot, used, 1);
+            if (bad_word(TBL_SCHED, bank, slot, 0)) note(window, PARITY_UNIT_PRIOR, TBL_SCHED, slot, 1);
           }
           if (kind == 2) {
             unsigned step = ticks >> shift;
             if (step > 63) step = 63;
-            if (bad_word(TBL_PWL, bank, step, 0)) note(window, PARITY_UNIT_PRIOR, TBL_PWL, step, 1, 1);
-          } else if (used) {
+            if (bad_word(TBL_PWL, bank, step, 0)) note(window, PARITY_UNIT_PRIOR, TBL_PWL, step, 1);
+          } else {
             unsigned level = transports > 255 ? 255 : transports;
-            if (bad_word(TBL_HEAT, bank, level, 0)) note(window, PARITY_UNIT_PRIOR, TBL_HEAT, level, 1, 1);
+            if (bad_word(TBL_HEAT, bank, level, 0)) note(window, PARITY_UNIT_PRIOR, TBL_HEAT, level, 1);
           }
         }
       }
     }
-    if (bad_word(TBL_SCHED_DIR, bank, sched, 0))
-      note(window, PARITY_UNIT_PRIOR, TBL_SCHED_DIR, sched, directory_used, directory_used);
+    if (directory_used && bad_word(TBL_SCHED_DIR, bank, sched, 0))
+      note(window, PARITY_UNIT_PRIOR, TBL_SCHED_DIR, sched, 1);
   }
 }
 
@@ -284,52 +307,46 @@ static void commit_reads(struct lbvm_window *window)
     for (word = 0; word < graph->words[round]; word++) {
       for (b = 0; b < NUM_BANKS; b++) {
         unsigned entry = (unsigned)(graph->col_base[round] + NUM_BANKS * word + b);
-        int one = decision[(graph->base[round] + word) * NUM_BANKS + b];
-        uint32_t column = word_of(TBL_COL_CMT, entry, 0);
-        unsigned obs_start = column & 0xFFFu;
-        unsigned obs_count = (column >> 12) & 0xFu;
-        unsigned bnd_start = (column >> 16) & 0xFFFu;
-        unsigned bnd_count = (column >> 28) & 0xFu;
+        uint32_t column;
 
-        if (bad_entry(TBL_COL_CMT, 0, entry)) note(window, PARITY_UNIT_COMMIT, TBL_COL_CMT, entry, one, one);
-        for (i = 0; i < obs_count; i++)
-          if (bad_entry(TBL_OBS, 0, obs_start + i))
-            note(window, PARITY_UNIT_COMMIT, TBL_OBS, obs_start + i, one, one);
-        for (i = 0; i < bnd_count; i++)
-          if (bad_entry(TBL_BND, 0, bnd_start + i))
-            note(window, PARITY_UNIT_COMMIT, TBL_BND, bnd_start + i, one && !window->exp_last, one);
+        if (!decision[(graph->base[round] + word) * NUM_BANKS + b]) continue;
+        column = word_of(TBL_COL_CMT, entry, 0);
+        if (bad_entry(TBL_COL_CMT, 0, entry)) note(window, PARITY_UNIT_COMMIT, TBL_COL_CMT, entry, 1);
+        for (i = 0; i < ((column >> 12) & 0xFu); i++)
+          if (bad_entry(TBL_OBS, 0, (column & 0xFFFu) + i))
+            note(window, PARITY_UNIT_COMMIT, TBL_OBS, (column & 0xFFFu) + i, 1);
+        if (window->exp_last) continue;
+        for (i = 0; i < ((column >> 28) & 0xFu); i++)
+          if (bad_entry(TBL_BND, 0, ((column >> 16) & 0xFFFu) + i))
+            note(window, PARITY_UNIT_COMMIT, TBL_BND, ((column >> 16) & 0xFFFu) + i, 1);
       }
     }
   }
 }
 
-/* Called when a window is formed, with the tables it will read. */
+/* Called when a window is formed and decoded. A window that is not decoded
+   reads no word, and one whose result comes back aborted is dropped when it
+   does. */
 void lbvm_parity_window(struct lbvm_window *window)
 {
   int read_bank = lbvm.read_bank;
-  int certain = 0;
+  int early = 0;
   int i;
 
   window->parity_events = 0;
-  window->parity_open = 0;
   lbvm.read_bank = window->tbl_bank;
-
-  if (bad_count > 0 && window->graph.overflow) {
-    /* not decoded: the specification leaves open which words are read */
-    for (i = 0; i < bad_count; i++)
-      if (!banked(bad[i].table_id) || bad[i].bank == window->tbl_bank)
-        if (bad[i].table_id != TBL_TMPL_DIR)
-          note(window, unit_of(bad[i].table_id), bad[i].table_id, bad[i].entry, 0, 0);
-  } else if (bad_count > 0) {
+  if (bad_count > 0 && window->dec.decoded) {
     engine_reads(window);
     prior_reads(window);
     commit_reads(window);
   }
 
-  for (i = 0; i < window->parity_events; i++) certain |= window->parity_event[i].certain;
-  window->dec.parity_error = certain;
-  if (!certain && window->parity_events > 0) window->parity_open = 1;
-  if (certain) window->parity_open = 0;
+  /* commit runs on the decisions, so after every other read of the window */
+  for (i = 0; i < window->parity_events; i++) early |= window->parity_event[i].unit != PARITY_UNIT_COMMIT;
+  for (i = 0; i < window->parity_events && early; i++)
+    if (window->parity_event[i].unit == PARITY_UNIT_COMMIT) window->parity_event[i].first = 0;
+
+  window->dec.parity_error = window->parity_events > 0;
   lbvm.read_bank = read_bank;
 }
 
@@ -340,49 +357,38 @@ static int pending(void)
   for (ctx = 0; ctx < lbvm.num_ctx; ctx++) {
     const struct lbvm_window *window;
     for (window = lbvm.ctx[ctx].head; window; window = window->next)
-      if (window->parity_events > 0 || window->parity_open) return 1;
+      if (window->parity_events > 0) return 1;
   }
   return 0;
 }
 
-/* The flag of a window whose only bad words are ones it may read is taken
-   as received. */
-void lbvm_parity_mask(const struct lbvm_window *window, uint64_t *header)
-{
-  uint64_t bit = (uint64_t)1 << 7;
-  if (window->parity_open) *header = (*header & ~bit) | (lbvm.rx[0] & bit);
-}
-
+/* Each table that the window read a bad word of counts once. */
 void lbvm_parity_done(const struct lbvm_window *window, int aborted)
 {
+  int tables[NUM_TABLES];
   int i;
+  int k;
 
-  if (window->parity_events == 0 && !window->parity_open) return;
-  if (aborted || window->parity_open) irq_known = 0;
-  if (!aborted && window->dec.parity_error && irq_known) lbvm.irq_status |= IRQ_PARITY_ERROR;
-  if (!aborted && window->dec.parity_error) flagged_windows++;
-  if (aborted || window->parity_open) open_windows++;
+  if (aborted || window->parity_events == 0) return;
+  flagged_windows++;
+  if (irq_known) lbvm.irq_status |= IRQ_PARITY_ERROR;
 
+  memset(tables, 0, sizeof(tables));
   for (i = 0; i < window->parity_events; i++) {
     const struct lbvm_parity_event *event = &window->parity_event[i];
-    int certain = event->certain && !aborted;
-    int k;
-    for (k = 0; k < seen_count; k++) {
-      if (seen[k].unit == event->unit && seen[k].table_id == event->table_id && seen[k].entry == event->entry) {
-        seen[k].certain |= certain;
-        seen[k].reads += certain ? event->reads : 0;
-        break;
-      }
+    if (!tables[event->table_id]) {
+      tables[event->table_id] = 1;
+      if (err_count < 255) err_count++;
     }
-    if (k < seen_count) continue;
-    if (seen_count >= MAX_SEEN) {
-      seen_overflow = 1;
+    if (!event->first) continue;
+    for (k = 0; k < candidate_count; k++)
+      if (candidate[k].table_id == event->table_id && candidate[k].entry == event->entry) break;
+    if (k < candidate_count) continue;
+    if (candidate_count >= MAX_CANDIDATES) {
+      lbvm_violation("more than %d candidates for the first parity error", MAX_CANDIDATES);
       continue;
     }
-    seen[seen_count] = *event;
-    seen[seen_count].certain = certain;
-    seen[seen_count].reads = certain ? event->reads : 0;
-    seen_count++;
+    candidate[candidate_count++] = *event;
   }
 }
 
@@ -391,81 +397,65 @@ void lbvm_parity_irq_cleared(void) { irq_known = !pending(); }
 
 void lbvm_parity_err_cleared(void)
 {
-  seen_count = 0;
-  seen_overflow = 0;
+  err_count = 0;
+  candidate_count = 0;
   err_fuzzy = pending();
 }
 
 int lbvm_parity_irq_known(void) { return irq_known && !pending(); }
 
+/* Known while the first error is a single candidate */
 int lbvm_parity_err_predict(uint32_t *value)
 {
   *value = 0;
-  return !err_fuzzy && !seen_overflow && seen_count == 0 && !pending();
+  if (err_fuzzy || pending() || candidate_count > 1) return 0;
+  if (candidate_count == 1)
+    *value = (candidate[0].entry << 16) | ((unsigned)err_count << 8) | (unsigned)candidate[0].table_id;
+  return 1;
 }
 
-/* Each unit and table with a certain read counts at least once. The count
-   and the first error's table and entry are otherwise left open. */
+/* The count must match, and the capture must be one of the candidates. */
 int lbvm_parity_tbl_err(unsigned value, char *msg_out_256)
 {
   unsigned count = (value >> 8) & 0xFFu;
   unsigned table_id = value & 0x1Fu;
   unsigned entry = value >> 16;
-  int pairs[3][NUM_TABLES];
-  int lower = 0;
-  int reads = 0;
-  int certain = 0;
   int member = 0;
-  int verdict = 0;
+  int verdict;
   char list[160];
   size_t used = 0;
   int k;
 
   list[0] = 0;
-  if (pending() || err_fuzzy || seen_overflow) {
+  if (pending() || err_fuzzy) {
     snprintf(lbvm.message, sizeof(lbvm.message), "TBL_ERR cannot be predicted while windows with bad reads are in flight");
     if (msg_out_256) snprintf(msg_out_256, 256, "%s", lbvm.message);
     return 2;
   }
-  memset(pairs, 0, sizeof(pairs));
-  for (k = 0; k < seen_count; k++) {
-    const struct lbvm_parity_event *event = &seen[k];
-    if (event->certain && !pairs[event->unit][event->table_id]) {
-      pairs[event->unit][event->table_id] = 1;
-      lower++;
-    }
-    certain |= event->certain;
-    reads += event->reads;
-    if (event->table_id == (int)table_id && event->entry == entry) member = 1;
+  for (k = 0; k < candidate_count; k++) {
+    if (candidate[k].table_id == (int)table_id && candidate[k].entry == entry) member = 1;
     if (used < sizeof(list) - 24)
-      used += (size_t)snprintf(list + used, sizeof(list) - used, " %d/%u%s", event->table_id, event->entry,
-                               event->certain ? "" : "?");
+      used += (size_t)snprintf(list + used, sizeof(list) - used, " %d/%u", candidate[k].table_id, candidate[k].entry);
   }
-  if (lower > 255) lower = 255;
 
   if (value & 0xE0u)
     verdict = 1;
-  else if (count == 0)
-    verdict = value != 0 || certain;
+  else if (err_count == 0)
+    verdict = value != 0;
   else
-    verdict = (int)count < lower || !member;
+    verdict = (int)count != err_count || !member;
 
   snprintf(lbvm.message, sizeof(lbvm.message),
-           "TBL_ERR %08x: count %u, table %u, entry %u; model: count at least %d (%d uses), first of table/entry%s",
-           value, count, table_id, entry, lower, reads, seen_count ? list : " none");
+           "TBL_ERR %08x: count %u, table %u, entry %u; model: count %d, first error %s%s", value, count, table_id,
+           entry, err_count, candidate_count > 1 ? "one of table/entry" : "table/entry",
+           candidate_count ? list : " none");
   if (msg_out_256) snprintf(msg_out_256, 256, "%s", lbvm.message);
   return verdict;
 }
 
-void lbvm_parity_summary(int *flagged, int *open, int *certain, int *reads)
+void lbvm_parity_summary(int *flagged, int *count, int *candidates)
 {
-  int k;
   *flagged = flagged_windows;
-  *open = open_windows;
-  *certain = 0;
-  *reads = 0;
-  for (k = 0; k < seen_count; k++) {
-    *certain += seen[k].certain;
-    *reads += seen[k].reads;
-  }
+  *count = err_count;
+  *candidates = candidate_count;
 }

@@ -259,8 +259,6 @@ int lbvm_res_check(char *msg_out_256)
   normal_count = lbvm_result_beats(window, 0, window->corr_at_form, normal);
   other_count = lbvm_result_beats(window, 0, (int)(lbvm.ctrl & 1u), other);
   aborted_count = lbvm_result_beats(window, 1, 0, aborted);
-  lbvm_parity_mask(window, &normal[0]);
-  lbvm_parity_mask(window, &other[0]);
   got_normal = same_packet(normal, normal_count) || same_packet(other, other_count);
   got_aborted = same_packet(aborted, aborted_count);
 

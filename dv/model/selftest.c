@@ -968,9 +968,9 @@ static void test_parity_reads(void)
   value = predict(REG_IRQ_STATUS, &known);
   check(known && (value & IRQ_PARITY_ERROR), "parity: IRQ_STATUS.parity_error after the result");
   value = predict(REG_TBL_ERR, &known);
-  check(!known, "parity: TBL_ERR not predicted as one value");
+  check(known && value == 0x00010100u, "parity: TBL_ERR predicted with one candidate");
   check_value(lbvm_parity_tbl_err(0x00010100u, message), 0, "parity: TBL_ERR table 0, entry 1, count 1");
-  check_value(lbvm_parity_tbl_err(0x00010300u, message), 0, "parity: TBL_ERR count above the bound");
+  check_value(lbvm_parity_tbl_err(0x00010300u, message), 1, "parity: TBL_ERR count too high");
   check_value(lbvm_parity_tbl_err(0x00000100u, message), 1, "parity: TBL_ERR wrong entry");
   check_value(lbvm_parity_tbl_err(0x00010101u, message), 1, "parity: TBL_ERR wrong table");
   check_value(lbvm_parity_tbl_err(0u, message), 1, "parity: TBL_ERR without a count");
@@ -983,7 +983,7 @@ static void test_parity_reads(void)
 
   load_tiny_graph(0);
   send_round(0, 1, 1, 0, 0x3);
-  check(!lbvm.ctx[0].tail->dec.parity_error && !lbvm.ctx[0].tail->parity_open,
+  check(!lbvm.ctx[0].tail->dec.parity_error && lbvm.ctx[0].tail->parity_events == 0,
         "parity: rewritten record is good again");
   result_of_tail(0, message);
 
@@ -995,20 +995,32 @@ static void test_parity_reads(void)
         "parity: template directory never flags");
   result_of_tail(0, message);
 
-  /* commit: column 1 decides 1, so its entry and observable are read; its
-     boundary list is left open in a window that ends the experiment */
+  /* commit: column 1 decides 1, so its entry and observable are read, but
+     not its boundary list in a window that ends the experiment */
   lbvm_parity_arm(TBL_OBS, 0, 0, 0);
   lbvm_parity_arm(TBL_BND, 0, 1, 0);
   load_tiny_graph(0);
   send_round(0, 1, 1, 0, 0x3);
   check(lbvm.ctx[0].tail->dec.decision[1] && lbvm.ctx[0].tail->dec.parity_error,
         "parity: observable of a committed 1 flags the window");
-  check_value(lbvm.ctx[0].tail->parity_events, 2, "parity: observable certain, boundary entry open");
-  check(lbvm.ctx[0].tail->parity_event[1].certain == 0, "parity: boundary list of the last window is open");
+  check_value(lbvm.ctx[0].tail->parity_events, 1, "parity: boundary list of the last window unread");
   result_of_tail(0, message);
-  check_value(lbvm_parity_tbl_err(0x00010505u, message), 0, "parity: TBL_ERR may capture the open boundary read");
+  check_value(lbvm_parity_tbl_err(0x00010505u, message), 1, "parity: TBL_ERR of the unread boundary entry");
   check_value(lbvm_parity_tbl_err(0x00000104u, message), 0, "parity: TBL_ERR captures the observable");
   check_value(lbvm_parity_tbl_err(0x00000103u, message), 1, "parity: TBL_ERR of an unread table");
+  lbvm_reg_write(REG_TBL_ERR, 0);
+
+  /* a bad record and the bad observable in each of two windows: two tables
+     per window, and the engine reads before commit */
+  lbvm_parity_arm(TBL_GRAPH, 0, 1, 40);
+  lbvm_parity_arm(TBL_OBS, 0, 0, 0);
+  load_tiny_graph(0);
+  send_round(0, 1, 1, 0, 0x3);
+  result_of_tail(0, message);
+  send_round(0, 1, 1, 0, 0x3);
+  result_of_tail(0, message);
+  value = predict(REG_TBL_ERR, &known);
+  check(known && value == 0x00010400u, "parity: two tables in each of two windows count four");
   lbvm_reg_write(REG_TBL_ERR, 0);
   load_tiny_graph(0);
 
@@ -1016,8 +1028,8 @@ static void test_parity_reads(void)
   lbvm_parity_arm(TBL_LEG, 0, 0, 32);
   load_tiny_graph(0);
   send_round(0, 1, 1, 0, 0x3);
-  check(!lbvm.ctx[0].tail->dec.parity_error && lbvm.ctx[0].tail->parity_open,
-        "parity: limit word of leg 0 is open");
+  check(!lbvm.ctx[0].tail->dec.parity_error && lbvm.ctx[0].tail->parity_events == 0,
+        "parity: limit word of leg 0 is not read");
   result_of_tail(0, message);
   lbvm_parity_arm(TBL_LEG, 0, 0, 7);
   load_tiny_graph(0);
