@@ -12,9 +12,8 @@
   );
   import "DPI-C" function void lbvm_parity_summary(
     output int flagged,
-    output int open,
-    output int certain,
-    output int reads
+    output int count,
+    output int candidates
   );
 
   localparam int unsigned IrqParityError = 'h02;
@@ -155,44 +154,53 @@
   endtask
 
   // CHECKS
-  // TBL_ERR is read once every result is in. Its count and capture are
-  // checked against the model's bounds, and IRQ_STATUS.parity_error must be
-  // set once a window has been flagged.
-  task automatic parity_check(string when, string expect_reads);
+  // TBL_ERR is read once every result is in. Its count must equal the
+  // model's, and its capture must be the model's first error or, where the
+  // order of first errors is not fixed, one of its candidates. IRQ_STATUS
+  // and irq must match the model's prediction.
+  task automatic parity_check(string when, string expect_reads, int expect_count);
     byte text[256];
     int unsigned value;
     int unsigned status;
+    int unsigned expected;
+    int unsigned enable;
     int verdict;
     int flagged;
-    int open;
-    int certain;
-    int reads;
+    int count;
+    int candidates;
     wait_results(when);
     host.read(RegTblErr, value);
     verdict = lbvm_parity_tbl_err(value, text);
     $display("[%0d] %s: %s", control.cycle, when, model_text(text));
     if (verdict != 0)
       control.fail($sformatf("%s: %s%s", when, verdict == 2 ? "not predicted: " : "", model_text(text)));
-    lbvm_parity_summary(flagged, open, certain, reads);
-    $display("[%0d] %s: %0d windows flagged, %0d with the flag open, %0d words read for certain",
-             control.cycle, when, flagged, open, certain);
+    lbvm_parity_summary(flagged, count, candidates);
+    $display("[%0d] %s: %0d windows flagged, count %0d, %0d candidates for the first error",
+             control.cycle, when, flagged, count, candidates);
+
     host.read(RegIrqStatus, status);
-    if (flagged > 0 && !(status & IrqParityError))
-      control.fail($sformatf("%s: IRQ_STATUS %h without parity_error after %0d flagged windows", when,
-                             status, flagged));
+    if (lbvm_reg_predict(RegIrqStatus, expected) == 0 || lbvm_reg_predict(RegIrqEnable, enable) == 0)
+      control.fail($sformatf("%s: IRQ_STATUS or IRQ_ENABLE not predicted", when));
+    else begin
+      if (status != expected)
+        control.fail($sformatf("%s: IRQ_STATUS %h, model %h", when, status, expected));
+      if (irq !== ((expected & enable) != 0))
+        control.fail($sformatf("%s: irq %b with IRQ_STATUS %h and IRQ_ENABLE %h", when, irq, expected, enable));
+    end
+
     case (expect_reads)
       "flagged":
-      if (flagged == 0 || certain == 0)
+      if (flagged == 0)
         control.fail($sformatf("%s: the model flags no window, so the test checks nothing", when));
       "none":
-      if (flagged != 0 || open != 0 || certain != 0)
-        control.fail($sformatf("%s: the model expects %0d flagged and %0d open windows, none wanted",
-                               when, flagged, open));
-      "open":
-      if (open == 0)
-        control.fail($sformatf("%s: the model leaves no flag open", when));
+      if (flagged != 0 || count != 0)
+        control.fail($sformatf("%s: the model expects %0d flagged windows and count %0d, none wanted",
+                               when, flagged, count));
       default: control.fail($sformatf("%s: unknown expectation '%s'", when, expect_reads));
     endcase
+    if (expect_count >= 0 && count != expect_count)
+      control.fail($sformatf("%s: the model counts %0d, the test was made for %0d", when, count,
+                             expect_count));
   endtask
 
   task automatic parity_clear_err();
@@ -214,8 +222,13 @@
     parity_flip_t none[$];
     string expect_reads = "flagged";
     string later_reads = "flagged";
+    int expect_count = -1;
+    int later_count = -1;
+    int unsigned enable;
     void'($value$plusargs("parity_expect=%s", expect_reads));
     void'($value$plusargs("later_expect=%s", later_reads));
+    void'($value$plusargs("parity_count=%d", expect_count));
+    void'($value$plusargs("later_count=%d", later_count));
     parity_plusargs("flip", flips);
     parity_plusargs("later_flip", later);
     if (flips.size() == 0) $fatal(1, "%s: no +flip0 given", test_name);
@@ -223,12 +236,14 @@
     foreach (flips[i]) parity_arm(flips[i]);
     load_tables(test_case);
     parity_flips_taken("table load");
+    host.read(RegIrqEnable, enable);
+    host.write(RegIrqEnable, enable | IrqParityError);
 
     case (test_name)
       "parity": begin
         apply_config(test_case);
         run_stream(stream);
-        parity_check("end of stream", expect_reads);
+        parity_check("end of stream", expect_reads, expect_count);
       end
 
       // Every flipped entry is written again with good parity before any
@@ -237,7 +252,7 @@
         parity_rewrite_all(test_case, flips, none);
         apply_config(test_case);
         run_stream(stream);
-        parity_check("end of stream", "none");
+        parity_check("end of stream", "none", 0);
       end
 
       // The first half of the stream runs on the first bad words, TBL_ERR is
@@ -252,11 +267,11 @@
         else second_half.push_back(stream[i]);
         apply_config(test_case);
         run_stream(first_half);
-        parity_check("first half", expect_reads);
+        parity_check("first half", expect_reads, expect_count);
         parity_clear_err();
         parity_rewrite_all(test_case, flips, later);
         run_stream(second_half);
-        parity_check("second half", later_reads);
+        parity_check("second half", later_reads, later_count);
       end
       default: ;
     endcase
