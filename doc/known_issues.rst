@@ -27,6 +27,18 @@ test`` without failing it. Every other line passes.
   the error. The first window decoded on the partly loaded tables reports
   other flips than the model (0x36D against 0x508). ``top_dma_partial_clean``
   reaches the same tables with clean loads and passes.
+- ``top_parity_graph``: under the previous rule the block counts one error
+  per read cycle, and it counted 33 for the bad graph record that 9 windows
+  of 31 iterations in all read, against the count of 9 now required.
+- ``top_parity_pwl``: under the same rule the block counted 120 for the bad
+  PWL entry behind 1,998 idle-prior lookups, against the count of 10 now
+  required.
+- The other ``top_parity_`` lines have not yet been run with the exact
+  count, the ``IRQ_STATUS`` comparison and ``IRQ_ENABLE.parity_error`` set,
+  and ``top_parity_graph_two``, ``top_parity_two_tables`` and
+  ``top_parity_leg_many`` are new. Under the previous rule the block is
+  likely to count more than once per window wherever a window reads a bad
+  word in more than one cycle.
 
 Missed targets
 --------------
@@ -153,21 +165,22 @@ Weaknesses
   Only ``full_size_tiles`` loads five templates of 128 records.
 - No window above 128 slot words has been decoded, so the 160 words per bank
   of DR11 are not yet exercised beyond 128.
-- Parity at the top level: ``TBL_ERR``'s count is checked only against a
-  lower bound of one per unit and table that read a bad word for certain,
-  because the specification does not say how often a unit reads a word. The
-  block counted 33 for one graph record used by windows of 31 iterations in
-  all, and 120 for one PWL entry behind 1,998 idle-prior lookups. No
-  top-level case makes two units
-  or two tables meet in one cycle, so that rule is checked only in the
-  registers' unit test.
-- Where the specification leaves a read open (the testbench README lists
-  the cases), the model takes the window's ``parity_error`` flag as received
-  and stops predicting ``IRQ_STATUS`` until the bit is cleared.
-  ``top_parity_obs``, ``top_parity_bnd`` and ``top_parity_leg_limit`` have
-  such windows besides flagged ones, and ``top_parity_leg_norelay`` has only
-  such windows. The model also takes the heating table as never read in a
-  build without heating, because transport mechanisms are skipped there.
+- Parity at the top level: where the specification does not fix the order of
+  first errors (the prior generator's slots, the prior generator against the
+  engine, and windows in flight together), the capture in ``TBL_ERR`` is
+  checked only to be one of the model's candidates. Every parity test so far
+  has a single candidate, so a capture between candidates is not exercised.
+  No top-level case makes two units or two tables meet in one
+  cycle, so that rule is checked only in the registers' unit test.
+- The model applies the rule that a unit reads only what its result depends
+  on to whole entries: a group that issues reads every word of its records,
+  and every slot of a decoded window reads its whole mechanism entry, so a
+  word whose bits cannot change a result (Benes switches that route only
+  invalid banks, for example) still counts as read. It also takes a window
+  flagged before decode as reading no word, prior tables included, and leg 0
+  of a window stopped by a graph error as reading its gamma words. The
+  specification does not say these in so many words, and no parity test
+  reaches the last two.
 - The parity hook forces the table bus for one edge with every assertion
   off, and cannot flip a write followed at once by another, so words loaded
   by the DMA are never stored with bad parity in a top-level test.
