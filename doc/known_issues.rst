@@ -36,9 +36,7 @@ test`` without failing it. Every other line passes.
 - The other ``top_parity_`` lines have not yet been run with the exact
   count, the ``IRQ_STATUS`` comparison and ``IRQ_ENABLE.parity_error`` set,
   and ``top_parity_graph_two``, ``top_parity_two_tables`` and
-  ``top_parity_leg_many`` are new. Under the previous rule the block is
-  likely to count more than once per window wherever a window reads a bad
-  word in more than one cycle.
+  ``top_parity_leg_many`` are new.
 
 Missed targets
 --------------
