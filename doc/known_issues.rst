@@ -23,19 +23,7 @@ Features not yet built
 Failing tests
 -------------
 
-The lines marked ``known-fail`` in ``dv/tests/top_tests.txt`` run in ``make
-test`` without failing it. Every other line passes.
-
-- ``top_dma_rate``: the DMA still loads one beat every four cycles in bursts of
-  at most 16 beats. With no gaps and an address-to-data latency of 24 cycles,
-  the graph record load of 2,592 beats completed 10,397 cycles after its first
-  ``arvalid``, against the limit of 2,624 (beats + 8 + latency).
-- ``top_dma_partial``: under the previous rule the DMA writes no further word
-  once an error response arrives, so the words of the beats still in its
-  buffer are lost and a failed load leaves fewer words than the beats before
-  the error. The first window decoded on the partly loaded tables reports
-  other flips than the model (0x36D against 0x508). ``top_dma_partial_clean``
-  reaches the same tables with clean loads and passes.
+None. Every line of ``dv/tests/top_tests.txt`` passes in ``make test``.
 
 Missed targets
 --------------
@@ -150,21 +138,22 @@ Weaknesses
   template set for both round parities.
 - No window above 128 slot words has been decoded, so the 160 words per bank
   of DR11 are not yet exercised beyond 128.
-- Parity at the top level: ``TBL_ERR``'s count is checked only against a
-  lower bound of one per unit and table that read a bad word for certain,
-  because the specification does not say how often a unit reads a word. The
-  block counted 33 for one graph record used by windows of 31 iterations in
-  all, and 120 for one PWL entry behind 1,998 idle-prior lookups. No
-  top-level case makes two units
-  or two tables meet in one cycle, so that rule is checked only in the
-  registers' unit test.
-- Where the specification leaves a read open (the testbench README lists
-  the cases), the model takes the window's ``parity_error`` flag as received
-  and stops predicting ``IRQ_STATUS`` until the bit is cleared.
-  ``top_parity_obs``, ``top_parity_bnd`` and ``top_parity_leg_limit`` have
-  such windows besides flagged ones, and ``top_parity_leg_norelay`` has only
-  such windows. The model also takes the heating table as never read in a
-  build without heating, because transport mechanisms are skipped there.
+- Parity at the top level: where the specification does not fix the order of
+  first errors (the prior generator's slots, the prior generator against the
+  engine, and windows in flight together), the capture in ``TBL_ERR`` is
+  checked only to be one of the model's candidates. Every parity test so far
+  has a single candidate, so a capture between candidates is not exercised.
+  No top-level case makes two units or two tables meet in one
+  cycle, so that rule is checked only in the registers' unit test.
+- The model applies the rule that a unit reads only what its result depends
+  on to whole entries: a group that issues reads every word of its records,
+  and every slot of a decoded window reads its whole mechanism entry, so a
+  word whose bits cannot change a result (Benes switches that route only
+  invalid banks, for example) still counts as read. It also takes a window
+  flagged before decode as reading no word, prior tables included, and leg 0
+  of a window stopped by a graph error as reading its gamma words. The
+  specification does not say these in so many words, and no parity test
+  reaches the last two.
 - The parity hook forces the table bus for one edge with every assertion
   off, and cannot flip a write followed at once by another, so words loaded
   by the DMA are never stored with bad parity in a top-level test.
