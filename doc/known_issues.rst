@@ -38,8 +38,13 @@ Missed targets
   build), the scheduler's pick (``u_sched.pick_ctx_q``, -64.0 ps, -106.1 ps in
   the test build), the window's index sum into ``u_ring.cbuf_valid_q``
   (-46.4 ps) and, in the test build only, the graph store sequencer into
-  ``u_seq.round_ends_q`` (-40.2 ps). These units are being changed on other
-  branches and were left as they are. The abort hold path to
+  ``u_seq.round_ends_q`` (-40.2 ps). Since that commit the DMA was rewritten
+  (``make synth-dma`` alone meets the clock with +562 ps at commit 27851c7),
+  and the ingest, the scheduler, the table writers and the sweep changed, so
+  ``make synth`` has not been run on the sources as they are. An RTL attempt
+  at the ingest sums, the sweep's weight tree, the scheduler's pick and the
+  sequencer was not merged, because those units changed under it and it had
+  no synthesis figure of its own. The abort hold path to
   ``s_axis_syn_tready`` meets the clock (+639.6 ps at that port). The layout
   estimate meets the clock in both runs (+52 ps and +62 ps).
   ``doc/synthesis.rst`` has the figures.
