@@ -357,6 +357,7 @@ module tb_engine;
 
   task automatic table_write(input tbl_id_e id, input int entry, input int word,
                              input logic [31:0] data, input bit last, input bit bad = 1'b0);
+    if (pend_lanes != 0 && tbl.table_id != id) table_send();
     tbl.table_id = id;
     tbl.valid[pend_lanes] = 1'b1;
     tbl.lane[pend_lanes] = '{
