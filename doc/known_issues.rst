@@ -148,8 +148,11 @@ Weaknesses
   engine, and windows in flight together), the capture in ``TBL_ERR`` is
   checked only to be one of the model's candidates. Every parity test so far
   has a single candidate, so a capture between candidates is not exercised.
-  No top-level case makes two units or two tables meet in one
-  cycle, so that rule is checked only in the registers' unit test.
+  ``top_parity_pwl_heat`` stores bad words in a PWL entry and a heating
+  entry that the same slots use, and checks that both tables count in every
+  window that reads them. Whether the two reports meet in one cycle cannot be
+  seen at the ports, so that rule is checked only in the registers' unit
+  test.
 - The model applies the rule that a unit reads only what its result depends
   on to whole entries: a group that issues reads every word of its records,
   and every slot of a decoded window reads its whole mechanism entry, so a
