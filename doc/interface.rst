@@ -500,10 +500,16 @@ reports the table and entry in ``TBL_ERR``, sets ``IRQ_STATUS.parity_error``
 and flags the window that used the word with ``parity_error``.
 
 A unit reads only the table words that its result depends on under this
-specification, so a bad word elsewhere never raises an error. A window that is
-aborted before its decode reads no table word, a graph error stops the reads
-of the engine before the offending group, and a build without the heating
-term never reads the heating table. The count in ``TBL_ERR`` grows by one for
+specification, so a bad word elsewhere never raises an error, with one
+exception. For each round of a window the prior generator reads the schedule
+directory entry and the schedule, PWL and heating words of every ion slot of
+the round's schedule, and reports a bad one in ``TBL_ERR`` whether or not a
+mechanism of the window uses that slot. The window's ``parity_error`` flag
+follows only the slots that its mechanisms use. A window that is aborted
+before its prior generation reads no table word, and one aborted after it
+but before its decode reads none of the engine's and the commit's tables. A
+graph error stops the reads of the engine before the offending group, and a
+build without the heating term never reads the heating table. The count in ``TBL_ERR`` grows by one for
 each window, table and reading unit in which the window reads at least one bad
 word, however many reads that takes. When several such first errors meet in
 one cycle, every one of them counts, and ``TBL_ERR`` keeps the first in the

@@ -68,18 +68,14 @@ Missed targets
 Weaknesses
 ----------
 
-- The prior generator reads more table words than a window's priors depend
-  on. Each slot fill reads the schedule directory entry and, for every ion
-  slot of the schedule, its schedule, PWL and heating words, whether or not
-  a mechanism of the window names that slot, and a bad word among them is
-  counted in ``TBL_ERR``. The window's ``parity_error`` flag follows only
-  the slots that mechanisms use. Reporting at the mechanism read needs the
-  table and entry of each slot's bad words kept in the slot scratch, which
-  was left for later.
-- A window that is aborted after its prior generation but before its decode
-  has already read the mechanism lists and schedule tables, so a bad word
-  there is counted in ``TBL_ERR``. Prior generation runs ahead of the decode
-  start, where the scheduler takes the abort into the job.
+- The model takes the prior generator to read only the slots that a
+  window's mechanisms use, and a window aborted before its decode to read no
+  table word. The specification says that the prior generator reads every
+  ion slot of a round's schedule and that a window aborted after its prior
+  generation has read the prior tables, so the model would predict too small
+  a ``TBL_ERR`` count for a bad word in an unused slot or for such an abort.
+  The parity tests store bad words only in slots that mechanisms use and
+  abort no window that reads a bad word.
 - The platform's macro models give every macro the same 218 ps clock to
   output and 50 ps setup, at a typical corner only, so the macro paths of
   ``make synth`` are not slow-corner figures.
