@@ -1030,7 +1030,9 @@ written (see DMA), so a banked table's bank is then marked failed (see Table ban
 structural table must be loaded again.
 
 A swap completes with status done, or refused as Table banks says. Contexts
-of the set that the build does not have are ignored.
+of the set that the build does not have are ignored. A refused swap and a
+descriptor of an unknown kind both complete with status refused and set
+``IRQ_STATUS.table_refused``, exactly as a refused load does.
 
 DMA
 ~~~

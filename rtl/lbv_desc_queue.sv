@@ -392,7 +392,7 @@ module lbv_desc_queue
   assign done_new = '{status: status_q, seq: run_q.seq};
 
   assign irq_desc_done = done_push;
-  assign irq_table_refused = (state_q == StCheck) && !is_swap && !check_load;
+  assign irq_table_refused = (state_q == StCheck) && (is_swap ? swap_refused : !check_load);
   assign irq_dma_error = dma_done && dma_dq_done_error;
 
 endmodule

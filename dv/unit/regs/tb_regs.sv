@@ -1226,22 +1226,39 @@ module tb_regs;
     for (int c = 0; c < NumCtx; c++) tblbank_m[c] = (c == 0 || c == 2);
     for (int c = 0; c < NumCtx; c++) check("swapped bank", tbl_bank[c], tblbank_m[c]);
     for (int c = 0; c < NumCtx; c++) read_check(16'(16'h124 + 16'h40 * c));
-    // Bank 0 failed, so a swap to it is refused and the contexts keep bank 1.
+    // Bank 0 failed, so a swap to it is refused, raises table_refused and the contexts keep bank 1.
+    axi_write(16'h010, 32'hFF);
+    read_check(16'h010);
     push_desc(2'd2, 0, 0, 8'hFF, 0, 0, 32'h0);
     expect_done(DescStatusRefused);
+    irq_status_m[3] = 1;
     settle();
     for (int c = 0; c < NumCtx; c++) check("refused swap", tbl_bank[c], tblbank_m[c]);
     read_check(16'h010);
+    check_outputs();
     drain_done();
     push_desc(2'd1, 8, 0, 0, 0, 1, 32'h0);
     dma_serve(8, 0, 0, 1, 32'h0, 0, 1);
     expect_done(DescStatusDone);
+    axi_write(16'h010, 32'hFF);
     push_desc(2'd2, 0, 0, 8'hFF, 0, 0, 32'h0);
     expect_done(DescStatusDone);
     settle();
+    read_check(16'h010);
     for (int c = 0; c < NumCtx; c++) tblbank_m[c] = 0;
     for (int c = 0; c < NumCtx; c++) check("swapped back", tbl_bank[c], 0);
     drain_done();
+    // Unknown kinds are refused with table_refused, one at a time.
+    for (int kind = 0; kind < 4; kind += 3) begin
+      axi_write(16'h010, 32'hFF);
+      push_desc(2'(kind), 9, 0, 0, 0, 1, 32'h0);
+      expect_done(DescStatusRefused);
+      irq_status_m[3] = 1;
+      settle();
+      read_check(16'h010);
+      check_outputs();
+      drain_done();
+    end
     // Staging registers read back
     for (int a = 16'h080; a <= 16'h090; a += 4) read_check(16'(a));
     axi_write(16'h010, 32'hFF);
