@@ -7,7 +7,8 @@ module fv_sched
     parameter int unsigned MaxWait = 2,  // cycles a neighbour may hold ready low
     parameter int unsigned MaxBusy = 3,  // cycles a neighbour may take to answer
     parameter int unsigned StallBound = 8,  // cycles with work and no step
-    parameter bit CheckDeadline = 1'b1  // the deadline rule and the deadlines handed on
+    parameter bit CheckDeadline = 1'b1,  // the deadline rule and the deadlines handed on
+    parameter bit CheckProgress = 1'b1  // the stall bound, which induction does not reach
 ) (
     input logic                            clk,
     input logic                            rst_n,
@@ -32,7 +33,7 @@ module fv_sched
     input logic                            cm_done
 );
 
-  localparam int unsigned CountW = 8;
+  localparam int unsigned CountW = 4;
 
   // RESET ONCE AT THE START
   logic started = 1'b0;
@@ -377,6 +378,103 @@ module fv_sched
     else if (u_dut.prep_valid_q && u_dut.ld_hold && !u_dut.ld_sent_q) ld_held_q <= 1'b1;
   end
 
+  // INVARIANTS
+  // The queue pointers, the queued entries and the job RAM, the job in preparation and the
+  // solution slots, each tied to the counts above, make the properties inductive. They read
+  // the pops rather than the picks, so they hold whatever the pick's latency.
+  localparam int unsigned PtrW = (JobDepth > 1) ? $clog2(JobDepth) : 1;
+  localparam int unsigned TagW = PtrW + 2;
+  localparam int unsigned SolBufs = 4;
+
+  logic [NumCtx-1:0][CountW-1:0] popped_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) popped_q <= '0;
+    else if (u_dut.pop) popped_q[u_dut.pop_ctx] <= popped_q[u_dut.pop_ctx] + 1'b1;
+  end
+
+  job_t [NumCtx-1:0][JobDepth-1:0] ram_job;
+  logic [NumCtx-1:0][CountW-1:0] slot_count;
+  logic [SolBufs-1:0][CountW-1:0] slot_seq;
+  logic [SolBufs-1:0] slot_live;
+
+  always @(*) begin
+    for (int c = 0; c < NumCtx; c++) begin
+      for (int e = 0; e < JobDepth; e++) ram_job[c][e] = u_dut.u_job_ram.g_flops.mem[c*JobDepth+e];
+    end
+    slot_count = '0;
+    for (int k = 0; k < SolBufs; k++) begin
+      logic [1:0] slot;
+      logic ctx;
+      slot = 2'(u_dut.cmt_ptr_q + 3'(k));
+      ctx = u_dut.slot_job_q[slot].ctx[0];
+      slot_live[k] = 3'(k) < 3'(u_dut.alloc_ptr_q - u_dut.cmt_ptr_q);
+      slot_seq[k] = committed_q[ctx] + slot_count[ctx];
+      if (slot_live[k]) slot_count[ctx] = slot_count[ctx] + 1'b1;
+    end
+  end
+
+  always @(*) begin
+    if (started && rst_n) begin
+      for (int c = 0; c < NumCtx; c++) begin
+        assert (u_dut.wr_ptr_q[c] == pushed_q[c][PtrW:0]);
+        assert (u_dut.rd_ptr_q[c] == popped_q[c][PtrW:0]);
+        assert (CountW'(pushed_q[c] - popped_q[c]) <= CountW'(JobDepth));
+        assert (CountW'(pushed_q[c] - pushed_d1_q[c]) <= CountW'(1));
+        assert (CountW'(pushed_d1_q[c] - pushed_d2_q[c]) <= CountW'(1));
+        assert (CountW'(pushed_d2_q[c] - popped_q[c]) <= CountW'(JobDepth));
+        assert (CountW'(picked_q[c] - popped_q[c]) ==
+                CountW'(u_dut.pick_valid_q && (u_dut.pick_ctx_q == 1'(c))));
+        assert (CountW'(popped_q[c] - started_q[c]) ==
+                CountW'(u_dut.prep_valid_q && (u_dut.prep_ctx_q == 1'(c))));
+        assert (CountW'(started_q[c] - committed_q[c]) == slot_count[c]);
+        for (int k = 0; k < JobDepth; k++) begin
+          logic [CountW-1:0] seq;
+          seq = popped_q[c] + CountW'(k);
+          if (CountW'(k) < CountW'(pushed_q[c] - popped_q[c])) begin
+            assert (u_dut.entry_tag_q[c][seq[PtrW-1:0]] == seq[TagW-1:0]);
+            assert (u_dut.entry_deadline_q[c][seq[PtrW-1:0]] == {deadline_q[c][seq[1:0]], 28'd0});
+            assert (ram_job[c][seq[PtrW-1:0]].win_seq == SeqW'(seq));
+            assert (ram_job[c][seq[PtrW-1:0]].ctx == CtxW'(c));
+            assert (ram_job[c][seq[PtrW-1:0]].deadline == {deadline_q[c][seq[1:0]], 28'd0});
+          end
+        end
+      end
+      assert (!(u_dut.pick_valid_q && u_dut.prep_valid_q));
+      if (u_dut.prep_valid_q) begin
+        assert (u_dut.job_rd.win_seq == SeqW'(started_q[u_dut.prep_ctx_q]));
+        assert (u_dut.job_rd.ctx == CtxW'(u_dut.prep_ctx_q));
+        assert (u_dut.job_rd.deadline ==
+                {deadline_q[u_dut.prep_ctx_q][started_q[u_dut.prep_ctx_q][1:0]], 28'd0});
+        assert (u_dut.prep_tag_q == started_q[u_dut.prep_ctx_q][TagW-1:0]);
+      end
+      assert (pg_busy_q == (u_dut.pg_sent_q && !u_dut.pg_done_q));
+      assert (ld_busy_q == (u_dut.ld_sent_q && !u_dut.ld_done_q));
+      if (pg_busy_q || ld_busy_q) assert (u_dut.prep_valid_q);
+      if (u_dut.prep_valid_q && u_dut.prep_skip_q) begin
+        assert (u_dut.pg_done_q && u_dut.ld_done_q && !u_dut.pg_sent_q && !u_dut.ld_sent_q);
+      end
+      if (u_dut.prep_valid_q && !u_dut.prep_skip_q) begin
+        assert (!u_dut.pg_done_q || u_dut.pg_sent_q);
+        assert (!u_dut.ld_done_q || u_dut.ld_sent_q);
+      end
+      assert (3'(u_dut.cmt_ptr_q - u_dut.free_ptr_q) <= 3'(u_dut.done_ptr_q - u_dut.free_ptr_q));
+      assert (3'(u_dut.done_ptr_q - u_dut.free_ptr_q) <= 3'(u_dut.alloc_ptr_q - u_dut.free_ptr_q));
+      assert (3'(u_dut.alloc_ptr_q - u_dut.free_ptr_q) <= 3'(SolBufs));
+      assert (decoding_q == CountW'(3'(u_dut.alloc_ptr_q - u_dut.done_ptr_q)));
+      assert (cm_open_q == CountW'(3'(u_dut.cmt_ptr_q - u_dut.free_ptr_q)));
+      assert (decoding_q <= CountW'(2));
+      assert (cm_open_q <= CountW'(1));
+      assert (CountW'(started_all - cm_done_all_q) == CountW'(3'(u_dut.alloc_ptr_q - u_dut.free_ptr_q)));
+      for (int k = 0; k < SolBufs; k++) begin
+        if (slot_live[k]) begin
+          assert (u_dut.slot_job_q[2'(u_dut.cmt_ptr_q + 3'(k))].win_seq == SeqW'(slot_seq[k]));
+          assert (u_dut.slot_job_q[2'(u_dut.cmt_ptr_q + 3'(k))].ctx[CtxW-1:1] == '0);
+        end
+      end
+    end
+  end
+
   // PROPERTIES
   logic drained;
   assign drained = (picked_all == started_all) && (started_all == cm_done_all_q) &&
@@ -393,10 +491,9 @@ module fv_sched
     if (started && rst_n) begin
       for (int c = 0; c < NumCtx; c++) begin
         // nothing is handed on before it arrives, or twice
-        assert (picked_q[c] <= pushed_q[c]);
-        assert (started_q[c] <= picked_q[c]);
-        assert (committed_q[c] <= started_q[c]);
         assert (CountW'(pushed_q[c] - picked_q[c]) <= CountW'(JobDepth));
+        assert (CountW'(picked_q[c] - started_q[c]) <= CountW'(1));
+        assert (CountW'(started_q[c] - committed_q[c]) <= CountW'(4));
       end
       // every context's windows leave in order, and each is the job that was pushed
       if (st_take) begin
@@ -419,7 +516,7 @@ module fv_sched
       if (grant) assert (!pg_valid && !ld_valid && !st_valid && !cm_valid);
       if (req_drained_q && struct_req) assert (grant);
       // progress
-      assert (stall_q < 5'(StallBound));
+      if (CheckProgress) assert (stall_q < 5'(StallBound));
       // reachability
       cover (cm_take && (committed_q[1] == 2) && (committed_q[0] == 2));
       cover (pick && (pushed_d2_q[0] != picked_q[0]) && (pushed_d2_q[1] != picked_q[1]) &&

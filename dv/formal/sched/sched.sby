@@ -1,24 +1,24 @@
 [tasks]
-order
-deadline
+prove
+progress
 cover
 
 [options]
-order: mode bmc
-order: depth 22
-deadline: mode bmc
-deadline: depth 14
+prove: mode prove
+prove: depth 4
+progress: mode prove
+progress: depth 12
 cover: mode cover
 cover: depth 30
 
 [engines]
-order: abc bmc3
-deadline: abc bmc3
+prove: smtbmc bitwuzla
+progress: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
-order: read_slang --top fv_sched -G CheckDeadline=0 lbv_pkg.sv lbv_ram_1r1w.sv lbv_sched.sv fv_sched.sv
-deadline: read_slang --top fv_sched lbv_pkg.sv lbv_ram_1r1w.sv lbv_sched.sv fv_sched.sv
+prove: read_slang --top fv_sched -G CheckProgress=0 lbv_pkg.sv lbv_ram_1r1w.sv lbv_sched.sv fv_sched.sv
+progress: read_slang --top fv_sched -G CheckDeadline=0 lbv_pkg.sv lbv_ram_1r1w.sv lbv_sched.sv fv_sched.sv
 cover: read_slang --top fv_sched lbv_pkg.sv lbv_ram_1r1w.sv lbv_sched.sv fv_sched.sv
 prep -top fv_sched
 
