@@ -2,8 +2,10 @@
 module lbv_sched_chk
   import lbv_pkg::*;
 #(
-    parameter int unsigned NumCtx   = 8,
-    parameter int unsigned JobDepth = 4
+    parameter int unsigned NumCtx = 8,
+    parameter int unsigned JobDepth = 4,
+    localparam int unsigned PtrW = (JobDepth > 1) ? $clog2(JobDepth) : 1,
+    localparam int unsigned TagW = PtrW + 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -60,7 +62,15 @@ module lbv_sched_chk
     input logic [$clog2(NumCtx)-1:0] pick_ctx,
     input logic [NumCtx-1:0] head_valid_q,
     input logic [NumCtx-1:0] head_held_q,
-    input logic [NumCtx-1:0][DeadlineW-1:0] head_deadline_q
+    input logic [NumCtx-1:0][DeadlineW-1:0] head_deadline_q,
+    input logic [NumCtx-1:0][PtrW:0] wr_ptr_q,
+    input logic [NumCtx-1:0][PtrW:0] rd_ptr_q,
+    input logic [NumCtx-1:0][JobDepth-1:0][TagW-1:0] entry_tag_q,
+    input logic [NumCtx-1:0][JobDepth-1:0][DeadlineW-1:0] entry_deadline_q,
+    input job_t job_rd,
+    input logic prep_skip_q,
+    input logic [$clog2(NumCtx)-1:0] prep_ctx_q,
+    input logic [TagW-1:0] prep_tag_q
 );
 
   // OFFERS HOLD UNTIL TAKEN
@@ -281,6 +291,55 @@ module lbv_sched_chk
     else $error("context %0d holds more jobs than its queue and the preparation", c);
   end : g_handed
 
+  // QUEUE AND PREPARATION INVARIANTS
+  // The unbounded proof of the job queue rests on these.
+  logic [TagW-1:0] pop_tag;
+  logic [DeadlineW-1:0] pop_deadline;
+
+  assign pop_tag = entry_tag_q[pop_ctx][rd_ptr_q[pop_ctx][PtrW-1:0]];
+  assign pop_deadline = entry_deadline_q[pop_ctx][rd_ptr_q[pop_ctx][PtrW-1:0]];
+
+  assert property (@(posedge clk) disable iff (!rst_n) !(pick_valid_q && prep_valid_q))
+  else $error("pick in flight beside a job in preparation");
+
+  for (genvar c = 0; c < NumCtx; c++) begin : g_queued
+    for (genvar k = 1; k < JobDepth; k++) begin : g_behind
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       (PtrW + 1)'(wr_ptr_q[c] - rd_ptr_q[c]) > (PtrW + 1)'(k) |->
+                       entry_tag_q[c][PtrW'(rd_ptr_q[c][PtrW-1:0] + PtrW'(k))] ==
+                       entry_tag_q[c][rd_ptr_q[c][PtrW-1:0]] + TagW'(k))
+      else $error("context %0d queues jobs out of sequence", c);
+    end : g_behind
+  end : g_queued
+
+  assert property (@(posedge clk) disable iff (!rst_n) pop |=> (job_rd.win_seq[TagW-1:0] == $past(
+      pop_tag
+  )) && (job_rd.deadline == $past(
+      pop_deadline
+  )) && (job_rd.ctx == CtxW'($past(
+      pop_ctx
+  ))))
+  else $error("job read from the RAM differs from its queue entry");
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   prep_valid_q |-> (job_rd.win_seq[TagW-1:0] == prep_tag_q) &&
+                   (job_rd.ctx == CtxW'(prep_ctx_q)))
+  else $error("job in preparation changed");
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   prep_valid_q && prep_skip_q |->
+                   pg_done_q && ld_done_q && !pg_sent_q && !ld_sent_q)
+  else $error("skipped job sent to prior generation or the detector load");
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   prep_valid_q && !prep_skip_q |->
+                   (!pg_done_q || pg_sent_q) && (!ld_done_q || ld_sent_q))
+  else $error("prior or detector load done before it was sent");
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (pg_sent_q && !pg_done_q) || (ld_sent_q && !ld_done_q) |-> prep_valid_q)
+  else $error("prior or detector load outstanding with no job in preparation");
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (3'(cmt_ptr_q - free_ptr_q) <= 3'(done_ptr_q - free_ptr_q)) &&
+                   (3'(done_ptr_q - free_ptr_q) <= 3'(alloc_ptr_q - free_ptr_q)))
+  else $error("solution buffer pointers out of order");
+
   // PER-CONTEXT ORDER AT COMMIT
   logic [NumCtx-1:0] seen_q;
   logic [NumCtx-1:0][SeqW-1:0] last_seq_q;
@@ -365,5 +424,13 @@ bind lbv_sched lbv_sched_chk #(
     .pick_ctx(node[1].ctx),
     .head_valid_q(head_valid_q),
     .head_held_q(head_held_q),
-    .head_deadline_q(head_deadline_q)
+    .head_deadline_q(head_deadline_q),
+    .wr_ptr_q(wr_ptr_q),
+    .rd_ptr_q(rd_ptr_q),
+    .entry_tag_q(entry_tag_q),
+    .entry_deadline_q(entry_deadline_q),
+    .job_rd(job_rd),
+    .prep_skip_q(prep_skip_q),
+    .prep_ctx_q(prep_ctx_q),
+    .prep_tag_q(prep_tag_q)
 );
