@@ -212,11 +212,22 @@ module lbv_commit
   end
 
   // A beat's bits are cleared when it is first touched, so the buffer needs
-  // no clearing pass between windows.
+  // no clearing pass between windows. A slot past the buffer reads as an
+  // untouched beat.
+  logic [63:0] carry_slot_bits;
+
+  always_comb begin
+    carry_slot_bits = '0;
+    for (int k = 0; k < CarryBeats; k++) begin
+      if ((carry_slot == $clog2(CarryBeats)'(k)) && carry_touched_q[k]) begin
+        carry_slot_bits = carry_bits_q[k];
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (walk_carry_valid) begin
-      carry_bits_q[carry_slot] <= (carry_touched_q[carry_slot] ? carry_bits_q[carry_slot] : '0) ^
-                                  (64'd1 << walk_carry_det[5:0]);
+      carry_bits_q[carry_slot] <= carry_slot_bits ^ (64'd1 << walk_carry_det[5:0]);
     end
   end
 

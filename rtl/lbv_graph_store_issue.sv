@@ -312,6 +312,7 @@ module lbv_graph_store_issue
   // decision never reaches back into the fetch path. The two entries after the head have
   // pointers of their own, because the scoreboard's lookup reads them.
   entry_t [FifoDepth-1:0] fifo_q;
+  entry_t [(1 << PtrW)-1:0] fifo_view;  // padded to the pointer range with empty entries
   logic [PtrW-1:0] wr_ptr_q;
   logic [PtrW-1:0] rd_ptr_q;
   logic [PtrW-1:0] rd_ptr_next_q;
@@ -335,6 +336,14 @@ module lbv_graph_store_issue
       fifo_q[wr_ptr_q] <= p_entry;
     end
   end
+
+  for (genvar k = 0; k < (1 << PtrW); k++) begin : g_view
+    if (k < FifoDepth) begin : g_entry
+      assign fifo_view[k] = fifo_q[k];
+    end else begin : g_pad
+      assign fifo_view[k] = '0;
+    end
+  end : g_view
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -372,19 +381,20 @@ module lbv_graph_store_issue
   logic follow_error;
   bank_addr_t [NumBanks-1:0] follow_next_bank;
 
-  assign head = fifo_q[rd_ptr_q];
-  assign head_next_bank = fifo_q[rd_ptr_next].rec.bank;
-  assign head_next_error = fifo_q[rd_ptr_next].error;
+  assign head = fifo_view[rd_ptr_q];
+  assign head_next_bank = fifo_view[rd_ptr_next].rec.bank;
+  assign head_next_error = fifo_view[rd_ptr_next].error;
   assign head_two = !head.rec.flags.group_last;
+
   // A held head is neither looked up nor checked, so it issues two cycles after the hold ends.
   assign head_ready = !eng_gs_issue_hold && (count_q != '0) &&
       (!head_two || (count_q >= CountW'(2)));
   assign head_error = head.error || (head_two && head_next_error);
 
-  assign follow_two = !fifo_q[rd_ptr_next].rec.flags.group_last;
+  assign follow_two = !fifo_view[rd_ptr_next].rec.flags.group_last;
   assign follow_ready = (count_q >= CountW'(2)) && (!follow_two || (count_q >= CountW'(3)));
-  assign follow_next_bank = fifo_q[rd_ptr_after_q].rec.bank;
-  assign follow_error = fifo_q[rd_ptr_next].error || (follow_two && fifo_q[rd_ptr_after_q].error);
+  assign follow_next_bank = fifo_view[rd_ptr_after_q].rec.bank;
+  assign follow_error = fifo_view[rd_ptr_next].error || (follow_two && fifo_view[rd_ptr_after_q].error);
 
   // HAZARD CHECK
   // A group issues as a whole: its second record follows in the next cycle without a check.
@@ -418,7 +428,7 @@ module lbv_graph_store_issue
   always_comb begin
     if (lookup_follow) begin
       ahead_valid   = !flush && follow_ready && !follow_error;
-      ahead_addr[0] = fifo_q[rd_ptr_next].rec.bank;
+      ahead_addr[0] = fifo_view[rd_ptr_next].rec.bank;
       ahead_addr[1] = follow_next_bank;
       if (!follow_two) begin
         for (int b = 0; b < NumBanks; b++) ahead_addr[1][b].valid = 1'b0;

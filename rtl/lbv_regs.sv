@@ -727,7 +727,9 @@ module lbv_regs
         AddrDescDone: rd_value = desc_done_value;
         default: begin
           if ((ar_addr_q >= AddrCountBase) && (ar_addr_q < AddrCountBase + 14'(NumCounters))) begin
-            rd_value = count_q[4'(ar_addr_q-AddrCountBase)];
+            for (int i = 0; i < NumCounters; i++) begin
+              if (ar_addr_q == AddrCountBase + 14'(i)) rd_value = count_q[i];
+            end
           end
         end
       endcase

@@ -99,6 +99,15 @@ module lbv_sol_store
     end
   end
 
-  assign sol_cmt_rd_bits = rd_zero_q ? '0 : buf_rd_bits[rd_phys_q];
+  logic [NumBanks-1:0] rd_bits;
+
+  always_comb begin
+    rd_bits = '0;
+    for (int b = 0; b < NumPhys; b++) begin
+      if (rd_phys_q == PhysW'(b)) rd_bits = buf_rd_bits[b];
+    end
+  end
+
+  assign sol_cmt_rd_bits = rd_zero_q ? '0 : rd_bits;
 
 endmodule

@@ -192,9 +192,19 @@ module lbv_vnu_legs
 
   assign leg_index = eng_vnu_leg[EntryIdxW-1:0];
 
+  // Leg numbers past the table read as zero, so the select stays inside it.
+  leg_entry_t leg_entry;
+
+  always_comb begin
+    leg_entry = '0;
+    for (int e = 0; e < Entries; e++) begin
+      if (leg_index == EntryIdxW'(e)) leg_entry = table_words[eng_vnu_leg_bank][e];
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (eng_vnu_leg_load) begin
-      run_entry <= table_words[eng_vnu_leg_bank][leg_index];
+      run_entry <= leg_entry;
     end
   end
 

@@ -2,7 +2,8 @@
 module lbv_commit_chk
   import lbv_pkg::*;
 #(
-    parameter int unsigned SlotWords = 160
+    parameter int unsigned SlotWords  = 160,
+    parameter int unsigned CarryBeats = 24
 ) (
     input logic clk,
     input logic rst_n,
@@ -26,10 +27,12 @@ module lbv_commit_chk
     input logic        m_axis_res_tlast,
 
     // internal state
-    input logic       idle,
-    input logic       carrying,
-    input logic [1:0] word_count,
-    input logic [2:0] column_count
+    input logic                          walk_carry_valid,
+    input logic [$clog2(CarryBeats)-1:0] carry_slot,
+    input logic                          idle,
+    input logic                          carrying,
+    input logic [                   1:0] word_count,
+    input logic [                   2:0] column_count
 );
 
   // Checking starts on the first edge after reset, so that the asynchronous
@@ -90,6 +93,11 @@ module lbv_commit_chk
   assert property (@(posedge clk) disable iff (!live)
                    cmt_sol_rd_en |-> (32'(cmt_sol_rd_word) < SlotWords));
 
+  // The carry buffer holds three target rounds of eight beats, and no slot past it is touched.
+  a_carry_slot_in_range :
+  assert property (@(posedge clk) disable iff (!live)
+                   walk_carry_valid |-> (int'(carry_slot) < CarryBeats));
+
   a_word_queue :
   assert property (@(posedge clk) disable iff (!live) word_count <= 2'd2);
 
@@ -99,7 +107,8 @@ module lbv_commit_chk
 endmodule
 
 bind lbv_commit lbv_commit_chk #(
-    .SlotWords(SlotWords)
+    .SlotWords (SlotWords),
+    .CarryBeats(CarryBeats)
 ) u_commit_chk (
     .clk                (clk),
     .rst_n              (rst_n),
@@ -117,6 +126,8 @@ bind lbv_commit lbv_commit_chk #(
     .m_axis_res_tready  (m_axis_res_tready),
     .m_axis_res_tdata   (m_axis_res_tdata),
     .m_axis_res_tlast   (m_axis_res_tlast),
+    .walk_carry_valid   (walk_carry_valid),
+    .carry_slot         (carry_slot),
     .idle               (state_q == 3'd0),
     .carrying           (state_q == 3'd2),
     .word_count         (u_walk.wq_count_q),

@@ -34,6 +34,10 @@ module lbv_graph_store_chk
     input logic                                 issue_push,
     input logic                                 issue_head_error,
     input logic       [$clog2(FifoDepth+1)-1:0] issue_count,
+    input logic       [  $clog2(FifoDepth)-1:0] issue_wr_ptr,
+    input logic       [  $clog2(FifoDepth)-1:0] issue_rd_ptr,
+    input logic       [  $clog2(FifoDepth)-1:0] issue_rd_ptr_next,
+    input logic       [  $clog2(FifoDepth)-1:0] issue_rd_ptr_after,
     input logic                                 seq_fetch,
     input logic       [               RecW-1:0] seq_record,
     input logic       [               RecW-1:0] seq_cursor,
@@ -125,6 +129,12 @@ module lbv_graph_store_chk
       issue_push && !issue_pop |-> int'(issue_count) < FifoDepth)
   else $error("graph_store: record FIFO written while full");
 
+  // The pointers wrap at the FIFO depth, so the padded entries of the read select are never read.
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (int'(issue_wr_ptr) < FifoDepth) && (int'(issue_rd_ptr) < FifoDepth) &&
+      (int'(issue_rd_ptr_next) < FifoDepth) && (int'(issue_rd_ptr_after) < FifoDepth))
+  else $error("graph_store: record FIFO pointer past the FIFO");
+
   // SEQUENCER RECORD COPY
   assert property (@(posedge clk) disable iff (!rst_n)
       seq_fetch |-> (seq_record == seq_cursor) && (seq_round_ends == seq_cursor_last))
@@ -161,6 +171,10 @@ bind lbv_graph_store lbv_graph_store_chk #(
     .issue_push        (u_issue.push),
     .issue_head_error  (u_issue.head_error),
     .issue_count       (u_issue.count_q),
+    .issue_wr_ptr      (u_issue.wr_ptr_q),
+    .issue_rd_ptr      (u_issue.rd_ptr_q),
+    .issue_rd_ptr_next (u_issue.rd_ptr_next_q),
+    .issue_rd_ptr_after(u_issue.rd_ptr_after_q),
     .seq_fetch         (u_issue.u_seq.fetch_valid),
     .seq_record        (u_issue.u_seq.record_q),
     .seq_cursor        (u_issue.u_seq.cursor_q[u_issue.u_seq.round_q]),

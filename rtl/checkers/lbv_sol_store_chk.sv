@@ -3,7 +3,8 @@ module lbv_sol_store_chk
   import lbv_pkg::*;
 #(
     parameter int unsigned SlotWords = 160,
-    parameter int unsigned PhysW     = 3
+    parameter int unsigned PhysW     = 3,
+    parameter int unsigned NumPhys   = 5
 ) (
     input logic clk,
     input logic rst_n,
@@ -37,6 +38,10 @@ module lbv_sol_store_chk
   assert property (@(posedge clk) disable iff (!live)
                    cmt_sol_rd_en |-> (32'(cmt_sol_rd_word) < SlotWords));
 
+  // The buffer map names physical buffers only.
+  a_read_buffer_in_range :
+  assert property (@(posedge clk) disable iff (!live) cmt_sol_rd_en |-> (int'(rd_phys) < NumPhys));
+
   // The buffer being committed is never the one being written, so a read
   // never meets a write of the same word.
   a_no_read_of_written_word :
@@ -53,7 +58,8 @@ endmodule
 
 bind lbv_sol_store lbv_sol_store_chk #(
     .SlotWords(SlotWords),
-    .PhysW    (PhysW)
+    .PhysW    (PhysW),
+    .NumPhys  (NumPhys)
 ) u_sol_store_chk (
     .clk               (clk),
     .rst_n             (rst_n),
