@@ -90,7 +90,15 @@ $(BUILD)/elab/ok.%: $(RTL_F) FORCE
 # TESTS
 test: unit model-selftest gen-selftest top
 
-unit: $(addprefix $(BUILD)/unit/pass.,$(UNIT_TESTS))
+# Unit tests run again with plusargs, from the build of their unit: name, unit and plusargs,
+# joined by colons
+UNIT_VARIANTS := graph_store_packed:graph_store:+packed_loads
+# Failing runs listed in doc/known_issues.rst: run and reported, without failing the target
+UNIT_KNOWN_FAIL := graph_store_packed
+UNIT_VARIANT_NAMES := $(foreach v,$(UNIT_VARIANTS),$(word 1,$(subst :, ,$(v))))
+
+unit: $(addprefix $(BUILD)/unit/pass.,$(UNIT_TESTS) $(filter-out $(UNIT_KNOWN_FAIL),$(UNIT_VARIANT_NAMES))) \
+      $(addprefix $(BUILD)/unit/known.,$(filter $(UNIT_KNOWN_FAIL),$(UNIT_VARIANT_NAMES)))
 
 $(BUILD)/unit/pass.%: FORCE
 	@mkdir -p $(BUILD)/unit/$*
@@ -100,6 +108,27 @@ $(BUILD)/unit/pass.%: FORCE
 	@grep -q "^PASS tb_$*" $(BUILD)/unit/$*/run.log || { echo "no PASS line in tb_$*"; tail -30 $(BUILD)/unit/$*/run.log; exit 1; }
 	@echo "PASS unit $*"
 	@touch $@
+
+# $(1): variant, $(2): unit, $(3): plusargs
+unit_variant_run = $(BUILD)/unit/$(2)/Vtb_$(2) +verilator+seed+$(SEED) $(3) $(call unit_cov,$(1)) \
+  > $(BUILD)/unit/$(1)/run.log 2>&1 && grep -q "^PASS tb_$(2)" $(BUILD)/unit/$(1)/run.log
+
+define unit_variant_rule
+$(BUILD)/unit/pass.$(1): $(BUILD)/unit/pass.$(2)
+	@mkdir -p $(BUILD)/unit/$(1)
+	@$(call unit_variant_run,$(1),$(2),$(3)) || { tail -30 $(BUILD)/unit/$(1)/run.log; exit 1; }
+	@echo "PASS unit $(1)"
+	@touch $$@
+
+$(BUILD)/unit/known.$(1): $(BUILD)/unit/pass.$(2) FORCE
+	@mkdir -p $(BUILD)/unit/$(1)
+	@if $(call unit_variant_run,$(1),$(2),$(3)); then \
+	  echo "KNOWN FAILURE NOW PASSES $(1): take it off the known-issues list"; \
+	else \
+	  echo "KNOWN FAILURE $(1) (doc/known_issues.rst)"; \
+	fi
+endef
+$(foreach v,$(UNIT_VARIANTS),$(eval $(call unit_variant_rule,$(word 1,$(subst :, ,$(v))),$(word 2,$(subst :, ,$(v))),$(subst :, ,$(wordlist 3,99,$(subst :, ,$(v)))))))
 
 MODEL_SRC := $(filter-out dv/model/lbvm_run.c,$(wildcard dv/model/lbvm_*.c))
 MODEL_LIB := $(BUILD)/model/liblbvm.a
