@@ -94,7 +94,7 @@ test: unit model-selftest gen-selftest top
 # joined by colons
 UNIT_VARIANTS := graph_store_packed:graph_store:+packed_loads
 # Failing runs listed in doc/known_issues.rst: run and reported, without failing the target
-UNIT_KNOWN_FAIL := graph_store_packed
+UNIT_KNOWN_FAIL :=
 UNIT_VARIANT_NAMES := $(foreach v,$(UNIT_VARIANTS),$(word 1,$(subst :, ,$(v))))
 
 unit: $(addprefix $(BUILD)/unit/pass.,$(UNIT_TESTS) $(filter-out $(UNIT_KNOWN_FAIL),$(UNIT_VARIANT_NAMES))) \

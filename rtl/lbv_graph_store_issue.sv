@@ -55,6 +55,7 @@ module lbv_graph_store_issue
 );
 
   localparam int unsigned FifoDepth = 6;
+  localparam int unsigned FillDepth = 3;  // records held before a leg's first check
   localparam int unsigned PtrW = $clog2(FifoDepth);
   localparam int unsigned CountW = $clog2(FifoDepth + 1);
 
@@ -386,8 +387,25 @@ module lbv_graph_store_issue
   assign head_next_error = fifo_view[rd_ptr_next].error;
   assign head_two = !head.rec.flags.group_last;
 
+  // LEG FILL
+  // Fetch and issue both move one record per cycle, so the FIFO keeps the depth it had when
+  // issue began. A group of two after a single record can be looked up in time only with three
+  // records in the FIFO, so a leg's first check waits for three, or for the end of fetch.
+  logic filled_q;
+  logic filled;
+
+  assign filled = filled_q || (count_q >= CountW'(FillDepth)) || seq_done;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      filled_q <= 1'b0;
+    end else if (eng_gs_leg_start || filled) begin
+      filled_q <= !eng_gs_leg_start;
+    end
+  end
+
   // A held head is neither looked up nor checked, so it issues two cycles after the hold ends.
-  assign head_ready = !eng_gs_issue_hold && (count_q != '0) &&
+  assign head_ready = !eng_gs_issue_hold && filled && (count_q != '0) &&
       (!head_two || (count_q >= CountW'(2)));
   assign head_error = head.error || (head_two && head_next_error);
 
