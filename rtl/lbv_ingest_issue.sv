@@ -57,6 +57,7 @@ module lbv_ingest_issue
   logic                         rd_pend_q;  // a read returns this cycle
   logic         [RoundIdxW-1:0] rd_index_q;  // round of the returning read
   logic         [DeadlineW-1:0] stamp_q;
+  logic         [DeadlineW-1:0] budget_q;  // context budget, taken with the window
   logic         [  CtxIdxW-1:0] rr_q;
 
   // ROUND-ROBIN PICK
@@ -117,6 +118,7 @@ module lbv_ingest_issue
       rd_pend_q  <= 1'b0;
       rd_index_q <= '0;
       stamp_q    <= '0;
+      budget_q   <= '0;
       rr_q       <= '0;
     end else begin
       rd_pend_q <= info_rd_en;
@@ -145,8 +147,11 @@ module lbv_ingest_issue
             job_q.sched       <= '0;
             slot_q            <= win_issue_slot;
             rd_count_q        <= '0;
-            // the deadline counts from the take, which assigns the sequence number
+            // The deadline counts from the take, which assigns the sequence number. The budget
+            // is registered here too, so that the sum starts from two registers and not from
+            // the context select behind job_q.ctx.
             stamp_q           <= ing_cycle;
+            budget_q          <= regs_ing_cfg[pick_idx].budget;
             rr_q              <= (pick_idx == CtxIdxW'(NumCtx - 1)) ? '0 : pick_idx + 1'b1;
             // an aborted window needs no schedule IDs
             state_q           <= win_issue_flags.aborted ? StSum : StRead;
@@ -158,7 +163,7 @@ module lbv_ingest_issue
           end
         end
         StSum: begin
-          job_q.deadline <= stamp_q + regs_ing_cfg[job_q.ctx[CtxIdxW-1:0]].budget;
+          job_q.deadline <= stamp_q + budget_q;
           state_q        <= StOffer;
         end
         StOffer: begin
