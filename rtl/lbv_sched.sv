@@ -183,48 +183,54 @@ module lbv_sched
   );
 
   // PICK
-  // The head deadlines are registered, then compared in a tree whose left branch holds the
-  // lower contexts, and the choice is registered and popped. The job RAM output then holds the
-  // job until its decode starts. A head register lags its queue by a cycle, which the pick
-  // never sees: after a pop no pick happens until the popped job's decode has started.
-  logic                                  admit_hold;
-  logic                                  pick_valid_q;
-  logic  [   CtxSelW-1:0]                pick_ctx_q;
-  logic                                  prep_valid_q;
-  logic                                  pick;
-  logic  [    NumCtx-1:0]                head_valid_q;
-  logic  [    NumCtx-1:0]                head_held_q;
-  logic  [    NumCtx-1:0][DeadlineW-1:0] head_deadline_q;
-  head_t [2*CtxSlots-1:1]                node;
+  // The heads of the queues are compared in a tree whose left branch holds the lower
+  // contexts, and the choice is registered and popped. The job RAM output then holds the job
+  // until its decode starts. The tree is cut by a register after its first level, so the root
+  // sees the heads of the cycle before, as a register of the heads would. The pick never sees
+  // that lag: after a pop no pick happens until the popped job's decode has started.
+  logic                                         admit_hold;
+  logic                                         pick_valid_q;
+  logic  [          CtxSelW-1:0]                pick_ctx_q;
+  logic                                         prep_valid_q;
+  logic                                         pick;
+  logic  [           NumCtx-1:0]                head_valid;
+  logic  [           NumCtx-1:0]                head_held;
+  logic  [           NumCtx-1:0][DeadlineW-1:0] head_deadline;
+  head_t [       2*CtxSlots-1:1]                node;
+  head_t [CtxSlots-1:CtxSlots/2]                pair;  // first level of the tree
+  head_t [CtxSlots-1:CtxSlots/2]                pair_q;
 
   for (genvar c = 0; c < NumCtx; c++) begin : g_head
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        head_valid_q[c] <= 1'b0;
-      end else begin
-        head_valid_q[c] <= !queue_empty[c];
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      head_deadline_q[c] <= entry_deadline_q[c][rd_ptr_q[c][PtrW-1:0]];
-      head_held_q[c] <= ing_sch_carry_wait[c] &&
-          (ing_sch_carry_seq[c][TagW-1:0] == entry_tag_q[c][rd_ptr_q[c][PtrW-1:0]]);
-    end
+    assign head_valid[c] = !queue_empty[c];
+    assign head_deadline[c] = entry_deadline_q[c][rd_ptr_q[c][PtrW-1:0]];
+    assign head_held[c] = ing_sch_carry_wait[c] &&
+        (ing_sch_carry_seq[c][TagW-1:0] == entry_tag_q[c][rd_ptr_q[c][PtrW-1:0]]);
   end : g_head
 
   always_comb begin
     for (int c = 0; c < CtxSlots; c++) begin
       node[CtxSlots+c] = '0;
       if (c < NumCtx) begin
-        node[CtxSlots+c].valid    = head_valid_q[c];
-        node[CtxSlots+c].held     = head_held_q[c];
-        node[CtxSlots+c].deadline = head_deadline_q[c];
+        node[CtxSlots+c].valid    = head_valid[c];
+        node[CtxSlots+c].held     = head_held[c];
+        node[CtxSlots+c].deadline = head_deadline[c];
         node[CtxSlots+c].ctx      = CtxSelW'(c);
       end
     end
-    for (int n = CtxSlots - 1; n >= 1; n--) begin
+    for (int n = CtxSlots - 1; n >= CtxSlots / 2; n--) begin
+      pair[n] = earlier(node[2*n], node[2*n+1]);
+      node[n] = pair_q[n];
+    end
+    for (int n = CtxSlots / 2 - 1; n >= 1; n--) begin
       node[n] = earlier(node[2*n], node[2*n+1]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_q <= '0;
+    end else begin
+      pair_q <= pair;
     end
   end
 

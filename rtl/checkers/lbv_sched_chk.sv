@@ -58,10 +58,29 @@ module lbv_sched_chk
     input logic sch_regs_struct_grant,
     input logic sch_regs_win_done_valid,
     input logic [$clog2(NumCtx)-1:0] pick_ctx,
-    input logic [NumCtx-1:0] head_valid_q,
-    input logic [NumCtx-1:0] head_held_q,
-    input logic [NumCtx-1:0][DeadlineW-1:0] head_deadline_q
+    input logic [NumCtx-1:0] head_valid,
+    input logic [NumCtx-1:0] head_held,
+    input logic [NumCtx-1:0][DeadlineW-1:0] head_deadline
 );
+
+  // HEADS AS THE PICK SEES THEM
+  // The pick compares the heads of the cycle before.
+  logic [NumCtx-1:0] head_valid_q;
+  logic [NumCtx-1:0] head_held_q;
+  logic [NumCtx-1:0][DeadlineW-1:0] head_deadline_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_valid_q <= '0;
+    end else begin
+      head_valid_q <= head_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    head_held_q     <= head_held;
+    head_deadline_q <= head_deadline;
+  end
 
   // OFFERS HOLD UNTIL TAKEN
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -363,7 +382,7 @@ bind lbv_sched lbv_sched_chk #(
     .sch_regs_struct_grant(sch_regs_struct_grant),
     .sch_regs_win_done_valid(sch_regs_win_done_valid),
     .pick_ctx(node[1].ctx),
-    .head_valid_q(head_valid_q),
-    .head_held_q(head_held_q),
-    .head_deadline_q(head_deadline_q)
+    .head_valid(head_valid),
+    .head_held(head_held),
+    .head_deadline(head_deadline)
 );
