@@ -18,8 +18,8 @@ module lbv_post_mem
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank
     post_word_t ram_rd_data;
-    post_word_t forward_data_q;
-    logic       forward_hit_q;
+    post_word_t forward_set_q;  // bits read as one
+    post_word_t forward_keep_q;  // bits taken from the RAM
     logic       forward_hit;
 
     lbv_ram_1r1w #(
@@ -36,25 +36,27 @@ module lbv_post_mem
     );
 
     // The RAM returns the old word on a same-cycle read and write of one
-    // address, so the write data is kept and selected one cycle later.
+    // address, so the write data is kept and replaces the RAM word one cycle
+    // later. The restart sweep writes a bank from the read data in that cycle,
+    // so the forward is applied per bit from two registers (set to one, keep
+    // the RAM bit) rather than by one select that fans out to every bit.
     assign forward_hit = vnu_pm_rd_en[b] && vnu_pm_wr_en[b] &&
         (vnu_pm_rd_word[b] == vnu_pm_wr_word[b]);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        forward_hit_q <= 1'b0;
+        forward_set_q  <= '0;
+        forward_keep_q <= '1;
+      end else if (forward_hit) begin
+        forward_set_q  <= vnu_pm_wr_data[b];
+        forward_keep_q <= vnu_pm_wr_data[b];
       end else if (vnu_pm_rd_en[b]) begin
-        forward_hit_q <= forward_hit;
+        forward_set_q  <= '0;
+        forward_keep_q <= '1;
       end
     end
 
-    always_ff @(posedge clk) begin
-      if (forward_hit) begin
-        forward_data_q <= vnu_pm_wr_data[b];
-      end
-    end
-
-    assign pm_vnu_rd_data[b] = forward_hit_q ? forward_data_q : ram_rd_data;
+    assign pm_vnu_rd_data[b] = forward_set_q | (ram_rd_data & forward_keep_q);
   end
 
 endmodule
