@@ -152,10 +152,13 @@ Only issue ever waits. A group whose reads meet a pending slot is held, and is
 released in the cycle of the last such write. Groups without a hazard issue
 back to back, one record per cycle. A group that reaches the head of issue
 without having been in the record FIFO in the cycle before waits one extra
-cycle for its lookup, which happens only when the FIFO has run dry (at a leg
-start, for example). The bank addresses, the kill bit and the iteration tag of
-each record travel in the engine's delay line to the write stage, so the graph
-RAM is read once per record.
+cycle for its lookup, which happens only when the FIFO has run dry. Fetch and
+issue both move one record per cycle, so the FIFO keeps the depth it had when
+issue began, and a group of two after a single record needs three records in
+the FIFO. A leg's first check therefore waits until the FIFO holds three
+records or fetch has ended. The bank addresses, the kill bit and the iteration
+tag of each record travel in the engine's delay line to the write stage, so
+the graph RAM is read once per record.
 
 Units and their ports
 ---------------------
@@ -338,27 +341,32 @@ sequence number. A job and the newest job of its context are at most
 ``JobDepth`` + 1 windows apart, so those bits name the job that
 ``ing_sch_carry_seq`` reports. The ingest stamps a job's deadline in
 the cycle of its take, from the free-running cycle count and the context's
-``BUDGET``. The pick runs in three registered steps:
+``BUDGET``, which is registered when the window is taken. The pick runs in
+three registered steps:
 
 - the deadline of each context's oldest job, whether it has one, and whether
-  that job waits for its carry are registered;
-- a tree of three levels compares them in one cycle and the choice is
-  registered. A job that waits for its carry loses to one that does not.
-  Otherwise a deadline is earlier when the top bit of its 32-bit difference
-  to the other is set, and the left branch of each node holds the lower
-  contexts and keeps a tie. Two deadlines exactly 2^31 apart are each earlier
-  than the other, and count as a tie;
+  that job waits for its carry enter the first level of a tree of three
+  levels, whose four results are registered;
+- the other two levels compare those and the choice is registered. A job
+  that waits for its carry loses to one that does not. Otherwise a deadline
+  is earlier when the top bit of its 32-bit difference to the other is set,
+  and the left branch of each node holds the lower contexts and keeps a tie.
+  Two deadlines exactly 2^31 apart are each earlier than the other, and count
+  as a tie;
 - the chosen queue is popped and its job read from the RAM.
 
+The choice is therefore made on the heads of the cycle before, as when the
+heads themselves were registered.
+
 One job at a time is in preparation, and the next pick waits until that job's
-decode has started. The head registers therefore never show a job that has
-already been popped. A head that waits for its carry loses the pick to every
-head that does not, because its decode cannot start before the window it
-waits for is committed. A job of that kind in preparation starts its priors
-at once and holds its detector load while ``ing_sch_carry_wait`` of its
-context is set and ``ing_sch_carry_seq`` names it. A job flagged aborted
-in preparation loads at once, because the carry of an aborted window may
-never come.
+decode has started. The registers of the tree's first level therefore never
+hold a job that has already been popped. A head that waits for its carry
+loses the pick to every head that does not, because its decode cannot start
+before the window it waits for is committed. A job of that kind in
+preparation starts its priors at once and holds its detector load while
+``ing_sch_carry_wait`` of its context is set and ``ing_sch_carry_seq`` names
+it. A job flagged aborted in preparation loads at once, because the carry of
+an aborted window may never come.
 
 While ``regs_sch_struct_req`` is high, and for as long as the grant stays
 high, the scheduler picks no job. Jobs already picked run through
