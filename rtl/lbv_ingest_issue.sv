@@ -43,12 +43,15 @@ module lbv_ingest_issue
 
   localparam int unsigned InfoAw = CtxIdxW + RingAddrW;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     StIdle,
     StRead,
-    StSum,
+    StSumLow,
+    StSumHigh,
     StOffer
   } build_state_e;
+
+  localparam int unsigned HalfW = DeadlineW / 2;
 
   build_state_e                 state_q;
   job_t                         job_q;
@@ -58,6 +61,7 @@ module lbv_ingest_issue
   logic         [RoundIdxW-1:0] rd_index_q;  // round of the returning read
   logic         [DeadlineW-1:0] stamp_q;
   logic         [DeadlineW-1:0] budget_q;  // context budget, taken with the window
+  logic         [      HalfW:0] sum_low_q;  // low half of the deadline and its carry
   logic         [  CtxIdxW-1:0] rr_q;
 
   // ROUND-ROBIN PICK
@@ -108,6 +112,12 @@ module lbv_ingest_issue
       .rd_data(info_rd_data)
   );
 
+  // DEADLINE HIGH HALF
+  logic [DeadlineW-HalfW-1:0] sum_high;
+
+  assign sum_high = stamp_q[DeadlineW-1:HalfW] + budget_q[DeadlineW-1:HalfW] +
+      (DeadlineW - HalfW)'(sum_low_q[HalfW]);
+
   // BUILD
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -119,6 +129,7 @@ module lbv_ingest_issue
       rd_index_q <= '0;
       stamp_q    <= '0;
       budget_q   <= '0;
+      sum_low_q  <= '0;
       rr_q       <= '0;
     end else begin
       rd_pend_q <= info_rd_en;
@@ -154,16 +165,21 @@ module lbv_ingest_issue
             budget_q          <= regs_ing_cfg[pick_idx].budget;
             rr_q              <= (pick_idx == CtxIdxW'(NumCtx - 1)) ? '0 : pick_idx + 1'b1;
             // an aborted window needs no schedule IDs
-            state_q           <= win_issue_flags.aborted ? StSum : StRead;
+            state_q           <= win_issue_flags.aborted ? StSumLow : StRead;
           end
         end
         StRead: begin
           if (rd_pend_q && !info_rd_en) begin
-            state_q <= StSum;
+            state_q <= StSumLow;
           end
         end
-        StSum: begin
-          job_q.deadline <= stamp_q + budget_q;
+        // The deadline is added in two halves, one per cycle.
+        StSumLow: begin
+          sum_low_q <= {1'b0, stamp_q[HalfW-1:0]} + {1'b0, budget_q[HalfW-1:0]};
+          state_q   <= StSumHigh;
+        end
+        StSumHigh: begin
+          job_q.deadline <= {sum_high, sum_low_q[HalfW-1:0]};
           state_q        <= StOffer;
         end
         StOffer: begin
