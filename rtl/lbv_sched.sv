@@ -77,22 +77,29 @@ module lbv_sched
     logic                 valid;
     logic                 held;      // formed ahead of a carry not yet applied
     logic [DeadlineW-1:0] deadline;
-    logic [CtxSelW-1:0]   ctx;
   } head_t;
 
+  typedef struct packed {
+    logic               valid;
+    logic [CtxSelW-1:0] ctx;
+  } choice_t;
+
   // A head that waits for its carry goes after every head that does not. Deadlines compare
-  // modulo 2^32. Low holds the lower contexts and keeps a tie. Two deadlines exactly 2^31 apart
-  // are each earlier than the other, and count as a tie: both differences are formed in
-  // parallel to keep the check off the subtractor's carry chain.
-  function automatic head_t earlier(input head_t low, input head_t high);
+  // modulo 2^32. Low holds the lower contexts and keeps a tie. High is earlier when the top bit
+  // of high - low is set and the other bits are not all zero: two deadlines exactly 2^31 apart
+  // are each earlier than the other, and count as a tie. The zero check compares the deadlines
+  // directly, to keep it off the subtractor's carry chain.
+  function automatic logic low_first(input head_t low, input head_t high);
     logic [DeadlineW-1:0] ahead;
-    logic [DeadlineW-1:0] behind;
-    ahead  = high.deadline - low.deadline;
-    behind = low.deadline - high.deadline;
-    if (!high.valid) return low;
-    if (!low.valid) return high;
-    if (low.held != high.held) return low.held ? high : low;
-    return (ahead[DeadlineW-1] && !behind[DeadlineW-1]) ? high : low;
+    logic                 apart;  // the deadlines differ below the top bit
+    logic                 high_earlier;
+    ahead = high.deadline - low.deadline;
+    apart = (high.deadline[DeadlineW-2:0] != low.deadline[DeadlineW-2:0]);
+    high_earlier = ahead[DeadlineW-1] && apart;
+    if (!high.valid) return 1'b1;
+    if (!low.valid) return 1'b0;
+    if (low.held != high.held) return high.held;
+    return !high_earlier;
   endfunction
 
   // JOB QUEUES
@@ -185,20 +192,23 @@ module lbv_sched
   // PICK
   // The heads of the queues are compared in a tree whose left branch holds the lower
   // contexts, and the choice is registered and popped. The job RAM output then holds the job
-  // until its decode starts. The tree is cut by a register after its first level, so the root
+  // until its decode starts. Every pair of heads is compared at once and the outcomes are
+  // registered, and the tree then only selects among registered bits. The tree therefore
   // sees the heads of the cycle before, as a register of the heads would. The pick never sees
   // that lag: after a pop no pick happens until the popped job's decode has started.
-  logic                                         admit_hold;
-  logic                                         pick_valid_q;
-  logic  [          CtxSelW-1:0]                pick_ctx_q;
-  logic                                         prep_valid_q;
-  logic                                         pick;
-  logic  [           NumCtx-1:0]                head_valid;
-  logic  [           NumCtx-1:0]                head_held;
-  logic  [           NumCtx-1:0][DeadlineW-1:0] head_deadline;
-  head_t [       2*CtxSlots-1:1]                node;
-  head_t [CtxSlots-1:CtxSlots/2]                pair;  // first level of the tree
-  head_t [CtxSlots-1:CtxSlots/2]                pair_q;
+  logic                                    admit_hold;
+  logic                                    pick_valid_q;
+  logic    [   CtxSelW-1:0]                pick_ctx_q;
+  logic                                    prep_valid_q;
+  logic                                    pick;
+  logic    [    NumCtx-1:0]                head_valid;
+  logic    [    NumCtx-1:0]                head_held;
+  logic    [    NumCtx-1:0][DeadlineW-1:0] head_deadline;
+  head_t   [  CtxSlots-1:0]                head;
+  logic    [  CtxSlots-1:0][ CtxSlots-1:0] low_first_d;  // row: lower context
+  logic    [  CtxSlots-1:0][ CtxSlots-1:0] low_first_q;
+  logic    [  CtxSlots-1:0]                head_valid_q;
+  choice_t [2*CtxSlots-1:1]                node;
 
   for (genvar c = 0; c < NumCtx; c++) begin : g_head
     assign head_valid[c] = !queue_empty[c];
@@ -209,28 +219,41 @@ module lbv_sched
 
   always_comb begin
     for (int c = 0; c < CtxSlots; c++) begin
-      node[CtxSlots+c] = '0;
+      head[c] = '0;
       if (c < NumCtx) begin
-        node[CtxSlots+c].valid    = head_valid[c];
-        node[CtxSlots+c].held     = head_held[c];
-        node[CtxSlots+c].deadline = head_deadline[c];
-        node[CtxSlots+c].ctx      = CtxSelW'(c);
+        head[c].valid    = head_valid[c];
+        head[c].held     = head_held[c];
+        head[c].deadline = head_deadline[c];
       end
     end
-    for (int n = CtxSlots - 1; n >= CtxSlots / 2; n--) begin
-      pair[n] = earlier(node[2*n], node[2*n+1]);
-      node[n] = pair_q[n];
-    end
-    for (int n = CtxSlots / 2 - 1; n >= 1; n--) begin
-      node[n] = earlier(node[2*n], node[2*n+1]);
+    low_first_d = '0;
+    for (int i = 0; i < CtxSlots; i++) begin
+      for (int j = i + 1; j < CtxSlots; j++) begin
+        low_first_d[i][j] = low_first(head[i], head[j]);
+      end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pair_q <= '0;
+      low_first_q  <= '0;
+      head_valid_q <= '0;
     end else begin
-      pair_q <= pair;
+      low_first_q <= low_first_d;
+      for (int c = 0; c < CtxSlots; c++) head_valid_q[c] <= head[c].valid;
+    end
+  end
+
+  // A node's left winner always has the lower context, so only the upper half of the outcomes
+  // is read.
+  always_comb begin
+    for (int c = 0; c < CtxSlots; c++) begin
+      node[CtxSlots+c].valid = head_valid_q[c];
+      node[CtxSlots+c].ctx   = CtxSelW'(c);
+    end
+    for (int n = CtxSlots - 1; n >= 1; n--) begin
+      node[n].valid = node[2*n].valid || node[2*n+1].valid;
+      node[n].ctx   = low_first_q[node[2*n].ctx][node[2*n+1].ctx] ? node[2*n].ctx : node[2*n+1].ctx;
     end
   end
 
