@@ -412,7 +412,8 @@ module lbv_graph_store_issue
   assign follow_two = !fifo_view[rd_ptr_next].rec.flags.group_last;
   assign follow_ready = (count_q >= CountW'(2)) && (!follow_two || (count_q >= CountW'(3)));
   assign follow_next_bank = fifo_view[rd_ptr_after_q].rec.bank;
-  assign follow_error = fifo_view[rd_ptr_next].error || (follow_two && fifo_view[rd_ptr_after_q].error);
+  assign follow_error = fifo_view[rd_ptr_next].error ||
+      (follow_two && fifo_view[rd_ptr_after_q].error);
 
   // HAZARD CHECK
   // A group issues as a whole: its second record follows in the next cycle without a check.
