@@ -344,23 +344,22 @@ the cycle of its take, from the free-running cycle count and the context's
 ``BUDGET``, which is registered when the window is taken. The pick runs in
 three registered steps:
 
-- the deadline of each context's oldest job, whether it has one, and whether
-  that job waits for its carry enter the first level of a tree of three
-  levels, whose four results are registered;
-- the other two levels compare those and the choice is registered. A job
-  that waits for its carry loses to one that does not. Otherwise a deadline
-  is earlier when the top bit of its 32-bit difference to the other is set,
-  and the left branch of each node holds the lower contexts and keeps a tie.
-  Two deadlines exactly 2^31 apart are each earlier than the other, and count
-  as a tie;
+- the oldest jobs of every two contexts are compared, and the 28 outcomes
+  and whether each context has a job are registered. A job that waits for
+  its carry loses to one that does not. Otherwise a deadline is earlier when
+  the top bit of its 32-bit difference to the other is set, and the lower
+  context wins a tie. Two deadlines exactly 2^31 apart are each earlier than
+  the other, and count as a tie;
+- a tree of three levels, whose left branch holds the lower contexts, picks
+  the context by those outcomes, and the choice is registered;
 - the chosen queue is popped and its job read from the RAM.
 
-The choice is therefore made on the heads of the cycle before, as when the
-heads themselves were registered.
+The choice is therefore made on the heads of the cycle before, and the tree
+selects only context numbers, so a deadline is never carried through it.
 
 One job at a time is in preparation, and the next pick waits until that job's
-decode has started. The registers of the tree's first level therefore never
-hold a job that has already been popped. A head that waits for its carry
+decode has started. The registered outcomes therefore never concern a job
+that has already been popped. A head that waits for its carry
 loses the pick to every head that does not, because its decode cannot start
 before the window it waits for is committed. A job of that kind in
 preparation starts its priors at once and holds its detector load while
