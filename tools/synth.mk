@@ -33,8 +33,8 @@ SYN_PIN_TREES := 16
 SYN_TEST_PARAMS := NumCtx=4 SlotWords=24 CsWords=64 NumRecords=128 \
   MechEntries=4096 ObsEntries=1024 BndEntries=1024
 
-# Engine units synthesized alone, at their default sizes
-SYN_UNITS := cnp benes hazard_sb post_mem vnu graph_store dma
+# Units synthesized alone, at their default sizes
+SYN_UNITS := cnp benes hazard_sb post_mem vnu graph_store dma sched ingest
 SYN_FILES_cnp := lbv_ram_1r1w lbv_cnp
 SYN_FILES_benes := lbv_benes
 SYN_FILES_dma := lbv_dma
@@ -43,6 +43,9 @@ SYN_FILES_post_mem := lbv_ram_1r1w lbv_post_mem
 SYN_FILES_vnu := lbv_ram_1r1w lbv_vnu_legs lbv_vnu_sweep lbv_vnu
 SYN_FILES_graph_store := lbv_ram_1r1w lbv_ram_1rw lbv_hazard_sb lbv_graph_store_pool \
   lbv_graph_store_load lbv_graph_store_seq lbv_graph_store_issue lbv_graph_store
+SYN_FILES_sched := lbv_ram_1r1w lbv_sched
+SYN_FILES_ingest := lbv_ram_1r1w lbv_ingest_parse lbv_ingest_ring lbv_ingest_window \
+  lbv_ingest_issue lbv_ingest
 
 # Shipped file list and the macro tiling, without comments
 syn_top_files = $(shell sed -e 's|//.*||' rtl/lbv.f) $(SYN_MACRO_FILES)
