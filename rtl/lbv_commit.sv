@@ -232,10 +232,16 @@ module lbv_commit
   end
 
   // CARRY OUT
+  logic [63:0] carry_pick_bits;
+
   always_comb begin
     carry_pick = '0;
     for (int k = CarryBeats - 1; k >= 0; k--) begin
       if (carry_touched_q[k]) carry_pick = $clog2(CarryBeats)'(k);
+    end
+    carry_pick_bits = '0;
+    for (int k = 0; k < CarryBeats; k++) begin
+      if (carry_pick == $clog2(CarryBeats)'(k)) carry_pick_bits = carry_bits_q[k];
     end
   end
 
@@ -263,7 +269,7 @@ module lbv_commit
       end else begin
         carry_q.round <= job_q.first_round + RoundW'(job_q.commit) + RoundW'(carry_pick[4:3]);
         carry_q.beat  <= carry_pick[2:0];
-        carry_q.bits  <= carry_bits_q[carry_pick];
+        carry_q.bits  <= carry_pick_bits;
       end
     end
   end
