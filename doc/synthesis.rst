@@ -72,7 +72,8 @@ Targets
      - test build
    * - ``make synth-<unit>``, ``make synth-units``
      - ``lbv_cnp``, ``lbv_benes``, ``lbv_hazard_sb``, ``lbv_post_mem``,
-       ``lbv_vnu``, ``lbv_graph_store``, each alone
+       ``lbv_vnu``, ``lbv_graph_store``, ``lbv_dma``, ``lbv_sched``,
+       ``lbv_ingest``, each alone
      - default parameters
 
 A run fails when the netlist timing or the layout estimate of synthesis shows
@@ -901,3 +902,187 @@ graph store alone keeps +19.2 ps on its template port and +65.2 ps on the
 sequencer's path into ``round_ends_q``, which fails by -40.2 ps in the test
 build. The other units hold no macro, and their figures match those of the
 cut build, but for the VNU, whose sources have changed since.
+
+Ingest sums, scheduler pick and bank forward
+--------------------------------------------
+
+``make synth`` on commit eea3eb1 failed by -314.5 ps at 124 endpoints (total
+-5,885 ps), while its layout estimate met the clock with 52 ps to spare. It
+took 24 minutes to the netlist and 35 minutes with its reports on two
+threads, with a peak of 7.2 GB. The machine's out-of-memory killer ended it
+after its last report, before its closing slack line, so the figures below
+come from its reports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Commit
+     - Cells
+     - Registers
+     - Macros
+     - Area
+     - Netlist slack
+     - Layout estimate
+     - Failing endpoints
+   * - ``make synth``
+     - eea3eb1
+     - 2,849,314
+     - 614,389
+     - 1,873
+     - 1,042,841
+     - -314.5
+     - +52
+     - 124
+
+Its failing endpoints fall into four groups:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Start
+     - End
+     - Worst slack
+     - Endpoints
+   * - ``u_ingest.u_issue.job_q[354]`` (context)
+     - ``u_ingest.u_issue.job_q`` (deadline)
+     - -314.5
+     - 7
+   * - ``u_sched.head_deadline_q``
+     - ``u_sched.pick_ctx_q``
+     - -257.3
+     - 3
+   * - ``u_bp_engine.u_vnu.u_sweep.signs_s2``
+     - ``u_bp_engine.u_vnu.u_sweep.g_weight.group_s3``
+     - -123.2
+     - 26
+   * - ``u_bp_engine.u_post_mem.g_bank[].forward_hit_q``
+     - ``g_bank[].u_ram`` write data and ``forward_data_q``
+     - -63.7
+     - 88
+
+We changed three of these paths. The sweep's weight sums are being changed
+elsewhere and were left as they are.
+
+- Ingest: the deadline sum began at the context field of the job, which
+  selects one of eight budgets and drove 15 and then 34 gates unbuffered
+  (650 ps), and went on through a 32-bit ripple chain. The budget is now
+  registered with the cycle stamp when the window is taken, and the deadline
+  is added in two halves over two cycles, so a job is offered one cycle
+  later. ``BUDGET`` cannot change while its context is enabled, so the
+  deadline is the same.
+- Scheduler: every pair of queue heads is compared in one cycle (one
+  subtractor and an equality check per pair) and the 28 outcomes are
+  registered where the heads used to be. The tree then picks a context
+  number by those bits. Picks happen in the same cycles as before and in the
+  same order.
+- Posterior banks: the forward select register reached all eleven bits of a
+  bank's read data, in front of the restart sweep's product, sum and
+  saturation. Two registers per bit now hold whether the bit reads as one
+  and whether the RAM bit is kept, so the read data is one AND-OR from
+  registers of a single load.
+
+A first version of the scheduler (commit a099aec) cut the old tree after its
+first level. Synthesized alone with the commands of ``make synth-sched``, it
+failed by -21.6 ps from the queue pointers into the
+first-level registers (46 cells), and the layout estimate met the clock by
+2 ps on the two levels after them, because each node still selected a whole
+deadline. A first version of the ingest (commit e7c816c) added the registered
+budget in one cycle, and with the commands of ``make synth-ingest`` it met
+the clock with 8 ps to spare in the layout estimate on that sum.
+
+Runs on the changed sources (commit 82d23f5 for the RTL; later commits
+change only documents, the synthesis targets and the commit unit's carry
+read):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Commit
+     - Cells
+     - Registers
+     - Area
+     - Netlist slack
+     - Layout estimate
+     - Failing endpoints
+   * - ``make synth-sched``
+     - 16fd38d
+     - 14,809
+     - 3,259
+     - 2,716
+     - +7.9
+     - +10
+     - 0
+   * - ``make synth-ingest``
+     - 16fd38d
+     - 37,202
+     - 9,332
+     - 10,726
+     - +76.2
+     - +10
+     - 0
+   * - ``make synth-post_mem``
+     - ae2b7ff
+     - 850,082
+     - 229,504
+     - 123,724
+     - +310.3
+     - +594
+     - 0
+   * - ``make synth-graph_store``
+     - 16fd38d
+     - 335,770
+     - 57,969
+     - 197,174
+     - -224.7
+     - +13
+     - 1,190
+   * - ``make synth-vnu``
+     - 16fd38d
+     - 951,773
+     - 226,610
+     - 133,520
+     - -163.7
+     - -153
+     - 1,971
+
+The same scheduler and ingest on commit eea3eb1, with the same commands,
+failed alone: the scheduler by -90.4 ps at 269 endpoints (its worst path from
+the ``ing_sch_job`` port into ``entry_aborted_q``, and +22.6 ps on the pick
+from ``head_deadline_q`` to ``pick_ctx_q``, 55 cells), and the ingest by
+-170.4 ps at 13 endpoints, from the ``regs_ing_cfg`` port through the budget
+select into the deadline, with 0 ps to spare in the layout estimate.
+
+What the runs show:
+
+- The scheduler's pick now starts at the registered outcomes, and its latest
+  path is the pair compare, from ``rd_ptr_q`` through the head select and one
+  subtractor into ``low_first_q`` (+38.5 ps, 34 cells; +10 ps in the layout
+  estimate). Its worst path is the port path from ``ing_sch_job`` into
+  ``entry_aborted_q`` (+7.9 ps), which was not changed.
+- The ingest's deadline sum no longer appears among its latest paths. Its
+  worst register path is the window's index sum into ``u_window.exp_q``
+  (+76.2 ps), and the layout estimate's latest path is the round-robin pick
+  to the ``ing_regs_form_bank`` port (+10 ps).
+- The posterior banks alone read out from the forward registers with
+  +1,258.5 ps to the ``pm_vnu_rd_data`` port (3 cells). The forward's effect
+  on the restart sweep's write path can be seen only at the top level, where
+  that path runs from a bank through the sweep into another bank.
+- ``make synth-graph_store`` fails on two port paths that end in the record
+  pool and the scoreboard lookup: from the table bus ``regs_all_tbl``
+  through the pool's lane select into the record tiles' write data
+  (-224.7 ps, 1,189 endpoints, the select nets reaching 30 to 35 gates
+  unbuffered), and from ``eng_gs_issue_hold`` through the head's check, the
+  scoreboard clear and the lookup select into ``ahead_blocked_q``
+  (-203.8 ps, 1 endpoint). Inside the block both ports are driven by
+  registers. Its register paths pass (+134.0 ps, the lookup from
+  ``rd_ptr_q``).
+- ``make synth-vnu`` fails on the restart sweep's read-to-write path, from
+  the ``pm_vnu_rd_data`` port to the ``vnu_pm_wr_data`` port (-163.7 ps, 23
+  cells, 1,272 endpoints), which is the budget of two ports around one cycle
+  of logic, and on the leg table's write from ``regs_all_tbl`` into
+  ``table_words`` (-101.1 ps, 699 endpoints). Its register paths pass (+342.8 ps).
+- ``make synth`` and ``make synth-test`` were not run on the changed
+  sources before this note was written, because the machine runs one heavy
+  job at a time and others were queued ahead of them.
