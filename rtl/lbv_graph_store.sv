@@ -77,6 +77,7 @@ module lbv_graph_store
       .NumRecords(NumRecords)
   ) u_pool (
       .clk               (clk),
+      .rst_n             (rst_n),
       .regs_all_tbl_valid(regs_all_tbl_valid),
       .regs_all_tbl      (regs_all_tbl),
       .pool_busy         (pool_busy),

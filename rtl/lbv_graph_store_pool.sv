@@ -6,10 +6,9 @@ module lbv_graph_store_pool
     localparam int unsigned StoredW    = 33    // data and parity
 ) (
     input  logic                                     clk,
+    input  logic                                     rst_n,
     input  logic                                     regs_all_tbl_valid,
-    /* verilator lint_off UNUSEDSIGNAL */  // the graph pool has one bank
     input  tbl_wr_t                                  regs_all_tbl,
-    /* verilator lint_on UNUSEDSIGNAL */
     // record read, data one cycle later
     output logic                                     pool_busy,
     input  logic                                     issue_pool_rd_en,
@@ -24,6 +23,28 @@ module lbv_graph_store_pool
   localparam int unsigned NumTiles = (GraphRecWords + TileWords - 1) / TileWords;
   localparam int unsigned PoolAddrW = (NumRecords > 1) ? $clog2(NumRecords) : 1;
   localparam int unsigned GroupLastBit = GraphRecBits - 1;
+
+  // TABLE BUS
+  // The bus is registered here, because its lane decode reaches every word of the record
+  // tiles. An entry therefore reaches the pool one cycle after its last word.
+  logic    tbl_valid_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // the graph pool has one bank
+  tbl_wr_t tbl_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tbl_valid_q <= 1'b0;
+    end else begin
+      tbl_valid_q <= regs_all_tbl_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (regs_all_tbl_valid) begin
+      tbl_q <= regs_all_tbl;
+    end
+  end
 
   // STAGING
   // Words are staged in order and the entry goes to the pool whole with its last word, so an
@@ -43,13 +64,12 @@ module lbv_graph_store_pool
     tbl_commit = 1'b0;
     tbl_entry  = '0;
     for (int j = 0; j < TblLanes; j++) begin
-      tbl_graph[j] = regs_all_tbl_valid && regs_all_tbl.valid[j] &&
-          (regs_all_tbl.table_id == TblGraph) && (int'(regs_all_tbl.lane[j].word) < GraphRecWords);
-      tbl_end[j] = tbl_graph[j] && regs_all_tbl.lane[j].last &&
-          (int'(regs_all_tbl.lane[j].entry) < NumRecords);
+      tbl_graph[j] = tbl_valid_q && tbl_q.valid[j] &&
+          (tbl_q.table_id == TblGraph) && (int'(tbl_q.lane[j].word) < GraphRecWords);
+      tbl_end[j] = tbl_graph[j] && tbl_q.lane[j].last && (int'(tbl_q.lane[j].entry) < NumRecords);
       if (tbl_end[j]) begin
         tbl_commit = 1'b1;
-        tbl_entry  = PoolAddrW'(regs_all_tbl.lane[j].entry);
+        tbl_entry  = PoolAddrW'(tbl_q.lane[j].entry);
       end
     end
     for (int j = 0; j < TblLanes; j++) begin
@@ -60,8 +80,8 @@ module lbv_graph_store_pool
   always_ff @(posedge clk) begin
     for (int k = 0; k < GraphRecWords; k++) begin
       for (int j = 0; j < TblLanes; j++) begin
-        if (tbl_graph[j] && (int'(regs_all_tbl.lane[j].word) == k)) begin
-          stage_q[k] <= {regs_all_tbl.lane[j].parity, regs_all_tbl.lane[j].data};
+        if (tbl_graph[j] && (int'(tbl_q.lane[j].word) == k)) begin
+          stage_q[k] <= {tbl_q.lane[j].parity, tbl_q.lane[j].data};
         end
       end
     end
@@ -71,8 +91,8 @@ module lbv_graph_store_pool
     for (int k = 0; k < GraphRecWords; k++) begin
       entry_word[k] = stage_q[k];
       for (int j = 0; j < TblLanes; j++) begin
-        if (tbl_ending[j] && (int'(regs_all_tbl.lane[j].word) == k)) begin
-          entry_word[k] = {regs_all_tbl.lane[j].parity, regs_all_tbl.lane[j].data};
+        if (tbl_ending[j] && (int'(tbl_q.lane[j].word) == k)) begin
+          entry_word[k] = {tbl_q.lane[j].parity, tbl_q.lane[j].data};
         end
       end
     end
