@@ -696,9 +696,10 @@ words. In a window of fewer than about ten words the next leg's own fetch
 takes longer than the sweep, and sets the gap. The engine's checker asserts
 a gap of at most ``LatPipe`` + max(``words``, 12) on every restart. The
 largest gaps printed were 35 cycles over 16 words
-(``make build/top/pass.top_relay_cols2048``, 128 restarts) and 31 cycles over
-12 words (``make build/top/pass.top_relay_bb144``). The relay cases of 3 and
-4 words give 27.
+(``make build/top/pass.top_relay_cols2048``, 128 restarts) and 29 cycles over
+8 words (``make build/top/pass.top_relay_bb144``). The relay case of 3 words
+(``make build/top/pass.dir_relay_late_leg``) gives 29, two cycles more than
+before a leg's first check waited for three records in the record FIFO.
 
 A leg that ends while the sweep before it still runs, or before that sweep's
 weight is out, waits for both, so the relay always takes the weight of the
