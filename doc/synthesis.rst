@@ -991,9 +991,7 @@ deadline. A first version of the ingest (commit e7c816c) added the registered
 budget in one cycle, and with the commands of ``make synth-ingest`` it met
 the clock with 8 ps to spare in the layout estimate on that sum.
 
-Runs on the changed sources (commit 82d23f5 for the RTL; later commits
-change only documents, the synthesis targets and the commit unit's carry
-read):
+Runs on the changed sources, each with the commit it measured:
 
 .. list-table::
    :header-rows: 1
@@ -1038,6 +1036,14 @@ read):
      - -224.7
      - +13
      - 1,190
+   * - ``make synth-graph_store``
+     - 2d9dfe3
+     - 340,061
+     - 58,207
+     - 197,492
+     - -158.3
+     - +34
+     - 1
    * - ``make synth-vnu``
      - 16fd38d
      - 951,773
@@ -1077,7 +1083,16 @@ What the runs show:
   scoreboard clear and the lookup select into ``ahead_blocked_q``
   (-203.8 ps, 1 endpoint). Inside the block both ports are driven by
   registers. Its register paths pass (+134.0 ps, the lookup from
-  ``rd_ptr_q``).
+  ``rd_ptr_q``). On commit eea3eb1 the same run failed by -263.4 ps at 660
+  endpoints, on the same two paths (-114.5 ps on the hold) and on 60
+  endpoints from the template port ``regs_gs_tmpl``.
+- The pool now registers the table bus (commit 2d9dfe3), and the pool's
+  write data then meets the clock from that register (+107.5 ps, 14 cells).
+  The hold path is the only failing endpoint left in the graph store alone
+  (-158.3 ps, 32 cells). The hold selects, through the scoreboard clear,
+  which group the lookup reads in the same cycle, so it cannot be moved off
+  that path in the graph store alone without changing when a held group
+  issues.
 - ``make synth-vnu`` fails on the restart sweep's read-to-write path, from
   the ``pm_vnu_rd_data`` port to the ``vnu_pm_wr_data`` port (-163.7 ps, 23
   cells, 1,272 endpoints), which is the budget of two ports around one cycle
