@@ -1101,3 +1101,19 @@ What the runs show:
 - ``make synth`` and ``make synth-test`` were not run on the changed
   sources before this note was written, because the machine runs one heavy
   job at a time and others were queued ahead of them.
+
+Reads past the end of an array
+------------------------------
+
+Synthesis warned that reads could pass the end of an array in the counter
+read of the registers, the issue's record FIFO, the leg table, the solution
+buffer select and the commit's carry buffer, where an index of n bits names
+an array of fewer than 2^n entries. Each of these now selects among the
+entries that exist, or, for the record FIFO, reads a copy padded to the
+pointer range with empty entries, and the checkers assert that the FIFO
+pointers, the carry slot and the solution buffer stay in range. The
+elaboration check that ``make elab`` runs (run once, on the default build at
+commit c247680) and the unit runs above give no such warning for these
+files. The warnings left are in the RAM wrappers (a posterior bank of 160
+words and the graph pool of 768 records behind wider addresses) and in a
+position-map read of the package.
