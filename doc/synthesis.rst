@@ -1099,8 +1099,10 @@ What the runs show:
   of logic, and on the leg table's write from ``regs_all_tbl`` into
   ``table_words`` (-101.1 ps, 699 endpoints). Its register paths pass (+342.8 ps).
 - ``make synth`` and ``make synth-test`` were not run on the changed
-  sources before this note was written, because the machine runs one heavy
-  job at a time and others were queued ahead of them.
+  sources. The machine runs one heavy job at a time, and a full-size run of
+  commit 82d23f5 waited 45 minutes behind others and was withdrawn, so the
+  full-size slack of the three changed paths is not known. The eea3eb1 run
+  above remains the latest full-size figure.
 
 Reads past the end of an array
 ------------------------------
