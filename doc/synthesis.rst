@@ -965,8 +965,9 @@ We changed three of these paths. The sweep's weight sums are being changed
 elsewhere and were left as they are.
 
 - Ingest: the deadline sum began at the context field of the job, which
-  selects one of eight budgets and drove 15 and then 34 gates unbuffered
-  (650 ps), and went on through a 32-bit ripple chain. The budget is now
+  selects one of eight budgets. Its inverter and the OR gate after it drove
+  15 and 34 gates unbuffered, so the select was reached 799 ps after the
+  clock, and the path went on through a 32-bit ripple chain. The budget is now
   registered with the cycle stamp when the window is taken, and the deadline
   is added in two halves over two cycles, so a job is offered one cycle
   later. ``BUDGET`` cannot change while its context is enabled, so the
