@@ -7,6 +7,9 @@ PYTHON ?= python3
 
 include tools/tools.mk
 include tools/synth.mk
+include tools/pnr.mk
+include tools/eqcheck.mk
+include tools/gatesim.mk
 
 RTL_F := rtl/lbv.f
 CHK_F := rtl/lbv_chk.f

@@ -69,14 +69,19 @@ module tb_top #(
   tb_axi_rd_if axi_if (.clk(clk));
   logic irq;
 
-  lbv_top #(
+  // A netlist has its sizes and options built in.
+  lbv_top
+`ifndef TB_NETLIST
+  #(
       `TB_SIZE_PARAMS
       .SchedEntries(SchedEntries),
       .NumSchedules(NumSchedules),
       .HasRelay(HasRelay),
       .HasHeat(HasHeat),
       .HasCorr(HasCorr)
-  ) dut (
+  )
+`endif
+  dut (
       .clk(clk),
       .rst_n(rst_n),
       .s_axis_syn_tvalid(syn_if.tvalid),

@@ -1,0 +1,50 @@
+# Layout of one unit in the stock flow, from a gate-level netlist.
+# The caller sets LBV_UNIT (the module without its prefix) and LBV_NETLIST.
+
+PNR_HOME := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+LBV_REPO := $(abspath $(PNR_HOME)/../..)
+
+export PLATFORM = asap7
+export DESIGN_NAME = lbv_$(LBV_UNIT)
+export DESIGN_NICKNAME = lbv_$(LBV_UNIT)
+
+# NETLIST AND CONSTRAINTS
+export SYNTH_NETLIST_FILES = $(LBV_NETLIST)
+export SDC_FILE = $(LBV_REPO)/syn/lbv.sdc
+
+# CORNERS
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# RAM MACROS
+LBV_MACROS := fakeram7_64x256 fakeram7_256x256 fakeram7_2048x39 \
+  fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach m,$(LBV_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(LBV_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# FLOORPLAN AND PLACEMENT
+export PLACE_DENSITY ?= 0.60
+
+# The power grid needs a core of some 20 um across, which the reset
+# synchronizer does not fill at any utilization.
+ifneq ($(filter $(LBV_UNIT),reset_sync),)
+export DIE_AREA = 0 0 30 30
+export CORE_AREA = 2 2 28 28
+else
+export CORE_UTILIZATION ?= 45
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+endif
+
+# The hold repair aims a little above zero, so that the routed netlist keeps
+# its margin at the fast corner.
+export HOLD_SLACK_MARGIN ?= 10
+export SETUP_SLACK_MARGIN ?= 0
+
+# HOOKS
+export PRE_CTS_TCL = $(PNR_HOME)/reset_timing.tcl
+export POST_FINAL_REPORT_TCL = $(PNR_HOME)/signoff_report.tcl
