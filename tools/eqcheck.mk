@@ -37,9 +37,11 @@ define EQ_RUN
 	  echo "budget_wall_s: $(EQ_BUDGET_S)"; \
 	  echo "report_json: 'eq/report.json'"; \
 	} > $(4)/eq/job.yaml
-	@cd $(4) && $(EQCHECK) --config eq/job.yaml > eq/eqcheck.log 2>&1; \
+	@cd $(4) && start=$$(date +%s); \
+	$(EQCHECK) --config eq/job.yaml > eq/eqcheck.log 2>&1; \
 	status=$$?; \
-	tail -3 eq/eqcheck.log; \
+	echo "$(1): exit $$status after $$(( $$(date +%s) - start )) s, golden_x $$(sed -n 's/^golden_x: //p' eq/job.yaml)" | tee eq/result.txt; \
+	grep -h "Verdict" eq/eqcheck.log | tail -1 | cut -c1-200; \
 	test $$status -eq 0 || { echo "eqcheck: $(1) not proved (exit $$status)"; exit 1; }
 	@echo "PASS eqcheck $(1)"
 endef

@@ -14,7 +14,7 @@ PNR_CORES ?= 4
 PNR_UNITS := reset_sync regs dma ingest sched prior_gen sol_store commit bp_engine \
   graph_store hazard_sb post_mem benes cnp vnu conv relay
 PNR_PARAMS_post_mem := SlotWords=24
-PNR_PARAMS_vnu := SlotWords=24
+PNR_PARAMS_vnu := SlotWords=8
 PNR_PARAMS_graph_store := NumCtx=4 SlotWords=24 CsWords=64 NumRecords=128
 PNR_PARAMS_bp_engine := NumCtx=4 SlotWords=8 CsWords=64 NumRecords=128
 PNR_PARAMS_prior_gen := NumCtx=4 SlotWords=24 MechEntries=4096 SchedEntries=8192 NumSchedules=32
@@ -57,7 +57,8 @@ define PNR_FLOW
 	  finish > $(2)/flow.log 2>&1; \
 	status=$$?; \
 	echo "runtime $$(( $$(date +%s) - start ))" > $(2)/runtime.txt; \
-	test $$status -eq 0 || { tail -30 $(2)/flow.log; exit 1; }
+	test $$status -eq 0 || { grep -h "ERROR" $(2)/flow.log | tail -5; echo "pnr: the flow stopped on $(1)"; \
+	  $(PYTHON) syn/pnr/check_layout.py $(2)/flow lbv_$(1) $(2)/runtime.txt; exit 1; }
 endef
 
 .PHONY: pnr $(addprefix pnr-,$(PNR_UNITS)) $(addprefix pnr-syn-,$(PNR_UNITS)) \
@@ -74,8 +75,12 @@ pnr:
 define pnr_unit_rule
 pnr-syn-$(1): $(PNR_DIR)/$(1)/syn/lbv_$(1).v
 
-$(PNR_DIR)/$(1)/syn/lbv_$(1).v: $(syn_top_files) $(SYN_SDC)
+$(PNR_DIR)/$(1)/syn/lbv_$(1).v: $(syn_top_files) $(SYN_SDC) $(PNR_DIR)/$(1)/syn/params.txt
 	$$(call PNR_SYN,$(1),$(PNR_PARAMS_$(1)),$(PNR_DIR)/$(1)/syn)
+
+$(PNR_DIR)/$(1)/syn/params.txt: FORCE
+	@mkdir -p $$(dir $$@)
+	@echo "$(PNR_PARAMS_$(1))" | cmp -s - $$@ || echo "$(PNR_PARAMS_$(1))" > $$@
 
 pnr-$(1): $(PNR_DIR)/$(1)/syn/lbv_$(1).v
 	$$(call PNR_FLOW,$(1),$(PNR_DIR)/$(1))
