@@ -23,7 +23,10 @@ LBV_MACROS := fakeram7_64x256 fakeram7_256x256 fakeram7_2048x39 \
   fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach m,$(LBV_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(LBV_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
-export MACRO_PLACE_HALO = 2 2
+
+# A register file has some 200 pins on one 34 um edge. With 2 um between
+# macros, the router left hundreds of spacing faults at those edges.
+export MACRO_PLACE_HALO = 10 10
 export GDS_ALLOW_EMPTY = fake.*
 
 # FLOORPLAN AND PLACEMENT
