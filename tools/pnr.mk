@@ -11,12 +11,11 @@ PNR_CORES ?= 4
 # UNITS AND SIZES
 # Units past about 150,000 cells at their default sizes are laid out with the
 # parameters below; the README of tools/ gives the reasons.
-PNR_UNITS := reset_sync regs dma ingest sched prior_gen sol_store commit bp_engine \
+PNR_UNITS := reset_sync regs dma ingest sched prior_gen sol_store commit bp_engine_ctl \
   graph_store hazard_sb post_mem benes cnp vnu conv relay
 PNR_PARAMS_post_mem := SlotWords=24
 PNR_PARAMS_vnu := SlotWords=8
 PNR_PARAMS_graph_store := NumCtx=4 SlotWords=24 CsWords=64 NumRecords=128
-PNR_PARAMS_bp_engine := NumCtx=4 SlotWords=8 CsWords=64 NumRecords=128
 PNR_PARAMS_prior_gen := NumCtx=4 SlotWords=24 MechEntries=4096 SchedEntries=8192 NumSchedules=32
 
 # Unit netlist with the stages that guide the equivalence check.
