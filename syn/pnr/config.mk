@@ -37,6 +37,13 @@ export PLACE_DENSITY ?= 0.60
 ifneq ($(filter $(LBV_UNIT),reset_sync),)
 export DIE_AREA = 0 0 30 30
 export CORE_AREA = 2 2 28 28
+else ifneq ($(filter $(LBV_UNIT),sol_store commit),)
+# These units are mostly register files, which leave no room for the halos
+# at the usual utilization. With 6 um halos at 20%, the router left some
+# 1,500 faults at the pin edges of the solution buffers.
+export CORE_UTILIZATION = 12
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
 else
 export CORE_UTILIZATION ?= 45
 export CORE_ASPECT_RATIO = 1
