@@ -901,3 +901,254 @@ graph store alone keeps +19.2 ps on its template port and +65.2 ps on the
 sequencer's path into ``round_ends_q``, which fails by -40.2 ps in the test
 build. The other units hold no macro, and their figures match those of the
 cut build, but for the VNU, whose sources have changed since.
+
+Layout
+------
+
+We lay out the block unit by unit with ``make pnr``, because it is far past
+40,000 cells. Each unit is synthesized alone as in the runs above, and the
+router takes that netlist through the stock flow, from one configuration
+(``syn/pnr/config.mk``) and the constraints of synthesis (``syn/lbv.sdc``).
+The README of ``tools/`` says which unit is laid out at which size and why.
+Timing is signed off at the WC corner (slow libraries) and the BC corner
+(fast libraries), and the reset is timed from clock tree synthesis on,
+once placement has buffered its net. A unit passes with every net routed, no
+fault in the router's DRC report, no negative setup or hold slack at either
+corner, and a minimum and a maximum delay on every port.
+
+All units were built from the sources at commit eea3eb1, so later timing
+changes to the ingest, the scheduler, the posterior memory and the graph store
+are not in them. The configuration is that of commit 6154590. Its changes
+after commit 0b8af1a touch only the units with macros and the reset
+synchronizer, so the earlier runs of the other units stand. Slacks are in ps,
+area in square micrometres and run time in seconds, on a machine that other
+jobs shared, so the run times are only a guide.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Size
+     - Area
+     - Util.
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - DRC
+     - Run time
+     - Result
+   * - ``make pnr-reset_sync``
+     - default
+     - 8
+     - 1%
+     - +1,270.5
+     - +26.3
+     - +1,356.2
+     - +11.4
+     - 0
+     - 432
+     - pass
+   * - ``make pnr-regs``
+     - default
+     - 4,028
+     - 55%
+     - +110.0
+     - +54.8
+     - +437.4
+     - +14.0
+     - 0
+     - 633
+     - pass
+   * - ``make pnr-dma``
+     - default
+     - 473
+     - 58%
+     - +329.3
+     - +27.7
+     - +519.6
+     - +13.5
+     - 0
+     - 165
+     - pass
+   * - ``make pnr-sched``
+     - default
+     - 3,668
+     - 58%
+     - +57.2
+     - +56.9
+     - +415.2
+     - +15.4
+     - 0
+     - 412
+     - pass
+   * - ``make pnr-cnp``
+     - default
+     - 4,170
+     - 49%
+     - +542.1
+     - +53.0
+     - +1,013.5
+     - +12.4
+     - 0
+     - 591
+     - pass (second run)
+   * - ``make pnr-benes``
+     - default
+     - 6,053
+     - 61%
+     - +840.9
+     - +61.2
+     - +1,164.4
+     - +15.7
+     - 0
+     - 1,627
+     - pass
+   * - ``make pnr-conv``
+     - default
+     - 63
+     - 65%
+     - +100.6
+     - +12.8
+     - +652.9
+     - +11.8
+     - 0
+     - 59
+     - pass
+   * - ``make pnr-relay``
+     - default
+     - 41
+     - 60%
+     - +278.9
+     - +11.8
+     - +497.9
+     - +11.1
+     - 0
+     - 136
+     - pass
+   * - ``make pnr-sol_store``
+     - default
+     - none
+     - none
+     - none
+     - none
+     - none
+     - none
+     - 1,042 and 1,478
+     - 625 and 617
+     - miss: router faults after two runs
+
+What the runs show:
+
+- Every unit that finished, but the solution buffers, meets the clock at
+  both corners with no router fault. Timing repair in the flow closed the
+  paths that the netlist timing of synthesis showed short before layout
+  (``sched`` -90 ps, ``regs`` -141 ps), whose figures have ideal wires and
+  leave wide nets unbuffered.
+- Hold is met everywhere with 11 to 16 ps at the BC corner, where the flow
+  aims at its 10 ps margin (``HOLD_SLACK_MARGIN``).
+- The register files have about 200 pins on one 34 um edge, on M4. In the
+  first ``cnp`` run, with 2 um halos, two macros stood 4 um apart, pin edge
+  against pin edge, and the router left 589 faults there (289 metal spacing,
+  145 shorts, 135 end-of-line keep-outs). With 10 um halos the second run is
+  clean.
+- ``sol_store`` is 20 register files and little logic. At 45% utilization
+  with 10 um halos the macros did not fit (the macro placer warned that their
+  halos reach over the core edge), and the router left 1,042 faults. At 20%
+  with 6 um halos it left 1,478, again at the pin edges of the register files
+  (M4 and the vias above it). The flow stopped at its final report, because
+  extraction refuses a layout with shorts, so these runs have no timing. The
+  configuration now gives ``sol_store`` and ``commit`` 12% with 10 um halos,
+  which was not run for ``sol_store``.
+- The layouts of ``ingest``, ``commit``, ``bp_engine_ctl`` and
+  ``hazard_sb`` had not finished when these figures were taken, and those of
+  ``post_mem``, ``vnu``, ``graph_store`` and ``prior_gen`` were not run.
+
+Equivalence
+~~~~~~~~~~~
+
+``make eqcheck`` proves each routed netlist (the flow's ``6_final.v``) equal
+to the RTL of its unit at the same sizes, and each netlist of ``make
+synth-<unit>``. Where the reference holds unknown values (an index past the
+end of an array, for example), the proof takes them as free to choose, and
+the table says so.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Netlist
+     - Proof time
+     - Result
+   * - ``make eqcheck-pnr-reset_sync``
+     - routed
+     - 12 s
+     - proved
+   * - ``make eqcheck-pnr-regs``
+     - routed
+     - 170 s
+     - proved, unknowns free
+   * - ``make eqcheck-pnr-dma``
+     - routed
+     - 33 s
+     - proved
+   * - ``make eqcheck-pnr-sched``
+     - routed
+     - 116 s
+     - proved, unknowns free
+   * - ``make eqcheck-pnr-cnp``
+     - routed
+     - 56 s
+     - proved
+   * - ``make eqcheck-pnr-benes``
+     - routed
+     - 91 s
+     - proved
+   * - ``make eqcheck-pnr-conv``
+     - routed
+     - 17 s
+     - proved
+   * - ``make eqcheck-pnr-relay``
+     - routed
+     - 13 s
+     - proved
+   * - ``make eqcheck-synth-cnp``
+     - synthesized
+     - 37 s
+     - proved
+   * - ``make eqcheck-synth-benes``
+     - synthesized
+     - 43 s
+     - proved
+   * - ``make eqcheck-synth-hazard_sb``
+     - synthesized
+     - 344 s
+     - proved, unknowns free
+   * - ``make eqcheck-synth-dma``
+     - synthesized
+     - 11 s
+     - proved
+
+``make eqcheck-synth-post_mem``, ``-vnu`` and ``-graph_store`` were not run,
+because ``make synth-units`` at full size (840,319 to 919,253 cells for the
+first two) was not run in the time we had. The routed netlists of the units that did not finish their layout have
+no proof either.
+
+Gate-level simulation
+~~~~~~~~~~~~~~~~~~~~~
+
+``make gatesim`` runs one top-level test on the netlist of ``make
+synth-test``. That netlist has 1,552,811 cells and 1,184 macros (``make
+synth-test`` at commit b7fa8bf). Our run of ``make synth-test`` ran out of
+memory after about ten minutes, so ``make gatesim`` has not been run, and neither the
+test nor the check from unknown values has been run on the whole netlist.
+
+Instead ``make gatesim-units GATE_TEST=top_smoke`` ran the test build with
+the eight units that drive the block's control outputs taken from their
+netlists at the test-build sizes: the reset synchronizer, the registers, the
+DMA, the ingest, the scheduler, the commit, the convergence check and the
+relay. Every register of these netlists starts unknown. The test passed in
+179 s, and ``tb_xcheck`` found every handshake output and ``irq`` known from
+the first cycle out of reset (``1011010000``, from ``s_axis_syn_tready`` to
+``irq``) and every AXI channel field known while its valid was high. The rest
+of the block ran as RTL.
