@@ -1,6 +1,3 @@
-# Equivalence of netlists to their RTL with eqcheck: each routed unit of
-# make pnr, and the unit netlists of make synth-units.
-
 eq_default_goal := $(.DEFAULT_GOAL)
 
 EQ_DIR = $(BUILD)/eqcheck

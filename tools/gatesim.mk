@@ -1,8 +1,3 @@
-# Gate-level simulation in Poppy: the netlist of make synth-test runs one
-# top-level test from unknown register values, with the platform's cell models
-# and the behavioural RAM macro models, and the control outputs are checked
-# for unknowns from the end of reset on.
-
 gatesim_default_goal := $(.DEFAULT_GOAL)
 
 GATE_DIR = $(BUILD)/gatesim

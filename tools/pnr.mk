@@ -1,6 +1,3 @@
-# Layout of the block unit by unit: gatesyn builds each unit's netlist, and
-# laypnr runs the stock OpenROAD-flow-scripts from it with syn/pnr/config.mk.
-
 pnr_default_goal := $(.DEFAULT_GOAL)
 
 LAYPNR_EXE ?= $(shell command -v $(LAYPNR))
