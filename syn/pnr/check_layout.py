@@ -1,5 +1,4 @@
 #!/usr/bin/env python3
-"""Pass or fail one unit's layout from the reports of the stock flow."""
 
 import fnmatch
 import os

@@ -1,9 +1,7 @@
-# Layout of one unit in the stock flow, from a gate-level netlist.
-# The caller sets LBV_UNIT (the module without its prefix) and LBV_NETLIST.
-
 PNR_HOME := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 LBV_REPO := $(abspath $(PNR_HOME)/../..)
 
+# UNIT (LBV_UNIT and LBV_NETLIST come from the make call)
 export PLATFORM = asap7
 export DESIGN_NAME = lbv_$(LBV_UNIT)
 export DESIGN_NICKNAME = lbv_$(LBV_UNIT)

@@ -1,4 +1,3 @@
-# Per-corner slack, unrouted nets and area of the finished layout, one item a line.
 set report [open $::env(REPORTS_DIR)/6_signoff.rpt w]
 
 # SLACK
