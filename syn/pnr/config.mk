@@ -42,6 +42,12 @@ else ifneq ($(filter $(LBV_UNIT),sol_store commit),)
 export CORE_UTILIZATION = 12
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
+else ifneq ($(filter $(LBV_UNIT),bp_engine_ctl),)
+# The engine control has some 2,000 ports for 3,000 cells, more than the die
+# edge holds at the usual utilization.
+export CORE_UTILIZATION = 25
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
 else
 export CORE_UTILIZATION ?= 45
 export CORE_ASPECT_RATIO = 1
