@@ -48,6 +48,12 @@ else ifneq ($(filter $(LBV_UNIT),bp_engine_ctl),)
 export CORE_UTILIZATION = 25
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
+else ifneq ($(filter $(LBV_UNIT),ingest),)
+# At 45% the router left some 2,400 faults at the pin edges of the ring's
+# register files.
+export CORE_UTILIZATION = 30
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
 else
 export CORE_UTILIZATION ?= 45
 export CORE_ASPECT_RATIO = 1
