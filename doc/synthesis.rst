@@ -1026,6 +1026,39 @@ jobs shared, so the run times are only a guide.
      - 0
      - 136
      - pass
+   * - ``make pnr-bp_engine_ctl``
+     - default
+     - 763
+     - 36%
+     - +434.2
+     - +36.2
+     - +567.7
+     - +15.2
+     - 0
+     - 414
+     - pass (second run)
+   * - ``make pnr-hazard_sb``
+     - default
+     - 23,722
+     - 57%
+     - +173.0
+     - +64.6
+     - +635.3
+     - +18.9
+     - 0
+     - 2,670
+     - pass
+   * - ``make pnr-ingest``
+     - default
+     - none
+     - none
+     - none
+     - none
+     - none
+     - none
+     - 2,449
+     - 1,206
+     - miss in the first run
    * - ``make pnr-sol_store``
      - default
      - none
@@ -1045,7 +1078,13 @@ What the runs show:
   paths that the netlist timing of synthesis showed short before layout
   (``sched`` -90 ps, ``regs`` -141 ps), whose figures have ideal wires and
   leave wide nets unbuffered.
-- Hold is met everywhere with 11 to 16 ps at the BC corner, where the flow
+- The hazard scoreboard, at 124,605 cells the largest unit laid out at its
+  default size, meets the clock with 173 ps to spare at WC after routing
+  187,843 nets.
+- The engine control has 2,031 ports for about 3,000 cells. At 45%
+  utilization the die edge held only 1,544 pin positions and the flow
+  stopped at pin placement, so it is laid out at 25%.
+- Hold is met everywhere with 11 to 19 ps at the BC corner, where the flow
   aims at its 10 ps margin (``HOLD_SLACK_MARGIN``).
 - The register files have about 200 pins on one 34 um edge, on M4. In the
   first ``cnp`` run, with 2 um halos, two macros stood 4 um apart, pin edge
@@ -1060,9 +1099,13 @@ What the runs show:
   extraction refuses a layout with shorts, so these runs have no timing. The
   configuration now gives ``sol_store`` and ``commit`` 12% with 10 um halos,
   which was not run for ``sol_store``.
-- The layouts of ``ingest``, ``commit``, ``bp_engine_ctl`` and
-  ``hazard_sb`` had not finished when these figures were taken, and those of
-  ``post_mem``, ``vnu``, ``graph_store`` and ``prior_gen`` were not run.
+- The first ``ingest`` run, at 45% with 10 um halos, left 2,449 router faults
+  at the pin edges of the ring's register files (2,113 on M4), most of them
+  at one macro column, so the halo alone does not give the pins room where
+  the logic around the macros is dense. Its second run is at 30%.
+- The layouts of ``commit`` and the second run of ``ingest`` had not
+  finished when these figures were taken, and those of ``post_mem``,
+  ``vnu``, ``graph_store`` and ``prior_gen`` were not run.
 
 Equivalence
 ~~~~~~~~~~~
@@ -1112,6 +1155,10 @@ the table says so.
      - routed
      - 13 s
      - proved
+   * - ``make eqcheck-pnr-bp_engine_ctl``
+     - routed
+     - 27 s
+     - proved
    * - ``make eqcheck-synth-cnp``
      - synthesized
      - 37 s
@@ -1151,4 +1198,6 @@ relay. Every register of these netlists starts unknown. The test passed in
 179 s, and ``tb_xcheck`` found every handshake output and ``irq`` known from
 the first cycle out of reset (``1011010000``, from ``s_axis_syn_tready`` to
 ``irq``) and every AXI channel field known while its valid was high. The rest
-of the block ran as RTL.
+of the block ran as RTL. ``make gatesim-units GATE_TEST=top_reset``, which
+resets the block again in the middle of its traffic, passed the same way in
+469 s.
