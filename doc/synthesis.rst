@@ -918,9 +918,9 @@ corner, and a minimum and a maximum delay on every port.
 
 All units were built from the sources at commit eea3eb1, so later timing
 changes to the ingest, the scheduler, the posterior memory and the graph store
-are not in them. The configuration is that of commit 6154590. Its changes
-after commit 0b8af1a touch only the units with macros and the reset
-synchronizer, so the earlier runs of the other units stand. Slacks are in ps,
+are not in them. Each unit ran with its settings of commit 9281fae, but for the
+first runs of ``cnp``, ``bp_engine_ctl``, ``sol_store`` and ``ingest``
+described below. Slacks are in ps,
 area in square micrometres and run time in seconds, on a machine that other
 jobs shared, so the run times are only a guide.
 
@@ -1176,10 +1176,11 @@ the table says so.
      - 11 s
      - proved
 
-``make eqcheck-synth-post_mem``, ``-vnu`` and ``-graph_store`` were not run,
-because ``make synth-units`` at full size (840,319 to 919,253 cells for the
-first two) was not run in the time we had. The routed netlists of the units that did not finish their layout have
-no proof either.
+``make eqcheck-synth-post_mem``, ``-vnu`` and ``-graph_store`` were not run.
+They need the netlists of ``make synth-units`` at full size (840,319 and
+919,253 cells for the first two), which we did not build in the time we had.
+The routed netlists of the units that did not finish their layout have no
+proof either.
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1187,8 +1188,9 @@ Gate-level simulation
 ``make gatesim`` runs one top-level test on the netlist of ``make
 synth-test``. That netlist has 1,552,811 cells and 1,184 macros (``make
 synth-test`` at commit b7fa8bf). Our run of ``make synth-test`` ran out of
-memory after about ten minutes, so ``make gatesim`` has not been run, and neither the
-test nor the check from unknown values has been run on the whole netlist.
+memory after about ten minutes, so ``make gatesim`` has not been run, and
+neither the test nor the check from unknown values has been run on the whole
+netlist.
 
 Instead ``make gatesim-units GATE_TEST=top_smoke`` ran the test build with
 the eight units that drive the block's control outputs taken from their
