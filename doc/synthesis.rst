@@ -1159,6 +1159,10 @@ the table says so.
      - routed
      - 27 s
      - proved
+   * - ``make eqcheck-pnr-hazard_sb``
+     - routed
+     - 156 s
+     - proved, unknowns free
    * - ``make eqcheck-synth-cnp``
      - synthesized
      - 37 s
