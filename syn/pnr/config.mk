@@ -50,7 +50,7 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 else ifneq ($(filter $(LBV_UNIT),ingest),)
 # At 45% the router left some 2,400 faults at the pin edges of the ring's
-# register files.
+# register files, and at 30% it still left 2,360 there.
 export CORE_UTILIZATION = 30
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
