@@ -1056,9 +1056,9 @@ jobs shared, so the run times are only a guide.
      - none
      - none
      - none
-     - 2,449
-     - 1,206
-     - miss in the first run
+     - 2,449 and 2,360
+     - 1,206 and 508
+     - miss: router faults after two runs
    * - ``make pnr-sol_store``
      - default
      - none
@@ -1100,12 +1100,15 @@ What the runs show:
   configuration now gives ``sol_store`` and ``commit`` 12% with 10 um halos,
   which was not run for ``sol_store``.
 - The first ``ingest`` run, at 45% with 10 um halos, left 2,449 router faults
-  at the pin edges of the ring's register files (2,113 on M4), most of them
-  at one macro column, so the halo alone does not give the pins room where
-  the logic around the macros is dense. Its second run is at 30%.
-- The layouts of ``commit`` and the second run of ``ingest`` had not
-  finished when these figures were taken, and those of ``post_mem``,
-  ``vnu``, ``graph_store`` and ``prior_gen`` were not run.
+  at the pin edges of the ring's register files (2,113 on M4). The second,
+  at 30%, left 2,360 at the same edges (2,138 on M4), so neither a wider halo
+  nor a lower utilization gives these pins room. The check-node processor,
+  with 8 of the same register files, routed clean. We have not found the
+  cause.
+- The layout of ``commit`` had not finished when these figures were taken
+  (it had reached detailed routing, after clock tree repair with setup
+  slack still at -763 ps on ``job_q``), and those of ``post_mem``, ``vnu``,
+  ``graph_store`` and ``prior_gen`` were not run.
 
 Equivalence
 ~~~~~~~~~~~
