@@ -1105,10 +1105,11 @@ What the runs show:
   nor a lower utilization gives these pins room. The check-node processor,
   with 8 of the same register files, routed clean. We have not found the
   cause.
-- The layout of ``commit`` had not finished when these figures were taken
-  (it had reached detailed routing, after clock tree repair with setup
-  slack still at -763 ps on ``job_q``), and those of ``post_mem``, ``vnu``,
-  ``graph_store`` and ``prior_gen`` were not run.
+- The layout of ``commit`` had not finished when these figures were taken.
+  It had reached detailed routing, and after the repair at clock tree
+  synthesis its worst setup slack at WC was -176.4 ps, with 1,318 failing
+  endpoints, the worst at the output ``cmt_ing_carry_valid``. The layouts of
+  ``post_mem``, ``vnu``, ``graph_store`` and ``prior_gen`` were not run.
 
 Equivalence
 ~~~~~~~~~~~
