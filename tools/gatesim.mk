@@ -35,7 +35,7 @@ $(foreach unit,$(GATE_UNITS),$(eval $(call gate_net_rule,$(unit))))
 
 .PHONY: gatesim gatesim-units
 
-gatesim: $(MODEL_LIB)
+gatesim:
 	@test -f $(GATE_NETLIST) || { echo "gatesim: no netlist $(GATE_NETLIST) (make synth-test)"; exit 1; }
 	@test -n "$(gate_args)" || { echo "gatesim: $(GATE_TEST) is not in dv/tests/top_tests.txt"; exit 1; }
 	@mkdir -p $(GATE_DIR)
@@ -49,7 +49,7 @@ gatesim: $(MODEL_LIB)
 	@grep -q "^PASS" $(GATE_DIR)/$(GATE_TEST).log || { echo "gatesim: no PASS line"; exit 1; }
 	@echo "PASS gatesim $(GATE_TEST)"
 
-gatesim-units: $(MODEL_LIB) $(gate_unit_nets) $(GATE_DIR)/lbv_top_units.sv
+gatesim-units: $(gate_unit_nets) $(GATE_DIR)/lbv_top_units.sv
 	@test -n "$(gate_args)" || { echo "gatesim-units: $(GATE_TEST) is not in dv/tests/top_tests.txt"; exit 1; }
 	@mkdir -p $(GATE_DIR)
 	@start=$$(date +%s); \
