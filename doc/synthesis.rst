@@ -1120,3 +1120,313 @@ commit c247680) and the unit runs above give no such warning for these
 files. The warnings left are in the RAM wrappers (a posterior bank of 160
 words and the graph pool of 768 records behind wider addresses) and in a
 position-map read of the package.
+
+Layout
+------
+
+We lay out the block unit by unit with ``make pnr``, because it is far past
+40,000 cells. Each unit is synthesized alone as in the runs above, and the
+router takes that netlist through the stock flow, from one configuration
+(``syn/pnr/config.mk``) and the constraints of synthesis (``syn/lbv.sdc``).
+The README of ``tools/`` says which unit is laid out at which size and why.
+Timing is signed off at the WC corner (slow libraries) and the BC corner
+(fast libraries), and the reset is timed from clock tree synthesis on,
+once placement has buffered its net. A unit passes with every net routed, no
+fault in the router's DRC report, no negative setup or hold slack at either
+corner, and a minimum and a maximum delay on every port.
+
+All units were built from the sources at commit eea3eb1, so later timing
+changes to the ingest, the scheduler, the posterior memory and the graph store
+are not in them. Each unit ran with its settings of commit 9281fae, but for the
+first runs of ``cnp``, ``bp_engine_ctl``, ``sol_store`` and ``ingest``
+described below. Slacks are in ps,
+area in square micrometres and run time in seconds, on a machine that other
+jobs shared, so the run times are only a guide.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Size
+     - Area
+     - Util.
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - DRC
+     - Run time
+     - Result
+   * - ``make pnr-reset_sync``
+     - default
+     - 8
+     - 1%
+     - +1,270.5
+     - +26.3
+     - +1,356.2
+     - +11.4
+     - 0
+     - 432
+     - pass
+   * - ``make pnr-regs``
+     - default
+     - 4,028
+     - 55%
+     - +110.0
+     - +54.8
+     - +437.4
+     - +14.0
+     - 0
+     - 633
+     - pass
+   * - ``make pnr-dma``
+     - default
+     - 473
+     - 58%
+     - +329.3
+     - +27.7
+     - +519.6
+     - +13.5
+     - 0
+     - 165
+     - pass
+   * - ``make pnr-sched``
+     - default
+     - 3,668
+     - 58%
+     - +57.2
+     - +56.9
+     - +415.2
+     - +15.4
+     - 0
+     - 412
+     - pass
+   * - ``make pnr-cnp``
+     - default
+     - 4,170
+     - 49%
+     - +542.1
+     - +53.0
+     - +1,013.5
+     - +12.4
+     - 0
+     - 591
+     - pass (second run)
+   * - ``make pnr-benes``
+     - default
+     - 6,053
+     - 61%
+     - +840.9
+     - +61.2
+     - +1,164.4
+     - +15.7
+     - 0
+     - 1,627
+     - pass
+   * - ``make pnr-conv``
+     - default
+     - 63
+     - 65%
+     - +100.6
+     - +12.8
+     - +652.9
+     - +11.8
+     - 0
+     - 59
+     - pass
+   * - ``make pnr-relay``
+     - default
+     - 41
+     - 60%
+     - +278.9
+     - +11.8
+     - +497.9
+     - +11.1
+     - 0
+     - 136
+     - pass
+   * - ``make pnr-bp_engine_ctl``
+     - default
+     - 763
+     - 36%
+     - +434.2
+     - +36.2
+     - +567.7
+     - +15.2
+     - 0
+     - 414
+     - pass (second run)
+   * - ``make pnr-hazard_sb``
+     - default
+     - 23,722
+     - 57%
+     - +173.0
+     - +64.6
+     - +635.3
+     - +18.9
+     - 0
+     - 2,670
+     - pass
+   * - ``make pnr-ingest``
+     - default
+     - none
+     - none
+     - none
+     - none
+     - none
+     - none
+     - 2,449 and 2,360
+     - 1,206 and 508
+     - miss: router faults after two runs
+   * - ``make pnr-sol_store``
+     - default
+     - none
+     - none
+     - none
+     - none
+     - none
+     - none
+     - 1,042 and 1,478
+     - 625 and 617
+     - miss: router faults after two runs
+
+What the runs show:
+
+- Every unit that finished, but the solution buffers, meets the clock at
+  both corners with no router fault. Timing repair in the flow closed the
+  paths that the netlist timing of synthesis showed short before layout
+  (``sched`` -90 ps, ``regs`` -141 ps), whose figures have ideal wires and
+  leave wide nets unbuffered.
+- The hazard scoreboard, at 124,605 cells the largest unit laid out at its
+  default size, meets the clock with 173 ps to spare at WC after routing
+  187,843 nets.
+- The engine control has 2,031 ports for about 3,000 cells. At 45%
+  utilization the die edge held only 1,544 pin positions and the flow
+  stopped at pin placement, so it is laid out at 25%.
+- Hold is met everywhere with 11 to 19 ps at the BC corner, where the flow
+  aims at its 10 ps margin (``HOLD_SLACK_MARGIN``).
+- The register files have about 200 pins on one 34 um edge, on M4. In the
+  first ``cnp`` run, with 2 um halos, two macros stood 4 um apart, pin edge
+  against pin edge, and the router left 589 faults there (289 metal spacing,
+  145 shorts, 135 end-of-line keep-outs). With 10 um halos the second run is
+  clean.
+- ``sol_store`` is 20 register files and little logic. At 45% utilization
+  with 10 um halos the macros did not fit (the macro placer warned that their
+  halos reach over the core edge), and the router left 1,042 faults. At 20%
+  with 6 um halos it left 1,478, again at the pin edges of the register files
+  (M4 and the vias above it). The flow stopped at its final report, because
+  extraction refuses a layout with shorts, so these runs have no timing. The
+  configuration now gives ``sol_store`` and ``commit`` 12% with 10 um halos,
+  which was not run for ``sol_store``.
+- The first ``ingest`` run, at 45% with 10 um halos, left 2,449 router faults
+  at the pin edges of the ring's register files (2,113 on M4). The second,
+  at 30%, left 2,360 at the same edges (2,138 on M4), so neither a wider halo
+  nor a lower utilization gives these pins room. The check-node processor,
+  with 8 of the same register files, routed clean. We have not found the
+  cause.
+- The layout of ``commit`` had not finished when these figures were taken.
+  It had reached detailed routing, and after the repair at clock tree
+  synthesis its worst setup slack at WC was -176.4 ps, with 1,318 failing
+  endpoints, the worst at the output ``cmt_ing_carry_valid``. The layouts of
+  ``post_mem``, ``vnu``, ``graph_store`` and ``prior_gen`` were not run.
+
+Equivalence
+~~~~~~~~~~~
+
+``make eqcheck`` proves each routed netlist (the flow's ``6_final.v``) equal
+to the RTL of its unit at the same sizes, and each netlist of ``make
+synth-<unit>``. Where the reference holds unknown values (an index past the
+end of an array, for example), the proof takes them as free to choose, and
+the table says so.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Netlist
+     - Proof time
+     - Result
+   * - ``make eqcheck-pnr-reset_sync``
+     - routed
+     - 12 s
+     - proved
+   * - ``make eqcheck-pnr-regs``
+     - routed
+     - 170 s
+     - proved, unknowns free
+   * - ``make eqcheck-pnr-dma``
+     - routed
+     - 33 s
+     - proved
+   * - ``make eqcheck-pnr-sched``
+     - routed
+     - 116 s
+     - proved, unknowns free
+   * - ``make eqcheck-pnr-cnp``
+     - routed
+     - 56 s
+     - proved
+   * - ``make eqcheck-pnr-benes``
+     - routed
+     - 91 s
+     - proved
+   * - ``make eqcheck-pnr-conv``
+     - routed
+     - 17 s
+     - proved
+   * - ``make eqcheck-pnr-relay``
+     - routed
+     - 13 s
+     - proved
+   * - ``make eqcheck-pnr-bp_engine_ctl``
+     - routed
+     - 27 s
+     - proved
+   * - ``make eqcheck-pnr-hazard_sb``
+     - routed
+     - 156 s
+     - proved, unknowns free
+   * - ``make eqcheck-synth-cnp``
+     - synthesized
+     - 37 s
+     - proved
+   * - ``make eqcheck-synth-benes``
+     - synthesized
+     - 43 s
+     - proved
+   * - ``make eqcheck-synth-hazard_sb``
+     - synthesized
+     - 344 s
+     - proved, unknowns free
+   * - ``make eqcheck-synth-dma``
+     - synthesized
+     - 11 s
+     - proved
+
+``make eqcheck-synth-post_mem``, ``-vnu`` and ``-graph_store`` were not run.
+They need the netlists of ``make synth-units`` at full size (840,319 and
+919,253 cells for the first two), which we did not build in the time we had.
+The routed netlists of the units that did not finish their layout have no
+proof either.
+
+Gate-level simulation
+~~~~~~~~~~~~~~~~~~~~~
+
+``make gatesim`` runs one top-level test on the netlist of ``make
+synth-test``. That netlist has 1,552,811 cells and 1,184 macros (``make
+synth-test`` at commit b7fa8bf). Our run of ``make synth-test`` ran out of
+memory after about ten minutes, so ``make gatesim`` has not been run, and
+neither the test nor the check from unknown values has been run on the whole
+netlist.
+
+Instead ``make gatesim-units GATE_TEST=top_smoke`` ran the test build with
+the eight units that drive the block's control outputs taken from their
+netlists at the test-build sizes: the reset synchronizer, the registers, the
+DMA, the ingest, the scheduler, the commit, the convergence check and the
+relay. Every register of these netlists starts unknown. The test passed in
+179 s, and ``tb_xcheck`` found every handshake output and ``irq`` known from
+the first cycle out of reset (``1011010000``, from ``s_axis_syn_tready`` to
+``irq``) and every AXI channel field known while its valid was high. The rest
+of the block ran as RTL. ``make gatesim-units GATE_TEST=top_reset``, which
+resets the block again in the middle of its traffic, passed the same way in
+469 s.

@@ -1,0 +1,70 @@
+PNR_HOME := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+LBV_REPO := $(abspath $(PNR_HOME)/../..)
+
+# UNIT (LBV_UNIT and LBV_NETLIST come from the make call)
+export PLATFORM = asap7
+export DESIGN_NAME = lbv_$(LBV_UNIT)
+export DESIGN_NICKNAME = lbv_$(LBV_UNIT)
+
+# NETLIST AND CONSTRAINTS
+export SYNTH_NETLIST_FILES = $(LBV_NETLIST)
+export SDC_FILE = $(LBV_REPO)/syn/lbv.sdc
+
+# CORNERS
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# RAM MACROS
+LBV_MACROS := fakeram7_64x256 fakeram7_256x256 fakeram7_2048x39 \
+  fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach m,$(LBV_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(LBV_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+
+# A register file has some 200 pins on one 34 um edge. With 2 um between
+# macros, the router left hundreds of spacing faults at those edges.
+export MACRO_PLACE_HALO = 10 10
+export GDS_ALLOW_EMPTY = fake.*
+
+# FLOORPLAN AND PLACEMENT
+export PLACE_DENSITY ?= 0.60
+
+# The power grid needs a core of some 20 um across, which the reset
+# synchronizer does not fill at any utilization.
+ifneq ($(filter $(LBV_UNIT),reset_sync),)
+export DIE_AREA = 0 0 30 30
+export CORE_AREA = 2 2 28 28
+else ifneq ($(filter $(LBV_UNIT),sol_store commit),)
+# These units are mostly register files, which leave no room for the halos
+# at the usual utilization. With 6 um halos at 20%, the router left some
+# 1,500 faults at the pin edges of the solution buffers.
+export CORE_UTILIZATION = 12
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+else ifneq ($(filter $(LBV_UNIT),bp_engine_ctl),)
+# The engine control has some 2,000 ports for 3,000 cells, more than the die
+# edge holds at the usual utilization.
+export CORE_UTILIZATION = 25
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+else ifneq ($(filter $(LBV_UNIT),ingest),)
+# At 45% the router left some 2,400 faults at the pin edges of the ring's
+# register files, and at 30% it still left 2,360 there.
+export CORE_UTILIZATION = 30
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+else
+export CORE_UTILIZATION ?= 45
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+endif
+
+# The hold repair aims a little above zero, so that the routed netlist keeps
+# its margin at the fast corner.
+export HOLD_SLACK_MARGIN ?= 10
+export SETUP_SLACK_MARGIN ?= 0
+
+# HOOKS
+export PRE_CTS_TCL = $(PNR_HOME)/reset_timing.tcl
+export POST_FINAL_REPORT_TCL = $(PNR_HOME)/signoff_report.tcl
