@@ -1,4 +1,4 @@
-.PHONY: perf perf-one perf-full
+.PHONY: perf perf-one perf-full perf-relay perf-cases
 
 # FULL-SIZE TESTBENCH
 # The block at its default sizes, all options built in.
@@ -47,8 +47,8 @@ perf-one: $(BUILD)/tb/111/Vtb_top $(PERF_DIR)/cases/cols2048_one/stream.txt
 	    bad = $$3 + $$5 != 0 } END { exit (!found || bad) }' $(PERF_DIR)/cols2048_one.log
 
 # Edge utilization and cycles per iteration on the full-size graph, as the
-# compiler packs it and with every group full. The cases are written from
-# fixed seeds into the build folder.
+# compiler packs it (full groups of translates, which it finds in the rows).
+# The cases are written from fixed seeds into the build folder.
 PERF_FULL_CASES := full_size full_size_tiles
 
 perf-full: $(PERF_FULL_CASES:%=$(PERF_DIR)/%.log)
@@ -68,6 +68,41 @@ $(PERF_DIR)/%.log: $(TB_FULL) $(PERF_DIR)/cases/%/stream.txt
 	  > $@.run 2>&1 || { tail -30 $@.run; exit 1; }
 	@mv $@.run $@
 
+# Relay legs at full size: the full-size graph with leg 0 cut to three
+# iterations, and windows of 20 rounds that use all 160 slot words. Every
+# result, LEGS and UNCONVERGED are checked against the model. The gap from a
+# leg's last issue to the next leg's first issue must stay within the window's
+# words plus LatPipe.
+PERF_RELAY_CASES := relay_full long_window_full
+
+perf-relay: $(PERF_RELAY_CASES:%=$(PERF_DIR)/%.relay.log)
+	@failed=0; \
+	for name in $(PERF_RELAY_CASES); do \
+	  grep -E "^perf|^PASS|^relay leg gap|^counter" $(PERF_DIR)/$$name.relay.log; \
+	  awk -v name=$$name '/^perf edge_utilization/ { u = $$3 } /^perf cycles_per_iteration/ { c = $$3 } \
+	    /^relay leg gap:/ { legs = $$4; gap = $$7; words = $$10; lat = $$13 + 0 } \
+	    END { if (u == "" || legs == "") { print name ": no figures or no relay leg ran"; exit 1 } \
+	      printf "%s: %d relay legs, largest leg gap %d cycles at %d words (bound %d), edge utilization %.1f%%, %.0f cycles per iteration\n", \
+	        name, legs, gap, words, words + lat, u, c; \
+	      exit (gap > words + lat) }' $(PERF_DIR)/$$name.relay.log || failed=1; \
+	done; \
+	exit $$failed
+
+$(PERF_DIR)/%.relay.log: $(TB_FULL) $(PERF_DIR)/cases/%/stream.txt
+	$(TB_FULL) +test=relay +case=$(PERF_DIR)/cases/$* +seed=1 +perf +max_cycles=50000000 \
+	  > $@.run 2>&1 || { tail -30 $@.run; exit 1; }
+	@mv $@.run $@
+
 $(PERF_DIR)/cases/%/stream.txt: dv/gen/perf_cases.py dv/gen/compiler.py dv/gen/tables.py
 	$(PYTHON) dv/gen/perf_cases.py --out $(PERF_DIR)/cases --only $*
 .PRECIOUS: $(PERF_DIR)/cases/%/stream.txt
+
+$(PERF_DIR)/cases/long_window_full/stream.txt: dv/gen/make_cases.py dv/gen/compiler.py dv/gen/tables.py
+	$(PYTHON) dv/gen/make_cases.py --full --out $(PERF_DIR)/cases --only long_window_full
+
+# The full-size cases come from the compiler alone, and make cases writes them too.
+perf-cases:
+	$(PYTHON) dv/gen/perf_cases.py --out $(PERF_DIR)/cases --only $(PERF_FULL_CASES) relay_full
+	$(PYTHON) dv/gen/make_cases.py --full --out $(PERF_DIR)/cases
+
+cases: perf-cases

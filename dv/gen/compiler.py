@@ -61,34 +61,62 @@ def place(template):
     """Greedy bank colouring: columns sharing a row go to different banks where possible.
 
     The same placement serves the own block and the previous block, so an edge at
-    offset 1 conflicts with own columns at the same bank.
+    offset 1 conflicts with own columns at the same bank. Where the colouring by
+    neighbours leaves a row on one bank three times, the columns are placed
+    again with a bound of two per row and bank.
     """
+    identity = Placement(range(template.block_size))
+    greedy = Placement(stack_words(colour_banks(template, False)))
+    chosen = greedy if conflicts(template, greedy, greedy) < conflicts(template, identity, identity) else identity
+    if max_repeat(template, chosen) <= 2:
+        return chosen
+    return Placement(stack_words(colour_banks(template, True)))
+
+
+def max_repeat(template, placement):
+    worst = 0
+    for row in template.rows:
+        banks = [placement.bank(c) for _, c in row]
+        worst = max([worst] + [banks.count(b) for b in set(banks)])
+    return worst
+
+
+def colour_banks(template, by_row):
     size = template.block_size
     words = math.ceil(size / NUM_BANKS)
     neighbours = [set() for _ in range(size)]
-    for row in template.rows:
+    rows_of = [[] for _ in range(size)]
+    for r, row in enumerate(template.rows):
         columns = [c for _, c in row]
         for a in columns:
+            rows_of[a].append(r)
             for b in columns:
                 if a != b:
                     neighbours[a].add(b)
     degree = [len(n) for n in neighbours]
     order = sorted(range(size), key=lambda c: (-degree[c], c))
+    in_row = [[0] * NUM_BANKS for _ in template.rows]
     load = [0] * NUM_BANKS
     bank_of = [None] * size
     for column in order:
         taken = [0] * NUM_BANKS
-        for other in neighbours[column]:
-            if bank_of[other] is not None:
-                taken[bank_of[other]] += 1
+        worst = [0] * NUM_BANKS
+        if by_row:
+            for r in rows_of[column]:
+                for b in range(NUM_BANKS):
+                    worst[b] = max(worst[b], in_row[r][b])
+                    taken[b] += in_row[r][b]
+        else:
+            for other in neighbours[column]:
+                if bank_of[other] is not None:
+                    taken[bank_of[other]] += 1
         best = min((b for b in range(NUM_BANKS) if load[b] < words),
-                   key=lambda b: (taken[b], load[b], b))
+                   key=lambda b: (worst[b], taken[b], load[b], b))
         bank_of[column] = best
         load[best] += 1
-
-    identity = Placement(range(size))
-    greedy = Placement(stack_words(bank_of))
-    return greedy if conflicts(template, greedy, greedy) < conflicts(template, identity, identity) else identity
+        for r in rows_of[column]:
+            in_row[r][best] += 1
+    return bank_of
 
 
 def stack_words(bank_of):
@@ -101,26 +129,42 @@ def stack_words(bank_of):
 
 
 def place_odd(template, even, start):
-    """Odd-round placement: data columns stay, measurement columns avoid every bank they meet."""
+    """Odd-round placement: data columns stay, measurement columns avoid every bank they meet.
+
+    A bank that a row already meets twice is never taken, so no row of either
+    parity meets a bank three times.
+    """
     size = template.block_size
     slots = list(even.slots)
     used = set(slots[:start])
     words = math.ceil(size / NUM_BANKS)
+    placed = set(range(start))
     for column in range(start, size):
         avoid = set()
+        full = set()
         for row in template.rows:
             edges = set(row)
             if (0, column) in edges or (1, column) in edges:
+                counts = {}
                 for offset, other in row:
                     if other < start:
                         avoid.add(even.bank(other))
                     elif (offset, other) != (0, column):
                         avoid.add(even.bank(other))
+                    # own columns read the odd placement, columns of the previous block the even one
+                    if (offset, other) == (0, column) or (offset == 0 and other >= start and other not in placed):
+                        continue
+                    bank = (slots[other] if offset == 0 else even.slots[other]) % NUM_BANKS
+                    counts[bank] = counts.get(bank, 0) + 1
+                full |= {b for b, n in counts.items() if n >= 2}
+                if (1, column) in edges and (0, column) not in edges:
+                    full.add(even.bank(column))
         free = [w * NUM_BANKS + b for w in range(words) for b in range(NUM_BANKS)
                 if w * NUM_BANKS + b not in used]
-        slot = min(free, key=lambda s: (s % NUM_BANKS in avoid, s))
+        slot = min(free, key=lambda s: (s % NUM_BANKS in full, s % NUM_BANKS in avoid, s))
         slots[column] = slot
         used.add(slot)
+        placed.add(column)
     return Placement(slots)
 
 
@@ -295,6 +339,11 @@ def compile_template(template, own, prev, interleave=1, latency=0, tries=16, see
         if coloured is not None:
             candidates.append(coloured)
     groups = min(candidates, key=lambda g: template_cost(g, interleave, latency))
+    if all(row.shape == DOUBLE for row in rows):
+        # the record pool is the scarcer resource, so fewer records win over fewer cycles
+        paired = paired_groups(rows, reuse_records, seed)
+        if sum(len(g.records) for g in paired) < sum(len(g.records) for g in groups):
+            groups = paired
 
     cs_load = [0] * NUM_CNP
     for group in groups:
@@ -455,6 +504,150 @@ def coloured_groups(rows, reuse_records, seed, rounds=60):
     return groups
 
 
+def paired_groups(rows, reuse_records, seed, rounds=200):
+    """Two-record groups of up to eight rows, from an iterated greedy colouring.
+
+    A class may use every bank twice, once in each record. Its rows are split
+    between the records along an Euler orientation of the graph whose edges are
+    the banks shared by two rows, so every row gets half its shared banks in
+    each record and no record meets a bank twice.
+    """
+    column_mask, once, twice = [], [], []
+    index = {}
+    for row in rows:
+        mask = 0
+        for column in row.columns:
+            mask |= 1 << index.setdefault(column, len(index))
+        column_mask.append(mask)
+        banks = [e[3] for e in row.edges]
+        once.append(sum(1 << b for b in set(banks) if banks.count(b) == 1))
+        twice.append(sum(1 << b for b in set(banks) if banks.count(b) == 2))
+
+    def colour(order):
+        classes = []
+        for r in order:
+            for members in classes:
+                if len(members["rows"]) == NUM_CNP or members["columns"] & column_mask[r]:
+                    continue
+                if twice[r] & members["one"] or (once[r] | twice[r]) & members["two"]:
+                    continue
+                members["rows"].append(r)
+                members["columns"] |= column_mask[r]
+                members["two"] |= (members["one"] & once[r]) | twice[r]
+                members["one"] |= once[r] | twice[r]
+                break
+            else:
+                classes.append({"rows": [r], "columns": column_mask[r], "one": once[r] | twice[r],
+                                "two": twice[r]})
+        return classes
+
+    rng = np.random.default_rng(seed)
+    width = [len(row.edges) for row in rows]
+    best = colour(sorted(range(len(rows)), key=lambda r: (-width[r], r)))
+    for _ in range(rounds):
+        classes = list(best)
+        rng.shuffle(classes)
+        classes.sort(key=lambda c: len(c["rows"]))
+        trial = colour([r for c in classes for r in c["rows"]])
+        if len(trial) <= len(best):
+            best = trial
+
+    # order groups so that groups sharing a column are far apart
+    pending = list(range(len(best)))
+    placed = []
+    while pending:
+        def nearest_conflict(c):
+            for back, other in enumerate(reversed(placed)):
+                if best[c]["columns"] & best[other]["columns"]:
+                    return 2 * back
+            return 2 * len(placed) + reuse_records
+
+        pick = max(pending, key=lambda c: (min(nearest_conflict(c), reuse_records), len(best[c]["rows"]), -c))
+        placed.append(pick)
+        pending.remove(pick)
+
+    groups = []
+    for c in placed:
+        members = [rows[r] for r in best[c]["rows"]]
+        groups.append(pair_group(members, orient(members)))
+    return groups
+
+
+def orient(members):
+    """Edges of each row for the first and the second record."""
+    sides = [([], []) for _ in members]
+    holders = {}
+    for i, row in enumerate(members):
+        by_bank = {}
+        for edge in row.edges:
+            by_bank.setdefault(edge[3], []).append(edge)
+        for bank, edges in by_bank.items():
+            if len(edges) == 2:
+                sides[i][0].append(edges[0])
+                sides[i][1].append(edges[1])
+            else:
+                holders.setdefault(bank, []).append((i, edges[0]))
+
+    # graph on rows and a spare vertex, one edge per shared or lone bank
+    spare = len(members)
+    adjacency = [[] for _ in range(spare + 1)]
+    links = []
+    for bank, held in sorted(holders.items()):
+        ends = held if len(held) == 2 else held + [(spare, None)]
+        links.append(ends)
+        adjacency[ends[0][0]].append(len(links) - 1)
+        adjacency[ends[1][0]].append(len(links) - 1)
+    odd = [v for v in range(spare + 1) if len(adjacency[v]) % 2]
+    for a, b in zip(odd[0::2], odd[1::2]):
+        links.append([(a, None), (b, None)])
+        adjacency[a].append(len(links) - 1)
+        adjacency[b].append(len(links) - 1)
+
+    # walk every circuit and give each link's tail the first record
+    used = [False] * len(links)
+    cursor = [0] * (spare + 1)
+    for start in range(spare + 1):
+        stack = [start]
+        while stack:
+            v = stack[-1]
+            while cursor[v] < len(adjacency[v]) and used[adjacency[v][cursor[v]]]:
+                cursor[v] += 1
+            if cursor[v] == len(adjacency[v]):
+                stack.pop()
+                continue
+            link = adjacency[v][cursor[v]]
+            used[link] = True
+            ends = links[link]
+            tail, head = (ends[0], ends[1]) if ends[0][0] == v else (ends[1], ends[0])
+            if tail[1] is not None:
+                sides[tail[0]][0].append(tail[1])
+            if head[1] is not None:
+                sides[head[0]][1].append(head[1])
+            stack.append(head[0])
+    for i, (first, second) in enumerate(sides):
+        if not first or not second:
+            # a row that met only the spare vertex takes one edge across
+            first, second = (first, second) if first else (second, first)
+            second.append(first.pop())
+            sides[i] = (first, second)
+    return sides
+
+
+def pair_group(members, sides):
+    group = Group()
+    group.records.append(Record())
+    group.state.append([None] * NUM_CNP)
+    for k, (row, (first, second)) in enumerate(zip(members, sides)):
+        if len(first) > CNP_LANES or len(second) > CNP_LANES:
+            raise RuntimeError(f"row {row.index} splits {len(first)} + {len(second)}")
+        group.state[0][k] = group.state[1][k] = DOUBLE
+        group.place(0, k, 0, row, first, first=True, last=False)
+        group.place(1, k, 0, row, second, first=False, last=True)
+        group.columns |= row.columns
+        group.rows.append((row, k))
+    return group
+
+
 def template_cost(groups, interleave, latency):
     """Issue cycles of one round's groups when interleave rounds share the phase."""
     write_at = {}
@@ -498,6 +691,264 @@ def route_record(record):
     return control
 
 
+# TRANSLATE STRUCTURE
+
+class Lift:
+    """Checks and columns as cells x * m + y of Z_l x Z_m, the columns in blocks of l * m cells.
+
+    A code is a lift when translating every column of a row by d gives the row of
+    the check translated by d. The tile, when given, fixes the bank of a cell as
+    (block mod bank_blocks, x mod tile[0], y mod tile[1]).
+    """
+
+    def __init__(self, l, m, tile=None, bank_blocks=None):
+        self.l, self.m = l, m
+        self.cells = l * m
+        self.tile = tile
+        self.bank_blocks = bank_blocks
+
+    def __repr__(self):
+        return f"Lift(l={self.l}, m={self.m}, tile={self.tile}, bank_blocks={self.bank_blocks})"
+
+    def cell(self, index):
+        return divmod(index % self.cells, self.m)
+
+    def index(self, cell, block=0):
+        return block * self.cells + (cell[0] % self.l) * self.m + cell[1] % self.m
+
+    def add(self, a, b):
+        return ((a[0] + b[0]) % self.l, (a[1] + b[1]) % self.m)
+
+    def times(self, shift, k):
+        return ((shift[0] * k) % self.l, (shift[1] * k) % self.m)
+
+    def move(self, index, shift):
+        return self.index(self.add(self.cell(index), shift), index // self.cells)
+
+    def order(self, shift):
+        return math.lcm(self.l // math.gcd(shift[0], self.l), self.m // math.gcd(shift[1], self.m))
+
+
+def is_lift(template, lift):
+    if len(template.rows) != lift.cells or template.block_size % lift.cells:
+        return False
+    rows = {c: {tuple(e) for e in edges} for c, edges in enumerate(template.rows)}
+    for step in ((1, 0), (0, 1)):
+        for check, edges in rows.items():
+            moved = {(o, lift.move(c, step)) for o, c in edges}
+            if moved != rows[lift.move(check, step)]:
+                return False
+    return True
+
+
+def find_lifts(template):
+    """Every factorization l * m of the row count under which the rows are translates."""
+    cells = len(template.rows)
+    found = []
+    for l in range(2, cells // 2 + 1):
+        if cells % l == 0 and is_lift(template, Lift(l, cells // l)):
+            found.append(Lift(l, cells // l))
+    return found
+
+
+def lift_tilings(template, lift):
+    """Bank maps of the lift, the ones that let the most rows share a group first."""
+    blocks = template.block_size // lift.cells
+    options = []
+    for bank_blocks in (b for b in (1, 2, 4, 8) if blocks % b == 0):
+        area = NUM_BANKS // bank_blocks
+        for tx in range(1, area + 1):
+            if area % tx or lift.l % tx or lift.m % (area // tx):
+                continue
+            if lift.tile is not None and (tx, area // tx) != tuple(lift.tile):
+                continue
+            if lift.bank_blocks is not None and bank_blocks != lift.bank_blocks:
+                continue
+            tiled = Lift(lift.l, lift.m, (tx, area // tx), bank_blocks)
+            placement = lift_placement(tiled, template.block_size, False)
+            distinct, valid = 0, True
+            for edges in template.rows:
+                banks = [placement.bank(c) for _, c in edges]
+                if max(banks.count(b) for b in set(banks)) > 2 or len(edges) > MAX_ROW_DEGREE:
+                    valid = False
+                    break
+                distinct = max(distinct, len(set(banks)))
+            if valid:
+                per_group = min(NUM_CNP, NUM_BANKS // distinct)
+                options.append(((-per_group, -bank_blocks, abs(tx - area // tx), tx), tiled))
+    return [tiled for _, tiled in sorted(options, key=lambda o: o[0])]
+
+
+def lift_placement(lift, size, odd):
+    """Slots from the tile; odd rounds rotate the words of every layer by one."""
+    tx, ty = lift.tile
+    layer_words = lift.cells // (tx * ty)
+    slots = []
+    for column in range(size):
+        block = column // lift.cells
+        x, y = lift.cell(column)
+        word = (x // tx) * (lift.m // ty) + y // ty
+        if odd:
+            word = (word + 1) % layer_words
+        word += (block // lift.bank_blocks) * layer_words
+        bank = (block % lift.bank_blocks) * (tx * ty) + (x % tx) * ty + y % ty
+        slots.append(word * NUM_BANKS + bank)
+    return Placement(slots)
+
+
+def lift_conflicts(template, lift):
+    """Shifts d such that the rows of c and c + d share a column in any round."""
+    columns = [{c for _, c in edges} for edges in template.rows]
+    shifts = {lift.cell(check) for check in range(lift.cells) if columns[0] & columns[check]}
+    shifts.discard((0, 0))
+    return shifts
+
+
+def seed_groups(lift, banks, conflict, shift, size, rng, wanted=2, limit=20000):
+    """Groups of rows on disjoint banks that share no column with their translates.
+
+    A group must share no column with its own translates by one and two steps of
+    the shift either way, and it takes one check per coset of the shift, so that
+    its translates along the shift never meet.
+    """
+    coset_of = {}
+    for check in range(lift.cells):
+        if check not in coset_of:
+            cell = lift.cell(check)
+            orbit = [lift.index(lift.add(cell, lift.times(shift, k))) for k in range(lift.order(shift))]
+            for member in orbit:
+                coset_of[member] = min(orbit)
+
+    # checks c and o may share a group unless c - o is a step less a conflict shift
+    steps = [lift.times(shift, k) for k in (1, 2, -1, -2)]
+    forbidden = {((s[0] - d[0]) % lift.l, (s[1] - d[1]) % lift.m) for s in steps for d in conflict}
+    forbidden |= {((-x) % lift.l, (-y) % lift.m) for x, y in forbidden}
+    clash = []
+    for check in range(lift.cells):
+        mask = 0
+        for difference in forbidden:
+            mask |= 1 << lift.move(check, difference)
+        clash.append(mask)
+    bank_mask = [sum(1 << b for b in row) for row in banks]
+
+    covering = [[] for _ in range(NUM_BANKS)]
+    for check in range(lift.cells):
+        for bank in banks[check]:
+            covering[bank].append(check)
+    exact = size * len(banks[0]) == NUM_BANKS and all(len(b) == len(banks[0]) for b in banks)
+    found, calls = [], [0]
+
+    def extend(group, used, blocked, cosets):
+        calls[0] += 1
+        if calls[0] > limit or len(found) >= wanted:
+            return
+        if len(group) == size:
+            found.append(list(group))
+            return
+        if exact:
+            free = ~used & ((1 << NUM_BANKS) - 1)
+            options = covering[(free & -free).bit_length() - 1]
+        else:
+            options = [c for c in range(lift.cells) if not group or c > group[-1]]
+        for i in rng.permutation(len(options)):
+            check = options[i]
+            if bank_mask[check] & used or blocked >> check & 1 or coset_of[check] in cosets:
+                continue
+            group.append(check)
+            extend(group, used | bank_mask[check], blocked | clash[check], cosets | {coset_of[check]})
+            group.pop()
+
+    extend([], 0, 0, set())
+    return found, coset_of
+
+
+def junction_cost(lift, last, first, conflict, gap, latency):
+    """Stall cycles where one run of groups meets the next, a round's groups issuing gap cycles apart."""
+    def meet(a, b):
+        return any(((lift.cell(y)[0] - lift.cell(x)[0]) % lift.l,
+                    (lift.cell(y)[1] - lift.cell(x)[1]) % lift.m) in conflict for x in a for y in b)
+
+    near, far = max(0, latency + 1 - gap), max(0, latency + 1 - 2 * gap)
+    cost = near if meet(last[-1], first[0]) else 0
+    return cost + far * (meet(last[-2], first[0]) + meet(last[-1], first[1]))
+
+
+def translate_runs(lift, conflict, group, shift, coset_of, gap, latency):
+    """Runs of translates group + s + k * shift, each on cosets of its own, joined where they meet least."""
+    order = lift.order(shift)
+
+    def run_of(members, start, direction):
+        return [[lift.move(check, lift.times(shift, start + direction * k)) for check in members]
+                for k in range(order)]
+
+    runs = [run_of(group, 0, 1)]
+    covered = {coset_of[check] for check in group}
+    offsets = [(x, 0) for x in range(lift.l)] + [(0, y) for y in range(1, lift.m)]
+    while len(covered) < len(set(coset_of.values())):
+        best = None
+        for offset in offsets:
+            moved = [lift.move(check, offset) for check in group]
+            cosets = {coset_of[check] for check in moved}
+            if cosets & covered or len(cosets) < len(group):
+                continue
+            for start in range(order):
+                for direction in (1, -1):
+                    run = run_of(moved, start, direction)
+                    cost = junction_cost(lift, runs[-1], run, conflict, gap, latency)
+                    if best is None or cost < best[0]:
+                        best = (cost, run, cosets)
+        if best is None:
+            return None
+        runs.append(best[1])
+        covered |= best[2]
+    return [members for run in runs for members in run]
+
+
+def translate_groups(model, lift, rounds, phases, latency, parity_split, positions, seed, shifts=4):
+    """Full groups as runs of translates, the run set that the hazard model issues fastest."""
+    full = model.template(dem.position(dem.START_INTERIOR, dem.END_NOT_LAST))
+    rng = np.random.default_rng(seed)
+    even = lift_placement(lift, full.block_size, False)
+    banks = [frozenset(even.bank(c) for _, c in edges) for edges in full.rows]
+    size = min(NUM_CNP, NUM_BANKS // max(len(b) for b in banks))
+    if lift.cells % size:
+        return None
+    conflict = lift_conflicts(full, lift)
+    gap = 2 * max(1, math.ceil(rounds / phases))
+    # long shifts first, so that a round issues few runs and few joins
+    usable = [(x, y) for x in range(lift.l) for y in range(lift.m)
+              if (x, y) != (0, 0) and (x, y) not in conflict and lift.times((x, y), 2) not in conflict
+              and lift.order((x, y)) >= 3 and (lift.cells // lift.order((x, y))) % size == 0]
+    usable.sort(key=lambda shift: -lift.order(shift))
+    candidates = []
+    for shift in usable:
+        groups, coset_of = seed_groups(lift, banks, conflict, shift, size, rng)
+        for group in groups:
+            runs = translate_runs(lift, conflict, group, shift, coset_of, gap, latency)
+            if runs is not None:
+                candidates.append(runs)
+        if len(candidates) >= 2 * shifts:
+            break
+    if not candidates:
+        return None
+
+    interior = dem.window_positions(rounds, False, False)
+
+    def cycles(members):
+        tset = grouped_set(model, lift, parity_split, positions, members, route=False)
+        return hazard_report(tset, interior, phases, latency)[-1]["cycles"]
+
+    return min(candidates, key=cycles)
+
+
+def grouped_set(model, lift, parity_split, positions, members, route=True):
+    full = model.template(dem.position(dem.START_INTERIOR, dem.END_NOT_LAST))
+    even = lift_placement(lift, full.block_size, False)
+    odd = lift_placement(lift, full.block_size, True) if parity_split else even
+    return build_set(model, even, odd, parity_split, positions,
+                     lambda template, own, prev: compile_groups(template, own, prev, members, route))
+
+
 # TEMPLATE SETS AND POSITION MAPS
 
 class TemplateSet:
@@ -507,6 +958,8 @@ class TemplateSet:
         self.compiled = compiled
         self.position_map = position_map  # position (+ 9 for odd rounds) -> template id
         self.parity_split = parity_split
+        self.lift = None  # lift of the groups of translates
+        self.placed_by = None  # lift whose tiles placed the columns, groups packed in general
 
     def template_of(self, index, pos):
         if self.parity_split and index % 2:
@@ -521,16 +974,48 @@ def signature(template, placement_own, placement_prev):
     return (rows, columns, template.block_size, tuple(placement_own.slots), tuple(placement_prev.slots))
 
 
-def compile_set(model, rounds, phases, latency, parity_split=True, positions=None):
-    """Compile every position the context can meet (all nine unless positions is given)."""
+def compile_set(model, rounds, phases, latency, parity_split=True, positions=None, lift=None, seed=1,
+                translates=True):
+    """Compile every position the context can meet (all nine unless positions is given).
+
+    With lift "find" or a Lift the compiler places columns by the lift's tiles
+    and, with translates, packs full groups of translates. Where no lift holds,
+    it falls back to the general placement, and where no full group of
+    translates is found, to the general packing.
+    """
     full = model.template(dem.position(dem.START_INTERIOR, dem.END_NOT_LAST))
+    if positions is None:
+        positions = range(dem.NUM_POSITIONS)
+    interleave = max(1, math.ceil(rounds / phases))
+
+    def general(template, own, prev):
+        return compile_template(template, own, prev, interleave, latency)
+
+    tilings = []
+    if lift is not None:
+        lifts = find_lifts(full) if lift == "find" else ([lift] if is_lift(full, lift) else [])
+        tilings = [tiled for found in lifts for tiled in lift_tilings(full, found)[:2]]
+    if translates:
+        for tiled in tilings:
+            members = translate_groups(model, tiled, rounds, phases, latency, parity_split, positions, seed)
+            if members is not None:
+                tset = grouped_set(model, tiled, parity_split, positions, members)
+                tset.lift = tiled
+                return tset
+    if tilings:
+        even = lift_placement(tilings[0], full.block_size, False)
+        odd = lift_placement(tilings[0], full.block_size, True) if parity_split else even
+        tset = build_set(model, even, odd, parity_split, positions, general)
+        tset.placed_by = tilings[0]
+        return tset
+
     measurement_start = getattr(model, "n", full.block_size)
     even = place(full)
     odd = place_odd(full, even, measurement_start) if parity_split else even
-    interleave = max(1, math.ceil(rounds / phases))
+    return build_set(model, even, odd, parity_split, positions, general)
 
-    if positions is None:
-        positions = range(dem.NUM_POSITIONS)
+
+def build_set(model, even, odd, parity_split, positions, compile_one):
     compiled, index_of, position_map = [], {}, {}
     for parity in (0, 1) if parity_split else (0,):
         own, prev = (even, odd) if parity == 0 else (odd, even)
@@ -542,9 +1027,10 @@ def compile_set(model, rounds, phases, latency, parity_split=True, positions=Non
             key = signature(template, own, prev)
             if key not in index_of:
                 index_of[key] = len(compiled)
-                compiled.append(compile_template(template, own, prev, interleave, latency))
+                compiled.append(compile_one(template, own, prev))
             position_map[pos + parity * dem.NUM_POSITIONS] = index_of[key]
-    for pos in range(dem.NUM_POSITIONS * (2 if parity_split else 1)):
+    # positions that the context never forms keep template 0
+    for pos in range(2 * dem.NUM_POSITIONS):
         position_map.setdefault(pos, 0)
     return TemplateSet(compiled, position_map, parity_split)
 

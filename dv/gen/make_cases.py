@@ -29,6 +29,8 @@ BUDGET = 20000
 # TEST BUILD CAPACITIES
 TEST_BUILD = {"contexts": 4, "slot_words": 24, "cs_words": 64, "records": 128, "templates": 16,
               "mech_entries": 4096, "obs_entries": 1024, "bnd_entries": 1024, "rows": 512}
+FULL_BUILD = {"contexts": 8, "slot_words": 160, "cs_words": 512, "records": 768, "templates": 16,
+              "mech_entries": 32768, "obs_entries": 4096, "bnd_entries": 4096, "rows": 4096}
 
 CASES = [
     {"name": "hp_small", "code": "hp_hamming7", "W": 4, "C": 2, "P": 2, "experiments": [9, 5, 1, 2],
@@ -58,6 +60,17 @@ CASES = [
      "priors": "schedule", "seed": 909, "large": True, "relay": True,
      "about": "Logical-failure statistics: 1,000 experiments of 33 rounds, 10,000 windows. "
               "Not committed; written with --large."},
+    {"name": "long_rounds", "code": "hp_680", "W": 4, "C": 2, "P": 2, "experiments": [9, 4],
+     "priors": "static", "seed": 1001, "fold_slots": True,
+     "about": "Hypergraph product of sparse 4 x 28 and 10 x 20 check matrices: 80 detectors and 680 columns a round "
+              "(six words, not a multiple of 128), so a window of four rounds fills all 24 slot words of "
+              "the test build."},
+    {"name": "long_window_full", "code": "hp_1008", "W": 20, "C": 10, "P": 2, "experiments": [30, 30],
+     "priors": "static", "seed": 1002, "full": True, "fold_slots": True, "relay": True, "iter_limit": 2,
+     "about": "Hypergraph product of sparse 6 x 24 and 8 x 32 check matrices: 192 detectors and 1,008 columns a "
+              "round (eight words), so a window of 20 rounds uses all 160 slot words of the full-size "
+              "build. Leg 0 stops after two iterations, so part of the windows run relay legs. "
+              "Not committed; written with --full."},
     {"name": "bb72_four_contexts", "code": "bb72", "W": 4, "C": 2, "P": 2, "experiments": [17],
      "priors": "static", "seed": 808, "contexts": 4,
      "about": "Four contexts on one table set, 8 windows each (32 in all), rounds interleaved."},
@@ -100,11 +113,36 @@ def mixed_rows_graph(seed):
     return Graph("mixed_rows", hx, lx)
 
 
+def sparse_rows(rows, columns, column_weight, rng):
+    """Columns of a fixed weight on rows whose weights differ by one at most."""
+    h = np.zeros((rows, columns), dtype=np.uint8)
+    load = np.zeros(rows, dtype=int)
+    for column in rng.permutation(columns):
+        chosen = np.argsort(load + rng.random(rows))[:column_weight]
+        h[chosen, column] = 1
+        load[chosen] += 1
+    return h
+
+
+def product_graph(name, shape1, shape2, observables, seed):
+    """Hypergraph product of two sparse classical codes, with the first X logicals as observables."""
+    rng = np.random.default_rng(seed)
+    h1 = sparse_rows(shape1[0], shape1[1], 1, rng)
+    h2 = sparse_rows(shape2[0], shape2[1], 2, rng)
+    hx, hz = codes.hypergraph_product(h1, h2)
+    lx, _ = codes.logicals(hx, hz)
+    return Graph(name, hx, lx[:observables])
+
+
 def build_code(name, seed):
     if name == "all_ones":
         return all_ones_graph()
     if name == "mixed_rows":
         return mixed_rows_graph(seed)
+    if name == "hp_680":
+        return product_graph(name, (4, 28), (10, 20), 8, seed)
+    if name == "hp_1008":
+        return product_graph(name, (6, 24), (8, 32), 8, seed)
     return codes.build(name)
 
 
@@ -156,8 +194,13 @@ def generate(case, root):
     physical = dem.PhenomenologicalDem(code, meas_llr=int(noise.quantize(noise.llr(noise.READOUT_P))),
                                        meas_errors=meas_errors)
     ion_slots = physical.n + (physical.checks if meas_errors else 0)
-    if ion_slots > noise.NUM_SLOTS:
+    if ion_slots > noise.NUM_SLOTS and not case.get("fold_slots"):
         raise RuntimeError(f"{case['name']}: {ion_slots} ion slots")
+    if ion_slots > noise.NUM_SLOTS:
+        # large codes put several qubits on one ion slot of the schedule
+        physical.data_slot = [j % noise.NUM_SLOTS for j in physical.data_slot]
+        physical.ancilla_slot = [j % noise.NUM_SLOTS for j in physical.ancilla_slot]
+        ion_slots = noise.NUM_SLOTS
     idle, transport = noise.synthetic_schedules(NUM_SCHEDULES, seed + 1, ion_slots)
     if case["priors"] == "static":
         static = noise.static_priors(physical, idle, transport)
@@ -188,7 +231,8 @@ def generate(case, root):
         expected, _ = tables.expected_window_graph(decoder, tset, positions)
         if got != expected:
             raise RuntimeError(f"{case['name']}: table images do not rebuild the window graph")
-        check_limits(case["name"], tset, positions, images, contexts)
+        check_limits(case["name"], tset, positions, images, contexts,
+                     FULL_BUILD if case.get("full") else TEST_BUILD)
 
     # experiments, one stream per context
     streams = [[] for _ in range(contexts)]
@@ -276,6 +320,10 @@ def generate(case, root):
     lines += [f"  {key} {value:.3f}" if isinstance(value, float) else f"  {key} {value}"
               for key, value in summary.items()]
     write_plain(folder / "case.txt", lines)
+    if case.get("full"):
+        import perf_cases
+        report = compiler.hazard_report(tset, dem.window_positions(width, False, False), phases, latency)
+        write_plain(folder / "README.rst", perf_cases.readme(case, tset, summary, report, SCRIPT))
     return summary
 
 
@@ -338,7 +386,7 @@ def register_writes(case, tset, detectors, contexts):
     for ctx in range(contexts):
         base = 0x100 + 0x40 * ctx
         writes += [(base + 0x00, cfg0),
-                   (base + 0x04, detectors | (ITER_LIMIT << 16)),
+                   (base + 0x04, detectors | (case.get("iter_limit", ITER_LIMIT) << 16)),
                    (base + 0x08, BUDGET),
                    (base + 0x0C, sum(position_map[i] << (4 * i) for i in range(8))),
                    (base + 0x10, sum(position_map[8 + i] << (4 * i) for i in range(8))),
@@ -347,22 +395,22 @@ def register_writes(case, tset, detectors, contexts):
     return [f"{address:03x} {data:08x}" for address, data in writes]
 
 
-def check_limits(name, tset, positions, images, contexts):
+def check_limits(name, tset, positions, images, contexts, build=TEST_BUILD):
     temps = compiler.window_templates(tset, positions)
     used = {
-        "slot words": (sum(t.words for t in temps), TEST_BUILD["slot_words"]),
-        "check-state words": (sum(t.cs_words for t in temps), TEST_BUILD["cs_words"]),
-        "rows": (sum(t.rows for t in temps), TEST_BUILD["rows"]),
-        "records": (len(images.entries[tables.GRAPH]), TEST_BUILD["records"]),
-        "templates": (len(images.entries[tables.TMPL_DIR]), TEST_BUILD["templates"]),
-        "mechanism entries": (len(images.entries[tables.MECH]), TEST_BUILD["mech_entries"]),
-        "observable entries": (len(images.entries[tables.OBS]), TEST_BUILD["obs_entries"]),
-        "boundary entries": (len(images.entries[tables.BND]), TEST_BUILD["bnd_entries"]),
-        "contexts": (contexts, TEST_BUILD["contexts"]),
+        "slot words": (sum(t.words for t in temps), build["slot_words"]),
+        "check-state words": (sum(t.cs_words for t in temps), build["cs_words"]),
+        "rows": (sum(t.rows for t in temps), build["rows"]),
+        "records": (len(images.entries[tables.GRAPH]), build["records"]),
+        "templates": (len(images.entries[tables.TMPL_DIR]), build["templates"]),
+        "mechanism entries": (len(images.entries[tables.MECH]), build["mech_entries"]),
+        "observable entries": (len(images.entries[tables.OBS]), build["obs_entries"]),
+        "boundary entries": (len(images.entries[tables.BND]), build["bnd_entries"]),
+        "contexts": (contexts, build["contexts"]),
     }
     for what, (value, limit) in used.items():
         if value > limit:
-            raise RuntimeError(f"{name}: {value} {what} exceed the test build's {limit}")
+            raise RuntimeError(f"{name}: {value} {what} exceed the build's {limit}")
 
 
 def write_plain(path, lines):
@@ -377,19 +425,21 @@ def main():
     parser.add_argument("--only", nargs="*", help="case names")
     parser.add_argument("--large", action="store_true",
                         help="write the large statistics cases instead (to a folder outside the repository)")
+    parser.add_argument("--full", action="store_true",
+                        help="write the full-size cases instead (to a folder outside the repository)")
     args = parser.parse_args()
-    if args.large and args.out == OUT:
-        parser.error("large cases are not committed: give --out")
+    if (args.large or args.full) and args.out == OUT:
+        parser.error("large and full-size cases are not committed: give --out")
     for case in CASES:
         if args.only and case["name"] not in args.only:
             continue
-        if case.get("large", False) != args.large:
+        if case.get("large", False) != args.large or case.get("full", False) != args.full:
             continue
         summary = generate(case, args.out)
         print(f"{case['name']}: {summary['records_per_iteration']} records, "
               f"{summary['cycles_per_iteration']} cycles per iteration, "
               f"{summary['stalls_inside_phases']} + {summary['stalls_at_seams']} stall cycles")
-    if not args.large:
+    if not (args.large or args.full):
         import directed
         directed.generate(args.out, args.only)
     return 0

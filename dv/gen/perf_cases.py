@@ -1,6 +1,5 @@
 #!/usr/bin/env python3
 import argparse
-import itertools
 import shutil
 import sys
 from pathlib import Path
@@ -16,8 +15,7 @@ import tables
 SCRIPT = "dv/gen/perf_cases.py"
 
 # BUILD CAPACITIES
-FULL_BUILD = {"contexts": 8, "slot_words": 160, "cs_words": 512, "records": 768, "templates": 16,
-              "mech_entries": 32768, "obs_entries": 4096, "bnd_entries": 4096, "rows": 4096}
+FULL_BUILD = make_cases.FULL_BUILD
 
 CASES = [
     {"name": "full_size", "l": 16, "m": 32, "terms_seed": 5, "W": 8, "C": 4, "P": 2, "contexts": 2,
@@ -31,14 +29,19 @@ CASES = [
      "experiments": [24, 23], "parity_split": True, "packing": "translates", "idle_scale": 2.5, "seed": 1103,
      "build": FULL_BUILD, "observables": 8,
      "about": "The full-size graph packed as full_size, from one context."},
+    {"name": "relay_full", "l": 16, "m": 32, "terms_seed": 5, "W": 8, "C": 4, "P": 2, "contexts": 1,
+     "experiments": [16], "parity_split": True, "packing": "translates", "idle_scale": 2.5, "seed": 1104,
+     "build": FULL_BUILD, "observables": 8, "relay": True, "iter_limit": 3,
+     "about": "The full-size graph packed as full_size, from one context, with the relay controller on. "
+              "Leg 0 stops after three iterations, so part of the windows run relay legs."},
     {"name": "cols2048", "l": 8, "m": 16, "terms_seed": 7, "W": 4, "C": 2, "P": 2, "contexts": 4,
-     "experiments": [18], "parity_split": False, "idle_scale": 0.25, "seed": 1202,
+     "experiments": [18], "parity_split": False, "packing": "lift", "idle_scale": 0.25, "seed": 1202,
      "build": make_cases.TEST_BUILD, "observables": 6,
      "about": "2,048-column windows (4 rounds of 128 detectors and 512 columns) from four contexts, "
               "8 windows each, with schedule priors and noise light enough that most windows converge "
               "in one or two iterations."},
     {"name": "cols2048_one", "l": 8, "m": 16, "terms_seed": 7, "W": 4, "C": 2, "P": 2, "contexts": 1,
-     "experiments": [34], "parity_split": False, "idle_scale": 1.0, "seed": 1203,
+     "experiments": [34], "parity_split": False, "packing": "lift", "idle_scale": 1.0, "seed": 1203,
      "build": make_cases.TEST_BUILD, "observables": 6,
      "about": "The 2,048-column graph of cols2048 on one context, 16 windows back to back, with noise "
               "heavy enough that windows take several iterations, so that each window's priors and "
@@ -137,18 +140,6 @@ class LiftedBicycle:
                 chosen.append(vector)
         self.lx = np.array(chosen, dtype=np.uint8)
 
-    def bank(self, qubit):
-        cell = qubit % self.cells
-        x, y = divmod(cell, self.m)
-        return 64 * (qubit >= self.cells) + 8 * (x % 8) + y % 8
-
-    def kernel_word(self, qubit):
-        x, y = divmod(qubit % self.cells, self.m)
-        return (x // 8) * (self.m // 8) + y // 8
-
-    def words(self):
-        return self.cells // 64
-
 
 # DETECTOR ERROR MODEL
 
@@ -216,181 +207,6 @@ class MidRoundDem(dem.PhenomenologicalDem):
         return dem.Template(pos, rows, size, observables, boundary, mechanisms, kinds)
 
 
-# PLACEMENT AND TEMPLATES
-
-def placement(code, odd):
-    """Both columns of a qubit on its bank; odd rounds rotate the words of each half by one."""
-    words = code.words()
-    slots = []
-    for column in range(2 * code.n):
-        q = column % code.n
-        word = code.kernel_word(q)
-        if odd:
-            word = (word + 1) % words
-        if column >= code.n:
-            word += words
-        slots.append(word * compiler.NUM_BANKS + code.bank(q))
-    return compiler.Placement(slots)
-
-
-def shift_sum(a, b, code):
-    return ((a[0] + b[0]) % code.l, (a[1] + b[1]) % code.m)
-
-
-def shift_times(shift, k, code):
-    return ((shift[0] * k) % code.l, (shift[1] * k) % code.m)
-
-
-def conflict_shifts(code):
-    """Shifts d such that checks c and c + d share a qubit: differences of two terms of A or of B."""
-    shifts = set()
-    for terms in (code.a_terms, code.b_terms):
-        for (x1, y1), (x2, y2) in itertools.permutations(terms, 2):
-            shifts.add(((x1 - x2) % code.l, (y1 - y2) % code.m))
-    shifts.discard((0, 0))
-    return shifts
-
-
-def seed_groups(code, conflict, shift, rng, wanted=2, limit=20000):
-    """Groups of eight checks on disjoint banks that share no qubit with their translates.
-
-    A group takes one check per residue x mod 8 with distinct y mod 8, so its rows
-    cover the 128 banks. It must share no qubit with its own translates by one and
-    two steps of the shift either way, and it takes one check per coset of the
-    shift, so that its translates along the shift never meet.
-    """
-    steps = [shift_times(shift, k, code) for k in (1, 2, -1, -2)]
-    inverse = pow(shift[1], -1, code.m)
-
-    def coset(check):
-        return (check[0] - shift[0] * (check[1] * inverse % code.m)) % code.l
-
-    def fits(check, group):
-        for other in group + [check]:
-            for step in steps:
-                moved = shift_sum(other, step, code)
-                if ((moved[0] - check[0]) % code.l, (moved[1] - check[1]) % code.m) in conflict:
-                    return False
-        return True
-
-    found, calls = [], [0]
-
-    def extend(group, residues, cosets):
-        calls[0] += 1
-        if calls[0] > limit or len(found) >= wanted:
-            return
-        u = len(group)
-        if u == 8:
-            found.append(list(group))
-            return
-        options = [(u + 8 * hx, v + 8 * hy) for v in range(8) if v not in residues
-                   for hx in range(code.l // 8) for hy in range(code.m // 8)]
-        for i in rng.permutation(len(options)):
-            check = options[i]
-            if coset(check) in cosets or not fits(check, group):
-                continue
-            group.append(check)
-            extend(group, residues | {check[1] % 8}, cosets | {coset(check)})
-            group.pop()
-
-    extend([], set(), set())
-    return found, coset
-
-
-def junction_cost(last, first, conflict, code, gap, latency):
-    """Stall cycles where one run of groups meets the next, a round's groups issuing gap cycles apart."""
-    def meet(a, b):
-        return any(((y[0] - x[0]) % code.l, (y[1] - x[1]) % code.m) in conflict for x in a for y in b)
-
-    near, far = max(0, latency + 1 - gap), max(0, latency + 1 - 2 * gap)
-    cost = near if meet(last[-1], first[0]) else 0
-    return cost + far * (meet(last[-2], first[0]) + meet(last[-1], first[1]))
-
-
-def translate_runs(code, conflict, group, shift, coset, gap, latency):
-    """Runs of translates group + s + k * shift, each on cosets of its own, joined where they meet least."""
-    order = [k for k in range(1, code.m + 1) if shift_times(shift, k, code) == (0, 0)][0]
-    runs = [[[shift_sum(check, shift_times(shift, k, code), code) for check in group] for k in range(order)]]
-    covered = {coset(check) for check in group}
-    while len(covered) < code.l:
-        best = None
-        for offset in range(code.l):
-            moved = [shift_sum(check, (offset, 0), code) for check in group]
-            cosets = {coset(check) for check in moved}
-            if cosets & covered or len(cosets) < len(group):
-                continue
-            for start in range(order):
-                for direction in (1, -1):
-                    run = [[shift_sum(check, shift_times(shift, start + direction * k, code), code)
-                            for check in moved] for k in range(order)]
-                    cost = junction_cost(runs[-1], run, conflict, code, gap, latency)
-                    if best is None or cost < best[0]:
-                        best = (cost, run, cosets)
-        if best is None:
-            raise RuntimeError("the translates of the group do not cover the checks")
-        runs.append(best[1])
-        covered |= best[2]
-    return [[x * code.m + y for x, y in members] for run in runs for members in run]
-
-
-def translate_groups(model, code, width, phases, positions, rng, shifts=4):
-    """Full groups as runs of translates, the run set that the hazard model issues fastest."""
-    conflict = conflict_shifts(code)
-    latency = compiler.pipeline_latency()
-    gap = 2 * max(1, -(-width // phases))
-    interior = dem.window_positions(width, False, False)
-    candidates = []
-    for x in range(code.l):
-        for y in range(1, code.m, 2):
-            shift = (x, y)
-            if shift in conflict or shift_times(shift, 2, code) in conflict:
-                continue
-            groups, coset = seed_groups(code, conflict, shift, rng)
-            candidates += [translate_runs(code, conflict, group, shift, coset, gap, latency) for group in groups]
-            if len(candidates) >= 2 * shifts:
-                break
-        if len(candidates) >= 2 * shifts:
-            break
-    if not candidates:
-        raise RuntimeError("no group shares no qubit with its translates")
-
-    def cycles(order):
-        tset = compile_templates(model, code, width, phases, True, positions, "translates", order, route=False)
-        return compiler.hazard_report(tset, interior, phases, latency)[-1]["cycles"]
-
-    return min(candidates, key=cycles)
-
-
-def compile_templates(model, code, width, phases, parity_split, positions, packing="compiler", groups=None,
-                      route=True):
-    latency = compiler.pipeline_latency()
-    interleave = max(1, -(-width // phases))
-    even = placement(code, False)
-    odd = placement(code, True) if parity_split else even
-    compiled, index_of, position_map = [], {}, {}
-    for parity in (0, 1) if parity_split else (0,):
-        own, prev = (even, odd) if parity == 0 else (odd, even)
-        for pos in positions:
-            if parity and pos // 3 != dem.START_INTERIOR:
-                continue
-            template = model.template(pos)
-            key = compiler.signature(template, own, prev)
-            if key not in index_of:
-                index_of[key] = len(compiled)
-                if packing == "translates":
-                    compiled.append(compiler.compile_groups(template, own, prev, groups, route))
-                else:
-                    compiled.append(compiler.compile_template(template, own, prev, interleave, latency))
-            position_map[pos + parity * dem.NUM_POSITIONS] = index_of[key]
-    for pos in range(dem.NUM_POSITIONS):
-        if parity_split and pos // 3 != dem.START_INTERIOR and pos in position_map:
-            position_map[pos + dem.NUM_POSITIONS] = position_map[pos]
-    # positions that the case never forms keep template 0
-    for pos in range(2 * dem.NUM_POSITIONS):
-        position_map.setdefault(pos, 0)
-    return compiler.TemplateSet(compiled, position_map, parity_split)
-
-
 # SAMPLING
 
 class Shot:
@@ -447,11 +263,9 @@ def generate(case, root):
             shapes.add((count, start == 0, last))
     positions = sorted({pos for count, first, last in shapes
                         for pos in dem.window_positions(count, first, last)})
-    packing = case.get("packing", "compiler")
-    groups = None
-    if packing == "translates":
-        groups = translate_groups(model, code, width, phases, positions, np.random.default_rng(seed + 2))
-    tset = compile_templates(model, code, width, phases, case["parity_split"], positions, packing, groups)
+    packing = case.get("packing")
+    tset = compiler.compile_set(model, width, phases, latency, case["parity_split"], positions,
+                                "find" if packing else None, seed + 2, translates=packing == "translates")
 
     images = tables.template_images(tset, tables.Images())
     tables.schedule_images(idle, transport, ion_slots, images)
@@ -543,7 +357,42 @@ def generate(case, root):
     lines += [f"  {i} {s['cycles']} {s['records']} {s['edges']} {s['inside']} {s['seam']}"
               for i, s in enumerate(report)]
     make_cases.write_plain(folder / "case.txt", lines)
+    make_cases.write_plain(folder / "README.rst", readme(case, tset, summary, report))
     return summary
+
+
+def readme(case, tset, summary, report, script=SCRIPT):
+    """The case's description with the compiler's packing and stall report, in reStructuredText."""
+    title = case["name"]
+    if tset.lift is not None:
+        packing = (f"The compiler found the rows to be translates on Z_{tset.lift.l} x Z_{tset.lift.m}, "
+                   f"placed columns by tiles of {tset.lift.tile[0]} x {tset.lift.tile[1]} cells on "
+                   f"{tset.lift.bank_blocks} bank blocks, and packed full groups of translates.")
+    elif tset.placed_by is not None:
+        packing = (f"The compiler found the rows to be translates on Z_{tset.placed_by.l} x Z_{tset.placed_by.m}, "
+                   f"placed columns by tiles of {tset.placed_by.tile[0]} x {tset.placed_by.tile[1]} cells on "
+                   f"{tset.placed_by.bank_blocks} bank blocks, and packed the rows with its general packing.")
+    else:
+        packing = "The compiler placed and packed the rows with its general placement and packing."
+    lines = [f".. generated by {script}; do not edit", "", title, "=" * len(title), "", case["about"], "",
+             packing, "",
+             ".. list-table:: Templates", "   :header-rows: 1", "",
+             "   * - Template", "     - Records", "     - Groups", "     - Rows"]
+    for number, compiled in enumerate(tset.compiled):
+        lines += [f"   * - {number}", f"     - {len(compiled.records)}", f"     - {len(compiled.group_sizes)}",
+                  f"     - {compiled.rows}"]
+    lines += ["", f"The templates hold {sum(len(t.records) for t in tset.compiled)} records in all.", "",
+              ".. list-table:: Compiler report for an interior window, per iteration", "   :header-rows: 1", "",
+              "   * - Figure", "     - Value"]
+    for key, value in summary.items():
+        lines += [f"   * - {key}", f"     - {value:.3f}" if isinstance(value, float) else f"     - {value}"]
+    lines += ["", ".. list-table:: Stall report by iteration", "   :header-rows: 1", "",
+              "   * - Iteration", "     - Cycles", "     - Records", "     - Edges", "     - Stalls inside phases",
+              "     - Stalls at seams"]
+    for number, stats in enumerate(report):
+        lines += [f"   * - {number}", f"     - {stats['cycles']}", f"     - {stats['records']}",
+                  f"     - {stats['edges']}", f"     - {stats['inside']}", f"     - {stats['seam']}"]
+    return lines
 
 
 def terms_text(terms):

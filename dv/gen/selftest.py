@@ -9,6 +9,7 @@ import codes
 import compiler
 import dem
 import noise
+import perf_cases
 import tables
 
 BENES_SEED = 11
@@ -165,6 +166,67 @@ def test_compiler():
     check("reuse report and stall count agree (bb144, 12 rounds)", consistent, f"{report}")
 
 
+def test_lift():
+    latency = compiler.pipeline_latency()
+    interior = dem.position(dem.START_INTERIOR, dem.END_NOT_LAST)
+    found = compiler.find_lifts(dem.PhenomenologicalDem(codes.build("bb72")).template(interior))
+    check("lift found in the rows of bb72", [(f.l, f.m) for f in found] == [(6, 6)], f"{found}")
+    found = compiler.find_lifts(dem.PhenomenologicalDem(codes.build("hp_hamming7")).template(interior))
+    check("no lift in the rows of hp_hamming7", not found, f"{found}")
+
+    # a bivariate-bicycle code on Z_16 x Z_16: full groups of translates, found and told
+    code = perf_cases.LiftedBicycle(16, 16, 5, 6)
+    model = perf_cases.MidRoundDem(code)
+    rounds, phases = 4, 2
+    positions = sorted(set(dem.window_positions(rounds, False, False) + dem.window_positions(rounds, True, True)))
+    for lift in ("find", compiler.Lift(16, 16)):
+        tset = compiler.compile_set(model, rounds, phases, latency, True, positions, lift, seed=3)
+        groups = [len(t.group_sizes) for t in tset.compiled]
+        check(f"eight rows in every group of translates (lift {lift})",
+              tset.lift is not None and groups == [code.cells // 8] * len(groups), f"{tset.lift}, groups {groups}")
+        images = tables.template_images(tset, tables.Images())
+        bad = 0
+        for first in (False, True):
+            for last in (False, True):
+                window = dem.window_positions(rounds, first, last)
+                got, _ = tables.window_graph(images, tset.position_map, window, True)
+                want, _ = tables.expected_window_graph(model, tset, window)
+                bad += got != want
+        check(f"table images of the translate groups rebuild the window graphs (lift {lift})", bad == 0,
+              f"{bad} windows differ")
+    report = compiler.summary(tset, dem.window_positions(rounds, False, False), phases, latency)
+    check("translate groups fill the lanes", report["lane_fill"] > 0.93, f"{report}")
+
+    # a told lift that the rows do not follow, or one without tiles, falls back to the general placement
+    check("a wrong lift is refused", not compiler.is_lift(model.template(interior), compiler.Lift(8, 32)))
+    bb72 = dem.PhenomenologicalDem(codes.build("bb72"))
+    for lift in (compiler.Lift(4, 9), "find"):
+        tset = compiler.compile_set(bb72, 3, 2, latency, True, None, lift)
+        plain = compiler.compile_set(bb72, 3, 2, latency, True)
+        same = ([[sorted(r.banks.items()) for r in t.records] for t in tset.compiled]
+                == [[sorted(r.banks.items()) for r in t.records] for t in plain.compiled])
+        check(f"bb72 with lift {lift} packed as without", tset.lift is None and tset.placed_by is None and same)
+
+
+def test_pairs():
+    # rows of 32 edges on 32 banks: every record meets a bank once and every row splits 16 + 16
+    rng = np.random.default_rng(SAMPLE_SEED + 2)
+    halves = [rng.permutation(128), rng.permutation(128)]
+    banks = [halves[i % 2][32 * (i // 2):32 * (i // 2) + 32] for i in range(8)]
+    members = [compiler.Row(i, [(0, 32 * i + e, 0, int(b)) for e, b in enumerate(row)]) for i, row in enumerate(banks)]
+    sides = compiler.orient(members)
+    bad = 0
+    used = [set(), set()]
+    for row, (first, second) in zip(members, sides):
+        bad += len(first) != 16 or len(second) != 16 or sorted(first + second) != sorted(row.edges)
+        for side, edges in enumerate((first, second)):
+            bad += sum(edge[3] in used[side] for edge in edges)
+            used[side] |= {edge[3] for edge in edges}
+    group = compiler.pair_group(members, sides)
+    bad += sum(len(record.banks) != 128 for record in group.records)
+    check("two-record split along an Euler orientation", bad == 0, f"{bad} faults")
+
+
 def test_windows():
     latency = compiler.pipeline_latency()
     rng = np.random.default_rng(SAMPLE_SEED + 1)
@@ -202,6 +264,7 @@ def test_windows():
 def main():
     for name, function in (("codes", test_codes), ("Benes", test_benes), ("sampler", test_sampler),
                            ("priors", test_priors), ("compiler", test_compiler),
+                           ("lift", test_lift), ("pairs", test_pairs),
                            ("windows", test_windows)):
         run(name, function)
     passed = sum(results)
