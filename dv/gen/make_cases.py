@@ -69,8 +69,8 @@ CASES = [
      "priors": "static", "seed": 1002, "full": True, "fold_slots": True, "relay": True, "iter_limit": 2,
      "about": "Hypergraph product of sparse 6 x 24 and 8 x 32 check matrices: 192 detectors and 1,008 columns a "
               "round (eight words), so a window of 20 rounds uses all 160 slot words of the full-size "
-              "build. Leg 0 stops after two iterations, so part of the windows run relay legs. "
-              "Not committed; written with --full."},
+              "build. Leg 0 stops after two iterations, and at this noise the model converges in no leg, "
+              "so every window runs all five legs. Not committed; written with --full."},
     {"name": "bb72_four_contexts", "code": "bb72", "W": 4, "C": 2, "P": 2, "experiments": [17],
      "priors": "static", "seed": 808, "contexts": 4,
      "about": "Four contexts on one table set, 8 windows each (32 in all), rounds interleaved."},
