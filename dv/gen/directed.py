@@ -846,9 +846,57 @@ def sched_change(root):
     write_case(root, "sched_change", SCHED_ABOUT, bench, contexts, stream, relay=(0, 1, 0), corr=True)
 
 
+# EQUAL WEIGHTS
+
+EQUAL_SEED = 2401
+EQUAL_IDLE = 400  # idle ticks of every ion slot, so every data column has the same prior
+EQUAL_GAMMA = 8
+EQUAL_LIMITS = [4, 8, 8, 8, 8]
+EQUAL_PATHS = ((0, 16), (1, 28))  # two pairs of toric4 columns with the same syndrome
+
+EQUAL_ABOUT = [
+    "Two converged legs of equal weight with different decisions, built rather than searched for.",
+    "The toric code on a 4 x 4 torus has two defects joined by two paths of two columns each,",
+    f"{EQUAL_PATHS[0]} and {EQUAL_PATHS[1]}, and the mirror that swaps the paths keeps the graph. Every ion slot",
+    f"idles for {EQUAL_IDLE} ticks and nothing moves, so every column has the same prior, and windows hold",
+    "one round without measurement errors. The first experiment's round 0 has errors on the first",
+    "path only, and its later rounds and the second experiment have none.",
+    "",
+    f"RELAY asks for legs 1 and 2 after leg 0 and two solutions. Leg 0 ({EQUAL_LIMITS[0]} iterations, gamma 0)",
+    "keeps the symmetry and fails. Leg 1 has gamma "
+    f"{EQUAL_GAMMA} on the banks of one path and -{EQUAL_GAMMA} on the other, leg 2",
+    "the opposite, so each converges on its own path. The reference model's leg report gives, in",
+    "window 0, leg 1 and leg 2 converged with weight 84 and different decisions, and leg 1's solution",
+    "committed, the earliest on a tie.",
+]
+
+
+def relay_equal_weight(root):
+    slots = noise.NUM_SLOTS
+    idle = np.full((cases.NUM_SCHEDULES, slots), EQUAL_IDLE, dtype=np.int64)
+    transport = np.zeros((cases.NUM_SCHEDULES, slots), dtype=np.int64)
+    bench = Bench("toric4", 1, 2, EQUAL_SEED, meas_errors=False, idle=idle, transport=transport)
+    position = dem.position(dem.START_EXP, dem.END_EXP)
+    placement = bench.tset.compiled[bench.tset.template_of(0, position)].placement
+    banks = [[placement.slots[column] % compiler.NUM_BANKS for column in path] for path in EQUAL_PATHS]
+    if set(banks[0]) & set(banks[1]):
+        raise RuntimeError("relay_equal_weight: the two paths share a bank")
+    gammas = [np.zeros(compiler.NUM_BANKS, dtype=int) for _ in range(NUM_LEGS)]
+    for bank in banks[0]:
+        gammas[1][bank], gammas[2][bank] = EQUAL_GAMMA, -EQUAL_GAMMA
+    for bank in banks[1]:
+        gammas[1][bank], gammas[2][bank] = -EQUAL_GAMMA, EQUAL_GAMMA
+    bench.legs(gammas, EQUAL_LIMITS)
+    context = Context(bench, 0, 1, limit=EQUAL_LIMITS[0])
+    context.add(3, EQUAL_SEED, scale=0.0, forced=[(0, column) for column in EQUAL_PATHS[0]])
+    context.add(2, EQUAL_SEED + 1, scale=0.0)
+    stream = interleave(context.packets()) + ["Q"]
+    write_case(root, "relay_equal_weight", EQUAL_ABOUT, bench, [context], stream, relay=(2, 2, 1), corr=True)
+
+
 CASES = [graph_error, graph_error_tail, memory_sign, last_row_flip, one_round_windows, stale_carry,
          relay_all_fail, sched_change, relay_late_leg, relay_register, relay_long_legs, long_leg0,
-         relay_two_solutions, relay_lighter]
+         relay_two_solutions, relay_lighter, relay_equal_weight]
 
 
 def generate(root, only=None):
