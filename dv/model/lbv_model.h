@@ -35,6 +35,14 @@ int lbvm_parity_armed(void);
 int lbvm_parity_tbl_err(unsigned value, char *msg_out_256);
 void lbvm_parity_summary(int *flagged, int *count, int *candidates);
 
+/* The testbench has seen TBL_ERR count the prior reads of the first
+   `windows` held windows of a context that read a bad word there, so if
+   they come back aborted they have read the prior tables. Returns how many
+   such windows the context holds. lbvm_parity_aborted_reads gives the
+   number of aborted windows whose prior reads were counted. */
+int lbvm_parity_prior_seen(int ctx, int windows);
+int lbvm_parity_aborted_reads(void);
+
 /* The last message of lbvm_res_check or lbvm_violations, for an import that
    returns string */
 const char *lbvm_message(void);

@@ -229,6 +229,7 @@ struct lbvm_parity_event {
   int table_id;
   unsigned entry;
   int first; /* may be the window's first bad read */
+  int flag;  /* the window's result depends on the word */
 };
 
 /* WINDOW AWAITING ITS RESULT */
@@ -253,6 +254,7 @@ struct lbvm_window {
   uint64_t flips;
   int abort_epoch; /* 0 while no abort has met the window */
   int tbl_bank;    /* latched at formation */
+  int prior_seen;  /* its prior generation was seen to read its bad words */
   int parity_events;
   struct lbvm_parity_event parity_event[MAX_PARITY_EVENTS];
   struct lbvm_window *next;

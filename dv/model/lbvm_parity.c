@@ -29,6 +29,7 @@ static int irq_known = 1;
 
 /* TOTALS FOR THE TESTS */
 static int flagged_windows;
+static int aborted_reads;
 
 static int banked(int table_id) { return table_id >= TBL_LEG; }
 
@@ -77,6 +78,7 @@ void lbvm_parity_clear(void)
   bad_count = 0;
   armed_count = 0;
   flagged_windows = 0;
+  aborted_reads = 0;
   memset(stage_flip, 0, sizeof(stage_flip));
 }
 
@@ -136,7 +138,7 @@ void lbvm_parity_stored(int table_id, int bank, unsigned entry)
 }
 
 /* READS OF ONE WINDOW */
-static void note(struct lbvm_window *window, int unit, int table_id, unsigned entry, int first)
+static void note(struct lbvm_window *window, int unit, int table_id, unsigned entry, int first, int flag)
 {
   struct lbvm_parity_event *event;
   int i;
@@ -145,6 +147,7 @@ static void note(struct lbvm_window *window, int unit, int table_id, unsigned en
     event = &window->parity_event[i];
     if (event->table_id == table_id && event->entry == entry) {
       event->first |= first;
+      event->flag |= flag;
       return;
     }
   }
@@ -157,6 +160,7 @@ static void note(struct lbvm_window *window, int unit, int table_id, unsigned en
   event->table_id = table_id;
   event->entry = entry;
   event->first = first;
+  event->flag = flag;
 }
 
 static uint32_t word_of(int table_id, unsigned entry, unsigned word)
@@ -212,7 +216,7 @@ static void engine_reads(struct lbvm_window *window)
         count = lbvm_record(record)->group_last ? 1 : 2;
         for (k = 0; k < count; k++) {
           if (!bad_entry(TBL_GRAPH, 0, (unsigned)(record + k))) continue;
-          note(window, PARITY_UNIT_ENGINE, TBL_GRAPH, (unsigned)(record + k), !graph_bad);
+          note(window, PARITY_UNIT_ENGINE, TBL_GRAPH, (unsigned)(record + k), !graph_bad, 1);
           bad_here = 1;
         }
         graph_bad |= bad_here;
@@ -228,25 +232,36 @@ static void engine_reads(struct lbvm_window *window)
   if (!lbvm.has_relay) return;
   for (leg = 0; leg < dec->legs && leg < MAX_LEGS; leg++) {
     if (!bad_leg(window->tbl_bank, leg)) continue;
-    note(window, PARITY_UNIT_ENGINE, TBL_LEG, (unsigned)leg, !leg_bad && (leg == 0 || !graph_bad));
+    note(window, PARITY_UNIT_ENGINE, TBL_LEG, (unsigned)leg, !leg_bad && (leg == 0 || !graph_bad), 1);
     leg_bad = 1;
   }
 }
 
-/* Idle and transport mechanisms read the round's directory entry, the ion
-   slot's schedule entry below the count, and the PWL or heating entry. A
-   transport mechanism without the heating term is skipped. The order of the
-   slots is not specified, so every bad read may be the first. */
+/* Every round reads its directory entry, and the schedule, PWL and heating
+   words of every ion slot below the directory's count, whether or not a
+   mechanism uses the slot (heating only with the heating term). A bad word
+   flags the window only where a mechanism's LLR depends on it: an idle
+   mechanism on the slot's schedule and PWL words, a transport mechanism on
+   its schedule and heating words. A mechanism whose slot lies at or beyond
+   the count takes zero ticks and transports, so PWL entry 0 and heating
+   entry 0. The order of the slots is not specified, so every bad read may
+   be the first. */
+#define ION_SLOTS 512
+
 static void prior_reads(struct lbvm_window *window)
 {
   const struct lbvm_graph *graph = &window->graph;
   int bank = window->tbl_bank;
   int schedules = lbvm.host.entries[TBL_SCHED_DIR] > 0 ? lbvm.host.entries[TBL_SCHED_DIR] : 256;
+  int sched_entries = lbvm.host.entries[TBL_SCHED] > 0 ? lbvm.host.entries[TBL_SCHED] : 65536;
   int shift = (int)(lbvm.pwl_shift & 0xFu);
+  static uint8_t idle_used[ION_SLOTS];
+  static uint8_t transport_used[ION_SLOTS];
   int round;
   int word;
   int b;
   int i;
+  unsigned slot;
 
   for (round = 0; round < graph->rounds; round++) {
     unsigned sched = (unsigned)(window->sched[round] % schedules);
@@ -254,41 +269,55 @@ static void prior_reads(struct lbvm_window *window)
     unsigned first = directory & 0xFFFFu;
     unsigned count = (directory >> 16) & 0x1FFu;
     int directory_used = 0;
+    int beyond_idle = 0;
+    int beyond_transport = 0;
 
+    memset(idle_used, 0, sizeof(idle_used));
+    memset(transport_used, 0, sizeof(transport_used));
+
+    /* mechanism lists */
     for (word = 0; word < graph->words[round]; word++) {
       for (b = 0; b < NUM_BANKS; b++) {
         unsigned entry = (unsigned)(graph->col_base[round] + NUM_BANKS * word + b);
         uint64_t bits = ((uint64_t)word_of(TBL_MECH, entry, 1) << 32) | word_of(TBL_MECH, entry, 0);
 
-        if (bad_entry(TBL_MECH, 0, entry)) note(window, PARITY_UNIT_PRIOR, TBL_MECH, entry, 1);
+        if (bad_entry(TBL_MECH, 0, entry)) note(window, PARITY_UNIT_PRIOR, TBL_MECH, entry, 1, 1);
         for (i = 0; i < 4; i++) {
           int kind = (int)((bits >> (10 * i + 8)) & 3u);
           unsigned arg = (unsigned)((bits >> (10 * i)) & 0xFFu);
-          unsigned ticks = 0;
-          unsigned transports = 0;
 
           if (kind < 2 || (kind == 3 && !lbvm.has_heat)) continue;
           directory_used = 1;
-          if (arg < count) {
-            unsigned slot = (first + arg) & 0xFFFFu;
-            uint32_t entry_word = word_of(TBL_SCHED, slot, 0);
-            ticks = entry_word & 0xFFFFu;
-            transports = (entry_word >> 16) & 0xFFu;
-            if (bad_word(TBL_SCHED, bank, slot, 0)) note(window, PARITY_UNIT_PRIOR, TBL_SCHED, slot, 1);
-          }
-          if (kind == 2) {
-            unsigned step = ticks >> shift;
-            if (step > 63) step = 63;
-            if (bad_word(TBL_PWL, bank, step, 0)) note(window, PARITY_UNIT_PRIOR, TBL_PWL, step, 1);
+          if (arg >= count) {
+            if (kind == 2) beyond_idle = 1;
+            else beyond_transport = 1;
+          } else if (kind == 2) {
+            idle_used[arg] = 1;
           } else {
-            unsigned level = transports > 255 ? 255 : transports;
-            if (bad_word(TBL_HEAT, bank, level, 0)) note(window, PARITY_UNIT_PRIOR, TBL_HEAT, level, 1);
+            transport_used[arg] = 1;
           }
         }
       }
     }
-    if (directory_used && bad_word(TBL_SCHED_DIR, bank, sched, 0))
-      note(window, PARITY_UNIT_PRIOR, TBL_SCHED_DIR, sched, 1);
+
+    /* directory and every ion slot */
+    if (bad_word(TBL_SCHED_DIR, bank, sched, 0))
+      note(window, PARITY_UNIT_PRIOR, TBL_SCHED_DIR, sched, 1, directory_used);
+    for (slot = 0; slot < count; slot++) {
+      unsigned entry = (first + slot) % (unsigned)sched_entries;
+      uint32_t entry_word = word_of(TBL_SCHED, entry, 0);
+      unsigned step = (entry_word & 0xFFFFu) >> shift;
+      unsigned level = (entry_word >> 16) & 0xFFu;
+
+      if (step > 63) step = 63;
+      if (bad_word(TBL_SCHED, bank, entry, 0))
+        note(window, PARITY_UNIT_PRIOR, TBL_SCHED, entry, 1, idle_used[slot] || transport_used[slot]);
+      if (bad_word(TBL_PWL, bank, step, 0)) note(window, PARITY_UNIT_PRIOR, TBL_PWL, step, 1, idle_used[slot]);
+      if (lbvm.has_heat && bad_word(TBL_HEAT, bank, level, 0))
+        note(window, PARITY_UNIT_PRIOR, TBL_HEAT, level, 1, transport_used[slot]);
+    }
+    if (beyond_idle && bad_word(TBL_PWL, bank, 0, 0)) note(window, PARITY_UNIT_PRIOR, TBL_PWL, 0, 1, 1);
+    if (beyond_transport && bad_word(TBL_HEAT, bank, 0, 0)) note(window, PARITY_UNIT_PRIOR, TBL_HEAT, 0, 1, 1);
   }
 }
 
@@ -311,22 +340,23 @@ static void commit_reads(struct lbvm_window *window)
 
         if (!decision[(graph->base[round] + word) * NUM_BANKS + b]) continue;
         column = word_of(TBL_COL_CMT, entry, 0);
-        if (bad_entry(TBL_COL_CMT, 0, entry)) note(window, PARITY_UNIT_COMMIT, TBL_COL_CMT, entry, 1);
+        if (bad_entry(TBL_COL_CMT, 0, entry)) note(window, PARITY_UNIT_COMMIT, TBL_COL_CMT, entry, 1, 1);
         for (i = 0; i < ((column >> 12) & 0xFu); i++)
           if (bad_entry(TBL_OBS, 0, (column & 0xFFFu) + i))
-            note(window, PARITY_UNIT_COMMIT, TBL_OBS, (column & 0xFFFu) + i, 1);
+            note(window, PARITY_UNIT_COMMIT, TBL_OBS, (column & 0xFFFu) + i, 1, 1);
         if (window->exp_last) continue;
         for (i = 0; i < ((column >> 28) & 0xFu); i++)
           if (bad_entry(TBL_BND, 0, ((column >> 16) & 0xFFFu) + i))
-            note(window, PARITY_UNIT_COMMIT, TBL_BND, ((column >> 16) & 0xFFFu) + i, 1);
+            note(window, PARITY_UNIT_COMMIT, TBL_BND, ((column >> 16) & 0xFFFu) + i, 1, 1);
       }
     }
   }
 }
 
 /* Called when a window is formed and decoded. A window that is not decoded
-   reads no word, and one whose result comes back aborted is dropped when it
-   does. */
+   reads no word. One whose result comes back aborted has read only its
+   prior tables, and only if its prior generation was seen to run before the
+   abort (lbvm_parity_done). */
 void lbvm_parity_window(struct lbvm_window *window)
 {
   int read_bank = lbvm.read_bank;
@@ -346,7 +376,8 @@ void lbvm_parity_window(struct lbvm_window *window)
   for (i = 0; i < window->parity_events && early; i++)
     if (window->parity_event[i].unit == PARITY_UNIT_COMMIT) window->parity_event[i].first = 0;
 
-  window->dec.parity_error = window->parity_events > 0;
+  window->dec.parity_error = 0;
+  for (i = 0; i < window->parity_events; i++) window->dec.parity_error |= window->parity_event[i].flag;
   lbvm.read_bank = read_bank;
 }
 
@@ -362,22 +393,36 @@ static int pending(void)
   return 0;
 }
 
-/* Each table that the window read a bad word of counts once. */
+/* Each table that the window read a bad word of counts once in each unit.
+   An aborted window counts its prior reads only when its prior generation
+   was seen to run before the abort. Otherwise the reads cannot be told, so
+   TBL_ERR and the interrupt are left unpredicted until the next clear. */
 void lbvm_parity_done(const struct lbvm_window *window, int aborted)
 {
-  int tables[NUM_TABLES];
+  int tables[3][NUM_TABLES];
+  int prior_events = 0;
   int i;
   int k;
 
-  if (aborted || window->parity_events == 0) return;
-  flagged_windows++;
+  for (i = 0; i < window->parity_events; i++) prior_events |= window->parity_event[i].unit == PARITY_UNIT_PRIOR;
+  if (window->parity_events == 0 || (aborted && !prior_events)) return;
+  if (aborted && !window->prior_seen) {
+    err_fuzzy = 1;
+    irq_known = 0;
+    return;
+  }
+  if (aborted)
+    aborted_reads++;
+  else if (window->dec.parity_error)
+    flagged_windows++;
   if (irq_known) lbvm.irq_status |= IRQ_PARITY_ERROR;
 
   memset(tables, 0, sizeof(tables));
   for (i = 0; i < window->parity_events; i++) {
     const struct lbvm_parity_event *event = &window->parity_event[i];
-    if (!tables[event->table_id]) {
-      tables[event->table_id] = 1;
+    if (aborted && event->unit != PARITY_UNIT_PRIOR) continue;
+    if (!tables[event->unit][event->table_id]) {
+      tables[event->unit][event->table_id] = 1;
       if (err_count < 255) err_count++;
     }
     if (!event->first) continue;
@@ -391,6 +436,25 @@ void lbvm_parity_done(const struct lbvm_window *window, int aborted)
     candidate[candidate_count++] = *event;
   }
 }
+
+int lbvm_parity_prior_seen(int ctx, int windows)
+{
+  struct lbvm_window *window;
+  int held = 0;
+  int i;
+
+  if (ctx < 0 || ctx >= lbvm.num_ctx) return 0;
+  for (window = lbvm.ctx[ctx].head; window; window = window->next) {
+    int prior = 0;
+    for (i = 0; i < window->parity_events; i++) prior |= window->parity_event[i].unit == PARITY_UNIT_PRIOR;
+    if (!prior) continue;
+    if (held < windows) window->prior_seen = 1;
+    held++;
+  }
+  return held;
+}
+
+int lbvm_parity_aborted_reads(void) { return aborted_reads; }
 
 /* REGISTERS */
 void lbvm_parity_irq_cleared(void) { irq_known = !pending(); }
