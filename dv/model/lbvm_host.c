@@ -172,7 +172,10 @@ static int run_swap(const struct lbvm_desc *desc)
   unsigned set = desc->word[0] >> 24;
   int ctx;
 
-  if (host()->bank_failed[bank]) return 3;
+  if (host()->bank_failed[bank]) {
+    lbvm.irq_status |= IRQ_TABLE_REFUSED;
+    return 3;
+  }
   for (ctx = 0; ctx < lbvm.num_ctx; ctx++)
     if ((set >> ctx) & 1u) lbvm.ctx[ctx].tbl_bank = bank;
   return 1;
