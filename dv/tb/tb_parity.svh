@@ -15,6 +15,11 @@
     output int count,
     output int candidates
   );
+  import "DPI-C" function int lbvm_parity_prior_seen(
+    int ctx,
+    int windows
+  );
+  import "DPI-C" function int lbvm_parity_aborted_reads();
 
   localparam int unsigned IrqParityError = 'h02;
 
@@ -26,7 +31,7 @@
   } parity_flip_t;
 
   function automatic bit parity_test(string name);
-    return name inside {"parity", "parity_clear", "parity_rewrite"};
+    return name inside {"parity", "parity_clear", "parity_rewrite", "parity_abort"};
   endfunction
 
   // TABLE BUS
@@ -45,38 +50,62 @@
         && 32'(bus.lane[lane].entry) == flip.entry && 32'(bus.lane[lane].word) == flip.word;
   endfunction
 
-  function automatic lbv_pkg::tbl_wr_t tbl_lane_flipped(lbv_pkg::tbl_wr_t bus, int unsigned lane);
-    bus.lane[lane].parity = ~bus.lane[lane].parity;
-    return bus;
+  function automatic bit tbl_lane_parity(lbv_pkg::tbl_wr_t bus, int unsigned lane);
+    return ^bus.lane[lane].data;
   endfunction
 
   // FLIP HOOK
-  // An armed flip takes the first bus write of its word. The bus is forced
-  // from the falling edge before the rising edge that takes the write to just
-  // after that edge. Assertions are off for that edge only, because the
-  // registers' checker rejects a bad parity bit on the bus. After the release
-  // the simulator keeps the forced value until the bus is next assigned, so a
-  // write in the very next cycle would be lost and fails the test.
+  // An armed flip takes the first bus write of its word. Only the parity
+  // bits of the lanes are forced, from the falling edge before the rising
+  // edge that takes the write, so the other fields follow the bus. The
+  // simulator keeps a released value until the bus is next assigned, and the
+  // force also holds back the assignment at that edge, so the bits stay
+  // forced for one more cycle with the even parity of the next write's data
+  // and are released with that value in place. A write in the next cycle,
+  // such as the next beat of a DMA burst, is therefore taken with good
+  // parity unless a flip is armed for it too. Assertions are off for each
+  // edge that takes a flipped word, because the registers' checker rejects a
+  // bad parity bit on the bus.
   parity_flip_t flips_armed[$];
   int unsigned flips_taken;
-  lbv_pkg::tbl_wr_t flipped_bus;
+  int unsigned flips_followed;  // flips whose write another write followed at once
+  bit parity_forced;
 
   task automatic parity_arm(parity_flip_t flip);
     flips_armed.push_back(flip);
     lbvm_parity_arm(int'(flip.table_id), int'(flip.bank), flip.entry, flip.word);
   endtask
 
+  task automatic force_parity(logic [TblBusLanes-1:0] value);
+    force `TB_TBL_BUS.lane[0].parity = value[0];
+    force `TB_TBL_BUS.lane[1].parity = value[1];
+    force `TB_TBL_BUS.lane[2].parity = value[2];
+    force `TB_TBL_BUS.lane[3].parity = value[3];
+  endtask
+
+  task automatic release_parity();
+    release `TB_TBL_BUS.lane[0].parity;
+    release `TB_TBL_BUS.lane[1].parity;
+    release `TB_TBL_BUS.lane[2].parity;
+    release `TB_TBL_BUS.lane[3].parity;
+  endtask
+
   always @(negedge clk) begin
-    if (!block_in_reset && flips_armed.size() > 0) begin
+    if (!block_in_reset && (flips_armed.size() > 0 || parity_forced)) begin
       lbv_pkg::tbl_wr_t bus;
+      logic [TblBusLanes-1:0] value;
       bit hit;
       bus = `TB_TBL_BUS;
       hit = 0;
+      if (parity_forced && `TB_TBL_VALID) flips_followed++;
       for (int unsigned lane = 0; lane < TblBusLanes; lane++) begin
+        value[lane] = tbl_lane_parity(bus, lane);
+        if (!parity_forced && tbl_lane_valid(`TB_TBL_VALID, bus, lane) && bus.lane[lane].parity != value[lane])
+          control.fail($sformatf("parity hook: lane %0d of the table bus carries odd parity", lane));
         if (!tbl_lane_valid(`TB_TBL_VALID, bus, lane)) continue;
         foreach (flips_armed[i]) begin
           if (tbl_lane_is(bus, lane, flips_armed[i])) begin
-            bus = tbl_lane_flipped(bus, lane);
+            value[lane] = !value[lane];
             flips_armed.delete(i);
             flips_taken++;
             hit = 1;
@@ -85,14 +114,15 @@
         end
       end
       if (hit) begin
-        flipped_bus = bus;
         $assertoff;
-        force `TB_TBL_BUS = flipped_bus;
+        force_parity(value);
+        parity_forced = 1;
         @(posedge clk);
-        #1 release `TB_TBL_BUS;
-        $asserton;
-        if (`TB_TBL_VALID && `TB_TBL_BUS == flipped_bus)
-          control.fail("parity hook: a table write in the cycle after a flip was lost");
+        #1 $asserton;
+      end else begin
+        force_parity(value);
+        release_parity();
+        parity_forced = 0;
       end
     end
   end
@@ -192,6 +222,10 @@
       "flagged":
       if (flagged == 0)
         control.fail($sformatf("%s: the model flags no window, so the test checks nothing", when));
+      "counted":
+      if (flagged != 0 || count == 0)
+        control.fail($sformatf("%s: the model expects %0d flagged windows and count %0d, a count without flags wanted",
+                               when, flagged, count));
       "none":
       if (flagged != 0 || count != 0)
         control.fail($sformatf("%s: the model expects %0d flagged windows and count %0d, none wanted",
@@ -215,6 +249,52 @@
     check_irq();
   endtask
 
+  // ABORT AFTER PRIOR GENERATION
+  // The stream runs up to the packet +abort_packet, TBL_ERR is read until its
+  // count reaches +abort_seen, so the prior generator of that many windows
+  // has read a bad word, and the context of that packet is aborted. Those
+  // windows, if they come back aborted, have read the prior tables.
+  task automatic parity_abort_run(tb_item stream[$]);
+    tb_item head[$];
+    tb_item tail[$];
+    int unsigned abort_packet = 0;
+    int unsigned seen = 1;
+    int unsigned packets = 0;
+    int unsigned ctx = 0;
+    int unsigned value = 0;
+    int held;
+    longint unsigned since;
+    if (!$value$plusargs("abort_packet=%d", abort_packet)) $fatal(1, "%s: no +abort_packet given", test_name);
+    void'($value$plusargs("abort_seen=%d", seen));
+    foreach (stream[i]) begin
+      if (stream[i].is_packet() && packets++ == abort_packet) ctx = stream[i].ctx();
+      if (packets <= abort_packet) head.push_back(stream[i]);
+      else tail.push_back(stream[i]);
+    end
+    if (packets <= abort_packet) $fatal(1, "%s: the stream has %0d packets", test_name, packets);
+    fork
+      run_stream(head);
+    join_none
+    since = control.cycle;
+    while (value[15:8] < seen) begin
+      host.read(RegTblErr, value);
+      if (control.cycle - since > stall_cycles) begin
+        control.fail($sformatf("parity_abort: TBL_ERR %h after %0d cycles, count %0d wanted", value,
+                               stall_cycles, seen));
+        $fatal(1, "hang");
+      end
+    end
+    held = lbvm_parity_prior_seen(int'(ctx), int'(seen));
+    $display("[%0d] TBL_ERR %h, abort of context %0d with %0d windows holding bad prior reads", control.cycle,
+             value, ctx, held);
+    if (held < int'(seen))
+      control.fail($sformatf("parity_abort: TBL_ERR counts %0d, the model holds %0d windows with bad prior reads",
+                             value[15:8], held));
+    host.write(ctx_reg(ctx, CtxCmd), 1);
+    wait (!stream_running);
+    run_stream(tail);
+  endtask
+
   // TESTS
   task automatic run_parity_test(tb_case test_case, tb_item stream[$]);
     parity_flip_t flips[$];
@@ -225,6 +305,7 @@
     int expect_count = -1;
     int later_count = -1;
     int unsigned enable;
+    bit by_dma = $test$plusargs("parity_dma");
     void'($value$plusargs("parity_expect=%s", expect_reads));
     void'($value$plusargs("later_expect=%s", later_reads));
     void'($value$plusargs("parity_count=%d", expect_count));
@@ -234,8 +315,15 @@
     if (flips.size() == 0) $fatal(1, "%s: no +flip0 given", test_name);
 
     foreach (flips[i]) parity_arm(flips[i]);
-    load_tables(test_case);
+    if (by_dma) dma_load_case(test_case, 1, 1, 0);
+    else load_tables(test_case);
     parity_flips_taken("table load");
+    if (by_dma) begin
+      $display("[%0d] %0d of %0d flips met a write in the next cycle", control.cycle, flips_followed,
+               flips_taken);
+      if (flips_followed == 0)
+        control.fail("parity: no flipped DMA write was followed at once by another, so the test checks nothing new");
+    end
     host.read(RegIrqEnable, enable);
     host.write(RegIrqEnable, enable | IrqParityError);
 
@@ -244,6 +332,16 @@
         apply_config(test_case);
         run_stream(stream);
         parity_check("end of stream", expect_reads, expect_count);
+      end
+
+      "parity_abort": begin
+        apply_config(test_case);
+        parity_abort_run(stream);
+        parity_check("end of stream", expect_reads, expect_count);
+        if (lbvm_parity_aborted_reads() == 0)
+          control.fail("parity_abort: no aborted window read the prior tables, so the test checks nothing");
+        else $display("[%0d] %0d aborted windows counted their prior reads", control.cycle,
+                      lbvm_parity_aborted_reads());
       end
 
       // Every flipped entry is written again with good parity before any
