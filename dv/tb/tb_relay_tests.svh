@@ -1,11 +1,13 @@
   // RELAY TESTS
   // A reset or abort must land inside the decode of the window after result
-  // relay_target. The wait after that result is drawn between relay_wait_min
-  // and relay_wait_max cycles, and the case's legs are sized so that leg 0 has
-  // ended by then and the window's last leg has not.
+  // relay_target. After that result the testbench reads LEGS (ITERATIONS
+  // when RELAY.enable is clear) until it has grown by relay_steps, so the
+  // target window has run that many legs or iterations, and then waits a
+  // random 0 to relay_extra cycles. The case's legs are sized so that the
+  // window's last leg has not ended by then.
   int unsigned relay_target = 1;
-  int unsigned relay_wait_min = 800;
-  int unsigned relay_wait_max = 2400;
+  int unsigned relay_steps = 0;
+  int unsigned relay_extra = 200;
   int unsigned relay_abort_gap = 0;
 
   // Result headers in arrival order
@@ -33,6 +35,9 @@
   int unsigned relay_abort_header;
   int unsigned relay_abort_windows;
 
+  localparam int unsigned RegIterationsTb = 'h06C;
+  localparam int unsigned RegLegsTb = 'h070;
+
   function automatic bit relay_test();
     return test_name inside {"relay", "relay_reset", "relay_abort"};
   endfunction
@@ -55,11 +60,13 @@
     longint unsigned base = res_packets;
     longint unsigned since;
     int unsigned hold;
+    int unsigned counter_addr;
+    string counter_name;
     string what = test_name == "relay_reset" ? "reset" : "abort";
 
     void'($value$plusargs("relay_target=%d", relay_target));
-    void'($value$plusargs("relay_wait_min=%d", relay_wait_min));
-    void'($value$plusargs("relay_wait_max=%d", relay_wait_max));
+    void'($value$plusargs("relay_steps=%d", relay_steps));
+    void'($value$plusargs("relay_extra=%d", relay_extra));
     void'($value$plusargs("relay_abort_gap=%d", relay_abort_gap));
     relay_split(stream, first, second);
     if (test_name == "relay_abort" && second.size() == 0) begin
@@ -77,23 +84,48 @@
       @(posedge clk);
       if (control.errors != 0) return;
     end
-    hold  = test_random.range(relay_wait_min, relay_wait_max);
-    since = control.cycle;
+
+    // Its progress, seen in a counter
+    begin
+      int unsigned relay;
+      int unsigned start_value;
+      int unsigned value;
+      bit by_legs;
+      void'(lbvm_reg_predict(RegRelay, relay));
+      by_legs = HasRelay && relay[8];
+      counter_addr = by_legs ? RegLegsTb : RegIterationsTb;
+      counter_name = by_legs ? "LEGS" : "ITERATIONS";
+      if (relay_steps == 0) relay_steps = by_legs ? 2 : 20;
+      host.read(counter_addr, start_value);
+      value = start_value;
+      while (value - start_value < relay_steps) begin
+        host.read(counter_addr, value);
+        if (res_packets != base + relay_target) begin
+          control.fail($sformatf("%s: the target window's result came after result %0d with %s grown by %0d, before the %s",
+                                 test_name, relay_target, counter_name, value - start_value, what));
+          return;
+        end
+      end
+      hold = test_random.range(0, relay_extra);
+      since = control.cycle;
+      $display("[%0d] %s grown from %0d to %0d since result %0d", control.cycle, counter_name,
+               start_value, value, relay_target);
+    end
     while (control.cycle - since < hold) begin
       @(posedge clk);
       if (res_packets != base + relay_target) begin
         control.fail($sformatf(
-                     "%s: the target window's result came %0d cycles after result %0d, before the %s",
+                     "%s: the target window's result came %0d cycles after %s grew, before the %s",
                      test_name,
                      control.cycle - since,
-                     relay_target,
+                     counter_name,
                      what
                      ));
         return;
       end
     end
-    $display("[%0d] %s %0d cycles after result %0d, %0d results outstanding", control.cycle, what,
-             hold, relay_target, lbvm_outstanding(-1));
+    $display("[%0d] %s %0d cycles after %s grew, %0d results outstanding", control.cycle, what,
+             hold, counter_name, lbvm_outstanding(-1));
 
     if (test_name == "relay_reset") begin
       reset_block(test_random.range(1, 8), 1);
