@@ -24,7 +24,8 @@
     if (dma_test(name)) return 1;
     case (name)
       "dma_tables", "dma_errors", "desc_queue", "table_rewrite", "bank_share", "idle_swap",
-          "struct_update", "schedules", "reset_dma", "reset_swap", "reset_update", "deadline":
+          "struct_update", "schedules", "reset_dma", "reset_swap", "reset_update", "deadline",
+          "desc_refused", "deadline_order":
       return 1;
       default: return 0;
     endcase
@@ -718,6 +719,201 @@
     end
   endtask
 
+  // A refused swap (+refuse=swap, after a load error into its bank) or a
+  // descriptor of an unknown kind (+refuse=kind, kinds 0 and 3) raises
+  // IRQ_STATUS.table_refused besides its refused completion. Each is pushed
+  // alone after a clear, so the bit has no other cause.
+  task automatic test_desc_refused(tb_case test_case, tb_item stream[$]);
+    string refuse = "";
+    void'($value$plusargs("refuse=%s", refuse));
+    load_tables(test_case);
+    apply_config(test_case);
+    case (refuse)
+      "swap": begin
+        int unsigned words[$];
+        longint unsigned addr;
+        for (int unsigned k = 0; k < 64; k++) words.push_back(32'(test_random.next()) & 'hFFFF);
+        addr = place(4 * words.size());
+        foreach (words[k]) memory.store(addr + 4 * k, words[k]);
+        memory.inject_error(addr + 16 * 5, 2'b10);
+        desc_push(DescLoad, 9, 1, 0, 0, 64, 32'(addr));
+        desc_drain("PWL load with an error");
+        check_irq_bit("after the load error", IrqTableRefused, 0);
+        check_registers("after the load error");
+        clear_irq();
+        desc_push(DescSwap, 0, 1, AllContexts);
+        desc_drain("swap to the failed bank");
+        check_irq_bit("after the refused swap", IrqTableRefused, 1);
+        check_registers("after the refused swap");
+        clear_irq();
+      end
+      "kind": begin
+        int unsigned kinds[2] = '{0, 3};
+        foreach (kinds[k]) begin
+          int unsigned kind = kinds[k];
+          desc_push(kind, 7, 1, 0, 0, 1, MemBase);
+          desc_drain($sformatf("descriptor of kind %0d", kind));
+          check_irq_bit($sformatf("after the descriptor of kind %0d", kind), IrqTableRefused, 1);
+          check_registers($sformatf("after the descriptor of kind %0d", kind));
+          clear_irq();
+        end
+      end
+      default: $fatal(1, "desc_refused: +refuse=swap or +refuse=kind wanted");
+    endcase
+    run_stream(stream);
+  endtask
+
+  // DEADLINE ORDER OF EVERY WINDOW
+  // Every round packet of the case is sent as a one-round experiment, so no
+  // window waits for a carry. In each batch every context forms two windows
+  // while admission is held (a third first round would hold the stream), and
+  // each window's deadline is bracketed by the SEQ reads around its
+  // assignment. Once admission resumes, the scheduler picks among the
+  // contexts' oldest windows by deadline, and each context's deadlines grow
+  // with its windows, so the results must leave in deadline order, ties to
+  // the lower context. Every pair of windows of different contexts whose
+  // brackets decide the order is checked, and the budgets are drawn so that
+  // the contexts' deadlines interleave and some brackets overlap.
+  typedef struct {
+    int unsigned ctx;
+    int unsigned seq;
+    longint unsigned early;
+    longint unsigned late;
+  } formed_window_t;
+
+  task automatic test_deadline_order(tb_case test_case, tb_item stream[$]);
+    int unsigned budget[MaxCtxTb];
+    tb_item queue[MaxCtxTb][$];
+    int unsigned contexts[$];
+    int unsigned per_batch = 2;
+    int unsigned batches = '1;
+    int unsigned decided = 0;
+    int unsigned undecided = 0;
+    int unsigned interleaved = 0;
+
+    load_tables(test_case);
+    foreach (test_case.cfg_addr[i]) begin
+      for (int ctx = 0; ctx < int'(NumCtx); ctx++)
+        if (test_case.cfg_addr[i] == ctx_reg(ctx, CtxBudget)) begin
+          budget[ctx] = 50_000 + test_random.range(0, 160);
+          test_case.cfg_data[i] = budget[ctx];
+        end
+    end
+    apply_config(test_case);
+    for (int ctx = 0; ctx < int'(NumCtx); ctx++) if (test_case.enabled(ctx)) contexts.push_back(ctx);
+    if (contexts.size() < 2) $fatal(1, "deadline_order: the case enables fewer than two contexts");
+
+    // One-round experiments
+    foreach (stream[i]) begin
+      tb_item packet;
+      if (!stream[i].is_packet()) continue;
+      packet = stream[i].copy();
+      packet.data[0] = hdr_with_round(packet.data[0], 0) | 64'h18;
+      queue[packet.ctx()].push_back(packet);
+    end
+    foreach (contexts[k]) begin
+      int unsigned ctx = contexts[k];
+      if (queue[ctx].size() / per_batch < batches) batches = queue[ctx].size() / per_batch;
+      $display("context %0d: budget %0d", ctx, budget[ctx]);
+    end
+
+    for (int unsigned batch = 0; batch < batches; batch++) begin
+      tb_item sent[$];
+      formed_window_t formed[$];
+      int unsigned seq[MaxCtxTb];
+      int unsigned target[MaxCtxTb];
+      longint unsigned last_read[MaxCtxTb];
+      int unsigned first_header = relay_headers.size();
+      int unsigned done;
+      longint unsigned since;
+
+      for (int unsigned k = 0; k < per_batch; k++)
+        foreach (contexts[c]) sent.push_back(queue[contexts[c]][batch * per_batch + k]);
+      struct_update_begin();
+      foreach (contexts[c]) begin
+        int unsigned value;
+        host.read(ctx_reg(contexts[c], CtxSeq), value);
+        seq[contexts[c]] = value[15:0];
+        target[contexts[c]] = (value[15:0] + per_batch) & 'hFFFF;
+        last_read[contexts[c]] = control.cycle;
+      end
+      stream_running = 1;
+      fork
+        run_stream(sent);
+      join_none
+      since = control.cycle;
+      done = 0;
+      while (done < contexts.size()) begin
+        done = 0;
+        foreach (contexts[c]) begin
+          int unsigned ctx = contexts[c];
+          int unsigned value;
+          longint unsigned read_start = control.cycle;
+          if (seq[ctx] == target[ctx]) begin
+            done++;
+            continue;
+          end
+          host.read(ctx_reg(ctx, CtxSeq), value);
+          while (seq[ctx] != value[15:0]) begin
+            formed.push_back('{ctx, seq[ctx], last_read[ctx], control.cycle});
+            seq[ctx] = (seq[ctx] + 1) & 'hFFFF;
+          end
+          last_read[ctx] = read_start;
+        end
+        if (control.cycle - since > stall_cycles) begin
+          control.fail("deadline_order: the batch's windows were not formed while admission was held");
+          $fatal(1, "hang");
+        end
+      end
+      wait (!stream_running);
+      repeat (100) @(posedge clk);
+      if (relay_headers.size() != first_header) control.fail("deadline_order: a result left while admission was held");
+      struct_update_end();
+      wait_results($sformatf("deadline batch %0d", batch));
+
+      // Result rank of every window of the batch
+      begin
+        int unsigned rank[$];
+        foreach (formed[i]) begin
+          rank.push_back(0);
+          for (int unsigned h = first_header; h < relay_headers.size(); h++)
+            if (32'(relay_headers[h][2:0]) == formed[i].ctx && 32'(relay_headers[h][63:48]) == formed[i].seq)
+              rank[i] = h - first_header + 1;
+          if (rank[i] == 0)
+            control.fail($sformatf("deadline_order: no result of context %0d window %0d", formed[i].ctx,
+                                   formed[i].seq));
+          $display("batch %0d: context %0d window %0d formed in cycles %0d to %0d, deadline by %0d, result %0d",
+                   batch, formed[i].ctx, formed[i].seq, formed[i].early, formed[i].late,
+                   formed[i].late + budget[formed[i].ctx], rank[i]);
+        end
+        foreach (formed[x]) begin
+          foreach (formed[y]) begin
+            longint unsigned x_latest = formed[x].late + budget[formed[x].ctx];
+            longint unsigned x_earliest = formed[x].early + budget[formed[x].ctx];
+            longint unsigned y_earliest = formed[y].early + budget[formed[y].ctx];
+            longint unsigned y_latest = formed[y].late + budget[formed[y].ctx];
+            if (formed[x].ctx == formed[y].ctx || x == y) continue;
+            if (x_latest < y_earliest || (x_latest == y_earliest && formed[x].ctx < formed[y].ctx)) begin
+              decided++;
+              if (rank[x] > rank[y])
+                control.fail($sformatf(
+                             "deadline_order: batch %0d, context %0d window %0d (deadline by %0d) left after context %0d window %0d (deadline from %0d)",
+                             batch, formed[x].ctx, formed[x].seq, x_latest, formed[y].ctx, formed[y].seq,
+                             y_earliest));
+              if (formed[y].ctx < formed[x].ctx) interleaved++;
+            end else if (formed[x].ctx < formed[y].ctx && !(y_latest < x_earliest)) begin
+              undecided++;
+            end
+          end
+        end
+      end
+    end
+    $display("deadline_order: %0d batches, %0d window pairs ordered by their deadlines (%0d against context order), %0d undecided",
+             batches, decided, interleaved, undecided);
+    if (decided == 0) control.fail("deadline_order: no pair of windows has deadlines the brackets order");
+    if (interleaved == 0) control.fail("deadline_order: no higher context's window was due before a lower one's");
+  endtask
+
   task automatic run_host_test(tb_case test_case, tb_item stream[$]);
     case (test_name)
       "dma_tables": test_dma_tables(test_case, stream);
@@ -732,6 +928,8 @@
       "reset_swap": test_reset_swap(test_case, stream);
       "reset_update": test_reset_update(test_case, stream);
       "deadline": test_deadline(test_case, stream);
+      "desc_refused": test_desc_refused(test_case, stream);
+      "deadline_order": test_deadline_order(test_case, stream);
       default:
       if (dma_test(test_name)) run_dma_test(test_case, stream);
       else $fatal(1, "unknown test %s", test_name);
