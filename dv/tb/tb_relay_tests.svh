@@ -1,12 +1,14 @@
   // RELAY TESTS
   // A reset or abort must land inside the decode of the window after result
-  // relay_target. After that result the testbench reads LEGS (ITERATIONS
-  // when RELAY.enable is clear) until it has grown by relay_steps, so the
-  // target window has run that many legs or iterations, and then waits a
-  // random 0 to relay_extra cycles. The case's legs are sized so that the
-  // window's last leg has not ended by then.
+  // relay_target. After that result the testbench reads RECORDS until it
+  // has grown by relay_steps, so the target window has issued that many
+  // records, and then waits a random 0 to relay_extra cycles. LEGS and
+  // ITERATIONS are not read for this, because the block adds a window's
+  // legs and iterations to them only at its result. The cases' windows issue
+  // about 12 records per iteration, so the default of 36 lands in the third
+  // iteration, past a leg 0 of one iteration and far before the last leg.
   int unsigned relay_target = 1;
-  int unsigned relay_steps = 0;
+  int unsigned relay_steps = 36;
   int unsigned relay_extra = 200;
   int unsigned relay_abort_gap = 0;
 
@@ -35,8 +37,7 @@
   int unsigned relay_abort_header;
   int unsigned relay_abort_windows;
 
-  localparam int unsigned RegIterationsTb = 'h06C;
-  localparam int unsigned RegLegsTb = 'h070;
+  localparam int unsigned RegRecordsTb = 'h04C;
 
   function automatic bit relay_test();
     return test_name inside {"relay", "relay_reset", "relay_abort"};
@@ -87,15 +88,10 @@
 
     // Its progress, seen in a counter
     begin
-      int unsigned relay;
       int unsigned start_value;
       int unsigned value;
-      bit by_legs;
-      void'(lbvm_reg_predict(RegRelay, relay));
-      by_legs = HasRelay && relay[8];
-      counter_addr = by_legs ? RegLegsTb : RegIterationsTb;
-      counter_name = by_legs ? "LEGS" : "ITERATIONS";
-      if (relay_steps == 0) relay_steps = by_legs ? 2 : 20;
+      counter_addr = RegRecordsTb;
+      counter_name = "RECORDS";
       host.read(counter_addr, start_value);
       value = start_value;
       while (value - start_value < relay_steps) begin
