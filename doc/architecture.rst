@@ -1014,3 +1014,156 @@ mapped build.
    * - PWL and heating tables, slot scratch
      - 1,088 bits, 2,304 bits, 2 x 256 slots
      - flops, because 32 lookups and 64 mechanism reads happen per cycle
+
+Macro mapping
+~~~~~~~~~~~~~
+
+The tiling above puts every array in register files or RAMs by its size alone,
+which gave 1,873 macros at full size, most of them part empty. We now map each
+array over 4,096 bits by the way it is accessed:
+
+- A table that is never read while it is written sits in single-port RAMs. The
+  wrapper ``lbv_ram_1rw_ports`` offers a write port and a read port on one
+  single-port RAM. The write takes the port, and its checker asserts that a
+  read never meets a write.
+- A deep array goes into the 2,048 x 39 RAM, and a wide one into the 256 x 256
+  RAM, instead of into stacks of register files.
+- Entries are packed several to a macro word where every write covers the
+  whole word (graph records, prior words staged by group) or where the register
+  file's write mask keeps the other entries of the word (check state).
+- Arrays that are read and written in the same cycles (delay lines, the ring,
+  the job queue, the check state, the solution buffers) keep 1R1W register
+  files.
+
+The table lists every array over 4,096 bits at full size. Fill is the array's
+bits over the bits of its macros.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Bits
+     - Write
+     - Read
+     - Macro
+     - Count
+     - Fill
+   * - schedule table (32 fill banks x 2 table banks x 2,048 x 25)
+     - 3,276,800
+     - table bus, into the bank named by the write
+     - slot fill, the bank the job latched
+     - 2,048 x 39 single-port, one per fill bank and table bank
+     - 64
+     - 64%
+   * - mechanism lists (16 lanes x 2,048 x 42)
+     - 1,376,256
+     - table bus, structural
+     - prior generator issue
+     - 2,048 x 39 single-port, two side by side per lane
+     - 32
+     - 54%
+   * - column commit (4 banks x 8,192 x 33)
+     - 1,081,344
+     - table bus, structural
+     - commit walk
+     - 2,048 x 39 single-port, four deep per bank
+     - 16
+     - 85%
+   * - observables (4 banks x 1,024 x 7)
+     - 28,672
+     - table bus, structural
+     - commit walk
+     - 2,048 x 39 single-port, one per bank
+     - 4
+     - 9%
+   * - boundaries (4 banks x 1,024 x 12)
+     - 49,152
+     - table bus, structural
+     - commit walk
+     - 2,048 x 39 single-port, one per bank
+     - 4
+     - 15%
+   * - graph records (768 x 2,673)
+     - 2,052,864
+     - table bus, structural, a whole record at its last word
+     - graph store issue
+     - 256 x 256 single-port, one array of 11 columns by 3 rows
+     - 33
+     - 95%
+   * - prior halves (2 x 160 x 1,024)
+     - 327,680
+     - prior generator, one group of 128 priors a cycle into its half
+     - engine load sweep, a whole word of the other half
+     - 256 x 256 single-port, groups 0 to 6 staged in flops and the word
+       written with group 7
+     - 8
+     - 63%
+   * - check state (8 processors x 2 halves x 512 x 26)
+     - 212,992
+     - processor at t+14
+     - processor at t+4
+     - 128 x 64 register file, two entries a word under the write mask
+     - 32
+     - 81%
+   * - solution buffers (5 x 160 x 128)
+     - 102,400
+     - engine sweep export
+     - commit walk, another buffer at the same time
+     - 128 x 64 register file
+     - 20
+     - 31%
+   * - detector ring (1,024 x 64), carries (256 x 64), job information (1,024 x 8)
+     - 90,112
+     - ingest, every cycle
+     - ingest and engine load, every cycle
+     - 128 x 64 register file
+     - 18
+     - 61%
+   * - scheduler jobs (32 x 355)
+     - 11,360
+     - ingest job push
+     - scheduler pick
+     - 32 x 46 register file
+     - 8
+     - 96%
+   * - Benes delay (16 x 832)
+     - 13,312
+     - engine, every cycle
+     - engine, every cycle
+     - 32 x 46 register file
+     - 19
+     - 48%
+   * - bank address delay (32 x 1,152)
+     - 36,864
+     - engine, every cycle
+     - engine, every cycle
+     - 32 x 46 register file
+     - 26
+     - 96%
+
+That is 284 macros in place of 1,873. The schedule directory (3,328 bits), the
+PWL and heating tables and the slot scratch stay flops.
+
+How each single-port table keeps its read off its write:
+
+- Schedule table. Its two table banks are separate RAMs. A load into a bank in
+  use is refused whole, and a window holds its bank from its sequence number
+  to its last result beat, so a fill never reads a bank that a load is
+  writing. One host sequence is outside that rule: a context enabled while a
+  load into its selected bank runs makes the bank in use mid-load. The fill
+  therefore stalls for a cycle in which the table bus writes the schedule
+  table in the bank it reads, so the read takes the word after the write, as
+  the register files did.
+- Mechanism lists, column commit, observables, boundaries and graph records.
+  They are written only under the structural grant, which rises once no
+  window is in prior generation, decode or commit, and admission resumes only
+  after the grant ends, once the last write of a structural load has left the
+  table bus. The graph record pool already shares its port between the store
+  of a record and issue.
+- Prior halves. The scheduler alternates the half with every decode start, so
+  a prior generation writes the half of the job two starts back, whose decode
+  has ended, while the engine reads the other half.
+
+A reset stops every write port at once, because the table bus valid, the fill
+and the prior generator stages are reset, and table contents are undefined
+after a reset.
