@@ -64,7 +64,14 @@ $(BUILD)/lint/ok.macros: $(RTL_F) FORCE
 	@touch $@
 
 # Top-level tests on the macro-mapped build, outside CI
-MACRO_TESTS := top_smoke top_bb144 top_reset top_abort
+# Between them these touch every remapped array: all 256 schedules, both table banks and a
+# rewrite under traffic, a structural update, resets during loads, the relay's solution spare,
+# and a parity flip read back through the mechanism, column, observable, boundary, schedule and
+# graph record macros.
+MACRO_TESTS := top_smoke top_bb144 top_reset top_abort top_schedules top_table_rewrite \
+  top_bank_share top_idle_swap top_struct_update top_reset_dma top_reset_update top_dma_tables \
+  top_cols2048 top_relay_bb144 top_parity_mech top_parity_col_commit top_parity_obs \
+  top_parity_bnd top_parity_sched top_parity_graph
 
 macro-sim: $(MODEL_LIB)
 	@mkdir -p $(BUILD)/macro
