@@ -1,6 +1,7 @@
 rtl/lbv_pkg.sv
 rtl/lbv_ram_1r1w.sv
 rtl/lbv_ram_1rw.sv
+rtl/lbv_ram_1rw_ports.sv
 rtl/lbv_reset_sync.sv
 rtl/lbv_dma.sv
 rtl/lbv_regs_tables.sv

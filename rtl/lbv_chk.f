@@ -18,3 +18,4 @@ rtl/checkers/lbv_sol_store_chk.sv
 rtl/checkers/lbv_top_chk.sv
 rtl/checkers/lbv_vnu_chk.sv
 rtl/checkers/lbv_top_cov.sv
+rtl/checkers/lbv_ram_1rw_ports_chk.sv
