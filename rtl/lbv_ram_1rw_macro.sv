@@ -21,9 +21,11 @@ module lbv_ram_1rw_macro #(
   localparam int unsigned RowTiles = (Depth + TileDepth - 1) / TileDepth;
   localparam int unsigned ColTiles = (Width + TileWidth - 1) / TileWidth;
   localparam int unsigned RowSelW = (RowTiles > 1) ? $clog2(RowTiles) : 1;
+  localparam int unsigned RowSlots = 1 << RowSelW;
   localparam int unsigned PadWidth = ColTiles * TileWidth;
 
-  logic [RowTiles-1:0][PadWidth-1:0] tile_rd_data;
+  // Row slots past the last tile read as zero, so the row select never indexes past the array.
+  logic [RowSlots-1:0][PadWidth-1:0] tile_rd_data;
   logic [PadWidth-1:0]               wr_data_pad;
   logic [ RowSelW-1:0]               row;
   logic [ RowSelW-1:0]               rd_row_q;
@@ -72,6 +74,10 @@ module lbv_ram_1rw_macro #(
         );
       end
     end
+  end
+
+  for (genvar r = RowTiles; r < RowSlots; r++) begin : g_empty_row
+    assign tile_rd_data[r] = '0;
   end
 
   // READ SELECT AND HOLD
