@@ -284,9 +284,18 @@ module lbv_prior_gen_sched
   logic              dir_bad_q;
   logic              dir_bad;
   logic              chunk_last;
+  logic              sched_wr_meet;
+  logic              sched_read;
+
+  // The table banks sit in single-port RAMs. A load into a bank in use is refused, but a context
+  // enabled during a load makes the bank in use mid-load, so the fill waits out any cycle in
+  // which the table bus writes the bank it reads.
+  assign sched_wr_meet = regs_all_tbl_valid && (regs_all_tbl.table_id == TblSched) &&
+      (regs_all_tbl.bank == bank_q);
+  assign sched_read = active_q && !sched_wr_meet;
 
   assign dir_bad = fill_start && ((^{dir_rd.count, dir_rd.first}) != dir_rd.parity);
-  assign chunk_last = active_q && (chunk_q == ChunkW'(Chunks - 1));
+  assign chunk_last = sched_read && (chunk_q == ChunkW'(Chunks - 1));
 
   always_ff @(posedge clk) begin
     if (job_start) begin
@@ -314,7 +323,7 @@ module lbv_prior_gen_sched
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chunk_q <= '0;
-    end else if (fill_start || active_q) begin
+    end else if (fill_start || sched_read) begin
       chunk_q <= fill_start ? '0 : chunk_q + 1'b1;
     end
   end
@@ -335,6 +344,7 @@ module lbv_prior_gen_sched
     /* verilator lint_on UNUSEDSIGNAL */
     sched_word_t                 sched_wr;
     logic        [SchedRowW-1:0] sched_row;
+    sched_word_t [          1:0] sched_bank_rd;
 
     always_comb begin
       sched_bank_store = 1'b0;
@@ -356,18 +366,23 @@ module lbv_prior_gen_sched
         };
     assign sched_row = SchedRowW'(chunk_base >> FillLaneW) + SchedRowW'(bank_wrap[b]);
 
-    lbv_ram_1r1w #(
-        .Depth(2 * SchedRows),
-        .Width($bits(sched_word_t))
-    ) u_sched_ram (
-        .clk    (clk),
-        .wr_en  (sched_bank_store),
-        .wr_addr({regs_all_tbl.bank, SchedRowW'(sched_lane.entry >> FillLaneW)}),
-        .wr_data(sched_wr),
-        .rd_en  (active_q),
-        .rd_addr({bank_q, sched_row}),
-        .rd_data(sched_rd[b])
-    );
+    // One RAM per table bank, so that a load into the other bank never takes the port
+    for (genvar k = 0; k < 2; k++) begin : g_table_bank
+      lbv_ram_1rw_ports #(
+          .Depth(SchedRows),
+          .Width($bits(sched_word_t))
+      ) u_sched_ram (
+          .clk    (clk),
+          .wr_en  (sched_bank_store && (regs_all_tbl.bank == 1'(k))),
+          .wr_addr(SchedRowW'(sched_lane.entry >> FillLaneW)),
+          .wr_data(sched_wr),
+          .rd_en  (sched_read && (bank_q == 1'(k))),
+          .rd_addr(sched_row),
+          .rd_data(sched_bank_rd[k])
+      );
+    end : g_table_bank
+
+    assign sched_rd[b] = sched_bank_rd[bank_q];
   end : g_sched_bank
 
   // PIPELINE CONTROL
@@ -385,12 +400,12 @@ module lbv_prior_gen_sched
     if (!rst_n) begin
       stage_valid_q <= '0;
     end else if (active_q || (stage_valid_q != '0)) begin
-      stage_valid_q <= {stage_valid_q[Stages-1:1], active_q};
+      stage_valid_q <= {stage_valid_q[Stages-1:1], sched_read};
     end
   end
 
   always_ff @(posedge clk) begin
-    if (active_q) begin
+    if (sched_read) begin
       stage_chunk_q[1] <= chunk_q;
       stage1_base_q    <= chunk_base;
     end

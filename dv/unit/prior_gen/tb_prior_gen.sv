@@ -541,6 +541,7 @@ module tb_prior_gen;
   endtask
 
   int mech_reports = 0;  // of generator 0 in the last job
+  bit fill_held = 0;  // a load holds the fill back, so the latency budget does not apply
 
   task automatic run_job(input job_t job, input bit half, input bit overlap_read);
     int parity_pulses[NumDut];
@@ -646,7 +647,7 @@ module tb_prior_gen;
         worst_overhead = latency - 8 * expect_words;
         worst_overhead_fills = fills;
       end
-      if (latency > 8 * expect_words + FillBudget * expect_fills + JobBudget) begin
+      if (!fill_held && (latency > 8 * expect_words + FillBudget * expect_fills + JobBudget)) begin
         $error("prior latency %0d cycles over the budget for %0d words and %0d fills", latency,
                expect_words, expect_fills);
         errors++;
@@ -862,6 +863,38 @@ module tb_prior_gen;
       job_and_check(job, 1, 1);
     end
     use_bank(0);
+  endtask
+
+  // A context enabled during a load into its bank makes the bank in use mid-load. The fill then
+  // waits out every cycle of the load's schedule writes, and reads what the table holds.
+  task automatic test_fill_meets_load();
+    job_t job;
+    int   held;
+    held = 0;
+    use_bank(0);
+    job = run_length_job(8);
+    job.tbl_bank = 0;
+    fill_held = 1;
+    fork
+      job_and_check(job, 0, 0);
+      begin
+        table_pack(4);
+        for (int e = 0; e < SchedEntries; e++) begin
+          write_sched(e, sched_ticks[e], sched_transports[e], sched_bad[e]);
+        end
+        table_flush();
+        table_pack(1);
+      end
+      begin
+        while (!request_valid) @(posedge clk);
+        while (request_valid) begin
+          @(posedge clk);
+          if (g_dut[0].dut.u_sched.active_q && g_dut[0].dut.u_sched.sched_wr_meet) held++;
+        end
+      end
+    join
+    fill_held = 0;
+    check("fill held back by the load", held > 0, 1);
   endtask
 
   task automatic test_directed_merges();
@@ -1207,6 +1240,7 @@ module tb_prior_gen;
     test_rewrite_between_windows();
     test_schedule_parity();
     test_banks();
+    test_fill_meets_load();
 
     // Windows of many one-word rounds, each with its own schedule, and long runs of one schedule.
     for (int t = 0; t < 16; t++) begin
