@@ -319,8 +319,10 @@ module lbv_prior_gen
 
   assign rd_row = cur_row_q + MechAddrW'(group_q);
 
+  // The lists are structural, written only under the grant, when no job reads them, so a
+  // single-port RAM serves both.
   for (genvar l = 0; l < PriorLanes; l++) begin : g_mech
-    lbv_ram_1r1w #(
+    lbv_ram_1rw_ports #(
         .Depth(MechRows),
         .Width(MechWordW)
     ) u_mech_ram (
@@ -553,26 +555,37 @@ module lbv_prior_gen
   end : g_lane
 
   // PRIOR BUFFER
-  // Two physically separate halves, each of eight tiles holding 16 banks.
-  logic                                        rd_half_q;
-  logic [1:0][Groups-1:0][PriorLanes*LlrW-1:0] tile_rd;
+  // Two physically separate halves of single-port RAM. The engine reads one half while the next
+  // job is generated into the other. Groups 0 to 6 of a word wait in flops and the whole word is
+  // written with group 7, so the RAM never takes a part word.
+  logic                                                        rd_half_q;
+  logic [       1:0][         Groups-1:0][PriorLanes*LlrW-1:0] tile_rd;
+  logic [Groups-2:0][PriorLanes*LlrW-1:0]                      staged_group_q;
+  logic                                                        word_write;
+
+  assign word_write = stage_valid_q[Stages] && (stage_meta_q[Stages].group == GroupW'(Groups - 1));
+
+  for (genvar g = 0; g < Groups - 1; g++) begin : g_group_stage
+    always_ff @(posedge clk) begin
+      if (stage_valid_q[Stages] && (stage_meta_q[Stages].group == GroupW'(g))) begin
+        staged_group_q[g] <= prior;
+      end
+    end
+  end : g_group_stage
 
   for (genvar h = 0; h < 2; h++) begin : g_half
-    for (genvar g = 0; g < Groups; g++) begin : g_tile
-      lbv_ram_1r1w #(
-          .Depth(SlotWords),
-          .Width(PriorLanes * LlrW)
-      ) u_tile (
-          .clk(clk),
-          .wr_en  (stage_valid_q[Stages] && (half_q == 1'(h)) &&
-                   (stage_meta_q[Stages].group == GroupW'(g))),
-          .wr_addr(SlotAddrW'(stage_meta_q[Stages].word)),
-          .wr_data(prior),
-          .rd_en(eng_pg_rd_en && (eng_pg_rd_half == 1'(h))),
-          .rd_addr(SlotAddrW'(eng_pg_rd_word)),
-          .rd_data(tile_rd[h][g])
-      );
-    end : g_tile
+    lbv_ram_1rw_ports #(
+        .Depth(SlotWords),
+        .Width(Groups * PriorLanes * LlrW)
+    ) u_half (
+        .clk    (clk),
+        .wr_en  (word_write && (half_q == 1'(h))),
+        .wr_addr(SlotAddrW'(stage_meta_q[Stages].word)),
+        .wr_data({prior, staged_group_q}),
+        .rd_en  (eng_pg_rd_en && (eng_pg_rd_half == 1'(h))),
+        .rd_addr(SlotAddrW'(eng_pg_rd_word)),
+        .rd_data(tile_rd[h])
+    );
   end : g_half
 
   always_ff @(posedge clk) begin
