@@ -109,8 +109,10 @@ module lbv_commit_walk
   logic [TblBanks-1:0][ 6:0] obs_bank_rd;
   logic [TblBanks-1:0][11:0] bnd_bank_rd;
 
+  // The tables are structural, written only under the grant, when no window is in commit, so a
+  // single-port RAM serves both.
   for (genvar b = 0; b < TblBanks; b++) begin : g_ram
-    lbv_ram_1r1w #(
+    lbv_ram_1rw_ports #(
         .Depth(MechEntries / TblBanks),
         .Width(33)
     ) u_col_ram (
@@ -123,7 +125,7 @@ module lbv_commit_walk
         .rd_data(col_bank_rd[b])
     );
 
-    lbv_ram_1r1w #(
+    lbv_ram_1rw_ports #(
         .Depth(ObsEntries / TblBanks),
         .Width(7)
     ) u_obs_ram (
@@ -136,7 +138,7 @@ module lbv_commit_walk
         .rd_data(obs_bank_rd[b])
     );
 
-    lbv_ram_1r1w #(
+    lbv_ram_1rw_ports #(
         .Depth(BndEntries / TblBanks),
         .Width(12)
     ) u_bnd_ram (
