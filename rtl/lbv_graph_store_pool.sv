@@ -97,19 +97,18 @@ module lbv_graph_store_pool
     end
   end
 
-  for (genvar t = 0; t < NumTiles; t++) begin : g_tile
-    lbv_ram_1rw #(
-        .Depth(NumRecords),
-        .Width(TileWords * StoredW)
-    ) u_tile (
-        .clk    (clk),
-        .en     (tbl_commit || (issue_pool_rd_en && read_in_range)),
-        .wr     (tbl_commit),
-        .addr   (tile_addr),
-        .wr_data(tile_wr_word[t*TileWords+:TileWords]),
-        .rd_data(tile_rd_word[t*TileWords+:TileWords])
-    );
-  end
+  // One array of whole records, so that the RAM words are filled across the tile boundaries
+  lbv_ram_1rw #(
+      .Depth(NumRecords),
+      .Width(NumTiles * TileWords * StoredW)
+  ) u_records (
+      .clk    (clk),
+      .en     (tbl_commit || (issue_pool_rd_en && read_in_range)),
+      .wr     (tbl_commit),
+      .addr   (tile_addr),
+      .wr_data(tile_wr_word),
+      .rd_data(tile_rd_word)
+  );
 
   assign pool_issue_rd_word = tile_rd_word[GraphRecWords-1:0];
 
