@@ -1028,12 +1028,11 @@ array over 4,096 bits by the way it is accessed:
   read never meets a write.
 - A deep array goes into the 2,048 x 39 RAM, and a wide one into the 256 x 256
   RAM, instead of into stacks of register files.
-- Entries are packed several to a macro word where every write covers the
-  whole word (graph records, prior words staged by group) or where the register
-  file's write mask keeps the other entries of the word (check state).
+- Entries are packed several to a macro word only where every write covers
+  the whole word (graph records, and prior words staged by group).
 - Arrays that are read and written in the same cycles (delay lines, the ring,
   the job queue, the check state, the solution buffers) keep 1R1W register
-  files.
+  files, one entry to a word.
 
 The table lists every array over 4,096 bits at full size. Fill is the array's
 bits over the bits of its macros.
@@ -1092,9 +1091,10 @@ bits over the bits of its macros.
      - 95%
    * - prior halves (2 x 160 x 1,024)
      - 327,680
-     - prior generator, one group of 128 priors a cycle into its half
+     - prior generator, one group of 16 priors (128 bits) a cycle into its
+       half, the eight groups of a word in eight cycles
      - engine load sweep, a whole word of the other half
-     - 256 x 256 single-port, groups 0 to 6 staged in flops and the word
+     - 256 x 256 single-port, groups 0 to 6 staged in 896 flops and the word
        written with group 7
      - 8
      - 63%
@@ -1102,16 +1102,16 @@ bits over the bits of its macros.
      - 212,992
      - processor at t+14
      - processor at t+4
-     - 128 x 64 register file, two entries a word under the write mask
-     - 32
-     - 81%
+     - 128 x 64 register file, four per array
+     - 64
+     - 41%
    * - solution buffers (5 x 160 x 128)
      - 102,400
      - engine sweep export
      - commit walk, another buffer at the same time
      - 128 x 64 register file
      - 20
-     - 31%
+     - 63%
    * - detector ring (1,024 x 64), carries (256 x 64), job information (1,024 x 8)
      - 90,112
      - ingest, every cycle
@@ -1141,7 +1141,7 @@ bits over the bits of its macros.
      - 26
      - 96%
 
-That is 284 macros in place of 1,873. The schedule directory (3,328 bits), the
+That is 316 macros in place of 1,873. The schedule directory (3,328 bits), the
 PWL and heating tables and the slot scratch stay flops.
 
 How each single-port table keeps its read off its write:
@@ -1151,9 +1151,11 @@ How each single-port table keeps its read off its write:
   to its last result beat, so a fill never reads a bank that a load is
   writing. One host sequence is outside that rule: a context enabled while a
   load into its selected bank runs makes the bank in use mid-load. The fill
-  therefore stalls for a cycle in which the table bus writes the schedule
-  table in the bank it reads, so the read takes the word after the write, as
-  the register files did.
+  therefore waits out every cycle in which the table bus writes the schedule
+  table in the bank it reads. A DMA load writes on every beat, so the fill
+  waits until the load ends, and prior generation for every context waits
+  with it. The fill then reads the words the load wrote. This is the same in
+  the builds with and without the macros, because both use the same wrapper.
 - Mechanism lists, column commit, observables, boundaries and graph records.
   They are written only under the structural grant, which rises once no
   window is in prior generation, decode or commit, and admission resumes only
@@ -1163,6 +1165,11 @@ How each single-port table keeps its read off its write:
 - Prior halves. The scheduler alternates the half with every decode start, so
   a prior generation writes the half of the job two starts back, whose decode
   has ended, while the engine reads the other half.
+
+We kept one check-state entry to a register-file word. Two entries to a word
+under the write mask would let a read of one entry meet the write of the other
+in the same word (a record of the other slot issued ten cycles after the last
+record of a row), and the platform does not state what such a read returns.
 
 A reset stops every write port at once, because the table bus valid, the fill
 and the prior generator stages are reset, and table contents are undefined
