@@ -643,7 +643,7 @@ module tb_prior_gen;
     mech_reports = parity_named[0][int'(TblMech)];
     if (expect_fills >= 0) begin
       check("slot fills", fills, expect_fills);
-      if (latency - 8 * expect_words > worst_overhead) begin
+      if (!fill_held && (latency - 8 * expect_words > worst_overhead)) begin
         worst_overhead = latency - 8 * expect_words;
         worst_overhead_fills = fills;
       end
