@@ -73,7 +73,7 @@ MACRO_TESTS := top_smoke top_bb144 top_reset top_abort top_schedules top_table_r
   top_cols2048 top_relay_bb144 top_parity_mech top_parity_col_commit top_parity_obs \
   top_parity_bnd top_parity_sched top_parity_graph
 
-macro-sim: $(MODEL_LIB)
+macro-sim: $(BUILD)/model/liblbvm.a
 	@mkdir -p $(BUILD)/macro
 	$(VERILATOR) $(VFLAGS_SIM) $(MACRO_FLAGS) -f dv/tb/tb.f $(CURDIR)/$(MODEL_LIB) \
 	  --top-module tb_top -Mdir $(BUILD)/macro/tb > $(BUILD)/macro/build.log 2>&1 \
