@@ -901,3 +901,60 @@ graph store alone keeps +19.2 ps on its template port and +65.2 ps on the
 sequencer's path into ``round_ends_q``, which fails by -40.2 ps in the test
 build. The other units hold no macro, and their figures match those of the
 cut build, but for the VNU, whose sources have changed since.
+
+Macro mapping by access
+-----------------------
+
+The arrays were then mapped by their access (see the architecture note, section
+Macro mapping): tables that are never read while written moved to single-port
+RAMs, deep arrays to the 2,048 x 39 RAM and whole-word arrays to the 256 x 256
+RAM. The counts below follow from the tiling of the wrappers at commit 77088d4.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Macro
+     - Count
+   * - prior generator schedule, 32 fill banks x 2 table banks
+     - 2,048 x 39 RAM
+     - 64
+   * - check state
+     - 128 x 64 register file
+     - 64
+   * - graph records
+     - 256 x 256 RAM
+     - 33
+   * - prior generator mechanisms
+     - 2,048 x 39 RAM
+     - 32
+   * - bank address delay
+     - 32 x 46 register file
+     - 26
+   * - solution buffers
+     - 128 x 64 register file
+     - 20
+   * - Benes delay
+     - 32 x 46 register file
+     - 19
+   * - ingest ring, job information and carries
+     - 128 x 64 register file
+     - 18
+   * - commit columns
+     - 2,048 x 39 RAM
+     - 16
+   * - prior halves
+     - 256 x 256 RAM
+     - 8
+   * - commit observables and boundaries
+     - 2,048 x 39 RAM
+     - 8
+   * - scheduler jobs
+     - 32 x 46 register file
+     - 8
+
+That is 316 macros (120 RAMs of 2,048 x 39, 41 of 256 x 256, 102 register
+files of 128 x 64 and 53 of 32 x 46), whose Liberty areas add up to
+547,727 square micrometres against the 640,052 that ``make synth`` measured
+before. ``make synth`` has not yet been run on this mapping, so these are the
+counts of the tiling, not of a netlist.
