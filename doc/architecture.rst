@@ -77,7 +77,7 @@ How a table takes the lanes depends on its entry size:
 - One-word entries are spread over banks by the low bits of the entry, so the
   four entries of a write land in four different banks. The column commit,
   observable and boundary lists and the schedule directory are each four
-  ``lbv_ram_1r1w`` banks, and the schedule table uses its 32 fill banks. The
+  RAM banks, and the schedule table uses its 32 fill banks. The
   PWL and heating tables stay in flops, written through four ports picked by
   the low two entry bits. A read names its bank with the low address bits and
   registers them, and the data of that bank is picked after the RAM, so the
@@ -471,8 +471,9 @@ product), so a fill of 256 slots takes 13 cycles. A parity error in a
 schedule, PWL or heating word is reported from the stage after the check
 that finds it.
 
-The banked tables keep bank 1 above bank 0: the directory and schedule RAMs
-are twice as deep and take the bank as their top address bit, the PWL table
+The banked tables keep both banks: the schedule table has a RAM of its own for
+each bank in each fill bank, the directory RAMs are twice as deep and take the
+bank as their top address bit, the PWL table
 is one flop array of both banks, and the heating table is two flop arrays of
 2,304 bits. A job latches ``job_t.tbl_bank`` at its start and reads that bank
 until its priors are done.
@@ -991,10 +992,10 @@ mapped build.
        half without a read-modify-write
    * - graph records
      - 768 x (2585 + 81 parity)
-     - ``lbv_ram_1rw`` tiles
+     - one ``lbv_ram_1rw`` of whole records
    * - prior halves
      - 2 x 160 x 1024
-     - ``lbv_ram_1r1w``, eight 128-bit tiles per half
+     - ``lbv_ram_1rw_ports`` per half, written a whole word at a time
    * - solution store
      - 5 x 160 x 128 (4 without the relay)
      - ``lbv_ram_1r1w``
@@ -1003,14 +1004,15 @@ mapped build.
      - ``lbv_ram_1r1w``
    * - mechanism lists
      - 32,768 x (40 + 2 parity)
-     - ``lbv_ram_1r1w``, 16 entries per word
+     - ``lbv_ram_1rw_ports``, 16 lane RAMs by entry
    * - column commit, observable, boundary
      - 32,768 x 33, 4,096 x 7, 4,096 x 12
-     - ``lbv_ram_1r1w``, four banks each by entry
+     - ``lbv_ram_1rw_ports``, four banks each by entry
    * - schedule table, directory
      - 65,536 x 25, 256 x 26
-     - ``lbv_ram_1r1w``, the table in 32 banks so that one read gives 32
-       ion slots, the directory in four banks by entry
+     - ``lbv_ram_1rw_ports`` for the table, in 32 fill banks so that one read
+       gives 32 ion slots and one RAM per table bank in each; ``lbv_ram_1r1w``
+       for the directory, in four banks by entry
    * - PWL and heating tables, slot scratch
      - 1,088 bits, 2,304 bits, 2 x 256 slots
      - flops, because 32 lookups and 64 mechanism reads happen per cycle
