@@ -1143,10 +1143,9 @@ bits over the bits of its macros.
      - 26
      - 96%
 
-That is 316 macros in place of 1,873, counted from the tiling of the wrappers
-at commit 77088d4, with 547,727 square micrometres of macro area by the Liberty
-models against 640,052 before. ``make synth`` has not yet measured this
-mapping. The schedule directory (3,328 bits), the
+That is 316 macros in place of 1,873. ``make synth`` on the sources at commit
+77088d4 measured 316 macros with 547,727 square micrometres of macro area,
+against 640,052 before. The schedule directory (3,328 bits), the
 PWL and heating tables and the slot scratch stay flops.
 
 How each single-port table keeps its read off its write:

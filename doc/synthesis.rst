@@ -956,5 +956,12 @@ RAM. The counts below follow from the tiling of the wrappers at commit 77088d4.
 That is 316 macros (120 RAMs of 2,048 x 39, 41 of 256 x 256, 102 register
 files of 128 x 64 and 53 of 32 x 46), whose Liberty areas add up to
 547,727 square micrometres against the 640,052 that ``make synth`` measured
-before. ``make synth`` has not yet been run on this mapping, so these are the
-counts of the tiling, not of a netlist.
+before. ``make synth`` on the sources at commit 77088d4 measured the same 316
+macros and 547,727.1 square micrometres of macro area, in 2,791,057 cells
+(616,086 registers) and 945,881 square micrometres in all. Its netlist slack
+is -307.5 ps, the layout estimate meets the clock with +10 ps, and 1,797
+endpoints fail. None of the failing groups starts or ends at a macro. Most
+(1,387, down to -118.0 ps) are paths between the posterior banks' flops, and
+the rest are the ingest job sums (-307.5 ps), the sweep's weight sums, the
+scheduler's deadline compare and the window index into the carry valid bits,
+as before.
