@@ -77,7 +77,7 @@ How a table takes the lanes depends on its entry size:
 - One-word entries are spread over banks by the low bits of the entry, so the
   four entries of a write land in four different banks. The column commit,
   observable and boundary lists and the schedule directory are each four
-  ``lbv_ram_1r1w`` banks, and the schedule table uses its 32 fill banks. The
+  RAM banks, and the schedule table uses its 32 fill banks. The
   PWL and heating tables stay in flops, written through four ports picked by
   the low two entry bits. A read names its bank with the low address bits and
   registers them, and the data of that bank is picked after the RAM, so the
@@ -478,8 +478,9 @@ product), so a fill of 256 slots takes 13 cycles. A parity error in a
 schedule, PWL or heating word is reported from the stage after the check
 that finds it.
 
-The banked tables keep bank 1 above bank 0: the directory and schedule RAMs
-are twice as deep and take the bank as their top address bit, the PWL table
+The banked tables keep both banks: the schedule table has a RAM of its own for
+each bank in each fill bank, the directory RAMs are twice as deep and take the
+bank as their top address bit, the PWL table
 is one flop array of both banks, and the heating table is two flop arrays of
 2,304 bits. A job latches ``job_t.tbl_bank`` at its start and reads that bank
 until its priors are done.
@@ -999,10 +1000,10 @@ mapped build.
        half without a read-modify-write
    * - graph records
      - 768 x (2585 + 81 parity)
-     - ``lbv_ram_1rw`` tiles
+     - one ``lbv_ram_1rw`` of whole records
    * - prior halves
      - 2 x 160 x 1024
-     - ``lbv_ram_1r1w``, eight 128-bit tiles per half
+     - ``lbv_ram_1rw_ports`` per half, written a whole word at a time
    * - solution store
      - 5 x 160 x 128 (4 without the relay)
      - ``lbv_ram_1r1w``
@@ -1011,14 +1012,177 @@ mapped build.
      - ``lbv_ram_1r1w``
    * - mechanism lists
      - 32,768 x (40 + 2 parity)
-     - ``lbv_ram_1r1w``, 16 entries per word
+     - ``lbv_ram_1rw_ports``, 16 lane RAMs by entry
    * - column commit, observable, boundary
      - 32,768 x 33, 4,096 x 7, 4,096 x 12
-     - ``lbv_ram_1r1w``, four banks each by entry
+     - ``lbv_ram_1rw_ports``, four banks each by entry
    * - schedule table, directory
      - 65,536 x 25, 256 x 26
-     - ``lbv_ram_1r1w``, the table in 32 banks so that one read gives 32
-       ion slots, the directory in four banks by entry
+     - ``lbv_ram_1rw_ports`` for the table, in 32 fill banks so that one read
+       gives 32 ion slots and one RAM per table bank in each; ``lbv_ram_1r1w``
+       for the directory, in four banks by entry
    * - PWL and heating tables, slot scratch
      - 1,088 bits, 2,304 bits, 2 x 256 slots
      - flops, because 32 lookups and 64 mechanism reads happen per cycle
+
+Macro mapping
+~~~~~~~~~~~~~
+
+The tiling above puts every array in register files or RAMs by its size alone,
+which gave 1,873 macros at full size, most of them part empty. We now map each
+array over 4,096 bits by the way it is accessed:
+
+- A table that is never read while it is written sits in single-port RAMs. The
+  wrapper ``lbv_ram_1rw_ports`` offers a write port and a read port on one
+  single-port RAM. The write takes the port, and its checker asserts that a
+  read never meets a write.
+- A deep array goes into the 2,048 x 39 RAM, and a wide one into the 256 x 256
+  RAM, instead of into stacks of register files.
+- Entries are packed several to a macro word only where every write covers
+  the whole word (graph records, and prior words staged by group).
+- Arrays that are read and written in the same cycles (delay lines, the ring,
+  the job queue, the check state, the solution buffers) keep 1R1W register
+  files, one entry to a word.
+
+The table lists every array over 4,096 bits at full size. Fill is the array's
+bits over the bits of its macros.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Bits
+     - Write
+     - Read
+     - Macro
+     - Count
+     - Fill
+   * - schedule table (32 fill banks x 2 table banks x 2,048 x 25)
+     - 3,276,800
+     - table bus, into the bank named by the write
+     - slot fill, the bank the job latched
+     - 2,048 x 39 single-port, one per fill bank and table bank
+     - 64
+     - 64%
+   * - mechanism lists (16 lanes x 2,048 x 42)
+     - 1,376,256
+     - table bus, structural
+     - prior generator issue
+     - 2,048 x 39 single-port, two side by side per lane
+     - 32
+     - 54%
+   * - column commit (4 banks x 8,192 x 33)
+     - 1,081,344
+     - table bus, structural
+     - commit walk
+     - 2,048 x 39 single-port, four deep per bank
+     - 16
+     - 85%
+   * - observables (4 banks x 1,024 x 7)
+     - 28,672
+     - table bus, structural
+     - commit walk
+     - 2,048 x 39 single-port, one per bank
+     - 4
+     - 9%
+   * - boundaries (4 banks x 1,024 x 12)
+     - 49,152
+     - table bus, structural
+     - commit walk
+     - 2,048 x 39 single-port, one per bank
+     - 4
+     - 15%
+   * - graph records (768 x 2,673)
+     - 2,052,864
+     - table bus, structural, a whole record at its last word
+     - graph store issue
+     - 256 x 256 single-port, one array of 11 columns by 3 rows
+     - 33
+     - 95%
+   * - prior halves (2 x 160 x 1,024)
+     - 327,680
+     - prior generator, one group of 16 priors (128 bits) a cycle into its
+       half, the eight groups of a word in eight cycles
+     - engine load sweep, a whole word of the other half
+     - 256 x 256 single-port, groups 0 to 6 staged in 896 flops and the word
+       written with group 7
+     - 8
+     - 63%
+   * - check state (8 processors x 2 halves x 512 x 26)
+     - 212,992
+     - processor at t+14
+     - processor at t+4
+     - 128 x 64 register file, four per array
+     - 64
+     - 41%
+   * - solution buffers (5 x 160 x 128)
+     - 102,400
+     - engine sweep export
+     - commit walk, another buffer at the same time
+     - 128 x 64 register file
+     - 20
+     - 63%
+   * - detector ring (1,024 x 64), carries (256 x 64), job information (1,024 x 8)
+     - 90,112
+     - ingest, every cycle
+     - ingest and engine load, every cycle
+     - 128 x 64 register file
+     - 18
+     - 61%
+   * - scheduler jobs (32 x 355)
+     - 11,360
+     - ingest job push
+     - scheduler pick
+     - 32 x 46 register file
+     - 8
+     - 96%
+   * - Benes delay (16 x 832)
+     - 13,312
+     - engine, every cycle
+     - engine, every cycle
+     - 32 x 46 register file
+     - 19
+     - 48%
+   * - bank address delay (32 x 1,152)
+     - 36,864
+     - engine, every cycle
+     - engine, every cycle
+     - 32 x 46 register file
+     - 26
+     - 96%
+
+That is 316 macros in place of 1,873. ``make synth`` on the sources at commit
+77088d4 measured 316 macros with 547,727 square micrometres of macro area,
+against 640,052 before. The schedule directory (3,328 bits), the
+PWL and heating tables and the slot scratch stay flops.
+
+How each single-port table keeps its read off its write:
+
+- Schedule table. Its two table banks are separate RAMs. A load into a bank in
+  use is refused whole, and a window holds its bank from its sequence number
+  to its last result beat, so a fill never reads a bank that a load is
+  writing. One host sequence is outside that rule: a context enabled while a
+  load into its selected bank runs makes the bank in use mid-load. The fill
+  therefore waits out every cycle in which the table bus writes the schedule
+  table in the bank it reads. A DMA load writes on every beat, so the fill
+  waits until the load ends, and prior generation for every context waits
+  with it. The fill then reads the words the load wrote. This is the same in
+  the builds with and without the macros, because both use the same wrapper.
+- Mechanism lists, column commit, observables, boundaries and graph records.
+  They are written only under the structural grant, which rises once no
+  window is in prior generation, decode or commit, and admission resumes only
+  after the grant ends, once the last write of a structural load has left the
+  table bus. The graph record pool already shares its port between the store
+  of a record and issue.
+- Prior halves. The scheduler alternates the half with every decode start, so
+  a prior generation writes the half of the job two starts back, whose decode
+  has ended, while the engine reads the other half.
+
+We kept one check-state entry to a register-file word. Two entries to a word
+under the write mask would let a read of one entry meet the write of the other
+in the same word (a record of the other slot issued ten cycles after the last
+record of a row), and the platform does not state what such a read returns.
+
+A reset stops every write port at once, because the table bus valid, the fill
+and the prior generator stages are reset, and table contents are undefined
+after a reset.

@@ -1121,6 +1121,70 @@ files. The warnings left are in the RAM wrappers (a posterior bank of 160
 words and the graph pool of 768 records behind wider addresses) and in a
 position-map read of the package.
 
+Macro mapping by access
+-----------------------
+
+The arrays were then mapped by their access (see the architecture note, section
+Macro mapping): tables that are never read while written moved to single-port
+RAMs, deep arrays to the 2,048 x 39 RAM and whole-word arrays to the 256 x 256
+RAM. The counts below follow from the tiling of the wrappers at commit 77088d4.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Macro
+     - Count
+   * - prior generator schedule, 32 fill banks x 2 table banks
+     - 2,048 x 39 RAM
+     - 64
+   * - check state
+     - 128 x 64 register file
+     - 64
+   * - graph records
+     - 256 x 256 RAM
+     - 33
+   * - prior generator mechanisms
+     - 2,048 x 39 RAM
+     - 32
+   * - bank address delay
+     - 32 x 46 register file
+     - 26
+   * - solution buffers
+     - 128 x 64 register file
+     - 20
+   * - Benes delay
+     - 32 x 46 register file
+     - 19
+   * - ingest ring, job information and carries
+     - 128 x 64 register file
+     - 18
+   * - commit columns
+     - 2,048 x 39 RAM
+     - 16
+   * - prior halves
+     - 256 x 256 RAM
+     - 8
+   * - commit observables and boundaries
+     - 2,048 x 39 RAM
+     - 8
+   * - scheduler jobs
+     - 32 x 46 register file
+     - 8
+
+That is 316 macros (120 RAMs of 2,048 x 39, 41 of 256 x 256, 102 register
+files of 128 x 64 and 53 of 32 x 46), whose Liberty areas add up to
+547,727 square micrometres against the 640,052 that ``make synth`` measured
+before. ``make synth`` on the sources at commit 77088d4 measured the same 316
+macros and 547,727.1 square micrometres of macro area, in 2,791,057 cells
+(616,086 registers) and 945,881 square micrometres in all. Its netlist slack
+is -307.5 ps, the layout estimate meets the clock with +10 ps, and 1,797
+endpoints fail. None of the failing groups starts or ends at a macro. Most
+(1,387, down to -118.0 ps) are paths between the posterior banks' flops, and
+the rest are the ingest job sums (-307.5 ps), the sweep's weight sums, the
+scheduler's deadline compare and the window index into the carry valid bits,
+as before.
+
 Layout
 ------
 
