@@ -45,9 +45,7 @@ module lbv_vnu_sweep
   localparam int unsigned GroupLanes = 8;
   localparam int unsigned Groups = NumBanks / GroupLanes;  // 16
   localparam int unsigned GroupSumW = LlrW + $clog2(GroupLanes);  // 11
-  localparam int unsigned Halves = 2;
-  localparam int unsigned HalfSumW = GroupSumW + $clog2(Groups / Halves);  // 14
-  localparam int unsigned WordSumW = HalfSumW + 1;  // 15
+  localparam int unsigned WordSumW = GroupSumW + $clog2(Groups);  // 15
 
   // SEQUENCER
   // One word per cycle over the longer of the two ranges. A sweep with nothing
@@ -216,24 +214,27 @@ module lbv_vnu_sweep
   assign vnu_eng_sweep_done = valid_s2 && last_s2;
 
   // SOLUTION WEIGHT
-  // Sum of the priors whose decision is 1, as a three-stage adder tree behind
-  // the export stage: groups of eight, then two halves, then the running total.
+  // Sum of the priors whose decision is 1. The masked priors are registered
+  // beside the export signs, then summed in balanced trees: groups of eight,
+  // the sixteen groups, and the running total.
   if (HasRelay) begin : g_weight
     typedef logic signed [GroupSumW-1:0] group_sum_t;
-    typedef logic signed [HalfSumW-1:0] half_sum_t;
+    typedef logic signed [WordSumW-1:0] word_sum_t;
 
-    llr_t       [NumBanks-1:0] prior_s2;
-    logic                      weigh_s3;
-    logic                      first_s3;
-    logic                      last_s3;
-    group_sum_t [  Groups-1:0] group_s3;
-    logic                      weigh_s4;
-    logic                      first_s4;
-    logic                      last_s4;
-    half_sum_t  [  Halves-1:0] half_s4;
+    logic       [Groups-1:0]                 weigh_s1;  // one copy per group
+    llr_t       [Groups-1:0][GroupLanes-1:0] masked_s2;
+    logic                                    weigh_s3;
+    logic                                    first_s3;
+    logic                                    last_s3;
+    group_sum_t [Groups-1:0]                 group_s3;
+    logic                                    weigh_s4;
+    logic                                    first_s4;
+    logic                                    last_s4;
+    word_sum_t                               word_s4;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
+        weigh_s1             <= '0;
         weigh_s3             <= 1'b0;
         first_s3             <= 1'b0;
         last_s3              <= 1'b0;
@@ -242,6 +243,7 @@ module lbv_vnu_sweep
         last_s4              <= 1'b0;
         vnu_eng_weight_valid <= 1'b0;
       end else begin
+        weigh_s1             <= {Groups{do_export && do_load && leg_end && !export_zero}};
         weigh_s3             <= weigh_s2;
         first_s3             <= weigh_s2 && (word_s2 == '0);
         last_s3              <= weigh_s2 && last_s2;
@@ -252,45 +254,56 @@ module lbv_vnu_sweep
       end
     end
 
+    // Masked priors
+    // The tree registers load in every cycle and carry no reset. Outside a
+    // leg-end sweep the masked priors are zero, so the tree holds still
+    // without an enable, and no wide enable net sits on the adder paths.
     always_ff @(posedge clk) begin
-      if (load_s1) prior_s2 <= pg_vnu_rd_prior;
-    end
-
-    always_ff @(posedge clk) begin
-      if (weigh_s2) begin
-        for (int unsigned g = 0; g < Groups; g++) begin
-          group_sum_t sum;
-          sum = '0;
-          for (int unsigned i = 0; i < GroupLanes; i++) begin
-            if (signs_s2[g*GroupLanes+i]) sum += GroupSumW'(prior_s2[g*GroupLanes+i]);
-          end
-          group_s3[g] <= sum;
+      for (int unsigned g = 0; g < Groups; g++) begin
+        for (int unsigned i = 0; i < GroupLanes; i++) begin
+          masked_s2[g][i] <= (weigh_s1[g] && pm_vnu_rd_data[g*GroupLanes+i].post[PostW-1]) ?
+              pg_vnu_rd_prior[g*GroupLanes+i] : '0;
         end
       end
     end
 
+    // Group sums
     always_ff @(posedge clk) begin
-      if (weigh_s3) begin
-        for (int unsigned h = 0; h < Halves; h++) begin
-          half_sum_t sum;
-          sum = '0;
-          for (int unsigned g = 0; g < Groups / Halves; g++) begin
-            sum += HalfSumW'(group_s3[h*(Groups/Halves)+g]);
-          end
-          half_s4[h] <= sum;
-        end
+      for (int unsigned g = 0; g < Groups; g++) begin
+        group_s3[g] <= ((GroupSumW'(masked_s2[g][0]) + GroupSumW'(masked_s2[g][1])) +
+                        (GroupSumW'(masked_s2[g][2]) + GroupSumW'(masked_s2[g][3]))) +
+                       ((GroupSumW'(masked_s2[g][4]) + GroupSumW'(masked_s2[g][5])) +
+                        (GroupSumW'(masked_s2[g][6]) + GroupSumW'(masked_s2[g][7])));
       end
     end
 
+    // Word sum
+    always_ff @(posedge clk) begin
+      word_sum_t pair_sum [Groups/2];
+      word_sum_t quad_sum [Groups/4];
+      word_sum_t octet_sum[Groups/8];
+      for (int unsigned p = 0; p < Groups / 2; p++) begin
+        pair_sum[p] = WordSumW'(group_s3[2*p]) + WordSumW'(group_s3[2*p+1]);
+      end
+      for (int unsigned q = 0; q < Groups / 4; q++) begin
+        quad_sum[q] = pair_sum[2*q] + pair_sum[2*q+1];
+      end
+      for (int unsigned o = 0; o < Groups / 8; o++) begin
+        octet_sum[o] = quad_sum[2*o] + quad_sum[2*o+1];
+      end
+      word_s4 <= octet_sum[0] + octet_sum[1];
+    end
+
+    // Running total
     // The total restarts at word 0 and holds after the last word until the
     // next leg-end sweep, because the next sweep may start before it is taken.
+    // The restart selects after the adder, so the first flag stays off the
+    // carry chain.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         vnu_eng_weight <= '0;
       end else if (weigh_s4) begin
-        logic signed [WordSumW-1:0] word_sum;
-        word_sum = WordSumW'(half_s4[0]) + WordSumW'(half_s4[1]);
-        vnu_eng_weight <= (first_s4 ? '0 : vnu_eng_weight) + WeightW'(word_sum);
+        vnu_eng_weight <= first_s4 ? WeightW'(word_s4) : vnu_eng_weight + WeightW'(word_s4);
       end
     end
   end else begin : g_no_weight
