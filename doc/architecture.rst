@@ -61,6 +61,183 @@ A job flagged ``aborted`` passes every stage as a no-op, so a context's results
 stay in order. The scheduler flags a job aborted when the context was aborted
 after the job was formed and before its decode started.
 
+Decode start ahead of the detector load
+---------------------------------------
+
+This section is a proposal under review. Nothing in it is built yet, and
+where it differs from the rest of this note, the rest describes the RTL.
+
+With one context every window is formed ahead of its carry, so a window
+switch today runs an export-only sweep, waits for the commit, the carry and
+the whole detector load, and then runs a load-only sweep. The load-only sweep
+reads priors and no detectors, and the detectors are first needed at the
+window's first issue. We therefore split the detector load into a layout walk
+and a detector fill, let the scheduler offer the decode start once the priors
+and the layout are done, and let the engine hold the window's first leg until
+the fill is done. The export sweep of the window before then loads the new
+window's priors as it did with two contexts.
+
+A carry reaches only rounds 0 to 2 of the window it is aimed at (the ingest's
+carry lookup drops any other offset), and every round of a formed window is
+already in the ring. The fill therefore reads the beats of rounds 3 and up
+(the tail) as soon as the load is taken, and the beats of rounds 0 to 2 (the
+head) only once the carry is applied. A window that owes no carry reads its
+beats in order with no pause, as today.
+
+New signals
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir (engine)
+     - Type
+     - Meaning
+   * - ``sch_eng_load_hold``
+     - in
+     - level
+     - the load in the loader owes its carry, so the head is not read yet
+   * - ``sch_eng_load_cancel``
+     - in
+     - level
+     - the context of the load in the loader was aborted before the load
+       ended, so no further beat is read
+   * - ``eng_sch_laid``
+     - out
+     - pulse
+     - the layout walk of the load just taken is done, and ``gs_eng_words``,
+       ``gs_eng_rows`` and ``gs_eng_layout_error`` of its buffer are valid
+   * - ``eng_sch_det_wait``
+     - out
+     - level
+     - the engine holds the leg start of its window for that window's
+       detectors
+
+``eng_sch_loaded`` keeps its meaning (the fill of the load is done) and gains
+nothing. The loader still takes one load at a time.
+
+Scheduler
+~~~~~~~~~
+
+- The detector load is offered as soon as the job is in preparation, with no
+  carry hold. The scheduler keeps the loader's job apart from the job in
+  preparation (context, sequence tag, whether it owed a carry, whether its
+  decode has started and with which solution buffer), from the take until
+  ``eng_sch_loaded``, because the job in preparation moves on at the decode
+  start.
+- ``sch_eng_load_hold`` is the old hold rule applied to the loader's job: its
+  context's ``ing_sch_carry_wait`` is set, ``ing_sch_carry_seq`` names it,
+  and the load is not cancelled.
+- The decode start is offered when the priors are done, ``eng_sch_laid`` has
+  been seen for the job and a solution buffer is free. ``ld_done`` no longer
+  gates it.
+- An abort of the loader's context between the take and ``eng_sch_loaded``
+  sets ``sch_eng_load_cancel``. The job is then reported aborted: through
+  ``prep_aborted`` when its decode start has not been offered, and otherwise
+  by an aborted mark on its solution slot, which the commit start ORs into
+  the job's ``aborted`` flag. The scheduler takes no new load while one is
+  cancelled, and the next pick is unaffected.
+- The ring free of a loaded job is sent from the loader's job record at
+  ``eng_sch_loaded``. The free of a job that skips its load (aborted at the
+  pop) waits while a load of the same context is in the loader, so a
+  context's frees stay in order and no beat is freed under a running fill.
+- The structural grant also waits until the loader holds no job.
+
+Engine
+~~~~~~
+
+- The loader splits into the layout walk and the fill. The walk runs on the
+  take, as today, and its totals and layout error are registered for the
+  buffer as the walk ends, with ``eng_sch_laid``. The fill reads the tail,
+  waits while ``sch_eng_load_hold`` is high, then reads the head. Read data
+  returns in request order, so the write position follows the same order.
+  On ``sch_eng_load_cancel`` the fill issues no further read, waits for the
+  reads in flight, and ends with the buffer marked cancelled.
+- The loader keeps, per buffer, ``laid``, ``filled`` and ``cancelled`` bits.
+  A take clears the three bits of its buffer.
+- ``sch_eng_start_ready`` is unchanged (idle, or the export of the window
+  before). The start captures the words, rows and layout error of its buffer,
+  which are valid because the scheduler offers the start only after
+  ``eng_sch_laid``.
+- After the sweep that loads its priors, a window to be decoded waits in a
+  new controller state until its buffer is filled, with ``eng_sch_det_wait``
+  high. The relay's window start, the iteration reset and ``ctl_leg_start``
+  move to the end of that wait. The leg start is held rather than its first
+  issue, so that a cancelled window has not started a leg. The cost is the
+  leg's first fetch, a few cycles per switch.
+- A window whose buffer ends cancelled is not decoded: its ``decode`` and
+  export words are cleared, and it goes straight to the export state as an
+  aborted window does.
+- Undecoded windows (aborted at the start, or with a layout error) do not
+  wait for their fill.
+
+The loader's buffer of the window in decode is never taken by another load,
+because a load into the other buffer can be offered only after this window's
+decode start, and the loader takes it only when this window's fill has
+ended.
+
+Idle counters
+~~~~~~~~~~~~~
+
+The engine is idle when no decode start is outstanding, as today, and also
+while ``eng_sch_det_wait`` is high. An idle cycle counts as ``IDLE_CARRY``
+while the loader's job owed a carry and is not yet filled (waiting for the
+carry or reading the head that the carry changed), or while the job in
+preparation waits for its carry. Otherwise it counts as ``IDLE_PRIOR`` while
+the job in preparation has not finished its priors (or none is in
+preparation), and as ``IDLE_INGEST`` while the engine waits for a fill or the
+job in preparation for its layout. The solution-buffer and structural-update
+exceptions stay as they are.
+
+With one context we expect ``IDLE_PRIOR`` and ``IDLE_INGEST`` to read zero in
+``make perf-one`` and the load-only sweep to disappear. ``IDLE_CARRY`` per
+switch becomes the time from the export sweep's end to the carry plus the
+head fill, against the carry wait alone today, so it may not fall even though
+the switch is shorter by about the window's words.
+
+Specification changes
+~~~~~~~~~~~~~~~~~~~~~
+
+The interface specification changes in three places once this is built:
+
+- Scheduling: "only the reading of its detectors waits for the carry" becomes
+  "only the reading of the detectors of its first three rounds waits for the
+  carry".
+- Host abort: a formed window gives "its normal result when its decode had
+  been offered to the engine and its detectors read before the abort,
+  otherwise a result flagged aborted". Today the rule names the decode offer
+  only, and the two are the same event.
+- ``IDLE_PRIOR``, ``IDLE_INGEST`` and ``IDLE_CARRY``: the engine also counts
+  as idle while a started window waits for its detectors, and a wait for the
+  rounds that a carry changed counts as ``IDLE_CARRY``.
+
+The reference model predicts a window of an aborted experiment as either
+normal or aborted, so the abort rule needs no change there.
+
+Cases
+~~~~~
+
+- Abort in the overlap: the next window's start has been taken and its head
+  waits for the carry. The abort clears the ingest's carry wait, so the hold
+  falls, but the cancel is set in the same cycle, the head is not read and
+  the window ends aborted. The window before it had its decode offered, so it
+  gives its normal result, and its carry is discarded by the ingest.
+- Abort after the carry, during the head fill: cancelled as well, because the
+  ring beats of an aborted context are no longer guarded.
+- Window before it flagged aborted or with a layout error: it is a no-op, the
+  next start is taken at its export state, and nothing else changes.
+- Graph error in the first iteration: the window ends early, and the next
+  start is taken at its export if the next window's priors and layout are
+  done, otherwise later with a load-only sweep, as today.
+- Carry applied before the load is taken: the hold is low at the take and the
+  fill reads in order.
+- Relay: the start of the next window is still taken only in the export
+  state, after the last leg, so restart sweeps never meet a new window.
+- Reset: every new register is reset, the loader's job record included.
+- Structural update: the grant waits for the loader to be empty as well as
+  for the solution buffers.
+
 Table writes
 ------------
 
