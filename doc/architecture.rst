@@ -813,9 +813,10 @@ window's words. The sweep reads P and the window's own priors (its prior half
 stays held until the window's export), writes the hard decisions to the spare
 buffer, sums the priors of the slots with decision 1 and writes
 ``P = sat10(prior + g)`` and ``M = g`` with the next leg's gamma, whose table
-entry is loaded as the sweep starts. The weight leaves a three-stage adder
-tree (groups of 8 lanes, two halves, running total) three cycles after the
-sweep, while the next leg runs. A converged candidate is kept when no
+entry is loaded as the sweep starts. The priors masked by the decisions are
+registered beside the exported signs, then summed in groups of 8 lanes, over
+the 16 groups, and into the running total, one register stage each, so the
+weight is out three cycles after the sweep, while the next leg runs. A converged candidate is kept when no
 solution is held or it is strictly lighter, and keeping it exchanges the spare
 with the window's buffer in ``lbv_sol_store``.
 
@@ -827,9 +828,10 @@ stopped leg.
 
 The sweep overlaps both legs. Its first read shares a cycle with the last
 bank write of the leg before, and its last write shares a cycle with the first
-read of the leg after, and the bank forwarding path serves both. P and M are
-written one cycle after they are read, so the restart term, the sum and the
-saturation sit between the bank read and the bank write. The next leg starts
+bank read of the leg after, and the bank forwarding path serves both. P and M
+are written two cycles after they are read: the restart product is
+registered after the bank read, and the sum and the saturation sit before the
+bank write. The next leg starts
 two cycles after the sweep, while the sweep still runs, and the controller
 holds its first group (``eng_gs_issue_hold``) until the sweep reads its
 second-last word. A held group is neither looked up nor checked, so it issues
@@ -856,9 +858,10 @@ leg reads them only from its second iteration on.
    * - t + ``LatPipe`` + ``words`` - 2
      - hold ends, and the first group is looked up
    * - t + ``LatPipe`` + ``words``
-     - first issue of the next leg, and the sweep's last write
+     - first issue of the next leg
    * - t + ``LatPipe`` + ``words`` + 1
-     - sweep done, and the weight three cycles later
+     - the sweep's last write, forwarded to the first record's bank read;
+       sweep done, and the weight three cycles later
 
 The gap from a leg's last issue to the next leg's first issue is therefore
 ``words`` + ``LatPipe`` cycles, 179 cycles for a full-size window of 160

@@ -115,6 +115,7 @@ module lbv_vnu_sweep
   logic             export_s1;
   logic             zero_s1;
   logic             load_s1;
+  logic             write_s1;
   logic [WordW-1:0] word_s1;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -124,54 +125,19 @@ module lbv_vnu_sweep
       export_s1 <= 1'b0;
       zero_s1   <= 1'b0;
       load_s1   <= 1'b0;
+      write_s1  <= 1'b0;
     end else begin
       valid_s1  <= issue;
       last_s1   <= issue_last;
       export_s1 <= do_export;
       zero_s1   <= export_zero;
       load_s1   <= do_load;
+      write_s1  <= do_load && (!leg_end || restart);
     end
   end
 
   always_ff @(posedge clk) begin
     if (issue) word_s1 <= word[WordW-1:0];
-  end
-
-  // BANK WRITE
-  // P and M are written in the data stage, one cycle after the read, so that
-  // the next leg may issue right after the last read. The word read in the same
-  // cycle is the next one, so the forwarding path never hands the new value to
-  // the export.
-  logic load_write;
-
-  assign load_write = load_s1 && (!leg_end || restart);
-
-  if (HasRelay) begin : g_restart
-    // g = floor(gamma * P / 32) of the new leg's gamma and the P the last leg ended with
-    always_comb begin
-      for (int unsigned b = 0; b < NumBanks; b++) begin
-        logic signed [ProductW-1:0] product;
-        product = ProductW'(legs_sweep_gamma[b]) * ProductW'(pm_vnu_rd_data[b].post);
-        sweep_wr_memory[b] = restart ? post_t'(product >>> GammaFrac) : '0;
-      end
-    end
-  end else begin : g_no_restart
-    logic unused_gamma;
-
-    assign unused_gamma = ^legs_sweep_gamma;
-    assign sweep_wr_memory = '0;
-  end
-
-  assign sweep_wr_en   = load_write;
-  assign sweep_wr_word = word_s1;
-
-  always_comb begin
-    for (int unsigned b = 0; b < NumBanks; b++) begin
-      logic signed [SumW-1:0] sum;
-      sum = SumW'(pg_vnu_rd_prior[b]) + SumW'(sweep_wr_memory[b]);
-      sweep_wr_data[b].post = sat_post(16'(sum));
-      sweep_wr_data[b].tag = 1'b0;
-    end
   end
 
   // EXPORT STAGE
@@ -202,6 +168,57 @@ module lbv_vnu_sweep
       for (int unsigned b = 0; b < NumBanks; b++) begin
         signs_s2[b] <= !zero_s1 && pm_vnu_rd_data[b].post[PostW-1];
       end
+    end
+  end
+
+  // BANK WRITE
+  // P and M are written in the export stage, two cycles after the read. The
+  // restart product is registered on the way, because the bank read, the
+  // product, the sum and the saturation do not fit one cycle. The next leg's
+  // first record reads its banks in the cycle of the last write and takes it
+  // through the forwarding path. Each word is read once, so the forwarding path
+  // never hands a new value to the sweep itself.
+  logic                 write_s2;
+  post_t [NumBanks-1:0] memory_s2;
+  llr_t  [NumBanks-1:0] prior_s2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) write_s2 <= 1'b0;
+    else write_s2 <= write_s1;
+  end
+
+  // Free-running: the product is zero outside a restart sweep, and the prior
+  // read data holds between reads.
+  always_ff @(posedge clk) begin
+    prior_s2 <= pg_vnu_rd_prior;
+  end
+
+  if (HasRelay) begin : g_restart
+    // g = floor(gamma * P / 32) of the new leg's gamma and the P the last leg ended with
+    always_ff @(posedge clk) begin
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        logic signed [ProductW-1:0] product;
+        product = ProductW'(legs_sweep_gamma[b]) * ProductW'(pm_vnu_rd_data[b].post);
+        memory_s2[b] <= restart ? post_t'(product >>> GammaFrac) : '0;
+      end
+    end
+  end else begin : g_no_restart
+    logic unused_gamma;
+
+    assign unused_gamma = ^legs_sweep_gamma;
+    assign memory_s2 = '0;
+  end
+
+  assign sweep_wr_en = write_s2;
+  assign sweep_wr_word = word_s2;
+  assign sweep_wr_memory = memory_s2;
+
+  always_comb begin
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      logic signed [SumW-1:0] sum;
+      sum = SumW'(prior_s2[b]) + SumW'(memory_s2[b]);
+      sweep_wr_data[b].post = sat_post(16'(sum));
+      sweep_wr_data[b].tag = 1'b0;
     end
   end
 
