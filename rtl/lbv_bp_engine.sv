@@ -25,6 +25,8 @@ module lbv_bp_engine
     output logic                         sch_eng_load_ready,
     input  job_t                         sch_eng_load_job,
     input  logic                         sch_eng_load_buf,
+    input  logic                         sch_eng_load_hold,
+    input  logic                         sch_eng_load_cancel,
     output logic                         eng_sch_loaded,
     // ring reads
     output logic                         eng_ing_rd_valid,
@@ -108,6 +110,11 @@ module lbv_bp_engine
   logic        [        1:0][    WordW:0] gs_eng_words;
   logic        [        1:0][WinRowW-1:0] gs_eng_rows;
   logic        [        1:0]              gs_eng_layout_error;
+  logic        [        1:0]              gs_eng_laid;
+  logic        [        1:0]              gs_eng_filled;
+  logic        [        1:0]              gs_eng_cancelled;
+  logic                                   gs_eng_load_owed;
+  logic                                   ctl_det_wait;
 
   lbv_bp_engine_ctl #(
       .NumCtx   (NumCtx),
@@ -135,6 +142,9 @@ module lbv_bp_engine
       .gs_eng_words            (gs_eng_words),
       .gs_eng_rows             (gs_eng_rows),
       .gs_eng_layout_error     (gs_eng_layout_error),
+      .gs_eng_laid             (gs_eng_laid),
+      .gs_eng_filled           (gs_eng_filled),
+      .gs_eng_cancelled        (gs_eng_cancelled),
       .ctl_leg_start           (ctl_leg_start),
       .eng_gs_job              (eng_gs_job),
       .eng_gs_buf              (eng_gs_buf),
@@ -169,7 +179,8 @@ module lbv_bp_engine
       .ctl_window_done         (ctl_window_done),
       .ctl_window_legs         (ctl_window_legs),
       .ctl_window_unconverged  (ctl_window_unconverged),
-      .ctl_graph_error_done    (ctl_graph_error_done)
+      .ctl_graph_error_done    (ctl_graph_error_done),
+      .ctl_det_wait            (ctl_det_wait)
   );
 
   // GRAPH STORE AND ISSUE
@@ -203,6 +214,8 @@ module lbv_bp_engine
       .sch_eng_load_ready (sch_eng_load_ready),
       .sch_eng_load_job   (sch_eng_load_job),
       .sch_eng_load_buf   (sch_eng_load_buf),
+      .sch_eng_load_hold  (sch_eng_load_hold),
+      .sch_eng_load_cancel(sch_eng_load_cancel),
       .eng_sch_loaded     (eng_sch_loaded),
       .eng_ing_rd_valid   (eng_ing_rd_valid),
       .eng_ing_rd_ready   (eng_ing_rd_ready),
@@ -213,6 +226,10 @@ module lbv_bp_engine
       .gs_eng_words       (gs_eng_words),
       .gs_eng_rows        (gs_eng_rows),
       .gs_eng_layout_error(gs_eng_layout_error),
+      .gs_eng_laid        (gs_eng_laid),
+      .gs_eng_filled      (gs_eng_filled),
+      .gs_eng_cancelled   (gs_eng_cancelled),
+      .gs_eng_load_owed   (gs_eng_load_owed),
       .eng_gs_leg_start   (ctl_leg_start),
       .eng_gs_job         (eng_gs_job),
       .eng_gs_buf         (eng_gs_buf),
@@ -588,7 +605,7 @@ module lbv_bp_engine
 
   always_comb begin
     events              = '0;
-    events.decode_cycle = ctl_busy;
+    events.decode_cycle = ctl_busy && !ctl_det_wait;
     events.record       = gs_eng_record;
     events.edges        = gs_eng_edges;
     events.stall        = gs_eng_stall;
@@ -597,6 +614,9 @@ module lbv_bp_engine
     events.unconverged  = ctl_window_unconverged;
     events.iteration    = pipe_ctl_iteration;
     events.graph_error  = ctl_graph_error_done;
+    // A started window that waits for its detectors leaves the engine idle.
+    events.idle_carry   = ctl_det_wait && gs_eng_load_owed;
+    events.idle_ingest  = ctl_det_wait && !gs_eng_load_owed;
     events.parity_table = TblGraph;
     if (graph_parity_report) begin
       events.parity_error = 1'b1;

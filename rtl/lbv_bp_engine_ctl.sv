@@ -30,6 +30,9 @@ module lbv_bp_engine_ctl
     input  logic        [        1:0][    WordW:0] gs_eng_words,
     input  logic        [        1:0][WinRowW-1:0] gs_eng_rows,
     input  logic        [        1:0]              gs_eng_layout_error,
+    input  logic        [        1:0]              gs_eng_laid,
+    input  logic        [        1:0]              gs_eng_filled,
+    input  logic        [        1:0]              gs_eng_cancelled,
     // leg
     output logic                                   ctl_leg_start,
     output job_t                                   eng_gs_job,
@@ -68,12 +71,14 @@ module lbv_bp_engine_ctl
     output logic                                   ctl_window_done,
     output logic        [   LegW-1:0]              ctl_window_legs,
     output logic                                   ctl_window_unconverged,
-    output logic                                   ctl_graph_error_done
+    output logic                                   ctl_graph_error_done,
+    output logic                                   ctl_det_wait
 );
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     StIdle,
     StSweep,
+    StDetWait,
     StLegStart,
     StLeg,
     StDrain,
@@ -137,7 +142,7 @@ module lbv_bp_engine_ctl
         .regs_eng_relay_solutions  (regs_eng_relay_solutions),
         .ctl_relay_start           (start_accept),
         .ctl_relay_window          (window_begin),
-        .ctl_relay_sol             (waiting.sol),
+        .ctl_relay_sol             (current.sol),
         .ctl_relay_leg_end         (leg_end),
         .ctl_relay_converged       (conv_eng_converged),
         .ctl_relay_graph_error     (gs_eng_graph_error),
@@ -174,8 +179,13 @@ module lbv_bp_engine_ctl
 
   // START
   // A start is taken when the engine is idle or when it begins the sweep that
-  // exports the window it has just finished.
-  assign sch_eng_start_ready = (state == StIdle) || ((state == StExport) && !relay_ctl_busy);
+  // exports the window it has just finished, once the layout of its buffer is
+  // done. Its detectors may still be on their way.
+  logic start_laid;
+
+  assign start_laid = sch_eng_start_job.flags.aborted || gs_eng_laid[sch_eng_start_buf];
+  assign sch_eng_start_ready = ((state == StIdle) || ((state == StExport) && !relay_ctl_busy)) &&
+      start_laid;
   assign start_accept = sch_eng_start_valid && sch_eng_start_ready;
 
   always_comb begin
@@ -256,9 +266,17 @@ module lbv_bp_engine_ctl
   assign drained = (idle_cycles == DrainW'(DrainCycles));
 
   // SEQUENCER
-  // The leg may end in the cycle its done arrives, when it stopped on
-  // convergence after its last issue had waited at the scoreboard.
-  assign window_begin = (state == StSweep) && vnu_eng_sweep_done && waiting_valid && waiting.decode;
+  // A window waits for its detectors before its first leg starts. A cancelled
+  // load ends it undecoded, as an aborted window. The leg may end in the cycle
+  // its done arrives, when it stopped on convergence after its last issue had
+  // waited at the scoreboard.
+  logic det_filled;
+  logic det_cancelled;
+
+  assign det_filled = gs_eng_filled[current.buffer];
+  assign det_cancelled = gs_eng_cancelled[current.buffer];
+  assign ctl_det_wait = (state == StDetWait) && !det_filled;
+  assign window_begin = (state == StDetWait) && det_filled && !det_cancelled;
   assign leg_done = (state == StDrain) || ((state == StLeg) && gs_eng_leg_done);
   assign leg_end = leg_done && drained && !sweep_busy && !weight_busy && !relay_ctl_busy;
 
@@ -279,9 +297,12 @@ module lbv_bp_engine_ctl
             current_valid <= waiting_valid;
             waiting_valid <= 1'b0;
             if (!waiting_valid) state <= StIdle;
-            else if (waiting.decode) state <= StLegStart;
+            else if (waiting.decode) state <= StDetWait;
             else state <= StExport;
           end
+        end
+        StDetWait: begin
+          if (det_filled) state <= det_cancelled ? StExport : StLegStart;
         end
         StLegStart: begin
           state <= StLeg;
@@ -329,6 +350,10 @@ module lbv_bp_engine_ctl
         end
         if ((state != StIdle) && (state != StSweep) && vnu_eng_parity_event) begin
           current.summary.parity_error <= 1'b1;
+        end
+        if ((state == StDetWait) && det_filled && det_cancelled) begin
+          current.decode       <= 1'b0;
+          current.export_words <= '0;
         end
         if (leg_end) begin
           current.summary.converged  <= relay_ctl_window_converged;

@@ -1,4 +1,4 @@
-// Detector loader: fills a detector buffer from the ingest ring and lays out the window's graph.
+// Detector loader: lays out the window's graph and fills a detector buffer from the ingest ring.
 module lbv_graph_store_load
   import lbv_pkg::*;
 #(
@@ -19,6 +19,8 @@ module lbv_graph_store_load
     input  job_t                                                      sch_eng_load_job,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                                      sch_eng_load_buf,
+    input  logic                                                      sch_eng_load_hold,
+    input  logic                                                      sch_eng_load_cancel,
     output logic                                                      eng_sch_loaded,
     // ring reads
     output logic                                                      eng_ing_rd_valid,
@@ -31,6 +33,10 @@ module lbv_graph_store_load
     output logic      [             1:0][       WordW:0]              gs_eng_words,
     output logic      [             1:0][   WinRowW-1:0]              gs_eng_rows,
     output logic      [             1:0]                              gs_eng_layout_error,
+    output logic      [             1:0]                              gs_eng_laid,
+    output logic      [             1:0]                              gs_eng_filled,
+    output logic      [             1:0]                              gs_eng_cancelled,
+    output logic                                                      gs_eng_load_owed,
     output logic      [             1:0][DetVecBits-1:0]              load_issue_det,
     output logic      [             1:0][ MaxRounds-1:0][  WordW-1:0] load_issue_base,
     output logic      [             1:0][ MaxRounds-1:0][  WordW-1:0] load_issue_words,
@@ -46,6 +52,7 @@ module lbv_graph_store_load
   localparam int unsigned CsSumW = CsSlotW + RoundIdxW + 1;
   localparam int unsigned RowSumW = RowW + RoundIdxW + 1;
   localparam int unsigned RowMax = MaxRows;
+  localparam int unsigned HeadRounds = 3;  // rounds that a carry reaches
 
   // REQUEST
   logic busy_q;
@@ -58,16 +65,30 @@ module lbv_graph_store_load
   logic buf_q;
   logic [BeatCountW-1:0] beats_q;  // beats to read, at most one buffer
   logic beats_over_q;  // the window needs more beats than a buffer holds
+  logic [BeatCountW-1:0] tail_q;  // beats read before the carry
   logic [BeatCountW-1:0] requested_q;
   logic [BeatCountW-1:0] received_q;
+  logic [BeatCountW-1:0] rd_index_q;  // beat of the next read
+  logic [BeatCountW-1:0] wr_index_q;  // beat of the next read data
+  logic owed_q;
   logic accept;
   logic finish;
   logic walk_done;
+  logic walk_end;
   logic [RoundCntW+BprW-1:0] job_beats;
+  logic [RoundCntW+BprW-1:0] job_head;
+  logic [BeatCountW-1:0] job_beats_kept;
+  logic [BeatCountW-1:0] job_head_kept;
 
   assign sch_eng_load_ready = !busy_q;
   assign accept = sch_eng_load_valid && !busy_q;
   assign job_beats = sch_eng_load_job.rounds * sch_eng_load_job.bpr;
+  assign job_head = (RoundCntW + BprW)'((sch_eng_load_job.rounds > RoundCntW'(HeadRounds)) ?
+      RoundCntW'(HeadRounds) : sch_eng_load_job.rounds) * (RoundCntW + BprW)'(sch_eng_load_job.bpr);
+  assign job_beats_kept = (job_beats > (RoundCntW + BprW)'(Beats)) ? BeatCountW'(Beats)
+                                                                  : BeatCountW'(job_beats);
+  assign job_head_kept = (job_head > (RoundCntW + BprW)'(job_beats_kept)) ? job_beats_kept
+                                                                         : BeatCountW'(job_head);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -81,6 +102,7 @@ module lbv_graph_store_load
       buf_q        <= 1'b0;
       beats_q      <= '0;
       beats_over_q <= 1'b0;
+      tail_q       <= '0;
     end else if (accept) begin
       busy_q <= 1'b1;
       ctx_q <= sch_eng_load_job.ctx;
@@ -91,34 +113,55 @@ module lbv_graph_store_load
       exp_last_q <= sch_eng_load_job.flags.exp_last;
       buf_q <= sch_eng_load_buf;
       beats_over_q <= job_beats > (RoundCntW + BprW)'(Beats);
-      beats_q      <= (job_beats > (RoundCntW + BprW)'(Beats)) ? BeatCountW'(Beats)
-                                                                : BeatCountW'(job_beats);
+      beats_q <= job_beats_kept;
+      tail_q <= job_beats_kept - job_head_kept;
     end else if (finish) begin
       busy_q <= 1'b0;
     end
   end
 
   // RING READS
-  assign eng_ing_rd_valid = busy_q && (requested_q != beats_q);
-  assign eng_ing_rd_ctx   = ctx_q;
-  assign eng_ing_rd_addr  = ring_base_q + RingAddrW'(requested_q);
+  // The tail (rounds 3 and up) is read first, then the head, which waits while
+  // the scheduler holds it for the carry. Read data returns in request order,
+  // so the write index walks the same sequence. A cancelled load issues no
+  // further read and ends once the reads in flight are back.
+  logic in_head;
+  logic [BeatCountW-1:0] first_index;
+
+  assign in_head = (requested_q >= tail_q);
+  assign first_index = (job_head_kept < job_beats_kept) ? job_head_kept : '0;
+  assign eng_ing_rd_valid = busy_q && !sch_eng_load_cancel && (requested_q != beats_q) &&
+                            !(in_head && sch_eng_load_hold);
+  assign eng_ing_rd_ctx = ctx_q;
+  assign eng_ing_rd_addr = ring_base_q + RingAddrW'(rd_index_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       requested_q <= '0;
       received_q  <= '0;
+      rd_index_q  <= '0;
+      wr_index_q  <= '0;
+      owed_q      <= 1'b0;
     end else if (accept) begin
       requested_q <= '0;
       received_q  <= '0;
+      rd_index_q  <= first_index;
+      wr_index_q  <= first_index;
+      owed_q      <= 1'b0;
     end else begin
       if (eng_ing_rd_valid && eng_ing_rd_ready) begin
         requested_q <= requested_q + 1'b1;
+        rd_index_q  <= (rd_index_q + 1'b1 == beats_q) ? '0 : rd_index_q + 1'b1;
       end
       if (busy_q && ing_eng_rd_valid) begin
         received_q <= received_q + 1'b1;
+        wr_index_q <= (wr_index_q + 1'b1 == beats_q) ? '0 : wr_index_q + 1'b1;
       end
+      if (busy_q && sch_eng_load_hold) owed_q <= 1'b1;
     end
   end
+
+  assign gs_eng_load_owed = busy_q && (owed_q || sch_eng_load_hold);
 
   // DETECTOR BUFFERS
   // Beat i of the window lands at bits 64i, so round j starts at beat j * bpr.
@@ -130,7 +173,7 @@ module lbv_graph_store_load
         det_q[b] <= '0;
       end else if (busy_q && ing_eng_rd_valid && (buf_q == 1'(b))) begin
         for (int i = 0; i < Beats; i++) begin
-          if (received_q == BeatCountW'(i)) begin
+          if (wr_index_q == BeatCountW'(i)) begin
             det_q[b][i*64+:64] <= ing_eng_rd_data;
           end
         end
@@ -250,12 +293,41 @@ module lbv_graph_store_load
   assign load_issue_rec_end  = rec_end_q;
 
   // TOTALS AND LAYOUT ERROR
+  // The layout is registered as the walk ends, so that the decode can start
+  // before the detectors are read.
   logic layout_error;
+  logic [1:0] laid_q;
+  logic [1:0] filled_q;
+  logic [1:0] cancelled_q;
 
-  assign finish = busy_q && walk_done && !tmpl_valid_q && (received_q == beats_q);
+  assign walk_end = busy_q && walk_done && !tmpl_valid_q && !laid_q[buf_q];
+  assign finish = busy_q && laid_q[buf_q] && (received_q == requested_q) &&
+                  ((requested_q == beats_q) || sch_eng_load_cancel);
   assign layout_error = (word_sum_q > WordSumW'(SlotWords)) || (cs_sum_q > CsSumW'(CsWords))
                         || (row_sum_q > RowSumW'(RowMax)) || record_over_q || beats_over_q
                         || (rounds_q == '0) || (rounds_q > RoundCntW'(MaxRounds));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      laid_q      <= '0;
+      filled_q    <= '0;
+      cancelled_q <= '0;
+    end else if (accept) begin
+      laid_q[sch_eng_load_buf]      <= 1'b0;
+      filled_q[sch_eng_load_buf]    <= 1'b0;
+      cancelled_q[sch_eng_load_buf] <= 1'b0;
+    end else begin
+      if (walk_end) laid_q[buf_q] <= 1'b1;
+      if (finish) begin
+        filled_q[buf_q]    <= 1'b1;
+        cancelled_q[buf_q] <= sch_eng_load_cancel;
+      end
+    end
+  end
+
+  assign gs_eng_laid = laid_q;
+  assign gs_eng_filled = filled_q;
+  assign gs_eng_cancelled = cancelled_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -265,7 +337,7 @@ module lbv_graph_store_load
       eng_sch_loaded      <= 1'b0;
     end else begin
       eng_sch_loaded <= finish;
-      if (finish) begin
+      if (walk_end) begin
         gs_eng_words[buf_q] <= (word_sum_q > WordSumW'(SlotWords)) ? (WordW + 1)'(SlotWords)
                                                                     : word_sum_q[WordW:0];
         gs_eng_rows[buf_q] <= (row_sum_q > RowSumW'(RowMax)) ? WinRowW'(RowMax) : row_sum_q[WinRowW-1:0];

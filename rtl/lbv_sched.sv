@@ -37,6 +37,8 @@ module lbv_sched
     input  logic sch_eng_load_ready,
     output job_t sch_eng_load_job,
     output logic sch_eng_load_buf,
+    output logic sch_eng_load_hold,
+    output logic sch_eng_load_cancel,
     input  logic eng_sch_loaded,
 
     // decode
@@ -249,23 +251,27 @@ module lbv_sched
   end
 
   // PREPARATION
-  logic               prep_skip_q;  // aborted before the pick: no priors, no load
-  logic               prep_aborted_q;
-  logic [CtxSelW-1:0] prep_ctx_q;
-  logic [   TagW-1:0] prep_tag_q;
-  logic               ld_hold;
-  logic               prep_half_q;
-  logic               pg_sent_q;
-  logic               pg_done_q;
-  logic               ld_sent_q;
-  logic               ld_done_q;
-  logic               prep_parity_q;
-  logic               freed_q;
-  logic               pop_aborted;
-  logic               start_fire;
-  logic               pg_take;
-  logic               ld_take;
-  logic               free_fire;
+  logic                     prep_skip_q;  // aborted before the pick: no priors, no load
+  logic                     prep_aborted_q;
+  logic       [CtxSelW-1:0] prep_ctx_q;
+  logic       [   TagW-1:0] prep_tag_q;
+  logic                     ld_hold;
+  logic                     prep_half_q;
+  logic                     pg_sent_q;
+  logic                     pg_done_q;
+  logic                     ld_sent_q;
+  logic                     prep_parity_q;
+  logic                     freed_q;
+  logic                     pop_aborted;
+  logic                     start_fire;
+  logic                     pg_take;
+  logic                     ld_take;
+  logic                     free_fire;
+  logic                     free_load;
+  logic                     free_skip;
+  logic                     ld_busy_q;  // the loader holds a job
+  logic       [CtxSelW-1:0] ld_ctx_q;
+  ring_free_t               ld_free_q;
 
   assign pop_aborted = entry_aborted_q[pop_ctx][rd_ptr_q[pop_ctx][PtrW-1:0]] ||
       regs_sch_abort[pop_ctx];
@@ -313,12 +319,12 @@ module lbv_sched
   assign sch_pg_start_half = prep_half_q;
   assign pg_take = sch_pg_start_valid && sch_pg_start_ready;
 
-  // The detector load of a job formed ahead of its carry waits until the ingest has applied the
-  // carry. An aborted job loads at once, because its carry may never come.
+  // The job in preparation waits for its carry, for the idle events. Its load
+  // is offered at once, and only the loader's head reads wait.
   assign ld_hold = ing_sch_carry_wait[prep_ctx_q] && !prep_aborted_q &&
       (ing_sch_carry_seq[prep_ctx_q][TagW-1:0] == prep_tag_q);
 
-  assign sch_eng_load_valid = prep_valid_q && !prep_skip_q && !ld_sent_q && !ld_hold;
+  assign sch_eng_load_valid = prep_valid_q && !prep_skip_q && !ld_sent_q;
   assign sch_eng_load_job = job_rd;
   assign sch_eng_load_buf = prep_half_q;
   assign ld_take = sch_eng_load_valid && sch_eng_load_ready;
@@ -347,13 +353,6 @@ module lbv_sched
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ld_done_q <= 1'b0;
-    end else if (pop || eng_sch_loaded) begin
-      ld_done_q <= pop ? pop_aborted : 1'b1;
-    end
-  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -364,13 +363,18 @@ module lbv_sched
   end
 
   // RING FREE
-  // After the detector load, or at once for a job that skips it.
-  assign free_fire = prep_valid_q && !freed_q && (prep_skip_q || eng_sch_loaded);
+  // After the detector load, from the loader's job, or at once for a job that
+  // skips it. A skipped job of the loader's context waits for the load to end,
+  // so that a context's frees stay in order.
+  assign free_load = eng_sch_loaded;
+  assign free_skip = prep_valid_q && prep_skip_q && !freed_q && !eng_sch_loaded &&
+      !(ld_busy_q && (ld_ctx_q == prep_ctx_q));
+  assign free_fire = free_load || free_skip;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       freed_q <= 1'b0;
-    end else if (pop || free_fire) begin
+    end else if (pop || free_skip) begin
       freed_q <= !pop;
     end
   end
@@ -383,12 +387,16 @@ module lbv_sched
     end
   end
 
+  ring_free_t skip_free;
+
+  always_comb begin
+    skip_free.ctx = job_rd.ctx;
+    skip_free.exp_tag = job_rd.exp_tag;
+    skip_free.upto = job_rd.ring_base + RingAddrW'(job_rd.commit) * RingAddrW'(job_rd.bpr);
+  end
+
   always_ff @(posedge clk) begin
-    if (free_fire) begin
-      sch_ing_free.ctx <= job_rd.ctx;
-      sch_ing_free.exp_tag <= job_rd.exp_tag;
-      sch_ing_free.upto <= job_rd.ring_base + RingAddrW'(job_rd.commit) * RingAddrW'(job_rd.bpr);
-    end
+    if (free_fire) sch_ing_free <= free_load ? ld_free_q : skip_free;
   end
 
   // SOLUTION BUFFERS
@@ -412,7 +420,10 @@ module lbv_sched
     start_job.flags.aborted = job_rd.flags.aborted || prep_aborted_q;
   end
 
-  assign sch_eng_start_valid = prep_valid_q && pg_done_q && ld_done_q && sol_free;
+  // The start waits for the load to be taken, and the engine holds the leg
+  // start until the detectors are read.
+  assign sch_eng_start_valid = prep_valid_q && pg_done_q && (prep_skip_q ? freed_q : ld_sent_q) &&
+      sol_free;
   assign sch_eng_start_job = start_job;
   assign sch_eng_start_half = prep_half_q;
   assign sch_eng_start_buf = prep_half_q;
@@ -451,16 +462,77 @@ module lbv_sched
     end
   end
 
+  // LOADER'S JOB
+  // The load outlives the preparation, because the decode may start before the
+  // loader has read the rounds that the carry reaches. Its head waits while the
+  // carry is owed. An abort of its context before the load ends cancels it, and
+  // the window is then reported aborted.
+  logic            ld_started_q;
+  logic            ld_cancel_q;
+  logic [TagW-1:0] ld_tag_q;
+  logic [SolW-1:0] ld_slot_q;
+  logic            ld_cancel_set;
+  logic            ld_own_start;
+  logic            ld_cancel_start;
+
+  // The record stays after the load ends, until the next take, so that a
+  // cancel still reaches a job whose start is taken later. The cancel reaches
+  // the loader in the cycle of the abort, so that both agree on whether the
+  // load ended before it. An abort in the cycle of eng_sch_loaded is too late.
+  assign ld_cancel_set = ld_busy_q && !eng_sch_loaded && !ld_cancel_q && regs_sch_abort[ld_ctx_q];
+  assign ld_own_start = ld_sent_q && !prep_skip_q && !ld_started_q;
+  assign ld_cancel_start = ld_own_start && (ld_cancel_q || ld_cancel_set);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ld_busy_q    <= 1'b0;
+      ld_started_q <= 1'b0;
+      ld_cancel_q  <= 1'b0;
+      ld_ctx_q     <= '0;
+      ld_tag_q     <= '0;
+      ld_slot_q    <= '0;
+    end else begin
+      if (ld_take) begin
+        ld_busy_q    <= 1'b1;
+        ld_started_q <= 1'b0;
+        ld_cancel_q  <= prep_aborted_q || regs_sch_abort[prep_ctx_q];
+        ld_ctx_q     <= prep_ctx_q;
+        ld_tag_q     <= prep_tag_q;
+      end else begin
+        if (eng_sch_loaded) ld_busy_q <= 1'b0;
+        if (ld_cancel_set) ld_cancel_q <= 1'b1;
+        if (start_fire && ld_own_start) begin
+          ld_started_q <= 1'b1;
+          ld_slot_q    <= alloc_ptr_q[SolW-1:0];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ld_take) ld_free_q <= skip_free;
+  end
+
+  assign sch_eng_load_hold = ld_busy_q && !ld_cancel_q && ing_sch_carry_wait[ld_ctx_q] &&
+      (ing_sch_carry_seq[ld_ctx_q][TagW-1:0] == ld_tag_q);
+  assign sch_eng_load_cancel = ld_cancel_q || ld_cancel_set;
+
   for (genvar s = 0; s < SolBufs; s++) begin : g_slot
     logic alloc_here;
     logic done_here;
-    assign alloc_here = start_fire && (alloc_ptr_q[SolW-1:0] == SolW'(s));
-    assign done_here  = eng_sch_done_valid && (done_ptr_q[SolW-1:0] == SolW'(s));
+    logic cancel_here;
+    assign alloc_here  = start_fire && (alloc_ptr_q[SolW-1:0] == SolW'(s));
+    assign done_here   = eng_sch_done_valid && (done_ptr_q[SolW-1:0] == SolW'(s));
+    assign cancel_here = ld_cancel_set && ld_started_q && (ld_slot_q == SolW'(s));
 
+    // A cancelled load turns the window's result into an aborted one.
     always_ff @(posedge clk) begin
       if (alloc_here) begin
-        slot_job_q[s]    <= start_job;
+        slot_job_q[s] <= start_job;
+        slot_job_q[s].flags.aborted <= start_job.flags.aborted || ld_cancel_start;
         slot_parity_q[s] <= prep_parity_q;
+      end else if (cancel_here) begin
+        slot_job_q[s].flags.aborted <= 1'b1;
       end
     end
 
@@ -507,7 +579,7 @@ module lbv_sched
   logic drained;
 
   assign admit_hold = regs_sch_struct_req || sch_regs_struct_grant;
-  assign drained = !pick_valid_q && !prep_valid_q && (alloc_ptr_q == free_ptr_q);
+  assign drained = !pick_valid_q && !prep_valid_q && !ld_busy_q && (alloc_ptr_q == free_ptr_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -553,7 +625,7 @@ module lbv_sched
 
   assign engine_idle   = counting_q && (alloc_ptr_q == done_ptr_q) && !start_fire;
   assign job_waiting   = prep_valid_q || pick_valid_q || (queue_empty != '1);
-  assign carry_waiting = prep_valid_q && !prep_skip_q && !ld_sent_q && ld_hold;
+  assign carry_waiting = prep_valid_q && !prep_skip_q && ld_hold;
 
   always_comb begin
     events_d = '0;
@@ -561,7 +633,10 @@ module lbv_sched
     // that waits for its carry counts there, whatever its priors.
     events_d.idle_prior = engine_idle && ((prep_valid_q && !pg_done_q && !carry_waiting) ||
         (!prep_valid_q && job_waiting && !admit_hold));
-    events_d.idle_ingest = engine_idle && prep_valid_q && pg_done_q && !ld_done_q && !carry_waiting;
+    // The load not yet taken, or its layout not yet done. The engine reports
+    // its own wait for detectors after the start.
+    events_d.idle_ingest = engine_idle && prep_valid_q && pg_done_q && !carry_waiting &&
+        ((!prep_skip_q && !ld_sent_q) || sch_eng_start_valid);
     events_d.idle_carry = engine_idle && carry_waiting;
     events_d.first_prior = first_prior_q;
   end

@@ -156,6 +156,8 @@ module lbv_top
   logic                           sch_eng_load_ready;
   job_t                           sch_eng_load_job;
   logic                           sch_eng_load_buf;
+  logic                           sch_eng_load_hold;
+  logic                           sch_eng_load_cancel;
   logic                           eng_sch_loaded;
   logic                           sch_eng_start_valid;
   logic                           sch_eng_start_ready;
@@ -350,6 +352,8 @@ module lbv_top
       .sch_eng_load_ready     (sch_eng_load_ready),
       .sch_eng_load_job       (sch_eng_load_job),
       .sch_eng_load_buf       (sch_eng_load_buf),
+      .sch_eng_load_hold      (sch_eng_load_hold),
+      .sch_eng_load_cancel    (sch_eng_load_cancel),
       .eng_sch_loaded         (eng_sch_loaded),
       .sch_eng_start_valid    (sch_eng_start_valid),
       .sch_eng_start_ready    (sch_eng_start_ready),
@@ -423,6 +427,8 @@ module lbv_top
       .sch_eng_load_ready      (sch_eng_load_ready),
       .sch_eng_load_job        (sch_eng_load_job),
       .sch_eng_load_buf        (sch_eng_load_buf),
+      .sch_eng_load_hold       (sch_eng_load_hold),
+      .sch_eng_load_cancel     (sch_eng_load_cancel),
       .eng_sch_loaded          (eng_sch_loaded),
       .eng_ing_rd_valid        (eng_ing_rd_valid),
       .eng_ing_rd_ready        (eng_ing_rd_ready),

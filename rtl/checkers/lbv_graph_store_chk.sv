@@ -20,6 +20,11 @@ module lbv_graph_store_chk
     input logic       [          RingAddrW-1:0] eng_ing_rd_addr,
     input logic                                 ing_eng_rd_valid,
     input logic                                 load_busy,
+    input logic                                 sch_eng_load_hold,
+    input logic                                 load_in_head,
+    input logic                                 eng_gs_buf,
+    input logic       [                    1:0] gs_eng_filled,
+    input logic       [                    1:0] gs_eng_cancelled,
     input logic                                 eng_gs_leg_start,
     input logic                                 gs_eng_leg_done,
     input logic       [              IterW-1:0] gs_eng_iterations,
@@ -130,6 +135,16 @@ module lbv_graph_store_chk
       seq_fetch |-> (seq_record == seq_cursor) && (seq_round_ends == seq_cursor_last))
   else $error("graph_store: sequencer record differs from its round's cursor");
 
+  // The rounds that a carry reaches are read only once the carry is applied,
+  // and a leg runs only on detectors that were read whole.
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   eng_ing_rd_valid |-> !(load_in_head && sch_eng_load_hold))
+  else $error("graph_store: head of a load read while its carry is owed");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   eng_gs_leg_start |-> gs_eng_filled[eng_gs_buf] && !gs_eng_cancelled[eng_gs_buf])
+  else $error("graph_store: leg started before its detectors were read");
+
 endmodule
 
 bind lbv_graph_store lbv_graph_store_chk #(
@@ -149,6 +164,11 @@ bind lbv_graph_store lbv_graph_store_chk #(
     .eng_ing_rd_addr   (eng_ing_rd_addr),
     .ing_eng_rd_valid  (ing_eng_rd_valid),
     .load_busy         (u_load.busy_q),
+    .sch_eng_load_hold (sch_eng_load_hold),
+    .load_in_head      (u_load.in_head),
+    .eng_gs_buf        (eng_gs_buf),
+    .gs_eng_filled     (gs_eng_filled),
+    .gs_eng_cancelled  (gs_eng_cancelled),
     .eng_gs_leg_start  (eng_gs_leg_start),
     .gs_eng_leg_done   (gs_eng_leg_done),
     .gs_eng_iterations (gs_eng_iterations),

@@ -21,6 +21,8 @@ module lbv_sched_chk
     input logic sch_eng_load_ready,
     input job_t sch_eng_load_job,
     input logic sch_eng_load_buf,
+    input logic sch_eng_load_hold,
+    input logic sch_eng_load_cancel,
     input logic eng_sch_loaded,
     input logic sch_eng_start_valid,
     input logic sch_eng_start_ready,
@@ -40,7 +42,8 @@ module lbv_sched_chk
     input logic pg_sent_q,
     input logic pg_done_q,
     input logic ld_sent_q,
-    input logic ld_done_q,
+    input logic ld_busy_q,
+    input logic prep_skip_q,
     input logic prep_aborted_q,
     input logic freed_q,
     input logic free_fire,
@@ -120,12 +123,18 @@ module lbv_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n) pg_sch_done |-> prep_valid_q && pg_sent_q && !pg_done_q)
   else $error("prior done without a prior start");
 
-  assert property (@(posedge clk) disable iff (!rst_n) eng_sch_loaded |-> prep_valid_q && ld_sent_q && !ld_done_q)
+  assert property (@(posedge clk) disable iff (!rst_n) eng_sch_loaded |-> ld_busy_q)
   else $error("detector load done without a load");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   sch_eng_start_valid && sch_eng_start_ready |-> freed_q || free_fire)
-  else $error("decode started before the ring free was sent");
+                   sch_eng_start_valid && sch_eng_start_ready && prep_skip_q |-> freed_q)
+  else $error("skipped job started before its ring free was sent");
+
+  // The job in preparation offers its load only when the loader's job, if
+  // any, has started, so the loader's jobs keep the order of the decodes.
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   sch_eng_load_valid && sch_eng_load_ready |-> !ld_busy_q || eng_sch_loaded)
+  else $error("detector load taken while the loader holds a job");
 
   assert property (@(posedge clk) disable iff (!rst_n) sch_ing_free_valid |-> $past(free_fire))
   else $error("ring free without a load");
@@ -213,12 +222,16 @@ module lbv_sched_chk
   end : g_deadline
 
   // CARRY BEFORE DETECTORS
-  // A job formed ahead of its carry offers its detector load only once the carry is applied.
+  // The head of a load stays held while the ingest reports its job waiting,
+  // unless the load is cancelled.
   assert property (@(posedge clk) disable iff (!rst_n)
-                   sch_eng_load_valid && !prep_aborted_q |->
-                   !(ing_sch_carry_wait[sch_eng_load_job.ctx] &&
-                     (ing_sch_carry_seq[sch_eng_load_job.ctx] == sch_eng_load_job.win_seq)))
-  else $error("detector load offered before the window's carry");
+                   sch_eng_load_valid && sch_eng_load_ready && !prep_aborted_q &&
+                   ing_sch_carry_wait[sch_eng_load_job.ctx] &&
+                   (ing_sch_carry_seq[sch_eng_load_job.ctx] == sch_eng_load_job.win_seq) |=>
+                   sch_eng_load_hold || sch_eng_load_cancel || !ing_sch_carry_wait[$past(
+      sch_eng_load_job.ctx
+  )])
+  else $error("detector load of a job waiting for its carry not held");
 
   // EVERY JOB HANDED ON ONCE, IN ORDER
   // Per context, jobs arrive with consecutive sequence numbers and start decode and commit in
@@ -325,6 +338,8 @@ bind lbv_sched lbv_sched_chk #(
     .sch_eng_load_valid(sch_eng_load_valid),
     .sch_eng_load_ready(sch_eng_load_ready),
     .sch_eng_load_job(sch_eng_load_job),
+    .sch_eng_load_hold(sch_eng_load_hold),
+    .sch_eng_load_cancel(sch_eng_load_cancel),
     .sch_eng_load_buf(sch_eng_load_buf),
     .eng_sch_loaded(eng_sch_loaded),
     .sch_eng_start_valid(sch_eng_start_valid),
@@ -345,7 +360,8 @@ bind lbv_sched lbv_sched_chk #(
     .pg_sent_q(pg_sent_q),
     .pg_done_q(pg_done_q),
     .ld_sent_q(ld_sent_q),
-    .ld_done_q(ld_done_q),
+    .ld_busy_q(ld_busy_q),
+    .prep_skip_q(prep_skip_q),
     .prep_aborted_q(prep_aborted_q),
     .freed_q(freed_q),
     .free_fire(free_fire),

@@ -248,6 +248,7 @@ module fv_sched
   logic [3:0] cm_wait_q;
   logic [3:0] pg_age_q;
   logic [3:0] ld_age_q;
+  logic       ld_hold_q;  // the loader's head was held in the cycle before
   logic [3:0] dec_age_q;
   logic [3:0] cm_age_q;
 
@@ -259,6 +260,7 @@ module fv_sched
       cm_wait_q <= '0;
       pg_age_q  <= '0;
       ld_age_q  <= '0;
+      ld_hold_q <= 1'b0;
       dec_age_q <= '0;
       cm_age_q  <= '0;
     end else begin
@@ -267,7 +269,9 @@ module fv_sched
       st_wait_q <= (st_valid && !st_ready) ? st_wait_q + 1'b1 : '0;
       cm_wait_q <= (cm_valid && !cm_ready) ? cm_wait_q + 1'b1 : '0;
       pg_age_q  <= (pg_busy_q && !pg_done) ? pg_age_q + 1'b1 : '0;
-      ld_age_q  <= (ld_busy_q && !loaded) ? ld_age_q + 1'b1 : '0;
+      // A held load does not age: the loader ends it only after the carry or a cancel.
+      ld_age_q  <= (ld_busy_q && !loaded) ? ld_age_q + 4'(!u_dut.sch_eng_load_hold) : '0;
+      ld_hold_q <= u_dut.sch_eng_load_hold;
       dec_age_q <= ((decoding_q != '0) && !dec_done) ? dec_age_q + 1'b1 : '0;
       cm_age_q  <= ((cm_open_q != '0) && !cm_done) ? cm_age_q + 1'b1 : '0;
     end
@@ -281,6 +285,7 @@ module fv_sched
       assume (!cm_ready || (cm_open_q == '0));
       assume (!pg_done || pg_busy_q);
       assume (!loaded || ld_busy_q);
+      assume (!loaded || !ld_hold_q);
       assume (!dec_done || (decoding_q != '0));
       assume (!cm_done || (cm_open_q != '0));
       if (pg_wait_q >= 4'(MaxWait) && !pg_busy_q) assume (pg_ready);
@@ -368,14 +373,10 @@ module fv_sched
     end
   end
 
-  // A detector load that waited for its carry
-  logic ld_held_q;
+  // A decode start taken while its load's head waits for the carry
+  logic st_held;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) ld_held_q <= 1'b0;
-    else if (ld_take) ld_held_q <= 1'b0;
-    else if (u_dut.prep_valid_q && u_dut.ld_hold && !u_dut.ld_sent_q) ld_held_q <= 1'b1;
-  end
+  assign st_held = st_take && u_dut.sch_eng_load_hold;
 
   // PROPERTIES
   logic drained;
@@ -425,7 +426,7 @@ module fv_sched
       cover (pick && (pushed_d2_q[0] != picked_q[0]) && (pushed_d2_q[1] != picked_q[1]) &&
              (pick_ctx == 1'b1));
       cover (grant && (pushed_q[0] != picked_q[0]));
-      cover (ld_take && ld_held_q);
+      cover (st_held);
       cover (pick && head_held_d1_q[0] && (pick_ctx == 1'b1) && earlier(
           deadline_q[0][picked_q[0][1:0]], deadline_q[1][picked_q[1][1:0]]
       ));

@@ -31,6 +31,8 @@ module tb_engine;
   job_t                         load_job;
   logic                         load_buf;
   logic                         loaded;
+  logic                         load_hold;
+  logic                         load_cancel;
   logic                         ring_rd_valid;
   logic                         ring_rd_ready;
   logic      [        CtxW-1:0] ring_rd_ctx;
@@ -80,6 +82,8 @@ module tb_engine;
       .sch_eng_load_ready      (load_ready),
       .sch_eng_load_job        (load_job),
       .sch_eng_load_buf        (load_buf),
+      .sch_eng_load_hold       (load_hold),
+      .sch_eng_load_cancel     (load_cancel),
       .eng_sch_loaded          (loaded),
       .eng_ing_rd_valid        (ring_rd_valid),
       .eng_ing_rd_ready        (ring_rd_ready),
@@ -677,6 +681,7 @@ module tb_engine;
   int done_count;
   int started;
   int window_events;
+  int idle_carry_events = 0;
   int iteration_events;
   int graph_events;
   int expected_iterations;
@@ -783,6 +788,37 @@ module tb_engine;
     end
   endtask
 
+  // A load whose rounds wait for their carry: the start is offered as soon as
+  // the load is taken, and the head is released, or the load cancelled, after
+  // hold_cycles.
+  task automatic held_load_and_start(input job_t job, input int n, input int hold_cycles,
+                                     input bit cancel);
+    bit taken;
+    taken = 1'b0;
+    fork
+      begin
+        load_hold = 1'b1;
+        detector_load(job, n % 2, n);
+        taken = 1'b1;
+        load_cancel = 1'b0;
+      end
+      begin
+        while (!(load_valid && load_ready)) @(posedge clk);
+        #1;
+        fork
+          offer_start(job, n);
+          begin
+            repeat (hold_cycles) @(posedge clk);
+            #1;
+            if (cancel) load_cancel = 1'b1;
+            load_hold = 1'b0;
+          end
+        join
+      end
+    join
+    if (!taken) $fatal(1, "FAIL tb_engine: held load never ended");
+  endtask
+
   task automatic offer_start(input job_t job, input int n);
     start_valid = 1'b1;
     start_job = job;
@@ -858,6 +894,7 @@ module tb_engine;
   always @(posedge clk) begin
     if (rst_n) begin
       if (events.window) window_events++;
+      if (events.idle_carry) idle_carry_events++;
       if (events.iteration) iteration_events++;
       if (events.graph_error) graph_events++;
       if (events.parity_error) begin
@@ -937,6 +974,8 @@ module tb_engine;
     tbl_valid = 1'b0;
     tbl = '0;
     load_valid = 1'b0;
+    load_hold = 1'b0;
+    load_cancel = 1'b0;
     load_job = '0;
     load_buf = 1'b0;
     start_valid = 1'b0;
@@ -1009,6 +1048,34 @@ module tb_engine;
     end
     while (done_count < jobs.size()) begin
       @(posedge clk);
+    end
+    repeat (5) @(posedge clk);
+
+    // EARLY STARTS
+    // Each start is taken before its detectors, which wait while the head is
+    // held. The last load is cancelled, so its window ends undecoded.
+    #1;
+    idle_carry_events = 0;
+    for (int k = 0; k < 4; k++) begin
+      int n;
+      n = jobs.size();
+      jobs.push_back(make_job(n, 1'b0, 1'b0));
+      prepare_window(n, jobs[n], k % 3);
+      if (k == 3) begin
+        windows[n].aborted = 1'b1;
+        windows[n].converged = 1'b0;
+        windows[n].iterations = 0;
+      end
+      held_load_and_start(jobs[n], n, 20 + 10 * k, k == 3);
+      while (done_count <= n) begin
+        @(posedge clk);
+      end
+      #1;
+    end
+    $display("early starts: %0d engine idle cycles waiting for carries", idle_carry_events);
+    if (idle_carry_events < 20 * 4) begin
+      errors++;
+      $error("early starts: the wait for held detectors was not counted");
     end
     repeat (5) @(posedge clk);
 

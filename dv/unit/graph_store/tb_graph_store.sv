@@ -30,6 +30,12 @@ module tb_graph_store;
   logic [1:0][WordW:0] gs_eng_words;
   logic [1:0][WinRowW-1:0] gs_eng_rows;
   logic [1:0] gs_eng_layout_error;
+  logic [1:0] gs_eng_laid;
+  logic [1:0] gs_eng_filled;
+  logic [1:0] gs_eng_cancelled;
+  logic gs_eng_load_owed;
+  logic load_hold;
+  logic load_cancel;
   logic eng_gs_leg_start;
   job_t eng_gs_job;
   logic eng_gs_buf;
@@ -70,6 +76,8 @@ module tb_graph_store;
       .sch_eng_load_ready (sch_eng_load_ready),
       .sch_eng_load_job   (sch_eng_load_job),
       .sch_eng_load_buf   (sch_eng_load_buf),
+      .sch_eng_load_hold  (load_hold),
+      .sch_eng_load_cancel(load_cancel),
       .eng_sch_loaded     (eng_sch_loaded),
       .eng_ing_rd_valid   (eng_ing_rd_valid),
       .eng_ing_rd_ready   (eng_ing_rd_ready),
@@ -80,6 +88,10 @@ module tb_graph_store;
       .gs_eng_words       (gs_eng_words),
       .gs_eng_rows        (gs_eng_rows),
       .gs_eng_layout_error(gs_eng_layout_error),
+      .gs_eng_laid        (gs_eng_laid),
+      .gs_eng_filled      (gs_eng_filled),
+      .gs_eng_cancelled   (gs_eng_cancelled),
+      .gs_eng_load_owed   (gs_eng_load_owed),
       .eng_gs_leg_start   (eng_gs_leg_start),
       .eng_gs_job         (eng_gs_job),
       .eng_gs_buf         (eng_gs_buf),
@@ -966,8 +978,14 @@ module tb_graph_store;
       regs_all_tbl_valid <= 1'b0;
     end
   end
+  // Half of the loads hold their first three rounds for a random time, as a
+  // load does while its carry is owed.
+  int held_loads = 0;
+
   task automatic load(input job_t job, input bit buffer);
     int guard;
+    int hold_cycles;
+    hold_cycles = $urandom_range(1) ? $urandom_range(1, 40) : 0;
     @(negedge clk);
     sch_eng_load_valid <= 1'b1;
     sch_eng_load_job   <= job;
@@ -976,13 +994,31 @@ module tb_graph_store;
     while (!sch_eng_load_ready) @(negedge clk);
     @(negedge clk);
     sch_eng_load_valid <= 1'b0;
+    load_hold <= (hold_cycles != 0);
+    if (hold_cycles != 0) held_loads++;
     guard = 0;
     while (!eng_sch_loaded) begin
       @(negedge clk);
+      if (hold_cycles > 0) begin
+        hold_cycles--;
+        if (hold_cycles == 0) load_hold <= 1'b0;
+      end
       if (++guard > 2000) begin
         m.fail("detector load never completes");
         return;
       end
+    end
+    if ((hold_cycles > 0) && (job.rounds != 0))
+      m.fail("detector load ended while its head was held");
+    load_hold <= 1'b0;
+    if (!gs_eng_laid[buffer] || !gs_eng_filled[buffer] || gs_eng_cancelled[buffer]) begin
+      m.fail($sformatf(
+             "buffer %0d laid %0b filled %0b cancelled %0b after its load",
+             buffer,
+             gs_eng_laid[buffer],
+             gs_eng_filled[buffer],
+             gs_eng_cancelled[buffer]
+             ));
     end
     m.model_det[buffer] = m.model_detectors(job);
     check_layout(job, buffer);
@@ -1135,6 +1171,8 @@ module tb_graph_store;
     regs_gs_cfg = '0;
     regs_gs_tmpl = '0;
     sch_eng_load_valid = 1'b0;
+    load_hold = 1'b0;
+    load_cancel = 1'b0;
     sch_eng_load_job = '0;
     sch_eng_load_buf = 1'b0;
     eng_ing_rd_ready = 1'b0;
@@ -1180,7 +1218,8 @@ module tb_graph_store;
 
     $display("tb_graph_store: %0d legs, %0d records checked, %0d edges, %0d stall cycles",
              m.legs_run, m.records_checked, edge_count, stall_events);
-    $display("tb_graph_store: %0d issue cycles lost to fetch", m.bubbles);
+    $display("tb_graph_store: %0d issue cycles lost to fetch, %0d loads held", m.bubbles,
+             held_loads);
     if (m.errors != 0) $fatal(1, "FAIL tb_graph_store: %0d errors", m.errors);
     $display("PASS tb_graph_store");
     $finish;

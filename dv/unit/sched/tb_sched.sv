@@ -19,6 +19,7 @@ module tb_sched;
   logic pg_valid, pg_ready = 0, pg_half, pg_done = 0, pg_parity = 0;
   job_t pg_job;
   logic ld_valid, ld_ready = 0, ld_buf, loaded = 0;
+  logic ld_hold_out, ld_cancel_out;
   job_t ld_job;
   logic st_valid, st_ready = 0, st_half, st_buf;
   logic [1:0] st_sol;
@@ -58,6 +59,8 @@ module tb_sched;
       .sch_eng_load_ready(ld_ready),
       .sch_eng_load_job(ld_job),
       .sch_eng_load_buf(ld_buf),
+      .sch_eng_load_hold(ld_hold_out),
+      .sch_eng_load_cancel(ld_cancel_out),
       .eng_sch_loaded(loaded),
       .sch_eng_start_valid(st_valid),
       .sch_eng_start_ready(st_ready),
@@ -175,6 +178,7 @@ module tb_sched;
   int wrapped_picks = 0;  // picks whose deadline is past 2^32 from a later one
   int carry_passes = 0;  // picks past an earlier head that waited for its carry
   int carry_holds = 0;  // cycles a prepared job's detector load waited for its carry
+  int held_loads = 0;  // cycles the loader's head was held
   localparam int HeldHistory = 5;
   bit [NumCtx-1:0] held_wait_q[HeldHistory];  // carry waits of the last cycles, newest first
   bit [NumCtx-1:0][SeqW-1:0] held_seq_q[HeldHistory];
@@ -222,6 +226,11 @@ module tb_sched;
     if (!carry_chain[c] || next_seq[c] < 2) return 0;
     pred = c * 65536 + next_seq[c] - 2;
     return recs.exists(pred) && recs[pred].commit < 0;
+  endfunction
+
+  // The engine starts a window's first leg only once its detectors are read.
+  function automatic bit filled(input int k);
+    return recs[k].ld_take < 0 || (recs[k].ld_done >= 0 && recs[k].ld_done <= cycle);
   endfunction
 
   function automatic bit held_now(input int c, input int seq);
@@ -488,17 +497,6 @@ module tb_sched;
       int k;
       k = key_of(ld_job);
       appear(k);
-      if (ld_valid && held_now(
-              int'(ld_job.ctx), int'(ld_job.win_seq)
-          ) && !ld_job.flags.aborted && !abort_in(
-              int'(ld_job.ctx), recs[k].push - 1, cycle
-          )) begin
-        fail($sformatf(
-             "context %0d window %0d: detector load offered before its carry",
-             ld_job.ctx,
-             ld_job.win_seq
-             ));
-      end
       if (ld_take) begin
         if (engine_reader() >= 0 && recs[engine_reader()].ld_buf == ld_buf &&
             recs[engine_reader()].ld_take >= 0) begin
@@ -510,6 +508,20 @@ module tb_sched;
         ld_timer = rnd(ld_min, ld_max);
       end
     end
+
+    // The head of the load in the loader stays held while its carry is owed.
+    if (ld_key >= 0 && recs[ld_key].ld_take < cycle && held_now(
+            int'(recs[ld_key].job.ctx), int'(recs[ld_key].job.win_seq)
+        ) && !recs[ld_key].job.flags.aborted && !abort_in(
+            int'(recs[ld_key].job.ctx), recs[ld_key].push - 1, cycle
+        ) && !ld_hold_out) begin
+      fail($sformatf(
+           "context %0d window %0d: detector load not held for its carry",
+           recs[ld_key].job.ctx,
+           recs[ld_key].job.win_seq
+           ));
+    end
+    if (ld_hold_out) held_loads++;
 
     st_take = st_valid && st_ready;
     if (st_valid && known(st_job, "decode start")) begin
@@ -547,7 +559,7 @@ module tb_sched;
           if (r.pg_take >= 0 || r.ld_take >= 0) fail("preparation started for a skipped job");
         end else begin
           if (r.pg_done < 0 || r.pg_done >= cycle) fail("decode start before its priors");
-          if (r.ld_done < 0 || r.ld_done >= cycle) fail("decode start before its detectors");
+          if (r.ld_take < 0 || r.ld_take >= cycle) fail("decode start before its detector load");
           check("decode half", st_half, r.pg_half);
           check("decode buffer", st_buf, r.ld_buf);
         end
@@ -580,7 +592,16 @@ module tb_sched;
         void'(ctx_order[cm_job.ctx].pop_front());
       end
       if (r.done < 0 || r.done >= cycle) fail("commit before the decode finished");
-      check("commit aborted flag", cm_job.flags.aborted, r.aborted);
+      // A load cancelled by an abort also turns the result into an aborted one.
+      begin
+        bit must;
+        bit may;
+        must = r.aborted || (r.ld_take >= 0 && abort_in(r.job.ctx, r.ld_take + 1, r.ld_done - 1));
+        may  = must || (r.ld_take >= 0 && abort_in(r.job.ctx, r.ld_take - 1, r.ld_done + 1));
+        if (cm_job.flags.aborted != must && !(may && cm_job.flags.aborted)) begin
+          fail($sformatf("commit aborted flag %0d, expected %0d", cm_job.flags.aborted, must));
+        end
+      end
       check("commit solution buffer", cm_sol, r.sol);
       sum = r.sum;
       sum.parity_error = sum.parity_error | r.pg_parity;
@@ -665,9 +686,8 @@ module tb_sched;
           if (r.appear >= 0 && r.appear <= cycle) begin
             prep = 1;
             prep_pg = r.pg_done >= 0 && r.pg_done < cycle;
-            prep_ld = r.ld_done >= 0 && r.ld_done < cycle;
-            prep_carry = !r.job.flags.aborted && (r.ld_take < 0 || r.ld_take >= cycle) &&
-                held_now(int'(r.job.ctx), int'(r.job.win_seq));
+            prep_carry = !r.job.flags.aborted && held_now(int'(r.job.ctx), int'(r.job.win_seq));
+            prep_ld = (r.ld_take >= 0 && r.ld_take < cycle) && !st_valid;
           end
         end
       end
@@ -775,7 +795,7 @@ module tb_sched;
 
     // DETECTOR LOADER
     loaded   <= 0;
-    if (ld_key >= 0 && !ld_take) begin
+    if (ld_key >= 0 && !ld_take && !(ld_hold_out && !ld_cancel_out)) begin
       if (ld_timer > 0) begin
         ld_timer--;
       end else begin
@@ -807,7 +827,7 @@ module tb_sched;
       case (eng_mode)
         EngLoad: begin
           if (eng_timer > 0) eng_timer--;
-          else begin
+          else if (filled(eng_cur)) begin
             eng_mode  = EngDecode;
             eng_timer = decode_time(eng_cur);
           end
@@ -822,12 +842,13 @@ module tb_sched;
         EngSweep: begin
           if (eng_timer > 0) eng_timer--;
           else begin
+            // the next window then waits for its detectors as after a load sweep
             done_valid <= 1;
             done_sum   <= dec_sum_t'({$urandom, $urandom});
             eng_cur   = eng_next;
             eng_next  = -1;
-            eng_mode  = EngDecode;
-            eng_timer = decode_time(eng_cur);
+            eng_mode  = EngLoad;
+            eng_timer = 0;
           end
         end
         EngExport: begin
@@ -1029,6 +1050,7 @@ module tb_sched;
     run_phase("carry wait", 200);
     if (carry_passes == 0) fail("no window went ahead of a context waiting for its carry");
     if (carry_holds == 0) fail("no detector load waited for its carry");
+    if (held_loads == 0) fail("no load held its head for a carry");
     begin
       int idle_before;
       idle_before = idle_carry_seen;
