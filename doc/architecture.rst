@@ -40,10 +40,12 @@ The ingest forms a job once its rounds are in the ring, and passes it to the
 scheduler. A job can be formed while the carry of the window before it is
 still owed, but a context has at most one such job. The scheduler picks the
 next job and starts its prior generation into the free prior half during the
-current decode. It starts the detector load into the free detector buffer at
-the same time, or, for a job formed ahead of its carry, once the ingest has
-applied that carry. When the engine is free and both are done, the scheduler
-starts the decode with a free solution buffer. The engine's sweep exports the
+current decode, and the detector load into the free detector buffer at the
+same time. When the priors are done and the load is taken, the scheduler
+offers the decode start with a free solution buffer, and the engine takes it
+once the load's layout is done. The engine holds the window's first leg until
+its detectors are read, which for a job formed ahead of its carry waits for
+the carry (see Decode start ahead of the detector load). The engine's sweep exports the
 previous window's hard decisions and loads the new window's priors in one
 pass, runs the legs, and reports a decode summary. The scheduler then hands the job, the summary
 and the solution buffer to the commit unit, which sends the carry to the
@@ -64,179 +66,111 @@ after the job was formed and before its decode started.
 Decode start ahead of the detector load
 ---------------------------------------
 
-This section is a proposal under review. Nothing in it is built yet, and
-where it differs from the rest of this note, the rest describes the RTL.
-
-With one context every window is formed ahead of its carry, so a window
-switch today runs an export-only sweep, waits for the commit, the carry and
-the whole detector load, and then runs a load-only sweep. The load-only sweep
-reads priors and no detectors, and the detectors are first needed at the
-window's first issue. We therefore split the detector load into a layout walk
-and a detector fill, let the scheduler offer the decode start once the priors
-and the layout are done, and let the engine hold the window's first leg until
-the fill is done. The export sweep of the window before then loads the new
-window's priors as it did with two contexts.
+The detector load has two parts: the layout walk, which needs only the job,
+and the detector fill, which reads the ring. The scheduler offers the decode
+start once the priors are done and the load is taken, and the engine takes it
+once the walk has registered the layout of the buffer. A window to be decoded
+then waits after its prior sweep, before its first leg starts, until its fill
+is done. With one context this lets the export sweep of a window also load
+the priors of the next one, and drops the load-only sweep from every window
+switch.
 
 A carry reaches only rounds 0 to 2 of the window it is aimed at (the ingest's
-carry lookup drops any other offset), and every round of a formed window is
+carry lookup drops every other offset), and every round of a formed window is
 already in the ring. The fill therefore reads the beats of rounds 3 and up
-(the tail) as soon as the load is taken, and the beats of rounds 0 to 2 (the
-head) only once the carry is applied. A window that owes no carry reads its
-beats in order with no pause, as today.
-
-New signals
-~~~~~~~~~~~
+(the tail) first, and the beats of rounds 0 to 2 (the head) once the carry is
+applied. A load that owes no carry reads both parts without a pause.
 
 .. list-table::
    :header-rows: 1
 
-   * - Port
-     - Dir (engine)
-     - Type
+   * - Signal
+     - Source
      - Meaning
    * - ``sch_eng_load_hold``
-     - in
-     - level
-     - the load in the loader owes its carry, so the head is not read yet
+     - scheduler
+     - the head of the load in the loader waits for its carry
    * - ``sch_eng_load_cancel``
-     - in
-     - level
-     - the context of the load in the loader was aborted before the load
-       ended, so no further beat is read
-   * - ``eng_sch_laid``
-     - out
-     - pulse
-     - the layout walk of the load just taken is done, and ``gs_eng_words``,
-       ``gs_eng_rows`` and ``gs_eng_layout_error`` of its buffer are valid
-   * - ``eng_sch_det_wait``
-     - out
-     - level
-     - the engine holds the leg start of its window for that window's
-       detectors
+     - scheduler
+     - the load in the loader is cancelled and reads no further beat
+   * - ``gs_eng_laid``, ``gs_eng_filled``, ``gs_eng_cancelled``
+     - loader
+     - per buffer: layout registered, fill ended, fill ended cancelled; a
+       take clears the three bits of its buffer
+   * - ``gs_eng_load_owed``
+     - loader
+     - the load in the loader has seen its hold, for the idle events
 
-``eng_sch_loaded`` keeps its meaning (the fill of the load is done) and gains
-nothing. The loader still takes one load at a time.
+Scheduler:
 
-Scheduler
-~~~~~~~~~
-
-- The detector load is offered as soon as the job is in preparation, with no
-  carry hold. The scheduler keeps the loader's job apart from the job in
-  preparation (context, sequence tag, whether it owed a carry, whether its
-  decode has started and with which solution buffer), from the take until
-  ``eng_sch_loaded``, because the job in preparation moves on at the decode
-  start.
-- ``sch_eng_load_hold`` is the old hold rule applied to the loader's job: its
-  context's ``ing_sch_carry_wait`` is set, ``ing_sch_carry_seq`` names it,
-  and the load is not cancelled.
-- The decode start is offered when the priors are done, ``eng_sch_laid`` has
-  been seen for the job and a solution buffer is free. ``ld_done`` no longer
-  gates it.
-- An abort of the loader's context between the take and ``eng_sch_loaded``
-  sets ``sch_eng_load_cancel``. The job is then reported aborted: through
-  ``prep_aborted`` when its decode start has not been offered, and otherwise
-  by an aborted mark on its solution slot, which the commit start ORs into
-  the job's ``aborted`` flag. The scheduler takes no new load while one is
-  cancelled, and the next pick is unaffected.
-- The ring free of a loaded job is sent from the loader's job record at
-  ``eng_sch_loaded``. The free of a job that skips its load (aborted at the
-  pop) waits while a load of the same context is in the loader, so a
-  context's frees stay in order and no beat is freed under a running fill.
+- The load is offered as soon as the job is in preparation. The scheduler
+  keeps a record of the loader's job (context, sequence tag, cancel, whether
+  its decode has started and its solution slot) from the take until the next
+  take, because the job in preparation moves on at the decode start.
+- ``sch_eng_load_hold`` is high while the loader holds a job that is not
+  cancelled, its context's ``ing_sch_carry_wait`` is set and
+  ``ing_sch_carry_seq`` names it.
+- A load is cancelled at its take when its job is flagged aborted in
+  preparation, and later by any abort of its context until
+  ``eng_sch_loaded``. A cancelled job is reported aborted: its solution slot
+  takes the aborted flag at the decode start, or at the cancel when the start
+  came first, and the commit start passes the slot's job on.
+- The decode start of a job that skips its load (aborted at the pop) waits
+  for its ring free. Otherwise the start waits only for the take of the load.
+- ``eng_sch_loaded`` frees the ring of the loader's job from its record. A
+  skipped job's free yields to it and waits while the loader holds a job of
+  the same context, so a context's frees stay in order and none is lost.
 - The structural grant also waits until the loader holds no job.
 
-Engine
-~~~~~~
+Engine:
 
-- The loader splits into the layout walk and the fill. The walk runs on the
-  take, as today, and its totals and layout error are registered for the
-  buffer as the walk ends, with ``eng_sch_laid``. The fill reads the tail,
-  waits while ``sch_eng_load_hold`` is high, then reads the head. Read data
-  returns in request order, so the write position follows the same order.
-  On ``sch_eng_load_cancel`` the fill issues no further read, waits for the
-  reads in flight, and ends with the buffer marked cancelled.
-- The loader keeps, per buffer, ``laid``, ``filled`` and ``cancelled`` bits.
-  A take clears the three bits of its buffer.
-- ``sch_eng_start_ready`` is unchanged (idle, or the export of the window
-  before). The start captures the words, rows and layout error of its buffer,
-  which are valid because the scheduler offers the start only after
-  ``eng_sch_laid``.
-- After the sweep that loads its priors, a window to be decoded waits in a
-  new controller state until its buffer is filled, with ``eng_sch_det_wait``
-  high. The relay's window start, the iteration reset and ``ctl_leg_start``
-  move to the end of that wait. The leg start is held rather than its first
-  issue, so that a cancelled window has not started a leg. The cost is the
-  leg's first fetch, a few cycles per switch.
-- A window whose buffer ends cancelled is not decoded: its ``decode`` and
-  export words are cleared, and it goes straight to the export state as an
-  aborted window does.
-- Undecoded windows (aborted at the start, or with a layout error) do not
-  wait for their fill.
+- The walk runs on the take and registers the buffer's words, rows and
+  layout error as it ends, when it sets ``laid``. The fill writes each beat
+  at the position that the read sequence gives, because read data returns in
+  request order. A cancelled fill issues no further read, waits for the reads
+  in flight and ends with ``eng_sch_loaded``.
+- ``sch_eng_start_ready`` also needs ``laid`` of the start's buffer, unless
+  the job is flagged aborted.
+- After the sweep that loads its priors, a window to be decoded waits in its
+  own controller state until its buffer is filled. The relay's window start,
+  the iteration reset and the leg start follow the wait. A window whose
+  buffer ends cancelled is not decoded and goes to the export state as an
+  aborted window does, exporting nothing. The leg start is held rather than
+  the first issue, so that a cancelled window never starts a leg, at the cost
+  of the leg's first fetch per switch.
+- Windows flagged aborted or with a layout error do not wait for their fill.
 
 The loader's buffer of the window in decode is never taken by another load,
-because a load into the other buffer can be offered only after this window's
-decode start, and the loader takes it only when this window's fill has
-ended.
+because the next load can be taken only after this window's fill has ended,
+and the load after that goes into the other buffer.
 
-Idle counters
-~~~~~~~~~~~~~
+Idle events
+~~~~~~~~~~~
 
-The engine is idle when no decode start is outstanding, as today, and also
-while ``eng_sch_det_wait`` is high. An idle cycle counts as ``IDLE_CARRY``
-while the loader's job owed a carry and is not yet filled (waiting for the
-carry or reading the head that the carry changed), or while the job in
-preparation waits for its carry. Otherwise it counts as ``IDLE_PRIOR`` while
-the job in preparation has not finished its priors (or none is in
-preparation), and as ``IDLE_INGEST`` while the engine waits for a fill or the
-job in preparation for its layout. The solution-buffer and structural-update
-exceptions stay as they are.
+While a started window waits for its fill the engine raises the idle event
+itself: ``IDLE_CARRY`` when the load has seen its hold, ``IDLE_INGEST``
+otherwise. ``decode_cycle`` is low in those cycles. The scheduler's events
+count only while no decode start is outstanding, and key on the job in
+preparation as before, with two changes. A job waits for its carry whether or
+not its load is taken, and ``IDLE_INGEST`` counts while the load is not yet
+taken or the start is offered and not taken (the walk not yet done). The two
+sources never count in the same cycle.
 
-With one context we expect ``IDLE_PRIOR`` and ``IDLE_INGEST`` to read zero in
-``make perf-one`` and the load-only sweep to disappear. ``IDLE_CARRY`` per
-switch becomes the time from the export sweep's end to the carry plus the
-head fill, against the carry wait alone today, so it may not fall even though
-the switch is shorter by about the window's words.
+With one context every wait after the export sweep has the load owing a
+carry, so ``IDLE_PRIOR`` and ``IDLE_INGEST`` read zero in ``make perf-one``,
+while ``IDLE_CARRY`` now also counts the head fill after the carry.
 
-Specification changes
-~~~~~~~~~~~~~~~~~~~~~
+Hazards
+~~~~~~~
 
-The interface specification changes in three places once this is built:
-
-- Scheduling: "only the reading of its detectors waits for the carry" becomes
-  "only the reading of the detectors of its first three rounds waits for the
-  carry".
-- Host abort: a formed window gives "its normal result when its decode had
-  been offered to the engine and its detectors read before the abort,
-  otherwise a result flagged aborted". Today the rule names the decode offer
-  only, and the two are the same event.
-- ``IDLE_PRIOR``, ``IDLE_INGEST`` and ``IDLE_CARRY``: the engine also counts
-  as idle while a started window waits for its detectors, and a wait for the
-  rounds that a carry changed counts as ``IDLE_CARRY``.
-
-The reference model predicts a window of an aborted experiment as either
-normal or aborted, so the abort rule needs no change there.
-
-Cases
-~~~~~
-
-- Abort in the overlap: the next window's start has been taken and its head
-  waits for the carry. The abort clears the ingest's carry wait, so the hold
-  falls, but the cancel is set in the same cycle, the head is not read and
-  the window ends aborted. The window before it had its decode offered, so it
-  gives its normal result, and its carry is discarded by the ingest.
-- Abort after the carry, during the head fill: cancelled as well, because the
-  ring beats of an aborted context are no longer guarded.
-- Window before it flagged aborted or with a layout error: it is a no-op, the
-  next start is taken at its export state, and nothing else changes.
-- Graph error in the first iteration: the window ends early, and the next
-  start is taken at its export if the next window's priors and layout are
-  done, otherwise later with a load-only sweep, as today.
-- Carry applied before the load is taken: the hold is low at the take and the
-  fill reads in order.
-- Relay: the start of the next window is still taken only in the export
-  state, after the last leg, so restart sweeps never meet a new window.
-- Reset: every new register is reset, the loader's job record included.
-- Structural update: the grant waits for the loader to be empty as well as
-  for the solution buffers.
+- An abort while the head is held clears the ingest's carry wait only once
+  the abort leaves the ingest's event queue, which may wait behind another
+  context's round. The scheduler sees the abort first, and the cancel drops
+  the hold in the cycle after the abort.
+- A job aborted after its pop and before its load is taken is cancelled at
+  the take, so it never holds the loader for a carry that will not come.
+- A window with a layout error still lets its fill end after its carry, and
+  its carry always comes, because the window before it has started.
 
 Table writes
 ------------
@@ -469,10 +403,14 @@ lbv_sched
      - out
      - ``job_t``, 1
      - load the detector vector into a buffer
+   * - ``sch_eng_load_hold``, ``sch_eng_load_cancel``
+     - out
+     - level, level
+     - the loader's job waits for its carry, or is cancelled by an abort
    * - ``eng_sch_loaded``
      - in
      - pulse
-     - detector load complete
+     - detector load complete, or cancelled
    * - ``sch_eng_start_valid/ready``, ``sch_eng_start_job``, ``sch_eng_start_half``, ``sch_eng_start_buf``, ``sch_eng_start_sol``
      - out
      - ``job_t``, 1, 1, 2
@@ -500,11 +438,14 @@ lbv_sched
 
 The engine is idle when every decode start has been answered by its done and
 no start is taken in that cycle. Counting starts the cycle after the first
-decode start. An idle cycle counts as ``IDLE_CARRY`` while the detector load
-of the job in preparation waits for its carry, whatever the state of its
-priors. Otherwise it counts as ``IDLE_PRIOR`` while a job waits and the job in
-preparation has not finished its priors (or none is in preparation yet), and
-as ``IDLE_INGEST`` while its priors are done and its detector load is not.
+decode start. An idle cycle counts as ``IDLE_CARRY`` while the job in
+preparation waits for its carry, whatever the state of its priors. Otherwise
+it counts as ``IDLE_PRIOR`` while a job waits and the job in preparation has
+not finished its priors (or none is in preparation yet), and as
+``IDLE_INGEST`` while its priors are done and its load is not yet taken or
+its start is offered and not yet taken. A started window that waits for its
+detectors is counted by the engine (see Decode start ahead of the detector
+load).
 Cycles in which a prepared window waits for a free solution buffer count in
 neither. ``FIRST_PRIOR`` counts the cycles from the first job's hand-over to
 its prior generation done.
@@ -532,10 +473,7 @@ decode has started. The head registers therefore never show a job that has
 already been popped. A head that waits for its carry loses the pick to every
 head that does not, because its decode cannot start before the window it
 waits for is committed. A job of that kind in preparation starts its priors
-at once and holds its detector load while ``ing_sch_carry_wait`` of its
-context is set and ``ing_sch_carry_seq`` names it. A job flagged aborted
-in preparation loads at once, because the carry of an aborted window may
-never come.
+and its load at once, and the load holds the rounds that the carry reaches.
 
 While ``regs_sch_struct_req`` is high, and for as long as the grant stays
 high, the scheduler picks no job. Jobs already picked run through
@@ -556,14 +494,16 @@ stays held for one cycle past the last beat of its result.
 The checker ``lbv_sched_chk`` asserts in simulation that each context's jobs
 arrive, start decode and commit in sequence, that no start or commit happens
 for a job not handed over, that a pick never passes a waiting head with an
-earlier deadline or, waiting for its carry, a head that does not, that no
-detector load is offered while the job's carry is owed, that nothing is
+earlier deadline or, waiting for its carry, a head that does not, that the
+head of a load is held while the ingest reports its job waiting, that the
+loader takes one job at a time, that nothing is
 admitted while the structural update is requested or granted, and that the
 grant comes only with nothing in flight.
 
 The proof in ``dv/formal/sched`` runs the scheduler with two contexts of two
 jobs against neighbours that take each start within two cycles and answer
-within three. A neighbour model counts, per context, the jobs pushed, picked,
+within three, and end a held load only after its hold falls. A
+neighbour model counts, per context, the jobs pushed, picked,
 started and committed, and keeps their deadlines. Deadlines are multiples of
 2^28, so ties, the wrap and differences of exactly 2^31 all occur. As the
 ingest does, a context may report its newest job, pushed or about to be, as
@@ -588,8 +528,9 @@ The proof is bounded with ``abc bmc3``: 22 cycles for every check but the
 deadline ones, and 14 cycles with them. ``make formal`` ran both tasks, the
 cover task and the scoreboard proof in about two minutes. A cover task of
 30 cycles reaches two commits of each context, an earliest-deadline pick of
-the higher context, a grant with a job waiting, a detector load that waited
-for its carry, and a pick that passes an earlier head waiting for its carry.
+the higher context, a grant with a job waiting, a decode start taken while
+its load's head waits for the carry, and a pick that passes an earlier head
+waiting for its carry.
 
 The engine takes the next start when it begins the sweep that exports the
 window it has just decoded, so one sweep exports the old window and loads the

@@ -179,7 +179,7 @@ window among the contexts' oldest waiting windows, ties going to the lower
 context. A context's windows enter in their own order, so each context's
 results keep their order. A window whose carry has not yet been applied goes
 after every other context's oldest waiting window, and only the reading of
-its detectors waits for the carry. The order of results between contexts
+the detectors of its first three rounds waits for the carry. The order of results between contexts
 follows from this rule but is timing-dependent, so the reference model does
 not predict it.
 
@@ -474,7 +474,9 @@ context still being received, at its ``tlast`` and without counting as a bad
 packet. Each formed window that has
 not yet sent its result still sends exactly one: its normal result when its
 decode had been offered to the engine before the abort, otherwise a result
-flagged ``aborted``.
+flagged ``aborted``. A window whose decode was offered before its detectors
+were read also yields an aborted result when the abort comes before the last
+of them is read.
 A round whose header is taken in the same cycle as the ``CMD.abort`` write
 (the later of its address and data) belongs to the aborted experiment. From the
 next cycle ``s_axis_syn_tready`` stays low for at least three cycles, until the
@@ -842,7 +844,8 @@ registers of contexts the build does not have read as zero and ignore writes.
      - ``DECODE_CYCLES``
      - RO
      - 0
-     - cycles the engine spent on windows (sweeps and issue)
+     - cycles the engine spent on windows (sweeps and issue), not counting
+       the wait of a started window for its detectors
    * - 0x04C
      - ``RECORDS``
      - RO
@@ -869,12 +872,13 @@ registers of contexts the build does not have read as zero and ignore writes.
      - RO
      - 0
      - engine idle while a window waits for its detectors but not for its
-       carry
+       carry, a started window whose detectors are not yet read included
    * - 0x060
      - ``IDLE_CARRY``
      - RO
      - 0
-     - engine idle while a context's window waits for its carry
+     - engine idle while a context's window waits for its carry, or for
+       the detectors of the rounds that its carry changed
    * - 0x064
      - ``FIRST_PRIOR``
      - RO
@@ -1081,6 +1085,9 @@ Concurrent requests
      - the carry is applied either way, before the round is decoded
    * - an abort and a window in decode
      - the window finishes normally
+   * - an abort and a window whose decode was offered before its detectors
+       were all read
+     - the window yields an aborted result
    * - an abort and a window queued for decode
      - the window yields an aborted result
    * - a bad packet and a window in decode on the same context
