@@ -40,10 +40,12 @@ The ingest forms a job once its rounds are in the ring, and passes it to the
 scheduler. A job can be formed while the carry of the window before it is
 still owed, but a context has at most one such job. The scheduler picks the
 next job and starts its prior generation into the free prior half during the
-current decode. It starts the detector load into the free detector buffer at
-the same time, or, for a job formed ahead of its carry, once the ingest has
-applied that carry. When the engine is free and both are done, the scheduler
-starts the decode with a free solution buffer. The engine's sweep exports the
+current decode, and the detector load into the free detector buffer at the
+same time. When the priors are done and the load is taken, the scheduler
+offers the decode start with a free solution buffer, and the engine takes it
+once the load's layout is done. The engine holds the window's first leg until
+its detectors are read, which for a job formed ahead of its carry waits for
+the carry (see Decode start ahead of the detector load). The engine's sweep exports the
 previous window's hard decisions and loads the new window's priors in one
 pass, runs the legs, and reports a decode summary. The scheduler then hands the job, the summary
 and the solution buffer to the commit unit, which sends the carry to the
@@ -60,6 +62,115 @@ event, and no new round starts in its place.
 A job flagged ``aborted`` passes every stage as a no-op, so a context's results
 stay in order. The scheduler flags a job aborted when the context was aborted
 after the job was formed and before its decode started.
+
+Decode start ahead of the detector load
+---------------------------------------
+
+The detector load has two parts: the layout walk, which needs only the job,
+and the detector fill, which reads the ring. The scheduler offers the decode
+start once the priors are done and the load is taken, and the engine takes it
+once the walk has registered the layout of the buffer. A window to be decoded
+then waits after its prior sweep, before its first leg starts, until its fill
+is done. With one context this lets the export sweep of a window also load
+the priors of the next one, and drops the load-only sweep from every window
+switch.
+
+A carry reaches only rounds 0 to 2 of the window it is aimed at (the ingest's
+carry lookup drops every other offset), and every round of a formed window is
+already in the ring. The fill therefore reads the beats of rounds 3 and up
+(the tail) first, and the beats of rounds 0 to 2 (the head) once the carry is
+applied. A load that owes no carry reads both parts without a pause.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Source
+     - Meaning
+   * - ``sch_eng_load_hold``
+     - scheduler
+     - the head of the load in the loader waits for its carry
+   * - ``sch_eng_load_cancel``
+     - scheduler
+     - the load in the loader is cancelled and reads no further beat
+   * - ``gs_eng_laid``, ``gs_eng_filled``, ``gs_eng_cancelled``
+     - loader
+     - per buffer: layout registered, fill ended, fill ended cancelled; a
+       take clears the three bits of its buffer
+   * - ``gs_eng_load_owed``
+     - loader
+     - the load in the loader has seen its hold, for the idle events
+
+Scheduler:
+
+- The load is offered as soon as the job is in preparation. The scheduler
+  keeps a record of the loader's job (context, sequence tag, cancel, whether
+  its decode has started and its solution slot) from the take until the next
+  take, because the job in preparation moves on at the decode start.
+- ``sch_eng_load_hold`` is high while the loader holds a job that is not
+  cancelled, its context's ``ing_sch_carry_wait`` is set and
+  ``ing_sch_carry_seq`` names it.
+- A load is cancelled at its take when its job is flagged aborted in
+  preparation, and later by any abort of its context until
+  ``eng_sch_loaded``. A cancelled job is reported aborted: its solution slot
+  takes the aborted flag at the decode start, or at the cancel when the start
+  came first, and the commit start passes the slot's job on.
+- The decode start of a job that skips its load (aborted at the pop) waits
+  for its ring free. Otherwise the start waits only for the take of the load.
+- ``eng_sch_loaded`` frees the ring of the loader's job from its record. A
+  skipped job's free yields to it and waits while the loader holds a job of
+  the same context, so a context's frees stay in order and none is lost.
+- The structural grant also waits until the loader holds no job.
+
+Engine:
+
+- The walk runs on the take and registers the buffer's words, rows and
+  layout error as it ends, when it sets ``laid``. The fill writes each beat
+  at the position that the read sequence gives, because read data returns in
+  request order. A cancelled fill issues no further read, waits for the reads
+  in flight and ends with ``eng_sch_loaded``.
+- ``sch_eng_start_ready`` also needs ``laid`` of the start's buffer, unless
+  the job is flagged aborted.
+- After the sweep that loads its priors, a window to be decoded waits in its
+  own controller state until its buffer is filled. The relay's window start,
+  the iteration reset and the leg start follow the wait. A window whose
+  buffer ends cancelled is not decoded and goes to the export state as an
+  aborted window does, exporting nothing. The leg start is held rather than
+  the first issue, so that a cancelled window never starts a leg, at the cost
+  of the leg's first fetch per switch.
+- Windows flagged aborted or with a layout error do not wait for their fill.
+
+The loader's buffer of the window in decode is never taken by another load,
+because the next load can be taken only after this window's fill has ended,
+and the load after that goes into the other buffer.
+
+Idle events
+~~~~~~~~~~~
+
+While a started window waits for its fill the engine raises the idle event
+itself: ``IDLE_CARRY`` when the load has seen its hold, ``IDLE_INGEST``
+otherwise. ``decode_cycle`` is low in those cycles. The scheduler's events
+count only while no decode start is outstanding, and key on the job in
+preparation as before, with two changes. A job waits for its carry whether or
+not its load is taken, and ``IDLE_INGEST`` counts while the load is not yet
+taken or the start is offered and not taken (the walk not yet done). The two
+sources never count in the same cycle.
+
+With one context every wait after the export sweep has the load owing a
+carry, so ``IDLE_PRIOR`` and ``IDLE_INGEST`` read zero in ``make perf-one``,
+while ``IDLE_CARRY`` now also counts the head fill after the carry.
+
+Hazards
+~~~~~~~
+
+- An abort while the head is held clears the ingest's carry wait only once
+  the abort leaves the ingest's event queue, which may wait behind another
+  context's round. The scheduler sees the abort first, and the cancel drops
+  the hold in the cycle after the abort.
+- A job aborted after its pop and before its load is taken is cancelled at
+  the take, so it never holds the loader for a carry that will not come.
+- A window with a layout error still lets its fill end after its carry, and
+  its carry always comes, because the window before it has started.
 
 Table writes
 ------------
@@ -295,10 +406,14 @@ lbv_sched
      - out
      - ``job_t``, 1
      - load the detector vector into a buffer
+   * - ``sch_eng_load_hold``, ``sch_eng_load_cancel``
+     - out
+     - level, level
+     - the loader's job waits for its carry, or is cancelled by an abort
    * - ``eng_sch_loaded``
      - in
      - pulse
-     - detector load complete
+     - detector load complete, or cancelled
    * - ``sch_eng_start_valid/ready``, ``sch_eng_start_job``, ``sch_eng_start_half``, ``sch_eng_start_buf``, ``sch_eng_start_sol``
      - out
      - ``job_t``, 1, 1, 2
@@ -326,11 +441,14 @@ lbv_sched
 
 The engine is idle when every decode start has been answered by its done and
 no start is taken in that cycle. Counting starts the cycle after the first
-decode start. An idle cycle counts as ``IDLE_CARRY`` while the detector load
-of the job in preparation waits for its carry, whatever the state of its
-priors. Otherwise it counts as ``IDLE_PRIOR`` while a job waits and the job in
-preparation has not finished its priors (or none is in preparation yet), and
-as ``IDLE_INGEST`` while its priors are done and its detector load is not.
+decode start. An idle cycle counts as ``IDLE_CARRY`` while the job in
+preparation waits for its carry, whatever the state of its priors. Otherwise
+it counts as ``IDLE_PRIOR`` while a job waits and the job in preparation has
+not finished its priors (or none is in preparation yet), and as
+``IDLE_INGEST`` while its priors are done and its load is not yet taken or
+its start is offered and not yet taken. A started window that waits for its
+detectors is counted by the engine (see Decode start ahead of the detector
+load).
 Cycles in which a prepared window waits for a free solution buffer count in
 neither. ``FIRST_PRIOR`` counts the cycles from the first job's hand-over to
 its prior generation done.
@@ -359,13 +477,11 @@ selects only context numbers, so a deadline is never carried through it.
 
 One job at a time is in preparation, and the next pick waits until that job's
 decode has started. The registered outcomes therefore never concern a job
-that has already been popped. A head that waits for its carry
-loses the pick to every head that does not, because its decode cannot start
-before the window it waits for is committed. A job of that kind in
-preparation starts its priors at once and holds its detector load while
-``ing_sch_carry_wait`` of its context is set and ``ing_sch_carry_seq`` names
-it. A job flagged aborted in preparation loads at once, because the carry of
-an aborted window may never come.
+that has already been popped. A head that waits for its carry loses the pick
+to every head that does not, because its decode cannot start before the
+window it waits for is committed. A job of that kind in preparation starts
+its priors and its load at once, and the load holds the rounds that the
+carry reaches.
 
 While ``regs_sch_struct_req`` is high, and for as long as the grant stays
 high, the scheduler picks no job. Jobs already picked run through
@@ -386,14 +502,16 @@ stays held for one cycle past the last beat of its result.
 The checker ``lbv_sched_chk`` asserts in simulation that each context's jobs
 arrive, start decode and commit in sequence, that no start or commit happens
 for a job not handed over, that a pick never passes a waiting head with an
-earlier deadline or, waiting for its carry, a head that does not, that no
-detector load is offered while the job's carry is owed, that nothing is
+earlier deadline or, waiting for its carry, a head that does not, that the
+head of a load is held while the ingest reports its job waiting, that the
+loader takes one job at a time, that nothing is
 admitted while the structural update is requested or granted, and that the
 grant comes only with nothing in flight.
 
 The proof in ``dv/formal/sched`` runs the scheduler with two contexts of two
 jobs against neighbours that take each start within two cycles and answer
-within three. A neighbour model counts, per context, the jobs pushed, picked,
+within three, and end a held load only after its hold falls. A
+neighbour model counts, per context, the jobs pushed, picked,
 started and committed, and keeps their deadlines. Deadlines are multiples of
 2^28, so ties, the wrap and differences of exactly 2^31 all occur. As the
 ingest does, a context may report its newest job, pushed or about to be, as
@@ -418,8 +536,9 @@ The proof is bounded with ``abc bmc3``: 22 cycles for every check but the
 deadline ones, and 14 cycles with them. ``make formal`` ran both tasks, the
 cover task and the scoreboard proof in about two minutes. A cover task of
 30 cycles reaches two commits of each context, an earliest-deadline pick of
-the higher context, a grant with a job waiting, a detector load that waited
-for its carry, and a pick that passes an earlier head waiting for its carry.
+the higher context, a grant with a job waiting, a decode start taken while
+its load's head waits for the carry, and a pick that passes an earlier head
+waiting for its carry.
 
 The engine takes the next start when it begins the sweep that exports the
 window it has just decoded, so one sweep exports the old window and loads the
@@ -644,9 +763,10 @@ window's words. The sweep reads P and the window's own priors (its prior half
 stays held until the window's export), writes the hard decisions to the spare
 buffer, sums the priors of the slots with decision 1 and writes
 ``P = sat10(prior + g)`` and ``M = g`` with the next leg's gamma, whose table
-entry is loaded as the sweep starts. The weight leaves a three-stage adder
-tree (groups of 8 lanes, two halves, running total) three cycles after the
-sweep, while the next leg runs. A converged candidate is kept when no
+entry is loaded as the sweep starts. The priors masked by the decisions are
+registered beside the exported signs, then summed in groups of 8 lanes, over
+the 16 groups, and into the running total, one register stage each, so the
+weight is out three cycles after the sweep, while the next leg runs. A converged candidate is kept when no
 solution is held or it is strictly lighter, and keeping it exchanges the spare
 with the window's buffer in ``lbv_sol_store``.
 
@@ -658,9 +778,10 @@ stopped leg.
 
 The sweep overlaps both legs. Its first read shares a cycle with the last
 bank write of the leg before, and its last write shares a cycle with the first
-read of the leg after, and the bank forwarding path serves both. P and M are
-written one cycle after they are read, so the restart term, the sum and the
-saturation sit between the bank read and the bank write. The next leg starts
+bank read of the leg after, and the bank forwarding path serves both. P and M
+are written two cycles after they are read: the restart product is
+registered after the bank read, and the sum and the saturation sit before the
+bank write. The next leg starts
 two cycles after the sweep, while the sweep still runs, and the controller
 holds its first group (``eng_gs_issue_hold``) until the sweep reads its
 second-last word. A held group is neither looked up nor checked, so it issues
@@ -687,9 +808,10 @@ leg reads them only from its second iteration on.
    * - t + ``LatPipe`` + ``words`` - 2
      - hold ends, and the first group is looked up
    * - t + ``LatPipe`` + ``words``
-     - first issue of the next leg, and the sweep's last write
+     - first issue of the next leg
    * - t + ``LatPipe`` + ``words`` + 1
-     - sweep done, and the weight three cycles later
+     - the sweep's last write, forwarded to the first record's bank read;
+       sweep done, and the weight three cycles later
 
 The gap from a leg's last issue to the next leg's first issue is therefore
 ``words`` + ``LatPipe`` cycles, 179 cycles for a full-size window of 160
