@@ -450,14 +450,21 @@ module fv_sched
         assert (u_dut.prep_tag_q == started_q[u_dut.prep_ctx_q][TagW-1:0]);
       end
       assert (pg_busy_q == (u_dut.pg_sent_q && !u_dut.pg_done_q));
-      assert (ld_busy_q == (u_dut.ld_sent_q && !u_dut.ld_done_q));
-      if (pg_busy_q || ld_busy_q) assert (u_dut.prep_valid_q);
+      assert (ld_busy_q == u_dut.ld_busy_q);
+      if (pg_busy_q) assert (u_dut.prep_valid_q);
       if (u_dut.prep_valid_q && u_dut.prep_skip_q) begin
-        assert (u_dut.pg_done_q && u_dut.ld_done_q && !u_dut.pg_sent_q && !u_dut.ld_sent_q);
+        assert (u_dut.pg_done_q && !u_dut.pg_sent_q && !u_dut.ld_sent_q);
       end
       if (u_dut.prep_valid_q && !u_dut.prep_skip_q) begin
         assert (!u_dut.pg_done_q || u_dut.pg_sent_q);
-        assert (!u_dut.ld_done_q || u_dut.ld_sent_q);
+      end
+      // The loader holds the job in preparation once it was sent, and a started job otherwise.
+      if (u_dut.prep_valid_q && !u_dut.prep_skip_q && u_dut.ld_sent_q) begin
+        assert (u_dut.ld_ctx_q == u_dut.prep_ctx_q);
+        assert (u_dut.ld_tag_q == u_dut.prep_tag_q);
+        assert (!u_dut.ld_started_q);
+      end else if (u_dut.ld_busy_q) begin
+        assert (u_dut.ld_started_q);
       end
       assert (3'(u_dut.cmt_ptr_q - u_dut.free_ptr_q) <= 3'(u_dut.done_ptr_q - u_dut.free_ptr_q));
       assert (3'(u_dut.done_ptr_q - u_dut.free_ptr_q) <= 3'(u_dut.alloc_ptr_q - u_dut.free_ptr_q));
