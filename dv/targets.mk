@@ -2,16 +2,17 @@
 
 # MUTANTS
 # Rows run when their test column is listed in the enabled list. Each enabled test must
-# pass unmutated first, so a failing test never counts as a kill.
+# pass unmutated first, so a failing test never counts as a kill. A row whose test is
+# eqy always runs, as an equivalence proof against the unmutated design.
 MUTANTS_DIR := $(BUILD)/mutants
 MUTANTS_TABLE := dv/mutants/mutants.tsv
 MUTANTS_ENABLED ?= dv/mutants/enabled.txt
 
 mutant_rows = $(shell awk -F'\t' 'FILENAME == ARGV[1] { if ($$1 ~ /^[a-z0-9_]+$$/) on[$$1] = 1; next } \
-                FNR > 1 && ($$7 in on) { print $$1 ":" $$7 }' $(MUTANTS_ENABLED) $(MUTANTS_TABLE))
+                FNR > 1 && ($$7 in on || $$7 == "eqy") { print $$1 ":" $$7 }' $(MUTANTS_ENABLED) $(MUTANTS_TABLE))
 MUTANT_ROWS := $(mutant_rows)
 MUTANT_IDS := $(foreach r,$(MUTANT_ROWS),$(word 1,$(subst :, ,$(r))))
-mutant_baseline = $(if $(filter top,$(1)),top,$(BUILD)/unit/pass.$(1))
+mutant_baseline = $(if $(filter top,$(1)),top,$(if $(filter eqy,$(1)),,$(BUILD)/unit/pass.$(1)))
 
 mutants: $(MUTANT_IDS:%=$(MUTANTS_DIR)/%.result)
 	@MUTANTS_DIR=$(MUTANTS_DIR) MUTANTS_TABLE=$(MUTANTS_TABLE) dv/mutants/check.sh $(MUTANT_IDS)

@@ -8,6 +8,7 @@ waived=${MUTANTS_WAIVED:-dv/mutants/waived.txt}
 max_waived=2
 failed=0
 killed=0
+equivalent=0
 
 rows=$(awk -F'\t' 'NR > 1' "$table" | wc -l)
 if [ $# -eq 0 ]; then
@@ -41,6 +42,9 @@ for id in "$@"; do
     KILLED)
       killed=$((killed + 1))
       ;;
+    EQUIVALENT)
+      equivalent=$((equivalent + 1))
+      ;;
     SURVIVED)
       if printf '%s\n' "$waivers" | grep -q "^$id[[:space:]]"; then
         verdict="SURVIVED (waived)"
@@ -59,6 +63,6 @@ for id in "$@"; do
   printf '%s\t%s\t%s\n' "$id" "$verdict" "$detail"
 done
 
-echo "mutants: $killed of $# enabled rows killed ($rows rows in the table)"
+echo "mutants: $killed of $# enabled rows killed, $equivalent proved equivalent ($rows rows in the table)"
 [ $failed -eq 0 ] || { echo "mutants: FAIL"; exit 1; }
 echo "mutants: PASS"

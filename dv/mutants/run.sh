@@ -12,7 +12,7 @@ copy=$out/$id
 log=$out/$id.log
 result=$out/$id.result
 
-# Exit status: 0 killed, 1 survived, 2 row to drop, 3 error
+# Exit status: 0 killed or proved equivalent, 1 survived, 2 row to drop, 3 error
 verdict() {
   printf '%s\t%s\t%s\n' "$id" "$1" "$2" | tee "$result"
   for step in "$copy"/build/*/*/build.log "$copy"/build/*/*/run.log "$copy"/build/top/*.log; do
@@ -20,7 +20,7 @@ verdict() {
   done
   [ -n "${MUTANTS_KEEP:-}" ] || rm -rf "$copy"
   case $1 in
-    KILLED) exit 0 ;;
+    KILLED | EQUIVALENT) exit 0 ;;
     SURVIVED) exit 1 ;;
     NOBUILD | GONE) exit 2 ;;
     *) exit 3 ;;
@@ -60,6 +60,24 @@ OLD=$old NEW=$new awk -v at="$found" '
 cmp -s "$root/$file" "$copy/$file" && verdict ERROR "mutation left $file unchanged"
 where="$file:$found"
 [ "$found" = "$line" ] || where="$where (drawn at $line, nearest of $matches lines with its text)"
+
+# EQUIVALENCE
+# A row whose test is eqy is proved equal to the unmutated design instead of being
+# tested. Its configuration, dv/mutants/eqy/ID.eqy, reads the unmutated file from gold/.
+if [ "$test" = eqy ]; then
+  config=dv/mutants/eqy/$id.eqy
+  [ -f "$copy/$config" ] || verdict ERROR "no equivalence configuration $config"
+  command -v eqy >/dev/null || verdict ERROR "eqy is not installed"
+  mkdir -p "$copy/gold/$(dirname "$file")"
+  cp "$root/$file" "$copy/gold/$file"
+  (cd "$copy" && timeout "$limit" eqy -f -j "$jobs" -d build/eqy "$config") >>"$log" 2>&1
+  status=$?
+  [ $status -eq 124 ] && verdict ERROR "$where: equivalence proof timed out after ${limit}s"
+  [ $status -eq 0 ] && grep -q "Successfully proved designs equivalent" "$log" \
+    && verdict EQUIVALENT "$where: proved equal by $config"
+  grep -q "Could not prove equivalence" "$log" && verdict SURVIVED "$where: equivalence not proved (see $log)"
+  verdict ERROR "$where: eqy stopped with status $status (see $log)"
+fi
 
 # TEST
 built_with_error() {
