@@ -71,7 +71,9 @@ module lbv_sched_chk
     input logic [NumCtx-1:0][JobDepth-1:0][TagW-1:0] entry_tag_q,
     input logic [NumCtx-1:0][JobDepth-1:0][DeadlineW-1:0] entry_deadline_q,
     input job_t job_rd,
-    input logic prep_skip_q,
+    input logic ld_started_q,
+    input logic [$clog2(NumCtx)-1:0] ld_ctx_q,
+    input logic [TagW-1:0] ld_tag_q,
     input logic [$clog2(NumCtx)-1:0] prep_ctx_q,
     input logic [TagW-1:0] prep_tag_q
 );
@@ -358,15 +360,21 @@ module lbv_sched_chk
   else $error("job in preparation changed");
   assert property (@(posedge clk) disable iff (!rst_n)
                    prep_valid_q && prep_skip_q |->
-                   pg_done_q && ld_done_q && !pg_sent_q && !ld_sent_q)
+                   pg_done_q && !pg_sent_q && !ld_sent_q)
   else $error("skipped job sent to prior generation or the detector load");
   assert property (@(posedge clk) disable iff (!rst_n)
-                   prep_valid_q && !prep_skip_q |->
-                   (!pg_done_q || pg_sent_q) && (!ld_done_q || ld_sent_q))
-  else $error("prior or detector load done before it was sent");
+                   prep_valid_q && !prep_skip_q |-> !pg_done_q || pg_sent_q)
+  else $error("priors done before they were sent");
   assert property (@(posedge clk) disable iff (!rst_n)
-                   (pg_sent_q && !pg_done_q) || (ld_sent_q && !ld_done_q) |-> prep_valid_q)
-  else $error("prior or detector load outstanding with no job in preparation");
+                   pg_sent_q && !pg_done_q |-> prep_valid_q)
+  else $error("priors outstanding with no job in preparation");
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   prep_valid_q && !prep_skip_q && ld_sent_q |->
+                   (ld_ctx_q == prep_ctx_q) && (ld_tag_q == prep_tag_q) && !ld_started_q)
+  else $error("loader does not hold the job in preparation");
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ld_busy_q && !(prep_valid_q && !prep_skip_q && ld_sent_q) |-> ld_started_q)
+  else $error("loader holds a job that is neither in preparation nor started");
   assert property (@(posedge clk) disable iff (!rst_n)
                    (3'(cmt_ptr_q - free_ptr_q) <= 3'(done_ptr_q - free_ptr_q)) &&
                    (3'(done_ptr_q - free_ptr_q) <= 3'(alloc_ptr_q - free_ptr_q)))
@@ -465,7 +473,9 @@ bind lbv_sched lbv_sched_chk #(
     .entry_tag_q(entry_tag_q),
     .entry_deadline_q(entry_deadline_q),
     .job_rd(job_rd),
-    .prep_skip_q(prep_skip_q),
+    .ld_started_q(ld_started_q),
+    .ld_ctx_q(ld_ctx_q),
+    .ld_tag_q(ld_tag_q),
     .prep_ctx_q(prep_ctx_q),
     .prep_tag_q(prep_tag_q)
 );
