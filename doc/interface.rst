@@ -714,6 +714,13 @@ bank in use is refused whole before any of its words is written, with
 tables until its own swap. The usual table rewrite under traffic is: load the
 bank that no context selects, then swap the contexts to it.
 
+The check is made when a load starts. A context enabled (``CFG0.enable``)
+while a load into its selected bank runs makes that bank in use mid-load, and
+the load goes on. The slot fill of a window on that bank then waits in every
+cycle in which the load writes the schedule table of that bank, and reads the
+words written. Prior generation serves one window at a time, so every context
+waits with it.
+
 Structural updates
 ~~~~~~~~~~~~~~~~~~
 
