@@ -532,9 +532,13 @@ It checks:
 - with work left and admission open, some step (a pick, a start taken, a done)
   happens at least every 8 cycles.
 
-The proof is bounded with ``abc bmc3``: 22 cycles for every check but the
-deadline ones, and 14 cycles with them. ``make formal`` ran both tasks, the
-cover task and the scoreboard proof in about two minutes. A cover task of
+Every check but progress is proved unbounded by k-induction at depth 4.
+Invariants tie the queue pointers, each queued entry's tag and deadline, the
+job RAM, the job in preparation, the loader's job and the solution slots to
+the neighbour model's counts, which are four bits wide and compared only by
+difference. Progress is bounded at 20 cycles. It was proved by induction
+before the detector load could outlive its job's start, and with the held
+load the induction step no longer closes at depth 12 or 20. A cover task of
 30 cycles reaches two commits of each context, an earliest-deadline pick of
 the higher context, a grant with a job waiting, a decode start taken while
 its load's head waits for the carry, and a pick that passes an earlier head
