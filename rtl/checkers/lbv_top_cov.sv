@@ -183,21 +183,24 @@ module lbv_top_cov
   cover property (@(posedge clk) disable iff (!rst_n_sync) start && overtakes);
 
   // TABLE SWAP AT A WINDOW BOUNDARY
-  // A window formed in the last cycle of the old bank selection keeps the old bank.
-  logic form_q;
-  logic [NumCtx-1:0] tbl_bank_q;
+  // A context's window is handed on with another bank selection than the context's window
+  // before it, so a swap fell between two windows of one context.
+  logic [NumCtx-1:0] pushed_once_q;
+  logic [NumCtx-1:0] push_bank_q;
 
   always_ff @(posedge clk or negedge rst_n_sync) begin
     if (!rst_n_sync) begin
-      form_q     <= 1'b0;
-      tbl_bank_q <= '0;
-    end else begin
-      form_q     <= ing_regs_form_valid;
-      tbl_bank_q <= regs_ing_tbl_bank;
+      pushed_once_q <= '0;
+      push_bank_q   <= '0;
+    end else if (push) begin
+      pushed_once_q[push_ctx] <= 1'b1;
+      push_bank_q[push_ctx]   <= regs_ing_tbl_bank[push_ctx];
     end
   end
 
-  cover property (@(posedge clk) disable iff (!rst_n_sync) form_q && (regs_ing_tbl_bank != tbl_bank_q));
+  cover property (@(posedge clk) disable iff (!rst_n_sync)
+                  push && pushed_once_q[push_ctx] &&
+                  (regs_ing_tbl_bank[push_ctx] != push_bank_q[push_ctx]));
 
   // STRUCTURAL UPDATE UNDER TRAFFIC
   cover property (@(posedge clk) disable iff (!rst_n_sync)
