@@ -5,7 +5,9 @@ Reviewers who had no part in the plan worked concrete cases through it and
 reported the faults they could show. The table keeps each finding, the fix
 taken into the plan and specification, and the test or run that covers it.
 A test named here is one that exists in the repository and passes, unless the
-known-issues list says otherwise.
+known-issues list says otherwise. Rows M1 to M4 come from the review of the
+mapping of the large arrays onto the RAM macros, and rows S1 to S9 from the
+review of the decode start ahead of the detector load.
 
 .. list-table::
    :header-rows: 1
@@ -76,7 +78,7 @@ known-issues list says otherwise.
      - critical
      - Rounds are interleaved group by group within P phases, and the graph
        compiler keeps a reuse distance of L and reports the stalls left.
-     - the graph compiler's reuse and stall report (``make cases``, and ``case.txt`` of the throughput cases); ``make perf-full`` on the full-size graph, which misses the utilization target (known issues)
+     - the graph compiler's reuse and stall report (``make cases``, and the README of each throughput case); ``make perf-full`` on compiler output at full size (1,015.5 and 993.6 cycles per iteration)
    * - DR8
      - Rows of 8 edges take a whole 16-lane processor cycle, and utilization
        falls to about 25%.
@@ -96,13 +98,13 @@ known-issues list says otherwise.
      - At M = 1,024 five templates need 1,280 records against a pool of 512.
      - high
      - M is capped at 512 and the pool holds 768 records.
-     - ``tb_regs`` (M above 512 refused); ``make perf-full`` loads five templates of 128 records at M = 512 (``full_size_tiles``, 640 records) and decodes windows that use all five against the model
+     - ``tb_regs`` (M above 512 refused); ``make perf-full`` loads five templates of 128 records at M = 512 as the graph compiler packs them (640 records) and decodes windows that use all five against the model. A full-degree code without translate structure still takes 1,072 records (known issues)
    * - DR11
      - 24 rounds of 680 columns fit 16,384 columns but need 18,432 aligned
        slots.
      - medium
      - 160 words per bank (20,480 slots).
-     - ``top_bb144`` (216 columns per round); ``make perf-full`` decodes windows of 16,384 columns (128 words) on the full-size build, but no window above 128 words has run yet
+     - ``top_bb144`` (216 columns per round); ``top_long_rounds`` (680-column rounds filling the test build's 24 words); ``make perf-relay`` (``long_window_full``, 160 words at full size, against the model)
    * - DR12
      - 256 schedules of 256 slots need 65,536 entries per bank.
      - medium
@@ -145,3 +147,93 @@ known-issues list says otherwise.
      - The position of a round has a start kind and an end kind, so a
        one-round window has its own entry.
      - ``top_one_round_windows``, ``top_hp_small``
+   * - M1
+     - The macro mapping table gave the solution buffers a fill of 31% (it is
+       62.5%) and the prior halves a write rate of 128 priors a cycle (it is
+       16), and left out the 896 flops that stage a prior word.
+     - low
+     - The table was corrected and counts the staging flops.
+     - ``make synth`` (316 macros at commit 77088d4)
+   * - M2
+     - A context is enabled while a DMA load into its selected bank runs, and
+       its slot fill reads an entry in the cycle the load writes it. A
+       single-port schedule RAM would return another word than the flops did.
+     - medium
+     - The fill waits out every cycle in which the table bus writes the bank
+       it reads, in every build, and reads the word written. The
+       specification says so under Table banks.
+     - ``tb_prior_gen`` (``test_fill_meets_load``)
+   * - M3
+     - In the case of M2 the DMA writes the bank on every beat, so prior
+       generation of every context waits until the load ends.
+     - low
+     - None. The wait is listed in the known issues.
+     - ``tb_prior_gen`` (``test_fill_meets_load``)
+   * - M4
+     - Two check-state entries packed in one register-file word let a read of
+       one entry meet the masked write of the other in the same cycle, which
+       the platform's macro does not define.
+     - low
+     - The packing was dropped, and the check state keeps one entry to a
+       word.
+     - ``tb_cnp``
+   * - S1
+     - With the decode start ahead of the detector load, a load taken after
+       its job was aborted holds the single loader until a carry that the
+       shared ingest event queue can no longer deliver, and every context
+       stops.
+     - critical
+     - A load whose job is already aborted is cancelled at its take, and a
+       cancelled load is never held.
+     - ``tb_sched`` (abort phases), the job-queue proof (its loader ends a
+       held load only after the hold falls)
+   * - S2
+     - An abort between the offer and the take of a decode start finds no
+       solution slot to mark, so the window is committed as a normal result.
+     - high
+     - The slot is marked aborted at the start or at a later cancel, and the
+       cancel reaches the loader in the same cycle.
+     - ``tb_sched`` (commit flags), ``tb_engine`` (a cancelled window)
+   * - S3
+     - A job that skips its load never signals its layout done, so its
+       decode start is never offered and the block hangs.
+     - high
+     - A skipped job starts once its ring free is sent.
+     - ``tb_sched`` (skipped windows), ``lbv_sched_chk``
+   * - S4
+     - The end of a cancelled fill is not defined, so the loader record and
+       the structural grant can wait for ever.
+     - medium
+     - A cancelled fill ends with ``eng_sch_loaded``.
+     - ``tb_engine``, ``lbv_sched_chk``
+   * - S5
+     - While a started window waits for its detectors, the idle counters look
+       at the next job in preparation and count the wait as priors or carry.
+     - medium
+     - The engine raises the idle event while a started window waits, and
+       the scheduler counts only while no start is outstanding.
+     - ``tb_sched`` (idle model), ``make perf``, ``make perf-one``
+   * - S6
+     - ``DECODE_CYCLES`` counts the detector wait as decode.
+     - medium
+     - The decode count is held while the engine waits for detectors.
+     - none yet (known issues)
+   * - S7
+     - The scheduler checker and the job-queue proof still describe a load
+       that ends before its job's start.
+     - medium
+     - The checker rules and the proof's loader follow the new handshake.
+     - ``make formal``, ``lbv_sched_chk`` in every test
+   * - S8
+     - A loaded ring free and a skip free of another context meet on the one
+       free port, and one is lost.
+     - low
+     - The loaded free goes first and the skip free waits in its own
+       register.
+     - ``tb_sched`` (ring-free checks)
+   * - S9
+     - The race table of the specification still says that a window in decode
+       finishes normally when its context is aborted.
+     - low
+     - A row for a started window whose detectors are not all read was added.
+     - none (document)
