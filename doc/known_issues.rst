@@ -7,75 +7,66 @@ feature not yet built, with its reason.
 Features not yet built
 ----------------------
 
-- Decode start ahead of the detector load: a window is formed once its
-  rounds are in the ring, and only its detector load waits for the carry of
-  the window before it. Its decode still starts only after that load, so with
-  one context a window switch runs an export-only and a load-only sweep with
-  the commit, the carry and the load in between (see the missed targets). The
-  load-only sweep reads the new window's priors and not its detectors, which
-  are first needed at its first issue, so the engine could take the start as
-  the export sweep begins and hold only the first leg until the load is done.
-  The start takes the window's words, rows and layout error from the loader,
-  so the loader's layout walk would first have to be split from its detector
-  fill. A carry reaches only the first three rounds of a window, so the other
-  rounds could also be loaded before it.
+None of the planned features is missing. The model still runs a descriptor
+when it is pushed (see the weaknesses).
 
 Failing tests
 -------------
 
-None. Every line of ``dv/tests/top_tests.txt`` passes in ``make test``.
+None. Every line of ``dv/tests/top_tests.txt`` and every unit test passes in
+``make test``.
 
 Missed targets
 --------------
 
-- Clock: the block does not yet close at 2,222 ps. ``make synth``, which now
-  maps the arrays over 4,096 bits to the platform's macros, fails by
-  -265.3 ps at 45 endpoints on commit b7fa8bf, and ``make synth-test`` by
-  -355.7 ps at 16. No path at a macro pin fails. The failing paths are the
-  ingest's job sums (``u_ingest.u_issue.job_q``, -265.3 ps), the sweep's
-  weight sums (``u_vnu.u_sweep.group_s3``, -172.5 ps), the DMA port path from
-  ``m_axi_rvalid`` into ``credits_q`` (-110.2 ps, -355.7 ps in the test
-  build), the scheduler's pick (``u_sched.pick_ctx_q``, -64.0 ps, -106.1 ps in
-  the test build), the window's index sum into ``u_ring.cbuf_valid_q``
-  (-46.4 ps) and, in the test build only, the graph store sequencer into
-  ``u_seq.round_ends_q`` (-40.2 ps). Since that commit the DMA was rewritten
-  (``make synth-dma`` alone meets the clock with +562 ps at commit 27851c7),
-  and the ingest, the scheduler, the table writers and the sweep changed, so
-  ``make synth`` has not been run on the sources as they are. An RTL attempt
-  at the ingest sums, the sweep's weight tree, the scheduler's pick and the
-  sequencer was not merged, because those units changed under it and it had
-  no synthesis figure of its own. The abort hold path to
-  ``s_axis_syn_tready`` meets the clock (+639.6 ps at that port). The layout
-  estimate meets the clock in both runs (+52 ps and +62 ps).
+- Clock: the block is not shown to close at 2,222 ps. The last full-size
+  ``make synth`` (commit 77088d4, with the arrays mapped by access) failed by
+  -307.5 ps at 1,797 endpoints, 1,387 of them between the posterior bank
+  flops (down to -118.0 ps), the rest in the ingest's job sums, the sweep's
+  weight sums, the scheduler's deadline compare and the window index into
+  the carry valid bits. Its layout estimate met the clock with +10 ps. The
+  bank forward, the job sums, the pick and the weight sums were restructured
+  after that run: ``make synth-post_mem`` +310.3 ps (commit ae2b7ff),
+  ``make synth-sched`` +7.9 ps and ``make synth-ingest`` +76.2 ps (commit
+  16fd38d), and the sweep paths of ``make synth-vnu`` +268.4 ps (commit
+  fb3fd79). ``make synth`` and ``make synth-test`` have not been run on the
+  merged sources, because a full-size run takes about 35 minutes and 7.2 GB
+  and the machine's memory was shared. Alone, ``make synth-graph_store``
+  fails by -158.3 ps (the issue hold port into the scoreboard lookup) and
+  ``make synth-vnu`` by -95.2 ps at 250 endpoints (the table bus port into
+  the leg table). Inside the block both ports are driven by registers.
   ``doc/synthesis.rst`` has the figures.
-- Engine idle with one context: ``make perf-one`` (``cols2048_one``, 16
-  windows of 5.4 iterations on average) counts ``IDLE_PRIOR`` 0,
-  ``IDLE_INGEST`` 180 and ``IDLE_CARRY`` 463 over 15 window switches, against
-  a target of zero for priors and detectors. Before windows were formed ahead
-  of their carry the same run counted 2,325, 0 and 562. The next window's
-  detector load can start only once the carry is applied, and takes about 12
-  cycles per switch at this size, so the target fails. Cycles per iteration
-  (374.5) and the cycles per window outside issue and stalls (64.0) did not
-  change. On ``full_size_tiles`` ``make perf-full`` counted, before the
-  change, ``IDLE_PRIOR`` 8,152 and ``IDLE_CARRY`` 1,708 over 9 window
-  switches (``FIRST_PRIOR`` 1,051), with 269.4 cycles per window outside
-  issue and stalls against 162.1 with two contexts. It has not been rerun
-  since.
-- Sweep timing after the relay change: the restart sweep now writes a bank in
-  the cycle after its read, through the restart product, the sum with the
-  prior and the saturation. ``make synth`` has not been run on that path.
+- Layout: ``make pnr`` passes for 10 of the 17 units laid out (commit
+  eea3eb1 sources). ``sol_store`` (1,042 and 1,478 router DRC faults) and
+  ``ingest`` (2,449 and 2,360) miss after two runs, with the faults at the
+  pin edges of the 128 x 64 register files on M4. ``commit`` was stopped in
+  detailed routing with -176.4 ps of WC setup slack at 1,318 endpoints after
+  clock tree repair. ``post_mem`` (142,285 cells at 24 words), ``vnu``
+  (168,126 cells at 8 words), ``graph_store`` (252,590 cells at test sizes)
+  and ``prior_gen`` (605,011 cells at reduced sizes) were not laid out, for
+  machine time, and the engine is laid out as its control unit
+  (``bp_engine_ctl``), not whole.
+- Equivalence: ``make eqcheck`` proved the ten routed netlists and four
+  synthesized unit netlists that exist. The full-size netlists of
+  ``post_mem``, ``vnu`` and ``graph_store`` and the units without a layout
+  were not proved.
+- Gate level: ``make gatesim`` (the whole test-build netlist) has not run,
+  because ``make synth-test`` (1,552,811 cells) ran out of memory while the
+  machine was shared. ``make gatesim-units`` passed ``top_smoke`` and
+  ``top_reset`` with eight unit netlists in the RTL test build, with every
+  control output known from the first cycle out of reset.
+- Engine idle with one context: ``make perf-one`` (``cols2048_one``) counts
+  ``IDLE_PRIOR`` 0 and ``IDLE_INGEST`` 0, against a target of zero, but
+  ``IDLE_CARRY`` rose from 463 to 598 (commit 81a2dd9), where it should
+  fall. The wait for the carry itself did not change, and the reading of the
+  first three rounds after the carry now counts there too. ``full_size_tiles``
+  (``make perf-full``) has not run with the decode start ahead of the
+  detector load. On compiler output before that change it counted
+  ``IDLE_INGEST`` 536 and ``IDLE_CARRY`` 1,640 over 10 windows.
 
 Weaknesses
 ----------
 
-- The model takes the prior generator to read only the slots that a
-  window's mechanisms use, and a window aborted before its decode to read no
-  table word. The specification says that the prior generator reads every
-  ion slot of a round's schedule and that a window aborted after its prior
-  generation has read the prior tables, so the model would predict too small
-  a ``TBL_ERR`` count for a bad word in an unused slot or for such an abort.
-  The parity tests store bad words only in slots that mechanisms use and
-  abort no window that reads a bad word.
 - The platform's macro models give every macro the same 218 ps clock to
   output and 50 ps setup, at a typical corner only, so the macro paths of
   ``make synth`` are not slow-corner figures.
@@ -84,24 +75,10 @@ Weaknesses
   of the error beat (``+partial_probe``) fails the test for the schedule and
   heating loads, but not for the mechanism list load, whose error beat holds
   two entries that no result depends on.
-- ``top_deadline`` checks only the first window of each context, and only
-  where the deadlines, bracketed by the ``SEQ`` reads, do not overlap. Ties
-  between contexts are not reached, because windows of two contexts cannot be
-  formed in the same cycle from one stream.
-- The specification does not say whether a refused swap, or a descriptor of
-  an unknown kind, raises ``IRQ_STATUS.table_refused``. The model raises it
-  for every refused load and for an unknown kind, and not for a refused swap.
 - The model runs a descriptor when it is pushed, so the tests never let a
   ``TBL_DATA`` write meet a running load, a swap meet the forming of a window,
   or ``CTRL.struct_update`` fall during a structural load. Those races are
   left to the unit tests.
-- The graph store's issue can wait one cycle for fetch after a hazard stall,
-  which its unit test counts as an error. With its four-word loads sent back
-  to back (``+packed_loads``) the test fails at seed 1 on record 13 of step
-  29, one cycle after a hold of 18 cycles, with no table write in the leg.
-  The test therefore pads each load to one cycle per word, so that the legs
-  see the random stimulus they saw before, and passes with it. The cause in
-  the fetch path is not yet known.
 - The ``row_shapes`` case never converges, in the fixed-point model and in
   double-precision BP alike, because most of its columns have degree one, so
   its checks of convergence are weak.
@@ -114,31 +91,8 @@ Weaknesses
   commits. Its mock scheduler sends a window's whole carry before it loads
   the next window, so a missing report shows only as detectors read while the
   carry's last beat still waits in the ingest.
-- No relay case has two converged legs of equal weight with different
-  decisions, so the tie rule (the earliest solution is committed) is seen only
-  with identical solutions. A seed search over about 2,000 windows found none.
-- The relay cases have windows of 3 or 4 words, so the overlap of a restart
-  sweep with the next leg, whose first group is held until the sweep's
-  second-last read, is exercised only by ``top_relay_bb144`` and
-  ``top_relay_cols2048`` (12 and 16 words, every window running five legs).
-  The leg gap of a full-size window (160 words) is not measured, because no
-  relay window above 16 words is decoded.
-- The relay tests that land a reset or an abort inside a leg rely on leg 0
-  ending within 800 cycles of the previous result, which the specification
-  does not bound. A target window that ends before the reset or abort fails
-  the test.
 - Windows stopped by a graph error end in their first iteration, so the check
   of their partial hard decisions is weak.
-- The full-size figures of edge utilization and cycles per iteration rest on
-  groups that the case generator builds from translates of one group, which
-  needs a code whose checks are translates of each other (a bivariate-bicycle
-  code here). The graph compiler's own packing still leaves groups of a
-  full-degree template at M = 512 part-filled (158 records), so five such
-  templates (790 records) would not fit the pool of 768. With that packing
-  ``make perf-full`` measured 75.2% and 1,189 cycles per iteration, with one
-  template set for both round parities.
-- No window above 128 slot words has been decoded, so the 160 words per bank
-  of DR11 are not yet exercised beyond 128.
 - Parity at the top level: where the specification does not fix the order of
   first errors (the prior generator's slots, the prior generator against the
   engine, and windows in flight together), the capture in ``TBL_ERR`` is
@@ -158,16 +112,60 @@ Weaknesses
   of a window stopped by a graph error as reading its gamma words. The
   specification does not say these in so many words, and no parity test
   reaches the last two.
-- The parity hook forces the table bus for one edge with every assertion
-  off, and cannot flip a write followed at once by another, so words loaded
-  by the DMA are never stored with bad parity in a top-level test.
+- ``top_deadline_order`` checks every window of one-round experiments from
+  four contexts against the earliest-deadline rule, but exact ties between
+  contexts cannot be placed, because the cycle in which a window is formed is
+  known only between two ``SEQ`` reads.
+- The relay tests that land a reset or an abort inside a leg wait for
+  ``RECORDS`` to grow by 36 (about three iterations of their cases, a figure
+  of the model) and then up to 200 cycles. ``LEGS`` and ``ITERATIONS`` grow
+  only at a window's result, so they cannot place the event.
+- The relay windows decoded at full size (``make perf-relay``) converge in
+  leg 1 (``relay_full``, 128 words) or in no leg (``long_window_full``, 160
+  words, every window runs five legs), so the leg gap of 179 cycles at 160
+  words is measured on windows that commit unconverged. ``long_rounds``
+  (680-column rounds at the test build) converges in no window either.
+- The graph compiler fills every group of a full-degree template at M = 512
+  (five templates in 640 records) only when it finds the rows to be
+  translates on a lift that it can tile onto the banks, as for the team's
+  bivariate-bicycle code. With its general placement the same graph takes
+  1,072 records, so a full-degree code without that structure does not fit
+  the pool of 768. Two placements were tried; the general one gives rows
+  about 32 distinct banks, and too few rows share no column for greedy
+  grouping.
+- A context enabled while a DMA load into its selected bank runs holds prior
+  generation of every context until the load ends, because the schedule
+  table's single-port RAMs cannot be read in a cycle of the load's writes
+  and the DMA writes on every beat.
+- ``DECODE_CYCLES`` is held while a started window waits for its detectors,
+  but no test compares the counter with an expected value.
+- No top-level test lands an abort on a started window whose first three
+  rounds still wait for their carry. The cancel is checked in the
+  scheduler's and the engine's unit tests.
+- Formal: the job-queue proof proves every property but progress unbounded
+  (k-induction at depth 4). Progress, some step at least every 8 cycles with
+  work left, is bounded at 20 cycles. It was proved by induction before the
+  detector load could outlive its job's start. With the held load the
+  induction step fails at depths 12 and 20, and its counterexample, which
+  may start from an unreachable state, was not analyzed.
+- Mutant m68 (the reset value of ``last_s1`` in the VNU sweep) is proved
+  equivalent by eqy inside ``make mutants``, with six reset-cleared stage
+  flops left unmatched and each partition proved by k-induction at depth 3.
+  The proof relies on eqy's rule that a cycle in which the reference output
+  is still unknown from power-up is not compared.
+- Mutant m81 (the parity flag of ``lbv_bp_engine_ctl``) survives
+  ``tb_engine``, which raises no parity event of the VNU during a leg, so the
+  engine's rows stay out of the mutant runs.
+- The solution buffers stay in 20 register files of 128 x 64, and the
+  mechanism lists fill their 2,048 x 39 RAMs to 54%, because packing them
+  further needs a read-modify-write for loads that start or end inside a
+  word.
 - The full-size build simulates at about 300 cycles per second, so ``make
-  perf-full`` takes about 15 minutes with ``-j2`` and stays outside CI.
-- Formal: the job-queue proof (``dv/formal/sched``) is bounded, not
-  unbounded. It runs two contexts of two jobs to 22 cycles for order, loss,
-  duplication, the structural grant and progress, and to 14 cycles for the
-  deadline rule and the rule for jobs that wait for their carry, which is not
-  enough for a context's queue to fill and drain twice. Induction was not
-  tried, because the job RAM and the unreset deadline and sequence flops
-  start from any value and would need invariants that tie them to the queue
-  pointers.
+  perf-full`` and ``make perf-relay`` take about 20 and 25 minutes with
+  ``-j2`` and stay outside CI.
+- The specification does not say whether a bad heating word of a slot that
+  only idle mechanisms use flags the windows that read it, or whether a bad
+  word in an ion slot that no mechanism uses raises
+  ``IRQ_STATUS.parity_error``. The model flags a window only where a
+  mechanism's LLR depends on the word and raises the interrupt for every
+  word read, and the block agrees in the tests that reach these words.
