@@ -59,10 +59,11 @@ Missed targets
   ``IDLE_PRIOR`` 0 and ``IDLE_INGEST`` 0, against a target of zero, but
   ``IDLE_CARRY`` rose from 463 to 598 (commit 81a2dd9), where it should
   fall. The wait for the carry itself did not change, and the reading of the
-  first three rounds after the carry now counts there too. ``full_size_tiles``
-  (``make perf-full``) has not run with the decode start ahead of the
-  detector load. On compiler output before that change it counted
-  ``IDLE_INGEST`` 536 and ``IDLE_CARRY`` 1,640 over 10 windows.
+  first three rounds after the carry now counts there too. On
+  ``full_size_tiles`` (``make perf-full``, commit 725d01a) ``IDLE_PRIOR`` and
+  ``IDLE_INGEST`` are 0 and ``IDLE_CARRY`` is 1,856 over 10 windows, against
+  536 and 1,640 on the same compiler output before the change (commit
+  ea34662), so the carry wait rose there too.
 
 Weaknesses
 ----------
