@@ -5,6 +5,17 @@ JOBS ?= 4
 SEED ?= 1
 PYTHON ?= python3
 
+# CODE TOOLS ENVIRONMENT
+# The code tools run in a virtual environment made from dv/gen/requirements.txt,
+# or in the interpreter named by PYTHON when it is given to make.
+ifeq ($(origin PYTHON),file)
+GEN_PYTHON := $(BUILD)/venv/bin/python
+GEN_ENV := $(BUILD)/venv/ok
+else
+GEN_PYTHON := $(PYTHON)
+GEN_ENV :=
+endif
+
 include tools/tools.mk
 include tools/synth.mk
 include tools/pnr.mk
@@ -155,8 +166,14 @@ model-selftest: $(MODEL_LIB)
 $(BUILD)/model/lbvm_run: dv/model/lbvm_run.c $(MODEL_LIB)
 	gcc $(CFLAGS_MODEL) -DLBVM_MAIN -o $@ $< $(MODEL_LIB) -lm
 
-gen-selftest:
-	$(PYTHON) dv/gen/selftest.py
+gen-selftest: | $(GEN_ENV)
+	$(GEN_PYTHON) dv/gen/selftest.py
+
+$(BUILD)/venv/ok: dv/gen/requirements.txt
+	rm -rf $(BUILD)/venv
+	python3 -m venv $(BUILD)/venv
+	$(BUILD)/venv/bin/python -m pip install --quiet --no-cache-dir -r dv/gen/requirements.txt
+	@touch $@
 
 # Top-level tests: one line of dv/tests/top_tests.txt per run: name, build options, plusargs
 TB_BUILDS := $(sort $(foreach t,$(TOP_TESTS),$(word 2,$(subst %, ,$(t)))))
@@ -212,17 +229,17 @@ $(BUILD)/sim/pass.$(word 1,$(subst %, ,$(1))): FORCE
 endef
 $(foreach t,$(filter $(addsuffix \%%,$(SIM_TESTS)),$(TOP_TESTS)),$(eval $(call sim_rule,$(t))))
 
-cases:
-	$(PYTHON) dv/gen/make_cases.py
+cases: | $(GEN_ENV)
+	$(GEN_PYTHON) dv/gen/make_cases.py
 
 $(BUILD)/model/bp_double: dv/model/bp_double.c $(MODEL_LIB)
 	gcc $(CFLAGS_MODEL) -DLBVM_MAIN -o $@ $< $(MODEL_LIB) -lm
 
 # Logical failures of the fixed-point model against double-precision BP,
 # 10,000 windows of the bivariate-bicycle code; the target is 15% relative.
-ler: $(BUILD)/model/lbvm_run $(BUILD)/model/bp_double
+ler: $(BUILD)/model/lbvm_run $(BUILD)/model/bp_double | $(GEN_ENV)
 	@mkdir -p $(BUILD)/ler
-	test -f $(BUILD)/ler/bb72_logical/stream.txt || $(PYTHON) dv/gen/make_cases.py --large --out $(BUILD)/ler
+	test -f $(BUILD)/ler/bb72_logical/stream.txt || $(GEN_PYTHON) dv/gen/make_cases.py --large --out $(BUILD)/ler
 	$(BUILD)/model/lbvm_run -q -t $(BUILD)/ler/bb72_logical | tee $(BUILD)/ler/fixed.txt
 	$(BUILD)/model/bp_double -q -t $(BUILD)/ler/bb72_logical | tee $(BUILD)/ler/double.txt
 	@fixed=$$(sed -n 's/.*logical_failures \([0-9]*\).*/\1/p' $(BUILD)/ler/fixed.txt); \

@@ -93,16 +93,16 @@ $(PERF_DIR)/%.relay.log: $(TB_FULL) $(PERF_DIR)/cases/%/stream.txt
 	  > $@.run 2>&1 || { tail -30 $@.run; exit 1; }
 	@mv $@.run $@
 
-$(PERF_DIR)/cases/%/stream.txt: dv/gen/perf_cases.py dv/gen/compiler.py dv/gen/tables.py
-	$(PYTHON) dv/gen/perf_cases.py --out $(PERF_DIR)/cases --only $*
+$(PERF_DIR)/cases/%/stream.txt: dv/gen/perf_cases.py dv/gen/compiler.py dv/gen/tables.py | $(GEN_ENV)
+	$(GEN_PYTHON) dv/gen/perf_cases.py --out $(PERF_DIR)/cases --only $*
 .PRECIOUS: $(PERF_DIR)/cases/%/stream.txt
 
-$(PERF_DIR)/cases/long_window_full/stream.txt: dv/gen/make_cases.py dv/gen/compiler.py dv/gen/tables.py
-	$(PYTHON) dv/gen/make_cases.py --full --out $(PERF_DIR)/cases --only long_window_full
+$(PERF_DIR)/cases/long_window_full/stream.txt: dv/gen/make_cases.py dv/gen/compiler.py dv/gen/tables.py | $(GEN_ENV)
+	$(GEN_PYTHON) dv/gen/make_cases.py --full --out $(PERF_DIR)/cases --only long_window_full
 
 # The full-size cases come from the compiler alone, and make cases writes them too.
-perf-cases:
-	$(PYTHON) dv/gen/perf_cases.py --out $(PERF_DIR)/cases --only $(PERF_FULL_CASES) relay_full
-	$(PYTHON) dv/gen/make_cases.py --full --out $(PERF_DIR)/cases
+perf-cases: | $(GEN_ENV)
+	$(GEN_PYTHON) dv/gen/perf_cases.py --out $(PERF_DIR)/cases --only $(PERF_FULL_CASES) relay_full
+	$(GEN_PYTHON) dv/gen/make_cases.py --full --out $(PERF_DIR)/cases
 
 cases: perf-cases
