@@ -1110,6 +1110,37 @@ module tb_engine;
       $error("parity: expected one graph and one leg report in each of two windows");
     end
 
+    // LEG TABLE PARITY ALONE
+    // The graph records are good again. A bad gamma word flags its window through
+    // the leg table alone. A bad limit word is not read by leg 0, so the next
+    // window is clean and must not keep the flag of the one before.
+    #1;
+    graph_reports = 0;
+    leg_reports   = 0;
+    write_record(bad_record, -1);
+    table_flush();
+    for (int i = 0; i < 2; i++) begin
+      int n;
+      n = jobs.size();
+      jobs.push_back(make_job(n, 1'b0, 1'b0));
+      prepare_window(n, jobs[n], 0);
+      windows[n].parity_error = (i == 0);
+      if (i == 0) write_leg(LegWords - 2);
+      else write_leg(LegWords - 1);
+      detector_load(jobs[n], n % 2, n);
+      offer_start(jobs[n], n);
+      while (done_count <= n) begin
+        @(posedge clk);
+      end
+      #1;
+      if (graph_reports != 0 || leg_reports != 1) begin
+        errors++;
+        $error("leg parity: %0d graph and %0d leg reports after window %0d, expected 0 and 1",
+               graph_reports, leg_reports, n);
+      end
+    end
+    repeat (5) @(posedge clk);
+
     expected_windows = 0;
     expected_iterations = 0;
     expected_graph = 0;
