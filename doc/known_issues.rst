@@ -154,9 +154,6 @@ Weaknesses
   flops left unmatched and each partition proved by k-induction at depth 3.
   The proof relies on eqy's rule that a cycle in which the reference output
   is still unknown from power-up is not compared.
-- Mutant m81 (the parity flag of ``lbv_bp_engine_ctl``) survives
-  ``tb_engine``, which raises no parity event of the VNU during a leg, so the
-  engine's rows stay out of the mutant runs.
 - The solution buffers stay in 20 register files of 128 x 64, and the
   mechanism lists fill their 2,048 x 39 RAMs to 54%, because packing them
   further needs a read-modify-write for loads that start or end inside a
