@@ -19,23 +19,17 @@ None. Every line of ``dv/tests/top_tests.txt`` and every unit test passes in
 Missed targets
 --------------
 
-- Clock: the block is not shown to close at 2,222 ps. The last full-size
-  ``make synth`` (commit 77088d4, with the arrays mapped by access) failed by
-  -307.5 ps at 1,797 endpoints, 1,387 of them between the posterior bank
-  flops (down to -118.0 ps), the rest in the ingest's job sums, the sweep's
-  weight sums, the scheduler's deadline compare and the window index into
-  the carry valid bits. Its layout estimate met the clock with +10 ps. The
-  bank forward, the job sums, the pick and the weight sums were restructured
-  after that run: ``make synth-post_mem`` +310.3 ps (commit ae2b7ff),
-  ``make synth-sched`` +7.9 ps and ``make synth-ingest`` +76.2 ps (commit
-  16fd38d), and the sweep paths of ``make synth-vnu`` +268.4 ps (commit
-  fb3fd79). ``make synth`` and ``make synth-test`` have not been run on the
-  merged sources, because a full-size run takes about 35 minutes and 7.2 GB
-  and the machine's memory was shared. Alone, ``make synth-graph_store``
-  fails by -158.3 ps (the issue hold port into the scoreboard lookup) and
-  ``make synth-vnu`` by -95.2 ps at 250 endpoints (the table bus port into
-  the leg table). Inside the block both ports are driven by registers.
-  ``doc/synthesis.rst`` has the figures.
+- Clock: the test build misses the clock. ``make synth-test`` (commit
+  2f9eb81) fails by -156.4 ps at 129 endpoints, in the scheduler's pair
+  compare (``u_sched.rd_ptr_q`` to ``u_sched.low_first_q``, 5 endpoints), the
+  window's look-ahead index into the ring's carry valid bits (-150.6 ps, 123)
+  and the convergence check (-65.8 ps, 1). Its layout estimate meets the
+  clock with +19 ps. The full-size block meets it (``make synth``, +45.7 ps,
+  +31 ps in the layout estimate, same commit). Alone, ``make
+  synth-graph_store`` fails by -158.3 ps (the issue hold port into the
+  scoreboard lookup) and ``make synth-vnu`` by -95.2 ps at 250 endpoints (the
+  table bus port into the leg table). Inside the block both ports are driven
+  by registers. ``doc/synthesis.rst`` has the figures.
 - Layout: ``make pnr`` passes for 10 of the 17 units laid out (commit
   eea3eb1 sources). ``sol_store`` (1,042 and 1,478 router DRC faults) and
   ``ingest`` (2,449 and 2,360) miss after two runs, with the faults at the

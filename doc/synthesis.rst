@@ -1185,6 +1185,133 @@ the rest are the ingest job sums (-307.5 ps), the sweep's weight sums, the
 scheduler's deadline compare and the window index into the carry valid bits,
 as before.
 
+Full size on the merged sources
+-------------------------------
+
+``make synth`` on commit 2f9eb81, which holds every change above, meets the
+clock. No endpoint fails in the netlist timing, and the layout estimate meets
+2,222 ps with 31 ps to spare. The run took 3 minutes 52 seconds on four
+threads (498 s of processor time) with a peak of 8.4 GB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Commit
+     - Cells
+     - Registers
+     - Macros
+     - Area
+     - Macro area
+     - Netlist slack
+     - Layout estimate
+     - Failing endpoints
+   * - ``make synth``
+     - 2f9eb81
+     - 2,782,988
+     - 619,783
+     - 316
+     - 946,517
+     - 547,727
+     - +45.7
+     - +31
+     - 0
+
+Its worst path in each group:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Start
+     - End
+     - Slack
+     - Depth
+   * - register to register
+     - ``u_bp_engine.u_vnu.vnu_conv_flip[104]``
+     - ``u_bp_engine.u_conv.converged_q``
+     - +45.7
+     - 44
+   * - input to register
+     - ``s_axis_syn_tdata[0]``
+     - ``u_ingest.u_parse.pkt_mask_q[18]``
+     - +278.3
+     - 15
+   * - register to output
+     - ``u_regs.ctx_q[137]``
+     - ``s_axis_syn_tready``
+     - +696.5
+     - 7
+
+- The tightest path is the convergence check, from the VNU's flip flags
+  through the flip-free test of a group into ``converged_q``. The paths that
+  failed the run on commit 77088d4 (the posterior bank flops, the ingest's job
+  sums, the sweep's weight sums, the scheduler's pick and the carry valid
+  bits) now pass. The next latest group is the window index into the ring's
+  carry valid bits (``u_ingest.u_window.cur_idx_q`` to
+  ``u_ingest.u_ring.cbuf_valid_q``, +63.1 ps).
+- The layout estimate's latest path is still the scoreboard lookup, from the
+  issue's record FIFO read pointer to ``ahead_blocked_q``.
+- The macros are the 316 of the mapping by access, with the same area.
+- Hold is not timed before layout.
+
+``make synth-test`` on the same commit fails. Its netlist is written before
+the timing reports, and it is the netlist that the gate-level run below
+simulates.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Commit
+     - Cells
+     - Registers
+     - Macros
+     - Area
+     - Macro area
+     - Netlist slack
+     - Layout estimate
+     - Failing endpoints
+   * - ``make synth-test``
+     - 2f9eb81
+     - 1,495,051
+     - 295,027
+     - 161
+     - 533,738
+     - 320,246
+     - -156.4
+     - +19
+     - 129
+
+Its failing endpoints fall into three groups:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Start
+     - End
+     - Worst slack
+     - Endpoints
+   * - ``u_sched.rd_ptr_q``
+     - ``u_sched.low_first_q``
+     - -156.4
+     - 5
+   * - ``u_ingest.u_window.ahead_q``
+     - ``u_ingest.u_ring.cbuf_valid_q``
+     - -150.6
+     - 123
+   * - ``u_bp_engine.u_vnu.vnu_conv_flip``
+     - ``u_bp_engine.u_conv.converged_q``
+     - -65.8
+     - 1
+
+The first is the scheduler's pair compare, 40 cells from the queue pointers
+through the head select and a subtractor. The second is the window's
+look-ahead index into the ring's carry valid bits, and the third is the
+convergence check. All three pass at full size, where the ingest path keeps
++63.1 ps and the convergence check is the tightest path (+45.7 ps), so they
+have little margin in either build.
+
 Layout
 ------
 
