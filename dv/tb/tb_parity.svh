@@ -72,10 +72,15 @@
   bit parity_forced;
 
   task automatic parity_arm(parity_flip_t flip);
+`ifdef TB_NETLIST
+    $fatal(1, "%s: parity flips are forced on the table bus inside the RTL, which a netlist does not have",
+           test_name);
+`endif
     flips_armed.push_back(flip);
     lbvm_parity_arm(int'(flip.table_id), int'(flip.bank), flip.entry, flip.word);
   endtask
 
+`ifndef TB_NETLIST
   task automatic force_parity(logic [TblBusLanes-1:0] value);
     force `TB_TBL_BUS.lane[0].parity = value[0];
     force `TB_TBL_BUS.lane[1].parity = value[1];
@@ -126,6 +131,7 @@
       end
     end
   end
+`endif
 
 `undef TB_TBL_VALID
 `undef TB_TBL_BUS

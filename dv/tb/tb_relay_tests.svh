@@ -244,6 +244,7 @@
   bit gap_armed;
   int unsigned gap_words;
 
+`ifndef TB_NETLIST
   always @(posedge clk) begin
     if (!rst_n) begin
       gap_idle  = 0;
@@ -269,8 +270,15 @@
       end
     end
   end
+`endif
 
+  // A netlist has no engine hierarchy to watch, so a relay measurement fails
+  // there instead of printing no gap.
   function automatic void report_leg_gaps();
+`ifdef TB_NETLIST
+    if (relay_test() && $test$plusargs("perf"))
+      control.fail("relay leg gaps are measured inside the engine, which a netlist does not have");
+`endif
     if (leg_gaps != 0)
       $display("relay leg gap: %0d legs, largest %0d cycles over %0d words (LatPipe %0d)",
                leg_gaps, leg_gap_cycles, leg_gap_words, lbv_pkg::LatPipe);
