@@ -4,6 +4,7 @@ GATE_DIR = $(BUILD)/gatesim
 GATE_NETLIST ?= $(SYN_DIR)/top_test/lbv_top.v
 GATE_TEST ?= top_registers
 GATE_TIMEOUT ?= 7200
+GATE_THREADS ?= 1
 GATE_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_CELLS := $(wildcard $(GATE_CELL_DIR)/asap7sc7p5t_*_RVT_*.v) $(GATE_CELL_DIR)/empty.v
 gate_args = $(shell awk -v t=$(GATE_TEST) '$$1 == t { for (i = 3; i <= NF; i++) printf "%s ", $$i }' dv/tests/top_tests.txt)
@@ -40,13 +41,15 @@ gatesim:
 	@test -n "$(gate_args)" || { echo "gatesim: $(GATE_TEST) is not in dv/tests/top_tests.txt"; exit 1; }
 	@mkdir -p $(GATE_DIR)
 	@start=$$(date +%s); \
-	timeout $(GATE_TIMEOUT) $(POPPY) sim -nospecify -f dv/tb/tb_gate.f $(GATE_CELLS) $(GATE_NETLIST) \
+	timeout $(GATE_TIMEOUT) $(POPPY) sim -nospecify --threads $(GATE_THREADS) \
+	  -f dv/tb/tb_gate.f $(GATE_CELLS) $(GATE_NETLIST) \
 	  $(MODEL_C) --top tb_top $(gate_args) > $(GATE_DIR)/$(GATE_TEST).log 2>&1; \
 	status=$$?; \
 	echo "run time $$(( $$(date +%s) - start )) s, exit $$status"; \
 	grep -h "control outputs after reset" $(GATE_DIR)/$(GATE_TEST).log; \
 	test $$status -eq 0 || { tail -30 $(GATE_DIR)/$(GATE_TEST).log; echo "gatesim: $(GATE_TEST) failed"; exit 1; }
 	@grep -q "^PASS" $(GATE_DIR)/$(GATE_TEST).log || { echo "gatesim: no PASS line"; exit 1; }
+	@grep -q "^control outputs after reset: [01]*$$" $(GATE_DIR)/$(GATE_TEST).log || { echo "gatesim: no known control outputs after reset"; exit 1; }
 	@echo "PASS gatesim $(GATE_TEST)"
 
 gatesim-units: $(gate_unit_nets) $(GATE_DIR)/lbv_top_units.sv
@@ -61,6 +64,7 @@ gatesim-units: $(gate_unit_nets) $(GATE_DIR)/lbv_top_units.sv
 	grep -h "control outputs after reset" $(GATE_DIR)/units_$(GATE_TEST).log; \
 	test $$status -eq 0 || { tail -30 $(GATE_DIR)/units_$(GATE_TEST).log; echo "gatesim-units: $(GATE_TEST) failed"; exit 1; }
 	@grep -q "^PASS" $(GATE_DIR)/units_$(GATE_TEST).log || { echo "gatesim-units: no PASS line"; exit 1; }
+	@grep -q "^control outputs after reset: [01]*$$" $(GATE_DIR)/units_$(GATE_TEST).log || { echo "gatesim-units: no known control outputs after reset"; exit 1; }
 	@echo "PASS gatesim-units $(GATE_TEST) with $(GATE_UNITS) as netlists"
 
 .DEFAULT_GOAL := $(gatesim_default_goal)
