@@ -44,11 +44,6 @@ Missed targets
   synthesized unit netlists that exist. The full-size netlists of
   ``post_mem``, ``vnu`` and ``graph_store`` and the units without a layout
   were not proved.
-- Gate level: ``make gatesim`` (the whole test-build netlist) has not run,
-  because ``make synth-test`` (1,552,811 cells) ran out of memory while the
-  machine was shared. ``make gatesim-units`` passed ``top_smoke`` and
-  ``top_reset`` with eight unit netlists in the RTL test build, with every
-  control output known from the first cycle out of reset.
 - Engine idle with one context: ``make perf-one`` (``cols2048_one``) counts
   ``IDLE_PRIOR`` 0 and ``IDLE_INGEST`` 0, against a target of zero, but
   ``IDLE_CARRY`` rose from 463 to 598 (commit 81a2dd9), where it should
@@ -62,6 +57,10 @@ Missed targets
 Weaknesses
 ----------
 
+- The gate-level run (``make gatesim``) has no delays and simulates the
+  netlist of a test build that misses the clock. Its testbench leaves out the
+  relay leg gap and the parity flips, which reach inside the RTL, so no
+  parity test and no relay gap measurement runs on a netlist.
 - The platform's macro models give every macro the same 218 ps clock to
   output and 50 ps setup, at a typical corner only, so the macro paths of
   ``make synth`` are not slow-corner figures.

@@ -1603,16 +1603,46 @@ proof either.
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
 
-``make gatesim`` runs one top-level test on the netlist of ``make
-synth-test``. That netlist has 1,552,811 cells and 1,184 macros (``make
-synth-test`` at commit b7fa8bf). Our run of ``make synth-test`` ran out of
-memory after about ten minutes, so ``make gatesim`` has not been run, and
-neither the test nor the check from unknown values has been run on the whole
-netlist.
+``make gatesim`` runs one top-level test on the whole netlist of ``make
+synth-test``. The testbench is built with ``TB_NETLIST``, which gives the
+netlist no size parameters and leaves out the two hooks that reach inside
+the RTL: the relay leg gap, which watches the engine's issue, and the parity
+flips, which force the table bus. In that build a parity test stops at its
+first flip, and a relay test with ``+perf`` fails, so neither can pass
+without its check.
 
-Instead ``make gatesim-units GATE_TEST=top_smoke`` ran the test build with
-the eight units that drive the block's control outputs taken from their
-netlists at the test-build sizes: the reset synchronizer, the registers, the
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Commit
+     - Test
+     - Netlist
+     - Run time
+     - Result
+   * - ``make gatesim``
+     - 2f9eb81
+     - ``top_registers``
+     - ``make synth-test``, 1,495,051 cells and 161 macros
+     - 378 s with its build
+     - pass
+
+``top_registers`` walks the registers four times, resets the block again,
+writes the 4,536 table words of ``hp_small`` and decodes its 8 windows, whose
+results are compared with the reference model (5 converged), in 31,734
+cycles. Every register of the netlist starts unknown. In the first cycle out
+of reset the control outputs read ``1011010000`` (from ``s_axis_syn_tready``
+to ``irq``), and no assertion of ``tb_xcheck`` failed, so every handshake
+output and ``irq`` stayed known after reset and every AXI channel field was
+known while its valid was high.
+
+The run has no delays, so it checks the logic that synthesis built and not
+its timing. The netlist is the one of the failing ``make synth-test`` run
+above, which synthesis writes before its timing reports.
+
+Before the whole netlist could be built, ``make gatesim-units
+GATE_TEST=top_smoke`` ran the test build with the eight units that drive the
+block's control outputs taken from their netlists at the test-build sizes: the reset synchronizer, the registers, the
 DMA, the ingest, the scheduler, the commit, the convergence check and the
 relay. Every register of these netlists starts unknown. The test passed in
 179 s, and ``tb_xcheck`` found every handshake output and ``irq`` known from
