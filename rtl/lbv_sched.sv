@@ -110,6 +110,8 @@ module lbv_sched
   logic [NumCtx-1:0][JobDepth-1:0] entry_aborted_q;
   logic [NumCtx-1:0][JobDepth-1:0][DeadlineW-1:0] entry_deadline_q;
   logic [NumCtx-1:0][JobDepth-1:0][TagW-1:0] entry_tag_q;
+  logic [NumCtx-1:0][DeadlineW-1:0] head_deadline_q;  // copy of the entry at rd_ptr_q
+  logic [NumCtx-1:0][TagW-1:0] head_tag_q;
   logic [NumCtx-1:0] queue_empty;
   logic [NumCtx-1:0] queue_full;
   logic [CtxSelW-1:0] push_ctx;
@@ -147,6 +149,26 @@ module lbv_sched
         rd_ptr_q[c] <= '0;
       end else if (pop_here) begin
         rd_ptr_q[c] <= rd_ptr_q[c] + 1'b1;
+      end
+    end
+
+    // The head registers take the entry that the pointers name after this cycle, or the push
+    // that writes it, so the pair compare starts from flops.
+    logic [PtrW-1:0] head_next_ptr;
+    logic            head_next_is_tail;  // the next head is the entry a push would write
+    logic            head_from_push;
+    logic            head_load;
+    assign head_next_ptr = rd_ptr_q[c][PtrW-1:0] + PtrW'(pop_here);
+    assign head_next_is_tail = (wr_ptr_q[c] == rd_ptr_q[c] + (PtrW + 1)'(pop_here));
+    assign head_from_push = push_here && head_next_is_tail;
+    assign head_load = pop_here || head_from_push;
+
+    always_ff @(posedge clk) begin
+      if (head_load) begin
+        head_deadline_q[c] <= head_from_push ? ing_sch_job.deadline :
+            entry_deadline_q[c][head_next_ptr];
+        head_tag_q[c] <= head_from_push ? ing_sch_job.win_seq[TagW-1:0] :
+            entry_tag_q[c][head_next_ptr];
       end
     end
 
@@ -196,8 +218,8 @@ module lbv_sched
   // contexts, and the choice is registered and popped. The job RAM output then holds the job
   // until its decode starts. Every pair of heads is compared at once and the outcomes are
   // registered, and the tree then only selects among registered bits. The tree therefore
-  // sees the heads of the cycle before, as a register of the heads would. The pick never sees
-  // that lag: after a pop no pick happens until the popped job's decode has started.
+  // sees the heads of the cycle before. The pick never sees that lag: after a pop no pick
+  // happens until the popped job's decode has started.
   logic                                    admit_hold;
   logic                                    pick_valid_q;
   logic    [   CtxSelW-1:0]                pick_ctx_q;
@@ -205,7 +227,6 @@ module lbv_sched
   logic                                    pick;
   logic    [    NumCtx-1:0]                head_valid;
   logic    [    NumCtx-1:0]                head_held;
-  logic    [    NumCtx-1:0][DeadlineW-1:0] head_deadline;
   head_t   [  CtxSlots-1:0]                head;
   logic    [  CtxSlots-1:0][ CtxSlots-1:0] low_first_d;  // row: lower context
   logic    [  CtxSlots-1:0][ CtxSlots-1:0] low_first_q;
@@ -214,9 +235,8 @@ module lbv_sched
 
   for (genvar c = 0; c < NumCtx; c++) begin : g_head
     assign head_valid[c] = !queue_empty[c];
-    assign head_deadline[c] = entry_deadline_q[c][rd_ptr_q[c][PtrW-1:0]];
     assign head_held[c] = ing_sch_carry_wait[c] &&
-        (ing_sch_carry_seq[c][TagW-1:0] == entry_tag_q[c][rd_ptr_q[c][PtrW-1:0]]);
+        (ing_sch_carry_seq[c][TagW-1:0] == head_tag_q[c]);
   end : g_head
 
   always_comb begin
@@ -225,7 +245,7 @@ module lbv_sched
       if (c < NumCtx) begin
         head[c].valid    = head_valid[c];
         head[c].held     = head_held[c];
-        head[c].deadline = head_deadline[c];
+        head[c].deadline = head_deadline_q[c];
       end
     end
     low_first_d = '0;
@@ -320,7 +340,7 @@ module lbv_sched
       prep_skip_q <= 1'b0;
     end else if (pop) begin
       prep_ctx_q  <= pop_ctx;
-      prep_tag_q  <= entry_tag_q[pop_ctx][rd_ptr_q[pop_ctx][PtrW-1:0]];
+      prep_tag_q  <= head_tag_q[pop_ctx];
       prep_skip_q <= pop_aborted;
     end
   end

@@ -66,6 +66,7 @@ module lbv_sched_chk
     input logic [NumCtx-1:0] head_valid,
     input logic [NumCtx-1:0] head_held,
     input logic [NumCtx-1:0][DeadlineW-1:0] head_deadline,
+    input logic [NumCtx-1:0][TagW-1:0] head_tag,
     input logic [NumCtx-1:0][PtrW:0] wr_ptr_q,
     input logic [NumCtx-1:0][PtrW:0] rd_ptr_q,
     input logic [NumCtx-1:0][JobDepth-1:0][TagW-1:0] entry_tag_q,
@@ -337,6 +338,12 @@ module lbv_sched_chk
   else $error("pick in flight beside a job in preparation");
 
   for (genvar c = 0; c < NumCtx; c++) begin : g_queued
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     !queue_empty[c] |->
+                     (head_deadline[c] == entry_deadline_q[c][rd_ptr_q[c][PtrW-1:0]]) &&
+                     (head_tag[c] == entry_tag_q[c][rd_ptr_q[c][PtrW-1:0]]))
+    else $error("context %0d head registers differ from its oldest entry", c);
+
     for (genvar k = 1; k < JobDepth; k++) begin : g_behind
       assert property (@(posedge clk) disable iff (!rst_n)
                        (PtrW + 1)'(wr_ptr_q[c] - rd_ptr_q[c]) > (PtrW + 1)'(k) |->
@@ -467,7 +474,8 @@ bind lbv_sched lbv_sched_chk #(
     .pick_ctx(node[1].ctx),
     .head_valid(head_valid),
     .head_held(head_held),
-    .head_deadline(head_deadline),
+    .head_deadline(head_deadline_q),
+    .head_tag(head_tag_q),
     .wr_ptr_q(wr_ptr_q),
     .rd_ptr_q(rd_ptr_q),
     .entry_tag_q(entry_tag_q),

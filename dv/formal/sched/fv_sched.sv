@@ -429,6 +429,10 @@ module fv_sched
         assert (CountW'(popped_q[c] - started_q[c]) ==
                 CountW'(u_dut.prep_valid_q && (u_dut.prep_ctx_q == 1'(c))));
         assert (CountW'(started_q[c] - committed_q[c]) == slot_count[c]);
+        if (pushed_q[c] != popped_q[c]) begin
+          assert (u_dut.head_tag_q[c] == popped_q[c][TagW-1:0]);
+          assert (u_dut.head_deadline_q[c] == {deadline_q[c][popped_q[c][1:0]], 28'd0});
+        end
         for (int k = 0; k < JobDepth; k++) begin
           logic [CountW-1:0] seq;
           seq = popped_q[c] + CountW'(k);
