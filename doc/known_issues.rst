@@ -24,12 +24,15 @@ Missed targets
   compare (``u_sched.rd_ptr_q`` to ``u_sched.low_first_q``, 5 endpoints), the
   window's look-ahead index into the ring's carry valid bits (-150.6 ps, 123)
   and the convergence check (-65.8 ps, 1). Its layout estimate meets the
-  clock with +19 ps. The full-size block meets it (``make synth``, +45.7 ps,
-  +31 ps in the layout estimate, same commit). Alone, ``make
-  synth-graph_store`` fails by -158.3 ps (the issue hold port into the
-  scoreboard lookup) and ``make synth-vnu`` by -95.2 ps at 250 endpoints (the
-  table bus port into the leg table). Inside the block both ports are driven
-  by registers. ``doc/synthesis.rst`` has the figures.
+  clock with +19 ps. The scheduler's pair compare now starts from registered
+  head entries (commit f512966), and ``make synth-test`` has not been run
+  since, so the figure for that group is open. The ingest and convergence
+  paths were not changed. The full-size block meets the clock (``make
+  synth`` at commit 2f9eb81, +45.7 ps, +31 ps in the layout estimate).
+  Alone, ``make synth-graph_store`` fails by -158.3 ps (the issue hold port
+  into the scoreboard lookup) and ``make synth-vnu`` by -95.2 ps at 250
+  endpoints (the table bus port into the leg table). Inside the block both
+  ports are driven by registers. ``doc/synthesis.rst`` has the figures.
 - Layout: ``make pnr`` passes for 10 of the 17 units laid out (commit
   eea3eb1 sources). ``sol_store`` (1,042 and 1,478 router DRC faults) and
   ``ingest`` (2,449 and 2,360) miss after two runs, with the faults at the

@@ -1306,9 +1306,10 @@ Its failing endpoints fall into three groups:
      - 1
 
 The first is the scheduler's pair compare, 40 cells from the queue pointers
-through the head select and a subtractor. The second is the window's
-look-ahead index into the ring's carry valid bits, and the third is the
-convergence check. All three pass at full size, where the ingest path keeps
+through the head select and a subtractor. It now starts from registered head
+entries (commit f512966), which neither ``make synth-test`` nor the
+gate-level run below has seen. The second is the window's look-ahead index
+into the ring's carry valid bits, and the third is the convergence check. All three pass at full size, where the ingest path keeps
 +63.1 ps and the convergence check is the tightest path (+45.7 ps), so they
 have little margin in either build.
 
