@@ -19,23 +19,20 @@ None. Every line of ``dv/tests/top_tests.txt`` and every unit test passes in
 Missed targets
 --------------
 
-- Clock: the block is not shown to close at 2,222 ps. The last full-size
-  ``make synth`` (commit 77088d4, with the arrays mapped by access) failed by
-  -307.5 ps at 1,797 endpoints, 1,387 of them between the posterior bank
-  flops (down to -118.0 ps), the rest in the ingest's job sums, the sweep's
-  weight sums, the scheduler's deadline compare and the window index into
-  the carry valid bits. Its layout estimate met the clock with +10 ps. The
-  bank forward, the job sums, the pick and the weight sums were restructured
-  after that run: ``make synth-post_mem`` +310.3 ps (commit ae2b7ff),
-  ``make synth-sched`` +7.9 ps and ``make synth-ingest`` +76.2 ps (commit
-  16fd38d), and the sweep paths of ``make synth-vnu`` +268.4 ps (commit
-  fb3fd79). ``make synth`` and ``make synth-test`` have not been run on the
-  merged sources, because a full-size run takes about 35 minutes and 7.2 GB
-  and the machine's memory was shared. Alone, ``make synth-graph_store``
-  fails by -158.3 ps (the issue hold port into the scoreboard lookup) and
-  ``make synth-vnu`` by -95.2 ps at 250 endpoints (the table bus port into
-  the leg table). Inside the block both ports are driven by registers.
-  ``doc/synthesis.rst`` has the figures.
+- Clock: the test build misses the clock. ``make synth-test`` (commit
+  2f9eb81) fails by -156.4 ps at 129 endpoints, in the scheduler's pair
+  compare (``u_sched.rd_ptr_q`` to ``u_sched.low_first_q``, 5 endpoints), the
+  window's look-ahead index into the ring's carry valid bits (-150.6 ps, 123)
+  and the convergence check (-65.8 ps, 1). Its layout estimate meets the
+  clock with +19 ps. The scheduler's pair compare now starts from registered
+  head entries (commit f512966), and ``make synth-test`` has not been run
+  since, so the figure for that group is open. The ingest and convergence
+  paths were not changed. The full-size block meets the clock (``make
+  synth`` at commit 2f9eb81, +45.7 ps, +31 ps in the layout estimate).
+  Alone, ``make synth-graph_store`` fails by -158.3 ps (the issue hold port
+  into the scoreboard lookup) and ``make synth-vnu`` by -95.2 ps at 250
+  endpoints (the table bus port into the leg table). Inside the block both
+  ports are driven by registers. ``doc/synthesis.rst`` has the figures.
 - Layout: ``make pnr`` passes for 10 of the 17 units laid out (commit
   eea3eb1 sources). ``sol_store`` (1,042 and 1,478 router DRC faults) and
   ``ingest`` (2,449 and 2,360) miss after two runs, with the faults at the
@@ -50,11 +47,6 @@ Missed targets
   synthesized unit netlists that exist. The full-size netlists of
   ``post_mem``, ``vnu`` and ``graph_store`` and the units without a layout
   were not proved.
-- Gate level: ``make gatesim`` (the whole test-build netlist) has not run,
-  because ``make synth-test`` (1,552,811 cells) ran out of memory while the
-  machine was shared. ``make gatesim-units`` passed ``top_smoke`` and
-  ``top_reset`` with eight unit netlists in the RTL test build, with every
-  control output known from the first cycle out of reset.
 - Engine idle with one context: ``make perf-one`` (``cols2048_one``) counts
   ``IDLE_PRIOR`` 0 and ``IDLE_INGEST`` 0, against a target of zero, but
   ``IDLE_CARRY`` rose from 463 to 598 (commit 81a2dd9), where it should
@@ -68,6 +60,10 @@ Missed targets
 Weaknesses
 ----------
 
+- The gate-level run (``make gatesim``) has no delays and simulates the
+  netlist of a test build that misses the clock. Its testbench leaves out the
+  relay leg gap and the parity flips, which reach inside the RTL, so no
+  parity test and no relay gap measurement runs on a netlist.
 - The platform's macro models give every macro the same 218 ps clock to
   output and 50 ps setup, at a typical corner only, so the macro paths of
   ``make synth`` are not slow-corner figures.

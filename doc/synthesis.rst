@@ -1185,6 +1185,134 @@ the rest are the ingest job sums (-307.5 ps), the sweep's weight sums, the
 scheduler's deadline compare and the window index into the carry valid bits,
 as before.
 
+Full size on the merged sources
+-------------------------------
+
+``make synth`` on commit 2f9eb81, which holds every change above, meets the
+clock. No endpoint fails in the netlist timing, and the layout estimate meets
+2,222 ps with 31 ps to spare. The run took 3 minutes 52 seconds on four
+threads (498 s of processor time) with a peak of 8.4 GB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Commit
+     - Cells
+     - Registers
+     - Macros
+     - Area
+     - Macro area
+     - Netlist slack
+     - Layout estimate
+     - Failing endpoints
+   * - ``make synth``
+     - 2f9eb81
+     - 2,782,988
+     - 619,783
+     - 316
+     - 946,517
+     - 547,727
+     - +45.7
+     - +31
+     - 0
+
+Its worst path in each group:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Start
+     - End
+     - Slack
+     - Depth
+   * - register to register
+     - ``u_bp_engine.u_vnu.vnu_conv_flip[104]``
+     - ``u_bp_engine.u_conv.converged_q``
+     - +45.7
+     - 44
+   * - input to register
+     - ``s_axis_syn_tdata[0]``
+     - ``u_ingest.u_parse.pkt_mask_q[18]``
+     - +278.3
+     - 15
+   * - register to output
+     - ``u_regs.ctx_q[137]``
+     - ``s_axis_syn_tready``
+     - +696.5
+     - 7
+
+- The tightest path is the convergence check, from the VNU's flip flags
+  through the flip-free test of a group into ``converged_q``. The paths that
+  failed the run on commit 77088d4 (the posterior bank flops, the ingest's job
+  sums, the sweep's weight sums, the scheduler's pick and the carry valid
+  bits) now pass. The next latest group is the window index into the ring's
+  carry valid bits (``u_ingest.u_window.cur_idx_q`` to
+  ``u_ingest.u_ring.cbuf_valid_q``, +63.1 ps).
+- The layout estimate's latest path is still the scoreboard lookup, from the
+  issue's record FIFO read pointer to ``ahead_blocked_q``.
+- The macros are the 316 of the mapping by access, with the same area.
+- Hold is not timed before layout.
+
+``make synth-test`` on the same commit fails. Its netlist is written before
+the timing reports, and it is the netlist that the gate-level run below
+simulates.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Commit
+     - Cells
+     - Registers
+     - Macros
+     - Area
+     - Macro area
+     - Netlist slack
+     - Layout estimate
+     - Failing endpoints
+   * - ``make synth-test``
+     - 2f9eb81
+     - 1,495,051
+     - 295,027
+     - 161
+     - 533,738
+     - 320,246
+     - -156.4
+     - +19
+     - 129
+
+Its failing endpoints fall into three groups:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Start
+     - End
+     - Worst slack
+     - Endpoints
+   * - ``u_sched.rd_ptr_q``
+     - ``u_sched.low_first_q``
+     - -156.4
+     - 5
+   * - ``u_ingest.u_window.ahead_q``
+     - ``u_ingest.u_ring.cbuf_valid_q``
+     - -150.6
+     - 123
+   * - ``u_bp_engine.u_vnu.vnu_conv_flip``
+     - ``u_bp_engine.u_conv.converged_q``
+     - -65.8
+     - 1
+
+The first is the scheduler's pair compare, 40 cells from the queue pointers
+through the head select and a subtractor. It now starts from registered head
+entries (commit f512966), which neither ``make synth-test`` nor the
+gate-level run below has seen. The second is the window's look-ahead index
+into the ring's carry valid bits, and the third is the convergence check. All three pass at full size, where the ingest path keeps
++63.1 ps and the convergence check is the tightest path (+45.7 ps), so they
+have little margin in either build.
+
 Layout
 ------
 
@@ -1476,16 +1604,46 @@ proof either.
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
 
-``make gatesim`` runs one top-level test on the netlist of ``make
-synth-test``. That netlist has 1,552,811 cells and 1,184 macros (``make
-synth-test`` at commit b7fa8bf). Our run of ``make synth-test`` ran out of
-memory after about ten minutes, so ``make gatesim`` has not been run, and
-neither the test nor the check from unknown values has been run on the whole
-netlist.
+``make gatesim`` runs one top-level test on the whole netlist of ``make
+synth-test``. The testbench is built with ``TB_NETLIST``, which gives the
+netlist no size parameters and leaves out the two hooks that reach inside
+the RTL: the relay leg gap, which watches the engine's issue, and the parity
+flips, which force the table bus. In that build a parity test stops at its
+first flip, and a relay test with ``+perf`` fails, so neither can pass
+without its check.
 
-Instead ``make gatesim-units GATE_TEST=top_smoke`` ran the test build with
-the eight units that drive the block's control outputs taken from their
-netlists at the test-build sizes: the reset synchronizer, the registers, the
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Commit
+     - Test
+     - Netlist
+     - Run time
+     - Result
+   * - ``make gatesim``
+     - 2f9eb81
+     - ``top_registers``
+     - ``make synth-test``, 1,495,051 cells and 161 macros
+     - 378 s with its build
+     - pass
+
+``top_registers`` walks the registers four times, resets the block again,
+writes the 4,536 table words of ``hp_small`` and decodes its 8 windows, whose
+results are compared with the reference model (5 converged), in 31,734
+cycles. Every register of the netlist starts unknown. In the first cycle out
+of reset the control outputs read ``1011010000`` (from ``s_axis_syn_tready``
+to ``irq``), and no assertion of ``tb_xcheck`` failed, so every handshake
+output and ``irq`` stayed known after reset and every AXI channel field was
+known while its valid was high.
+
+The run has no delays, so it checks the logic that synthesis built and not
+its timing. The netlist is the one of the failing ``make synth-test`` run
+above, which synthesis writes before its timing reports.
+
+Before the whole netlist could be built, ``make gatesim-units
+GATE_TEST=top_smoke`` ran the test build with the eight units that drive the
+block's control outputs taken from their netlists at the test-build sizes: the reset synchronizer, the registers, the
 DMA, the ingest, the scheduler, the commit, the convergence check and the
 relay. Every register of these netlists starts unknown. The test passed in
 179 s, and ``tb_xcheck`` found every handshake output and ``irq`` known from
