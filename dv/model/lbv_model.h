@@ -43,6 +43,11 @@ void lbvm_parity_summary(int *flagged, int *count, int *candidates);
 int lbvm_parity_prior_seen(int ctx, int windows);
 int lbvm_parity_aborted_reads(void);
 
+/* Windows formed while a swap of their context may have run unseen come
+   back on the old bank, on the new one, or on either when both give the
+   same result. */
+void lbvm_swap_summary(int *old_bank, int *new_bank, int *either);
+
 /* The last message of lbvm_res_check or lbvm_violations, for an import that
    returns string */
 const char *lbvm_message(void);

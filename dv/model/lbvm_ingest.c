@@ -51,16 +51,27 @@ static void apply_carry(struct lbvm_context *context, const struct lbvm_carry *c
 /* WINDOWS */
 void lbvm_window_free(struct lbvm_window *window)
 {
+  if (window->alt) lbvm_window_free(window->alt);
   lbvm_graph_free(&window->graph);
   free(window->dec.decision);
   free(window);
+}
+
+static void decode_on_bank(struct lbvm_window *window, const struct lbvm_context *context)
+{
+  struct lbvm_legs legs;
+  lbvm.read_bank = window->tbl_bank;
+  lbvm_graph_build(&window->graph, context, window);
+  lbvm_legs_sample(&legs, context);
+  lbvm_decode_window(window, &legs);
+  window->flips = lbvm_commit_flips(window, window->dec.decision);
+  lbvm.read_bank = 0;
 }
 
 static void form_window(int ctx, long start, int rounds, int commit, int exp_last, int truncated)
 {
   struct lbvm_context *context = &lbvm.ctx[ctx];
   struct lbvm_window *window = (struct lbvm_window *)calloc(1, sizeof(struct lbvm_window));
-  struct lbvm_legs legs;
   int round;
 
   window->ctx = ctx;
@@ -77,7 +88,6 @@ static void form_window(int ctx, long start, int rounds, int commit, int exp_las
   window->truncated = truncated;
   window->corr_at_form = (int)(lbvm.ctrl & 1u);
   window->tbl_bank = context->tbl_bank;
-  lbvm.read_bank = window->tbl_bank;
   for (round = 0; round < rounds; round++) {
     const struct lbvm_round *stored = &context->ring[(start + round) % RING_ROUNDS];
     memcpy(window->raw[round], stored->raw, sizeof(stored->raw));
@@ -85,17 +95,33 @@ static void form_window(int ctx, long start, int rounds, int commit, int exp_las
     window->sched[round] = (uint8_t)stored->sched;
   }
 
-  lbvm_graph_build(&window->graph, context, window);
-  lbvm_legs_sample(&legs, context);
-  lbvm_decode_window(window, &legs);
-  window->flips = lbvm_commit_flips(window, window->dec.decision);
+  /* A swap of the context that may have run unseen leaves the window on
+     either bank, so it is decoded on both. */
+  if (lbvm_swap_may_run(ctx, &window->swap_number)) {
+    window->alt = (struct lbvm_window *)malloc(sizeof(struct lbvm_window));
+    *window->alt = *window;
+    window->alt->alt = NULL;
+    window->alt->tbl_bank = !window->tbl_bank;
+    if (lbvm_parity_bad_words() > 0)
+      lbvm_violation("ctx %d seq %u: formed while a swap may run, with bad parity words stored", ctx, window->seq);
+  }
+  decode_on_bank(window, context);
+  if (window->alt) decode_on_bank(window->alt, context);
 
   if (!exp_last) {
     struct lbvm_carry carry[3];
     int k;
     lbvm_commit_carry(window, window->dec.decision, carry);
+    if (window->alt) {
+      struct lbvm_carry other[3];
+      lbvm_commit_carry(window->alt, window->alt->dec.decision, other);
+      if (memcmp(carry, other, sizeof(carry)) != 0)
+        lbvm_violation("ctx %d seq %u: formed while a swap may run, and its carry depends on the bank", ctx,
+                       window->seq);
+    }
     for (k = 0; k < 3; k++) apply_carry(context, &carry[k]);
   }
+  lbvm.read_bank = window->tbl_bank;
 
   if (context->tail)
     context->tail->next = window;

@@ -254,6 +254,8 @@ struct lbvm_window {
   uint64_t flips;
   int abort_epoch; /* 0 while no abort has met the window */
   int tbl_bank;    /* latched at formation */
+  struct lbvm_window *alt; /* the same window on the other bank, while a swap may have run */
+  unsigned swap_number;    /* the swap that may have met the window */
   int prior_seen;  /* its prior generation was seen to read its bad words */
   int parity_events;
   struct lbvm_parity_event parity_event[MAX_PARITY_EVENTS];
@@ -297,6 +299,8 @@ struct lbvm_context {
   int abort_epoch;
   int forced_abort_epoch;
   int tbl_bank;
+  int swap_seen;          /* a window met by the swap below came back on its new bank */
+  unsigned swap_number;
   /* received side, for the carry invariant */
   unsigned long rx_exp_serial;
   int rx_chain;
@@ -333,6 +337,9 @@ struct lbvm_mem_beat {
 struct lbvm_desc {
   uint32_t word[3];
   unsigned number;
+  int watched; /* the refusal below was taken while the load could have started */
+  int refused;
+  int changed; /* and it changed before the load was seen to run */
 };
 
 struct lbvm_host {
@@ -341,11 +348,20 @@ struct lbvm_host {
   int grant_seen;    /* the grant was seen while struct_update is set */
   uint32_t desc[3];
   unsigned pushes;
-  struct lbvm_desc waiting[DESC_QUEUE];
+  struct lbvm_desc waiting[DESC_QUEUE]; /* pushed, not yet seen to run */
   int waiting_count;
   uint32_t done[DESC_QUEUE];
   int done_count;
+  unsigned long pops;
   int settled;       /* the block's queue was seen to match the model's */
+  /* The load whose first burst was requested, until it is seen to complete.
+     Before its last beat it certainly runs. */
+  int load_active;
+  int load_ending;
+  int load_hold;     /* structural, started inside the grant */
+  uint32_t load_addr;
+  unsigned load_beats;
+  unsigned load_beats_seen;
   uint32_t dma_beats;
   int dma_beats_known;
   int bank_failed[2];
@@ -417,6 +433,12 @@ void lbvm_mem_error(unsigned addr, int resp);
 int lbvm_desc_done_pop(unsigned *value);
 void lbvm_desc_expect(int *waiting, int *completions);
 void lbvm_desc_settled(void);
+int lbvm_desc_waiting(void);
+void lbvm_gstatus_seen(unsigned value);
+void lbvm_dma_request(unsigned addr);
+void lbvm_dma_beat(int resp, int last);
+int lbvm_swap_may_run(int ctx, unsigned *number);
+void lbvm_host_watch(void);
 int lbvm_ctx_seq(int ctx);
 void lbvm_host_reset(void);
 int lbvm_host_write(unsigned addr, uint32_t data);
@@ -437,6 +459,7 @@ void lbvm_parity_irq_cleared(void);
 void lbvm_parity_err_cleared(void);
 int lbvm_parity_irq_known(void);
 int lbvm_parity_err_predict(uint32_t *value);
+int lbvm_parity_bad_words(void);
 
 /* ARITHMETIC */
 int lbvm_sat8(int value);

@@ -73,6 +73,8 @@ void lbvm_parity_arm(int table_id, int bank, unsigned entry, unsigned word)
 
 int lbvm_parity_armed(void) { return armed_count; }
 
+int lbvm_parity_bad_words(void) { return bad_count; }
+
 void lbvm_parity_clear(void)
 {
   bad_count = 0;

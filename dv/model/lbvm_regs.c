@@ -112,9 +112,8 @@ static void context_write(int ctx, unsigned offset, uint32_t data)
   }
 }
 
-void lbvm_reg_write(unsigned addr, unsigned data)
+static void reg_write(unsigned addr, unsigned data)
 {
-  addr &= 0xFFFCu;
   if (lbvm_host_write(addr, data)) return;
   if (addr >= REG_CTX_BASE) {
     unsigned ctx = (addr - REG_CTX_BASE) / REG_CTX_STRIDE;
@@ -138,6 +137,12 @@ void lbvm_reg_write(unsigned addr, unsigned data)
       break;
     default: break;
   }
+}
+
+void lbvm_reg_write(unsigned addr, unsigned data)
+{
+  reg_write(addr & 0xFFFCu, data);
+  lbvm_host_watch();
 }
 
 /* READ PREDICTION */
@@ -169,7 +174,10 @@ static int context_predict(int ctx, unsigned offset, uint32_t *data)
       if (lbvm.in.active || lbvm_outstanding(ctx) != 0) return 0;
       *data = (context->seq & 0xFFFFu) | ((context->exp_tag & 0xFu) << 16);
       return 1;
-    case CTX_TBLBANK: *data = (uint32_t)context->tbl_bank; return 1;
+    case CTX_TBLBANK:
+      if (lbvm_swap_may_run(ctx, NULL)) return 0;
+      *data = (uint32_t)context->tbl_bank;
+      return 1;
     default: *data = 0; return 1;
   }
 }

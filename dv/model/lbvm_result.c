@@ -47,8 +47,18 @@ int lbvm_result_beats(const struct lbvm_window *window, int aborted, int corr, u
 }
 
 /* STATE */
+static int swap_met[3]; /* windows a swap may have met: old bank, new bank, either */
+
+void lbvm_swap_summary(int *old_bank, int *new_bank, int *either)
+{
+  *old_bank = swap_met[0];
+  *new_bank = swap_met[1];
+  *either = swap_met[2];
+}
+
 void lbvm_results_reset(void)
 {
+  memset(swap_met, 0, sizeof(swap_met));
   lbvm.rx_beats = 0;
   lbvm.rx_complete = 0;
   lbvm.rx_overflow = 0;
@@ -237,6 +247,7 @@ int lbvm_res_check(char *msg_out_256)
   int got_normal;
   int got_aborted;
   int mismatch = 0;
+  const struct lbvm_window *decoded;
 
   lbvm.message[0] = 0;
   if (!lbvm.rx_complete) {
@@ -253,6 +264,7 @@ int lbvm_res_check(char *msg_out_256)
   }
   context = &lbvm.ctx[ctx];
   window = context->head;
+  decoded = window;
 
   /* CTRL.corr_out may have changed while the window waited, so either
      setting is accepted. */
@@ -261,6 +273,26 @@ int lbvm_res_check(char *msg_out_256)
   aborted_count = lbvm_result_beats(window, 1, 0, aborted);
   got_normal = same_packet(normal, normal_count) || same_packet(other, other_count);
   got_aborted = same_packet(aborted, aborted_count);
+
+  /* A window that a swap may have met takes the old bank or the new one,
+     and a context's windows are formed in order, so once one came back on
+     the new bank no later one may come back on the old. */
+  if (window->alt && !got_aborted) {
+    static uint64_t swapped[MAX_RESULT_BEATS];
+    struct lbvm_window *alt = window->alt;
+    int got_new = same_packet(swapped, lbvm_result_beats(alt, 0, alt->corr_at_form, swapped)) ||
+                  same_packet(swapped, lbvm_result_beats(alt, 0, (int)(lbvm.ctrl & 1u), swapped));
+    if (got_new && !got_normal) {
+      context->swap_seen = 1;
+      context->swap_number = window->swap_number;
+      decoded = alt;
+    } else if (got_normal && !got_new && context->swap_seen && context->swap_number == window->swap_number) {
+      describe(window, normal, normal_count, "on the old bank after a window of the context on the new bank");
+      mismatch = 1;
+    }
+    swap_met[got_normal && got_new ? 2 : (got_new ? 1 : 0)] += got_normal || got_new;
+    got_normal |= got_new;
+  }
 
   if (window->abort_epoch && context->forced_abort_epoch == window->abort_epoch) {
     if (!got_aborted) {
@@ -282,13 +314,13 @@ int lbvm_res_check(char *msg_out_256)
   if (got_aborted) {
     context->rx_chain = 0;
   } else {
-    if (window->dec.decoded) {
+    if (decoded->dec.decoded) {
       lbvm.windows++;
     }
-    lbvm.iterations += (uint32_t)window->dec.iterations;
-    lbvm.legs += (uint32_t)window->dec.legs;
-    if (window->dec.decoded && !window->dec.converged) lbvm.unconverged++;
-    if (window->dec.graph_error && lbvm.graph_irq_known) lbvm.irq_status |= IRQ_GRAPH_ERROR;
+    lbvm.iterations += (uint32_t)decoded->dec.iterations;
+    lbvm.legs += (uint32_t)decoded->dec.legs;
+    if (decoded->dec.decoded && !decoded->dec.converged) lbvm.unconverged++;
+    if (decoded->dec.graph_error && lbvm.graph_irq_known) lbvm.irq_status |= IRQ_GRAPH_ERROR;
     check_received(window, (int)((lbvm.rx[0] >> 3) & 1u),
                    committed_words(window) > 0 && !lbvm.rx_overflow &&
                        lbvm.rx_beats == 2 + 2 * committed_words(window));
@@ -299,6 +331,7 @@ int lbvm_res_check(char *msg_out_256)
   if (!context->head) context->tail = NULL;
   context->pending--;
   lbvm_window_free(window);
+  lbvm_host_watch();
 
 consumed:
   lbvm.results++;

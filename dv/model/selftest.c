@@ -1062,15 +1062,18 @@ static void push_desc(unsigned desc0, unsigned desc1, unsigned desc2)
   lbvm_reg_write(REG_DESC_PUSH, 0);
 }
 
+/* As the testbench drains the queue: the block is seen settled first. */
 static unsigned pop_done(void)
 {
   unsigned value;
+  lbvm_desc_settled();
   lbvm_desc_done_pop(&value);
   return value;
 }
 
 static void test_host(void)
 {
+  unsigned value;
   int parity_error = 0;
   int waiting;
   int completions;
@@ -1127,14 +1130,18 @@ static void test_host(void)
   check_value(pop_done(), 0xB0000004, "load past the table refused");
 
   /* Full queue */
-  for (n = 0; n < 32; n++) push_desc(2u | (1u << 16), 0, 0);
+  for (n = 0; n < 16; n++) push_desc(2u | (1u << 16), 0, 0);
+  lbvm_desc_settled();
+  for (n = 0; n < 16; n++) push_desc(2u | (1u << 16), 0, 0);
+  check_value(lbvm_violations(NULL), 0, "pushes behind a full completion queue are certain");
   lbvm_desc_expect(&waiting, &completions);
   check_value(waiting, 16, "sixteen waiting behind a full completion queue");
   check_value(completions, 16, "sixteen completions");
   lbvm.irq_status = 0;
   push_desc(2u | (1u << 16), 0, 0);
   check(lbvm.irq_status & IRQ_DESC_FULL, "push into a full queue raises desc_full");
-  check_value(pop_done(), 0x90000005, "oldest completion first");
+  lbvm_desc_done_pop(&value);
+  check_value(value, 0x90000005, "oldest completion first");
   lbvm_desc_expect(&waiting, &completions);
   check_value(waiting, 15, "a completion read lets one descriptor run");
   lbvm_desc_settled();
@@ -1193,6 +1200,76 @@ static void test_failed_load(void)
   lbvm.host.rules = 0;
 }
 
+/* Descriptors at their turn: a load runs when its first burst is seen or
+   the queue is seen settled, and the window and the grant follow it. */
+static void test_desc_turn(void)
+{
+  int parity_error = 0;
+  unsigned value = 0;
+  unsigned n;
+
+  lbvm_init(2, 24, 64, 128, 1, 1, 1);
+  lbvm_host_init(4096, 1024, 1024, 65536, 256);
+  for (n = 0; n < 8; n++) lbvm_mem_write(0x7000u + 4u * n, 0x700u + n);
+  for (n = 0; n < 8; n++) lbvm_mem_write(0x8000u + 4u * n, 0x800u + n);
+
+  /* A window write meets a running load */
+  push_desc(1u | (TBL_PWL << 8) | (1u << 16), 0u | (8u << 16), 0x7000);
+  lbvm.read_bank = 1;
+  check_value(lbvm_table_read(TBL_PWL, 3, 0, &parity_error), 0, "a pushed load waits for its turn");
+  lbvm_dma_request(0x7000);
+  check_value(lbvm_table_read(TBL_PWL, 3, 0, &parity_error), 0x703, "the first burst shows the load running");
+  check_value(lbvm_reg_predict(REG_GSTATUS, &value), 1, "GSTATUS predicted while the load certainly runs");
+  check_value(value, 2, "one descriptor running, none waiting, no completion yet");
+  lbvm_reg_write(REG_TBL_SEL, TBL_PWL | (1u << 8));
+  lbvm_reg_write(REG_TBL_ENTRY, 0);
+  lbvm_reg_write(REG_TBL_WORD, 0);
+  lbvm_reg_write(REG_TBL_DATA, 0x55);
+  check_value(lbvm_table_read(TBL_PWL, 0, 0, &parity_error), 0x700, "the load wins over the window");
+  check(lbvm.irq_status & IRQ_TABLE_REFUSED, "the dropped write raises table_refused");
+  check_value(lbvm.tbl_entry, 1, "the dropped write advances the entry");
+  lbvm_dma_beat(0, 0);
+  lbvm_dma_beat(0, 1);
+  check_value(lbvm_reg_predict(REG_GSTATUS, &value), 0, "GSTATUS unknown once the last beat is in");
+  check_value(pop_done(), 0x90000000, "the load completes");
+  check_value(lbvm_violations(NULL), 0, "no violation so far");
+
+  /* Clearing struct_update while a structural load runs and one waits */
+  lbvm_reg_write(REG_CTRL, 2);
+  lbvm_struct_granted();
+  push_desc(1u | (TBL_OBS << 8), 0u | (8u << 16), 0x8000);
+  push_desc(1u | (TBL_BND << 8), 0u | (8u << 16), 0x7000);
+  lbvm_dma_request(0x8000);
+  lbvm_reg_write(REG_CTRL, 0);
+  check_value(lbvm_reg_predict(REG_GSTATUS, &value), 1, "GSTATUS predicted after the clear");
+  check_value(value, 1u | 2u | (1u << 8), "the grant holds while the structural load runs");
+  lbvm_dma_beat(0, 0);
+  lbvm_dma_beat(0, 1);
+  check_value(pop_done(), 0x90000001, "the running structural load completes");
+  check_value(pop_done(), 0xB0000002, "the structural load behind it is refused");
+  lbvm.read_bank = 0;
+  check_value(lbvm_table_read(TBL_OBS, 7, 0, &parity_error), 0x807, "the running load wrote every word");
+  check_value(lbvm_table_read(TBL_BND, 0, 0, &parity_error), 0, "the refused load wrote nothing");
+  check_value(lbvm_reg_predict(REG_GSTATUS, &value) && value == 0, 1, "the grant ends with the load");
+  check_value(lbvm_violations(NULL), 0, "no violation in the grant hold");
+
+  /* A load whose refusal changes before it is seen to run */
+  push_desc(1u | (TBL_PWL << 8), 0u | (8u << 16), 0x7000);
+  lbvm_reg_write(REG_CTX_BASE + CTX_CFG1, 10u | (5u << 16));
+  lbvm_reg_write(REG_CTX_BASE + CTX_CFG0, 1u | (2u << 8) | (1u << 16) | (2u << 24));
+  pop_done();
+  check(lbvm_violations(NULL) > 0, "a load into a bank that came into use may have started unseen");
+
+  /* A window write while a pushed load may run */
+  lbvm_init(2, 24, 64, 128, 1, 1, 1);
+  lbvm_host_init(4096, 1024, 1024, 65536, 256);
+  push_desc(1u | (TBL_PWL << 8) | (1u << 16), 0u | (8u << 16), 0x7000);
+  lbvm_reg_write(REG_TBL_SEL, TBL_HEAT | (1u << 8));
+  lbvm_reg_write(REG_TBL_DATA, 0x55);
+  check(lbvm_violations(NULL) > 0, "a window write while a load may run unseen");
+  lbvm.host.rules = 0;
+}
+
 int main(void)
 {
   test_numbers();
@@ -1211,6 +1288,7 @@ int main(void)
   test_parity_reads();
   test_host();
   test_failed_load();
+  test_desc_turn();
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }

@@ -442,10 +442,22 @@
     begin
       int unsigned expected;
       int unsigned value;
+      longint unsigned since;
       void'(lbvm_desc_done_pop(expected));
       host.read(RegDescDone, value);
       if (value != expected)
         control.fail($sformatf("first completion: DESC_DONE reads %h, model %h", value, expected));
+
+      // The swap goes in once the oldest waiting load is seen to start, so
+      // the queue has room for it.
+      since = control.cycle;
+      while (lbvm_desc_waiting() >= DescQueueDepth && !control.stop) begin
+        @(posedge clk);
+        if (control.cycle - since > stall_cycles) begin
+          control.fail("dma_queue: no waiting load started after a completion was read");
+          $fatal(1, "hang");
+        end
+      end
     end
     desc_push(DescSwap, 0, 1, AllContexts);
     desc_drain("loads and the swap behind them");

@@ -5,6 +5,13 @@
     output int completions
   );
   import "DPI-C" function void lbvm_desc_settled();
+  import "DPI-C" function int lbvm_desc_waiting();
+  import "DPI-C" function void lbvm_gstatus_seen(int unsigned value);
+  import "DPI-C" function void lbvm_dma_request(int unsigned addr);
+  import "DPI-C" function void lbvm_dma_beat(
+    int resp,
+    int last
+  );
   import "DPI-C" function int lbvm_ctx_seq(int ctx);
 
   localparam int unsigned RegDmaBeats = 'h078;
@@ -19,6 +26,21 @@
   localparam int unsigned AllContexts = 'hFF;
   localparam int unsigned MemBase = 'h1000_0000;
   localparam int unsigned MaxCtxTb = 8;
+
+  // DESCRIPTOR TURNS
+  // The model runs a load when its first burst is requested and follows its
+  // beats, so it knows when a load certainly runs.
+  always @(posedge clk) begin
+    if (!block_in_reset) begin
+      if (axi_if.arvalid && axi_if.arready) lbvm_dma_request(axi_if.araddr);
+      if (axi_if.rvalid && axi_if.rready) lbvm_dma_beat(int'(axi_if.rresp), int'(axi_if.rlast));
+    end
+  end
+
+  task automatic read_gstatus(output int unsigned status);
+    host.read(RegGstatus, status);
+    if (!control.stop) lbvm_gstatus_seen(status);
+  endtask
 
   function automatic bit host_test(string name);
     if (dma_test(name)) return 1;
@@ -55,7 +77,7 @@
     longint unsigned since = control.cycle;
     lbvm_desc_expect(waiting, completions);
     forever begin
-      host.read(RegGstatus, status);
+      read_gstatus(status);
       if (control.stop) return;
       if (!status[1] && status[12:8] == waiting && status[20:16] == completions) break;
       if (control.cycle - since > stall_cycles) begin
