@@ -733,7 +733,8 @@ windows already started run to their results, and ``GSTATUS.struct_grant``
 rises once none is left in prior generation, decode or commit. Clearing
 ``CTRL.struct_update`` ends the grant in the next cycle, unless a load into a
 structural table is running, in which case the grant ends when that load
-ends. Admission then resumes.
+ends. Admission then resumes. A structural load still waiting in the
+descriptor queue starts after the grant has ended and is refused.
 
 While the update is requested the ingest goes on accepting rounds and forming
 windows, which wait in the scheduler's queue. Once the ring is full,
@@ -1089,7 +1090,8 @@ Concurrent requests
    * - a swap and the formation of a window of a named context
      - a window formed in the swap's cycle keeps the old bank
    * - clearing ``struct_update`` and a structural load
-     - the grant ends when the load ends
+     - the grant ends when the load ends, and a structural load waiting behind
+       it is refused
    * - a carry and the arrival of its target round
      - the carry is applied either way, before the round is decoded
    * - an abort and a window in decode
