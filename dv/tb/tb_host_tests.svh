@@ -43,7 +43,7 @@
   endtask
 
   function automatic bit host_test(string name);
-    if (dma_test(name)) return 1;
+    if (dma_test(name) || race_test(name)) return 1;
     case (name)
       "dma_tables", "dma_errors", "desc_queue", "table_rewrite", "bank_share", "idle_swap",
           "struct_update", "schedules", "reset_dma", "reset_swap", "reset_update", "deadline",
@@ -954,8 +954,10 @@
       "deadline_order": test_deadline_order(test_case, stream);
       default:
       if (dma_test(test_name)) run_dma_test(test_case, stream);
+      else if (race_test(test_name)) run_race_test(test_case, stream);
       else $fatal(1, "unknown test %s", test_name);
     endcase
   endtask
 
   `include "tb_dma_tests.svh"
+  `include "tb_race_tests.svh"

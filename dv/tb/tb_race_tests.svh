@@ -1,0 +1,315 @@
+  // RACES AT THE HOST PORTS
+  import "DPI-C" function void lbvm_swap_summary(
+    output int old_bank,
+    output int new_bank,
+    output int either
+  );
+
+  function automatic bit race_test(string name);
+    return name inside {"window_race", "swap_race", "struct_fall"};
+  endfunction
+
+  task automatic run_race_test(tb_case test_case, tb_item stream[$]);
+    case (test_name)
+      "window_race": test_window_race(test_case, stream);
+      "swap_race": test_swap_race(test_case, stream);
+      "struct_fall": test_struct_fall(test_case, stream);
+      default: $fatal(1, "unknown test %s", test_name);
+    endcase
+  endtask
+
+  // HELD LOADS
+  // The memory stops returning beats once a load has taken the given number,
+  // so the load certainly runs until the test lets it go on. A beat already
+  // offered is still taken, so the test waits a few cycles after the stop.
+  int unsigned data_percent_saved;
+
+  task automatic hold_load(string where, longint unsigned beats_before, int unsigned beats,
+                           int unsigned load_beats);
+    longint unsigned since = control.cycle;
+    if (memory.no_gaps) $fatal(1, "%s: a held load needs gaps in the memory", where);
+    while (memory.beats_taken - beats_before < beats || memory.outstanding == 0) begin
+      @(posedge clk);
+      if (control.cycle - since > stall_cycles) begin
+        control.fail($sformatf("%s: the load never reached beat %0d", where, beats));
+        $fatal(1, "hang");
+      end
+    end
+    data_percent_saved = memory.data_percent;
+    memory.data_percent = 0;
+    repeat (8) @(posedge clk);
+    if (memory.beats_taken - beats_before >= load_beats)
+      control.fail($sformatf("%s: the load ended before it was held", where));
+    $display("[%0d] %s: load held after %0d of %0d beats", control.cycle, where,
+             memory.beats_taken - beats_before, load_beats);
+  endtask
+
+  task automatic release_load(string where, longint unsigned beats_before, int unsigned load_beats);
+    if (memory.beats_taken - beats_before >= load_beats)
+      control.fail($sformatf("%s: the held load ended before its release", where));
+    memory.data_percent = data_percent_saved;
+  endtask
+
+  // The model must predict GSTATUS while the load is held, and the read must
+  // show the grant bit the specification gives.
+  task automatic check_held(string where, bit grant);
+    int unsigned expected;
+    int unsigned value;
+    if (lbvm_reg_predict(RegGstatus, expected) == 0) begin
+      control.fail($sformatf("%s: the model does not predict GSTATUS while a load is held", where));
+      return;
+    end
+    host.read(RegGstatus, value);
+    if (value != expected || value[0] != grant || !value[1])
+      control.fail($sformatf("%s: GSTATUS %h, model %h, grant %0d expected with a load running", where,
+                             value, expected, grant));
+    check_registers(where);
+  endtask
+
+  // Window writes of whole entries from the given entry on
+  task automatic window_write(int unsigned table_id, int unsigned bank, int unsigned first,
+                              table_image_t image);
+    int unsigned next = first;
+    host.write(RegTblSel, table_id | (bank << 8));
+    host.write(RegTblEntry, first);
+    host.write(RegTblWord, 0);
+    foreach (image[entry]) begin
+      if (entry < first) continue;
+      if (entry != next) begin
+        host.write(RegTblEntry, entry);
+        host.write(RegTblWord, 0);
+      end
+      begin
+        entry_words_t data = image[entry];
+        foreach (data[w]) host.write(RegTblData, data[w]);
+      end
+      next = entry + 1;
+    end
+  endtask
+
+  function automatic void changed_image(tb_case test_case, int unsigned table_id,
+                                        ref table_image_t image);
+    case_table(test_case, table_id, image);
+    if (table_id == 9 || table_id == 10)
+      foreach (image[entry]) image[entry][0] = image[entry][0] ^ 32'h0000_0018;
+    if (table_id == 6)
+      foreach (image[entry]) for (int w = 0; w < 32; w++) image[entry][w] ^= 32'h0101_0101;
+  endfunction
+
+  // TBL_DATA AGAINST A RUNNING LOAD
+  // Bank 1 holds the changed tables. A load of the changed leg table into
+  // bank 1 is held after its first two entries, and the window writes bank
+  // 0's words over leg entry 0 and over every PWL and heating entry of bank
+  // 1. The load owns the table bus, so every write is dropped with
+  // table_refused while TBL_ENTRY and TBL_WORD advance. The stream then runs
+  // on bank 1, whose windows would differ wherever a write had been taken.
+  task automatic test_window_race(tb_case test_case, tb_item stream[$]);
+    table_image_t image;
+    int unsigned words[$];
+    longint unsigned addr;
+    longint unsigned beats_before;
+    int unsigned load_beats;
+
+    memory.set_gaps(70, 70);
+    load_tables(test_case);
+    load_changed_bank(test_case, 1);
+    apply_config(test_case);
+    clear_irq();
+
+    changed_image(test_case, 6, image);
+    image_words(image, 6, 0, 5, words);
+    load_beats = (words.size() + 3) / 4;
+    addr = place(4 * words.size());
+    beats_before = memory.beats_taken;
+    foreach (words[k]) memory.store(addr + 4 * k, words[k]);
+    desc_push(DescLoad, 6, 1, 0, 0, 5, 32'(addr));
+    hold_load("leg load", beats_before, (2 * 33 + 3) / 4 + 1, load_beats);
+    check_held("leg load held", 0);
+
+    case_table(test_case, 6, image);
+    image.delete(1);
+    image.delete(2);
+    image.delete(3);
+    image.delete(4);
+    window_write(6, 1, 0, image);
+    case_table(test_case, 9, image);
+    window_write(9, 1, 0, image);
+    case_table(test_case, 10, image);
+    window_write(10, 1, 0, image);
+    check_held("after the window writes", 0);
+
+    release_load("leg load", beats_before, load_beats);
+    desc_drain("leg load after the window writes");
+    check_irq_bit("window writes during the load", IrqTableRefused, 1);
+    check_registers("after the held load");
+    clear_irq();
+
+    // A write once the load is seen to complete is taken.
+    changed_image(test_case, 9, image);
+    window_write(9, 1, 0, image);
+    check_irq_bit("window write after the load", IrqTableRefused, 0);
+
+    desc_push(DescSwap, 0, 1, AllContexts);
+    desc_drain("swap to bank 1");
+    check_registers("on bank 1");
+    run_stream(stream);
+  endtask
+
+  // SWAP AGAINST THE FORMING OF WINDOWS
+  // Every round packet is a one-round experiment, so every window ends its
+  // experiment and none carries into another. Bank 1 holds the case's tables
+  // with every PWL and heating LLR at zero, so most windows decode
+  // differently on it. The swap to bank 1 is pushed while the stream runs,
+  // and GSTATUS is read from a random 2,000 to 5,000 cycles later until the
+  // swap's completion shows. Windows formed before the push keep bank 0 and
+  // windows formed after the completion is seen take bank 1. The model
+  // decodes the windows formed in between on both banks: each must match one
+  // of them, and once a window of a context comes back on bank 1 no later
+  // window of it may come back on bank 0.
+  task automatic test_swap_race(tb_case test_case, tb_item stream[$]);
+    tb_item sent[$];
+    longint unsigned total = 0;
+    int unsigned status;
+    int old_bank;
+    int new_bank;
+    int either;
+    longint unsigned since;
+
+    load_tables(test_case);
+    for (int unsigned table_id = 6; table_id < NumTables; table_id++) begin
+      table_image_t image;
+      case_table(test_case, table_id, image);
+      if (table_id == 9 || table_id == 10) foreach (image[entry]) image[entry][0] = 0;
+      window_write(table_id, 1, 0, image);
+    end
+    apply_config(test_case);
+
+    foreach (stream[i]) begin
+      tb_item packet;
+      if (!stream[i].is_packet()) continue;
+      packet = stream[i].copy();
+      packet.data[0] = hdr_with_round(packet.data[0], 0) | 64'h18;
+      sent.push_back(packet);
+    end
+
+    foreach (sent[i]) total += sent[i].data.size();
+    stream_running = 1;
+    fork
+      run_stream(sent);
+    join_none
+    while (stream_running && syn_beats < total / 3) @(posedge clk);
+    $display("[%0d] swap pushed after %0d beats", control.cycle, syn_beats);
+    desc_push(DescSwap, 0, 1, AllContexts);
+    repeat (test_random.range(2000, 5000)) @(posedge clk);
+    since = control.cycle;
+    forever begin
+      read_gstatus(status);
+      if (control.stop || lbvm_desc_waiting() == 0) break;
+      if (control.cycle - since > stall_cycles) begin
+        control.fail("swap_race: the swap never completed");
+        $fatal(1, "hang");
+      end
+    end
+    $display("[%0d] swap seen complete after %0d beats", control.cycle, syn_beats);
+    wait (!stream_running);
+    wait_results("swap race");
+    desc_drain("swap race");
+    check_registers("after the swap race");
+
+    lbvm_swap_summary(old_bank, new_bank, either);
+    $display("swap_race: windows the swap may have met: %0d on bank 0, %0d on bank 1, %0d the same on both",
+             old_bank, new_bank, either);
+    if (old_bank + new_bank == 0) control.fail("swap_race: no window the swap may have met told the banks apart");
+  endtask
+
+  // One load of a structural table over its case entries, with every
+  // entry's first word changed
+  task automatic spoiled_load(tb_case test_case, int unsigned table_id);
+    table_image_t image;
+    int unsigned words[$];
+    int unsigned first = '1;
+    int unsigned last = 0;
+    longint unsigned addr;
+    case_table(test_case, table_id, image);
+    foreach (image[entry]) begin
+      if (entry < first) first = entry;
+      last = entry;
+    end
+    image_words(image, table_id, first, last - first + 1, words);
+    for (int unsigned k = 0; k < words.size(); k += table_words(table_id)) words[k] ^= 32'h0000_0101;
+    dma_load(table_id, 0, first, words, addr);
+  endtask
+
+  // STRUCT_UPDATE CLEARED DURING A STRUCTURAL LOAD
+  // First the graph records are spoiled by a load and loaded again, that
+  // load is held, a spoiled observable list load is pushed behind it, and
+  // the request is cleared. The grant holds until the held load ends, and
+  // the load behind it starts without the grant and is refused. Then a
+  // banked load is held with a spoiled mechanism list load behind it, and
+  // the clear ends the grant at once. The stream runs on the tables the
+  // specification leaves, so a refused load taken, or a load cut at the
+  // clear, shows in the results.
+  task automatic test_struct_fall(tb_case test_case, tb_item stream[$]);
+    table_image_t image;
+    int unsigned words[$];
+    longint unsigned addr;
+    longint unsigned beats_before;
+    int unsigned load_beats;
+    int unsigned ctrl;
+
+    memory.set_gaps(70, 70);
+    load_tables(test_case);
+    apply_config(test_case);
+    clear_irq();
+
+    // A structural load running, one waiting
+    struct_update_begin();
+    case_table(test_case, 0, image);
+    image_words(image, 0, 0, NumRecords, words);
+    foreach (words[k]) words[k] ^= 32'h5A5A_5A5A;
+    dma_load_at(0, 0, 0, words, place(4 * words.size()));
+    desc_drain("spoiled graph records");
+    image_words(image, 0, 0, NumRecords, words);
+    load_beats = (words.size() + 3) / 4;
+    beats_before = memory.beats_taken;
+    dma_load_at(0, 0, 0, words, place(4 * words.size()));
+    hold_load("graph record load", beats_before, load_beats / 4, load_beats);
+    spoiled_load(test_case, 4);
+    check_held("structural load held, one behind it", 1);
+    void'(lbvm_reg_predict(RegCtrl, ctrl));
+    host.write(RegCtrl, ctrl & ~32'd2);
+    check_held("struct_update cleared during the structural load", 1);
+    release_load("graph record load", beats_before, load_beats);
+    desc_drain("structural load after the clear");
+    check_irq_bit("structural load behind the clear", IrqTableRefused, 1);
+    check_registers("after the grant ended with its load");
+    clear_irq();
+
+    // A banked load running, a structural one waiting
+    struct_update_begin();
+    case_table(test_case, 6, image);
+    image_words(image, 6, 0, 5, words);
+    load_beats = (words.size() + 3) / 4;
+    beats_before = memory.beats_taken;
+    dma_load_at(6, 1, 0, words, place(4 * words.size()));
+    hold_load("leg load", beats_before, 2, load_beats);
+    spoiled_load(test_case, 2);
+    check_held("banked load held, a structural one behind it", 1);
+    void'(lbvm_reg_predict(RegCtrl, ctrl));
+    host.write(RegCtrl, ctrl & ~32'd2);
+    check_held("struct_update cleared during the banked load", 0);
+    release_load("leg load", beats_before, load_beats);
+    desc_drain("loads after the clear");
+    check_irq_bit("structural load after the clear", IrqTableRefused, 1);
+    clear_irq();
+
+    // Outside the grant a structural window write is refused again.
+    host.write(RegTblSel, 4);
+    host.write(RegTblEntry, 0);
+    host.write(RegTblWord, 0);
+    host.write(RegTblData, 0);
+    check_irq_bit("structural window write after the grant", IrqTableRefused, 1);
+    check_registers("before the stream");
+    clear_irq();
+    run_stream(stream);
+  endtask
