@@ -7,8 +7,7 @@ feature not yet built, with its reason.
 Features not yet built
 ----------------------
 
-None of the planned features is missing. The model still runs a descriptor
-when it is pushed (see the weaknesses).
+None of the planned features is missing.
 
 Failing tests
 -------------
@@ -76,10 +75,24 @@ Weaknesses
   of the error beat (``+partial_probe``) fails the test for the schedule and
   heating loads, but not for the mechanism list load, whose error beat holds
   two entries that no result depends on.
-- The model runs a descriptor when it is pushed, so the tests never let a
-  ``TBL_DATA`` write meet a running load, a swap meet the forming of a window,
-  or ``CTRL.struct_update`` fall during a structural load. Those races are
-  left to the unit tests.
+- The model runs a descriptor once the ports show that the block has run it:
+  the first burst of a load, a completion counted in ``GSTATUS`` or the queue
+  seen settled. Until then a ``TBL_DATA`` write, or a push into a queue that
+  may be full, has no single outcome and the model reports it as a violation,
+  so the tests drain the queue or hold a load before such an access.
+  ``top_window_race`` and ``top_struct_fall`` reach their races only with a
+  load held by the memory, never in the cycles between a load's last beat and
+  its completion.
+- The model checks only the oldest waiting load for a change of its refusal
+  (a bank coming into use, the grant) while it may have started unseen. A
+  load behind it is judged as things stand when the ports show it ran.
+- A window formed while a swap of its context may have run unseen is decoded
+  on both banks, and ``top_swap_race`` accepts either result, with a
+  context's windows moving to the new bank in order. The cycle of the swap
+  is not seen at the ports, so the rule that a window formed in the swap's
+  own cycle keeps the old bank is not checked exactly. Such a window may not
+  carry into another window, and no parity fault may be stored, or the model
+  reports a violation.
 - The ``row_shapes`` case never converges, in the fixed-point model and in
   double-precision BP alike, because most of its columns have degree one, so
   its checks of convergence are weak.
@@ -116,7 +129,10 @@ Weaknesses
 - ``top_deadline_order`` checks every window of one-round experiments from
   four contexts against the earliest-deadline rule, but exact ties between
   contexts cannot be placed, because the cycle in which a window is formed is
-  known only between two ``SEQ`` reads.
+  known only between two ``SEQ`` reads. The specification ties a window's
+  deadline to the cycle its sequence number is assigned, and does not fix
+  that cycle relative to the ``tlast`` of its last round, so no test builds
+  equal deadlines in two contexts.
 - The relay tests that land a reset or an abort inside a leg wait for
   ``RECORDS`` to grow by 36 (about three iterations of their cases, a figure
   of the model) and then up to 200 cycles. ``LEGS`` and ``ITERATIONS`` grow
