@@ -12,8 +12,12 @@ None of the planned features is missing.
 Failing tests
 -------------
 
-None. Every line of ``dv/tests/top_tests.txt`` and every unit test passes in
-``make test``.
+- ``top_swap_race`` (known-fail) fails its own check that at least one window
+  the swap may have met tells the banks apart. Its case
+  (``bb72_four_contexts``) has static priors, so neither the zeroed PWL and
+  heating LLRs nor the leg table of bank 1 changes a result. The twelve
+  windows met matched both banks, and the block and the model agreed on every
+  window. A failure of the block is not shown by it.
 
 Missed targets
 --------------
