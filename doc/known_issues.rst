@@ -18,6 +18,14 @@ Failing tests
   heating LLRs nor the leg table of bank 1 changes a result. The twelve
   windows met matched both banks, and the block and the model agreed on every
   window. A failure of the block is not shown by it.
+- ``top_swap_race_sched`` (known-fail) runs the same test on ``sched_change``,
+  whose priors come from the banked tables. Result 8 (context 1, window 3,
+  a one-round experiment near the swap, which was pushed after 17 beats and
+  seen complete after 45) came back with header ``0003000000191001`` and
+  flips 0, where the model expects flips ``3e9``. The mismatch is not yet
+  analysed, so it is not known whether the block, the model's decode of the
+  window on the other bank, or the test is at fault. One-round experiments
+  of this case have not run at the top level before.
 
 Missed targets
 --------------
