@@ -15,6 +15,17 @@ set_input_delay -clock clk -min 40 $data_inputs
 set_output_delay -clock clk -max [expr {0.33 * $clock_period}] [all_outputs]
 set_output_delay -clock clk -min 10 [all_outputs]
 
+# A unit laid out or synthesized alone sees these inputs straight from a
+# register of another unit (the table bus from the register block's bus
+# register, the issue hold from the engine control), so they get that
+# register's clock-to-q at the slow corner into some 12 fF instead of a third
+# of the cycle. No port of the block is among them.
+set register_inputs [get_ports -quiet -filter {direction == input} \
+  {regs_all_tbl_valid regs_all_tbl[*] eng_gs_issue_hold}]
+if {[llength $register_inputs] > 0} {
+  set_input_delay -clock clk -max 150 $register_inputs
+}
+
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 [all_outputs]
 
