@@ -35,10 +35,22 @@ export PLACE_DENSITY ?= 0.60
 ifneq ($(filter $(LBV_UNIT),reset_sync),)
 export DIE_AREA = 0 0 30 30
 export CORE_AREA = 2 2 28 28
-else ifneq ($(filter $(LBV_UNIT),sol_store commit),)
-# These units are mostly register files, which leave no room for the halos
-# at the usual utilization. With 6 um halos at 20%, the router left some
-# 1,500 faults at the pin edges of the solution buffers.
+else ifneq ($(filter $(LBV_UNIT),sol_store ingest),)
+# The register files of these units are placed by our own script, in pairs
+# whose pin edges face a 20 um channel, with every pin on the M4 and M5
+# tracks. Rows and the power grid keep 4 um off the pin edges, where the pins
+# leave on M4 and turn onto M5.
+export CORE_UTILIZATION = $(if $(filter sol_store,$(LBV_UNIT)),18,30)
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export MACRO_PLACEMENT_TCL = $(PNR_HOME)/macro_place.tcl
+export LBV_MACRO_CHANNEL = 20
+export LBV_MACRO_ROW_GAP = 6
+export LBV_MACRO_MARGIN = 10
+export MACRO_ROWS_HALO_X = 4
+else ifneq ($(filter $(LBV_UNIT),commit),)
+# The commit unit is mostly RAM macros, which leave no room for their halos
+# at the usual utilization.
 export CORE_UTILIZATION = 12
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
@@ -46,12 +58,6 @@ else ifneq ($(filter $(LBV_UNIT),bp_engine_ctl),)
 # The engine control has some 2,000 ports for 3,000 cells, more than the die
 # edge holds at the usual utilization.
 export CORE_UTILIZATION = 25
-export CORE_ASPECT_RATIO = 1
-export CORE_MARGIN = 2
-else ifneq ($(filter $(LBV_UNIT),ingest),)
-# At 45% the router left some 2,400 faults at the pin edges of the ring's
-# register files, and at 30% it still left 2,360 there.
-export CORE_UTILIZATION = 30
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 else
