@@ -1,9 +1,12 @@
 # Every macro of the platform has its signal pins on the left edge, on M4, at
-# three times the M4 pitch. Macros are placed in pairs of columns whose pin
-# edges face each other across a channel, with the back edges of neighbouring
-# pairs together, and each macro is moved by less than a track so that its
-# pins sit on the M4 and M5 tracks. The macro placer then finds every macro
-# fixed and leaves it where it is.
+# three times the M4 pitch, and its own M4 supply straps start 24 nm inside
+# that edge. Macros are placed in pairs of columns whose pin edges face each
+# other across a channel, with the back edges of neighbouring pairs together.
+# Each macro is then moved by less than a track so that its pins sit on the M4
+# tracks and half-way between two M5 tracks. A via dropped onto the middle of
+# such a pin meets the supply strap beside it, so the pins are best left to be
+# reached on M4 from outside. The macro placer then finds every macro fixed
+# and leaves it where it is.
 
 proc lbv_track_shift {coordinate pattern} {
   lassign $pattern start count step
@@ -105,7 +108,8 @@ proc lbv_place_macros {} {
     $inst setOrient $orient
     $inst setLocation $x $y
     set pin [lbv_first_pin $inst]
-    set dx [lbv_track_shift [expr { ([$pin xMin] + [$pin xMax]) / 2 }] $m5_tracks]
+    set half_step [expr { [lindex $m5_tracks 2] / 2 }]
+    set dx [lbv_track_shift [expr { ([$pin xMin] + [$pin xMax]) / 2 + $half_step }] $m5_tracks]
     set dy [lbv_track_shift [expr { ([$pin yMin] + [$pin yMax]) / 2 }] $m4_tracks]
     $inst setLocation [expr { $x + $dx }] [expr { $y + $dy }]
     $inst setPlacementStatus FIRM
