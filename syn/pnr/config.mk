@@ -37,11 +37,9 @@ export DIE_AREA = 0 0 30 30
 export CORE_AREA = 2 2 28 28
 else ifneq ($(filter $(LBV_UNIT),sol_store ingest),)
 # The register files of these units are placed by our own script, in pairs
-# whose pin edges face a 20 um channel, with every pin on an M4 track and off
-# the M5 tracks. Rows and the power grid keep 4 um off the pin edges. Access
-# vias on M4 must stay inside the pin, which no via of the platform fits, so
-# the router reaches each pin on M4 from outside. A via at the middle of the
-# pin put its M4 end 13 nm from the macro's own supply strap.
+# whose pin edges face a 20 um channel, with every pin on an M4 track, and
+# with M5 blocked over the pin edges so that the router reaches the pins on
+# M4. Rows and the power grid keep 4 um off the macros' sides.
 export CORE_UTILIZATION = $(if $(filter sol_store,$(LBV_UNIT)),18,30)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
@@ -50,8 +48,6 @@ export LBV_MACRO_CHANNEL = 20
 export LBV_MACRO_ROW_GAP = 6
 export LBV_MACRO_MARGIN = 10
 export MACRO_ROWS_HALO_X = 4
-export VIA_IN_PIN_MIN_LAYER = M4
-export VIA_IN_PIN_MAX_LAYER = M4
 else ifneq ($(filter $(LBV_UNIT),commit),)
 # The commit unit is mostly RAM macros, which leave no room for their halos
 # at the usual utilization.

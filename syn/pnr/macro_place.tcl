@@ -1,12 +1,15 @@
 # Every macro of the platform has its signal pins on the left edge, on M4, at
 # three times the M4 pitch, and its own M4 supply straps start 24 nm inside
 # that edge. Macros are placed in pairs of columns whose pin edges face each
-# other across a channel, with the back edges of neighbouring pairs together.
-# Each macro is then moved by less than a track so that its pins sit on the M4
-# tracks and half-way between two M5 tracks. A via dropped onto the middle of
-# such a pin meets the supply strap beside it, so the pins are best left to be
-# reached on M4 from outside. The macro placer then finds every macro fixed
-# and leaves it where it is.
+# other across a channel, with the back edges of neighbouring pairs 1 um
+# apart. Each macro is then moved by less than a track so that its pins sit on
+# the M4 tracks and half-way between two M5 tracks. The macro placer then
+# finds every macro fixed and leaves it where it is.
+#
+# The router dropped vias onto these pins, or just inside them, and their M4
+# ends came within 13 to 36 nm of the supply straps. An M5 blockage over the
+# pin edge of every macro keeps the vias out, so each pin is reached on M4
+# from outside, with the wire ending where the pin ends.
 
 proc lbv_track_shift {coordinate pattern} {
   lassign $pattern start count step
@@ -30,6 +33,8 @@ proc lbv_place_macros {} {
   set channel [expr { round($::env(LBV_MACRO_CHANNEL) * $dbu) }]
   set row_gap [expr { round($::env(LBV_MACRO_ROW_GAP) * $dbu) }]
   set margin [expr { round($::env(LBV_MACRO_MARGIN) * $dbu) }]
+  set back_gap [expr { round(1.0 * $dbu) }]
+  set keepout [expr { round(0.1 * $dbu) }]
 
   # MACROS
   set macros {}
@@ -68,11 +73,11 @@ proc lbv_place_macros {} {
   set core [$block getCoreArea]
   set room_x [expr { [$core dx] - 2 * $margin }]
   set room_y [expr { [$core dy] - 2 * $margin }]
-  set pair_width [expr { 2 * $width + $channel }]
+  set pair_width [expr { 2 * $width + $channel + $back_gap }]
   set pairs [expr { max(1, $room_x / $pair_width) }]
   set rows [expr { ($count + 2 * $pairs - 1) / (2 * $pairs) }]
   set pairs [expr { ($count + 2 * $rows - 1) / (2 * $rows) }]
-  set span_x [expr { $pairs * $pair_width }]
+  set span_x [expr { $pairs * $pair_width - $back_gap }]
   set span_y [expr { $rows * $height + ($rows - 1) * $row_gap }]
   if { $span_x > $room_x || $span_y > $room_y } {
     utl::error FLW 911 [format "%d macros need %.1f x %.1f um inside the margins, the core leaves %.1f x %.1f um" \
@@ -86,7 +91,8 @@ proc lbv_place_macros {} {
 
   # TRACKS
   set m4_tracks [[$block findTrackGrid [$tech findLayer M4]] getGridPatternY 0]
-  set m5_tracks [[$block findTrackGrid [$tech findLayer M5]] getGridPatternX 0]
+  set m5 [$tech findLayer M5]
+  set m5_tracks [[$block findTrackGrid $m5] getGridPatternX 0]
 
   # PLACEMENT
   # The left column of a pair is mirrored so that its pins face the channel.
@@ -113,6 +119,15 @@ proc lbv_place_macros {} {
     set dy [lbv_track_shift [expr { ([$pin yMin] + [$pin yMax]) / 2 }] $m4_tracks]
     $inst setLocation [expr { $x + $dx }] [expr { $y + $dy }]
     $inst setPlacementStatus FIRM
+
+    set box [$inst getBBox]
+    if { $orient eq "R0" } {
+      set edge_x [$box xMin]
+      odb::dbObstruction_create $block $m5 $edge_x [$box yMin] [expr { $edge_x + $keepout }] [$box yMax]
+    } else {
+      set edge_x [$box xMax]
+      odb::dbObstruction_create $block $m5 [expr { $edge_x - $keepout }] [$box yMin] $edge_x [$box yMax]
+    }
     incr index
   }
 
