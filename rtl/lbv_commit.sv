@@ -87,8 +87,9 @@ module lbv_commit
   // START
   logic                   start;
   logic                   carry_needed;
+  logic                   start_ready_q;
 
-  assign sch_cmt_start_ready = rst_n && (state_q == StIdle);
+  assign sch_cmt_start_ready = rst_n && start_ready_q;
   assign start = sch_cmt_start_valid && sch_cmt_start_ready;
   assign carry_needed = !job_q.flags.aborted && !job_q.flags.exp_last;
 
@@ -286,6 +287,7 @@ module lbv_commit
   logic        beat_valid;
   logic [63:0] beat_data;
   logic        beat_last;
+  logic        drain_end;
 
   assign out_load = !out_valid_q || m_axis_res_tready;
   assign out_fire = out_valid_q && m_axis_res_tready;
@@ -330,24 +332,31 @@ module lbv_commit
   end
 
   // CORRECTION VECTOR
-  // Each solution word gives two beats. The low half goes out in the cycle its
-  // read returns, and the next read is issued as the high half leaves.
+  // Each solution word gives two beats. A read reaches the solution store a
+  // cycle after it is issued and returns a cycle later, and the store holds
+  // its output until the next read. The low half goes out from that output,
+  // once the high half of the word before has left, and the next read is
+  // issued as the low half leaves.
   logic [BaseW-1:0] corr_next_q;  // next word to read
-  logic             corr_rd_pend_q;
+  logic             corr_sent_q;  // read at the solution store
+  logic             corr_rd_pend_q;  // read data held at the store's output
   logic [     63:0] corr_high_bits_q;
   logic             corr_high_q;  // high half of the last word still to send
   logic             corr_rd;
   logic             corr_low_out;
   logic             corr_high_out;
+  logic             corr_reads_done;
 
-  assign corr_low_out = (state_q == StCorr) && corr_rd_pend_q && out_load;
   assign corr_high_out = (state_q == StCorr) && corr_high_q && out_load;
-  assign corr_rd = (state_q == StCorr) && (corr_next_q != words_q) && !corr_rd_pend_q &&
-                   (!corr_high_q || out_load);
+  assign corr_low_out = (state_q == StCorr) && corr_rd_pend_q && !corr_high_q && out_load;
+  assign corr_rd = (state_q == StCorr) && (corr_next_q != words_q) && !corr_sent_q &&
+                   (!corr_rd_pend_q || corr_low_out);
+  assign corr_reads_done = (corr_next_q == words_q) && !corr_sent_q && !corr_rd_pend_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       corr_next_q    <= '0;
+      corr_sent_q    <= 1'b0;
       corr_rd_pend_q <= 1'b0;
       corr_high_q    <= 1'b0;
     end else begin
@@ -357,7 +366,9 @@ module lbv_commit
         corr_next_q <= corr_next_q + 1'b1;
       end
 
-      if (corr_rd) begin
+      corr_sent_q <= corr_rd;
+
+      if (corr_sent_q) begin
         corr_rd_pend_q <= 1'b1;
       end else if (corr_low_out) begin
         corr_rd_pend_q <= 1'b0;
@@ -407,13 +418,13 @@ module lbv_commit
         beat_last  = !corr_q || (words_q == '0);
       end
       StCorr: begin
-        if (corr_rd_pend_q) begin
-          beat_valid = 1'b1;
-          beat_data  = corr_rd_bits[63:0];
-        end else if (corr_high_q) begin
+        if (corr_high_q) begin
           beat_valid = 1'b1;
           beat_data  = corr_high_bits_q;
-          beat_last  = (corr_next_q == words_q);
+          beat_last  = corr_reads_done;
+        end else if (corr_rd_pend_q) begin
+          beat_valid = 1'b1;
+          beat_data  = corr_rd_bits[63:0];
         end
       end
       default: beat_valid = 1'b0;
@@ -421,19 +432,58 @@ module lbv_commit
   end
 
   // SOLUTION READ PORT
+  logic             sol_rd_en;
+  logic [      1:0] sol_rd_buf;
+  logic [WordW-1:0] sol_rd_word;
+  logic             sol_rd_en_q;
+  logic [      1:0] sol_rd_buf_q;
+  logic [WordW-1:0] sol_rd_word_q;
+
   always_comb begin
     if (state_q == StCorr) begin
-      cmt_sol_rd_en   = corr_rd && (32'(corr_next_q) < SlotWords);
-      cmt_sol_rd_buf  = sol_q;
-      cmt_sol_rd_word = WordW'(corr_next_q);
+      sol_rd_en   = corr_rd && (32'(corr_next_q) < SlotWords);
+      sol_rd_buf  = sol_q;
+      sol_rd_word = WordW'(corr_next_q);
     end else begin
-      cmt_sol_rd_en   = walk_sol_rd_en;
-      cmt_sol_rd_buf  = walk_sol_rd_buf;
-      cmt_sol_rd_word = walk_sol_rd_word;
+      sol_rd_en   = walk_sol_rd_en;
+      sol_rd_buf  = walk_sol_rd_buf;
+      sol_rd_word = walk_sol_rd_word;
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sol_rd_en_q <= 1'b0;
+    end else begin
+      sol_rd_en_q <= sol_rd_en;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sol_rd_en) begin
+      sol_rd_buf_q  <= sol_rd_buf;
+      sol_rd_word_q <= sol_rd_word;
+    end
+  end
+
+  assign cmt_sol_rd_en = sol_rd_en_q;
+  assign cmt_sol_rd_buf = sol_rd_buf_q;
+  assign cmt_sol_rd_word = sol_rd_word_q;
+
   // CONTROL
+  assign drain_end = (state_q == StDrain) && out_fire && out_last_q;
+
+  // Ready is registered as the state enters or stays in idle, so that it
+  // leaves from a flop. It resets high, so that a start is taken in the first
+  // cycle after reset, and the port is held low by the reset itself.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_ready_q <= 1'b1;
+    end else begin
+      start_ready_q <= ((state_q == StIdle) && !start) || drain_end;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= StIdle;
@@ -464,24 +514,36 @@ module lbv_commit
           if (out_load) state_q <= (corr_q && (words_q != '0)) ? StCorr : StDrain;
         end
         StCorr: begin
-          if (corr_high_out && (corr_next_q == words_q) && !corr_rd_pend_q) begin
+          if (corr_high_out && corr_reads_done) begin
             state_q <= StDrain;
           end
         end
         StDrain: begin
-          if (out_fire && out_last_q) state_q <= StIdle;
+          if (drain_end) state_q <= StIdle;
         end
         default: state_q <= StIdle;
       endcase
     end
   end
 
-  assign cmt_sch_done = (state_q == StDrain) && out_fire && out_last_q;
+  // Done is registered, a cycle after the last beat is taken, because the
+  // handshake of that beat is an input.
+  logic done_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_q <= 1'b0;
+    end else begin
+      done_q <= drain_end;
+    end
+  end
+
+  assign cmt_sch_done = done_q;
 
   // EVENTS
   always_comb begin
     cmt_regs_events              = '0;
-    cmt_regs_events.result       = cmt_sch_done;
+    cmt_regs_events.result       = done_q;
     cmt_regs_events.parity_error = walk_parity_valid;
     cmt_regs_events.parity_table = walk_parity_table;
     cmt_regs_events.parity_entry = walk_parity_entry;

@@ -220,11 +220,16 @@ module lbv_commit_walk
 
   logic                 fetch;
   logic                 fetch_credit;
-  logic                 fetch_pend_q;
+  logic                 fetch_sent_q;  // read at the solution store
   logic                 fetch_zero_q;
   logic [RoundIdxW-1:0] fetch_round_q;
   logic [    WordW-1:0] fetch_word_q;
   logic [ MechIdxW-1:0] fetch_col_base_q;
+  logic                 fetch_pend_q;  // read data at the store's output
+  logic                 pend_zero_q;
+  logic [RoundIdxW-1:0] pend_round_q;
+  logic [    WordW-1:0] pend_word_q;
+  logic [ MechIdxW-1:0] pend_col_base_q;
   logic [    BaseW-1:0] fetch_addr;
 
   assign fetch_addr = it_base_q + BaseW'(it_word_q);
@@ -273,16 +278,19 @@ module lbv_commit_walk
 
   assign walk_words = it_base_q;
 
-  // A word beyond the build is not read and counts as all zero.
+  // A word beyond the build is not read and counts as all zero. The read is
+  // registered in the commit unit, so its data returns two cycles after the fetch.
   assign cmt_sol_rd_en = fetch && (32'(fetch_addr) < SlotWords);
   assign cmt_sol_rd_buf = sol_q;
   assign cmt_sol_rd_word = WordW'(fetch_addr);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      fetch_sent_q <= 1'b0;
       fetch_pend_q <= 1'b0;
     end else begin
-      fetch_pend_q <= fetch;
+      fetch_sent_q <= fetch;
+      fetch_pend_q <= fetch_sent_q;
     end
   end
 
@@ -295,6 +303,15 @@ module lbv_commit_walk
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (fetch_sent_q) begin
+      pend_zero_q     <= fetch_zero_q;
+      pend_round_q    <= fetch_round_q;
+      pend_word_q     <= fetch_word_q;
+      pend_col_base_q <= fetch_col_base_q;
+    end
+  end
+
   // WORD QUEUE
   typedef struct packed {
     logic [NumBanks-1:0]  bits;
@@ -303,32 +320,38 @@ module lbv_commit_walk
     logic [MechIdxW-1:0]  col_base;
   } word_t;
 
-  word_t [1:0] wq_mem_q;
-  logic        wq_wr_q;
-  logic        wq_rd_q;
-  logic  [1:0] wq_count_q;
-  logic        wq_push;
-  logic        wq_pop;
-  word_t       wq_in;
+  // Four entries cover the fetch, the registered read and the return, so
+  // that words without set bits pass at one a cycle.
+  localparam int unsigned WordDepth = 4;
+  localparam int unsigned WordPtrW = $clog2(WordDepth);
+
+  word_t [WordDepth-1:0] wq_mem_q;
+  logic  [ WordPtrW-1:0] wq_wr_q;
+  logic  [ WordPtrW-1:0] wq_rd_q;
+  logic  [   WordPtrW:0] wq_count_q;
+  logic                  wq_push;
+  logic                  wq_pop;
+  word_t                 wq_in;
 
   assign wq_in = '{
-          bits: fetch_zero_q ? '0 : sol_cmt_rd_bits,
-          round: fetch_round_q,
-          word: fetch_word_q,
-          col_base: fetch_col_base_q
+          bits: pend_zero_q ? '0 : sol_cmt_rd_bits,
+          round: pend_round_q,
+          word: pend_word_q,
+          col_base: pend_col_base_q
       };
   assign wq_push = fetch_pend_q;
-  assign fetch_credit = ({1'b0, wq_count_q} + {2'b0, fetch_pend_q}) < 3'd2;
+  assign fetch_credit = ({1'b0, wq_count_q} + (WordPtrW + 2)'(fetch_sent_q) +
+                         (WordPtrW + 2)'(fetch_pend_q)) < (WordPtrW + 2)'(WordDepth);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wq_wr_q    <= 1'b0;
-      wq_rd_q    <= 1'b0;
+      wq_wr_q    <= '0;
+      wq_rd_q    <= '0;
       wq_count_q <= '0;
     end else begin
-      if (wq_push) wq_wr_q <= !wq_wr_q;
-      if (wq_pop) wq_rd_q <= !wq_rd_q;
-      wq_count_q <= wq_count_q + {1'b0, wq_push} - {1'b0, wq_pop};
+      if (wq_push) wq_wr_q <= wq_wr_q + 1'b1;
+      if (wq_pop) wq_rd_q <= wq_rd_q + 1'b1;
+      wq_count_q <= wq_count_q + (WordPtrW + 1)'(wq_push) - (WordPtrW + 1)'(wq_pop);
     end
   end
 
@@ -578,14 +601,22 @@ module lbv_commit_walk
   // PARITY REPORTS
   // Each table is reported at its first bad word of the window. Reports of
   // different tables in one cycle all count, and the lowest table is named.
-  logic [2:0]       perr_valid_q;
-  logic [2:0][15:0] perr_entry_q;
-  logic [2:0]       perr_reported_q;
-  logic [2:0]       perr_new;
-  logic [2:0][15:0] perr_new_entry;
+  // The report is formed before its register, so it leaves the unit from flops.
+  logic           perr_valid_q;
+  logic    [ 1:0] perr_count_q;
+  tbl_id_e        perr_table_q;
+  logic    [15:0] perr_entry_q;
+  logic    [ 2:0] perr_reported_q;
+  logic    [ 2:0] perr_new;
+  logic    [ 1:0] perr_new_count;
+  tbl_id_e        perr_new_table;
+  logic    [15:0] perr_new_entry;
 
   assign perr_new = {bnd_parity_bad, obs_parity_bad, look_parity_bad} & ~perr_reported_q;
-  assign perr_new_entry = {16'(bnd_entry_q), 16'(obs_entry_q), look_entry_q};
+  assign perr_new_count = 2'(perr_new[0]) + 2'(perr_new[1]) + 2'(perr_new[2]);
+  assign perr_new_table = perr_new[0] ? TblColCmt : (perr_new[1] ? TblObs : TblBnd);
+  assign perr_new_entry = perr_new[0] ? look_entry_q :
+                          (perr_new[1] ? 16'(obs_entry_q) : 16'(bnd_entry_q));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -597,29 +628,31 @@ module lbv_commit_walk
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      perr_valid_q <= '0;
-    end else if ((perr_new != '0) || (perr_valid_q != '0)) begin
-      perr_valid_q <= perr_new;
+      perr_valid_q <= 1'b0;
+      perr_count_q <= '0;
+    end else if ((perr_new != '0) || perr_valid_q) begin
+      perr_valid_q <= (perr_new != '0);
+      perr_count_q <= perr_new_count;
     end
   end
 
   always_ff @(posedge clk) begin
     if (perr_new != '0) begin
+      perr_table_q <= perr_new_table;
       perr_entry_q <= perr_new_entry;
     end
   end
 
-  assign walk_parity_valid = |perr_valid_q;
-  assign walk_parity_count = 2'(perr_valid_q[0]) + 2'(perr_valid_q[1]) + 2'(perr_valid_q[2]);
-  assign walk_parity_table = perr_valid_q[0] ? TblColCmt : (perr_valid_q[1] ? TblObs : TblBnd);
-  assign walk_parity_entry = perr_valid_q[0] ? perr_entry_q[0] :
-                             (perr_valid_q[1] ? perr_entry_q[1] : perr_entry_q[2]);
+  assign walk_parity_valid = perr_valid_q;
+  assign walk_parity_count = perr_count_q;
+  assign walk_parity_table = perr_table_q;
+  assign walk_parity_entry = perr_entry_q;
 
   // COMPLETION
   logic busy;
-  assign busy = (it_state_q != ItIdle) || fetch_pend_q || (wq_count_q != '0) || scan_any ||
-                req_valid_q || look_pend_q || (cq_count_q != '0) || lw_active_q || obs_pend_q || bnd_pend_q ||
-                (perr_valid_q != '0);
+  assign busy = (it_state_q != ItIdle) || fetch_sent_q || fetch_pend_q || (wq_count_q != '0) ||
+                scan_any || req_valid_q || look_pend_q || (cq_count_q != '0) || lw_active_q ||
+                obs_pend_q || bnd_pend_q || perr_valid_q;
 
   logic busy_q;
   always_ff @(posedge clk or negedge rst_n) begin

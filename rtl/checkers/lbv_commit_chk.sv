@@ -31,7 +31,7 @@ module lbv_commit_chk
     input logic [$clog2(CarryBeats)-1:0] carry_slot,
     input logic                          idle,
     input logic                          carrying,
-    input logic [                   1:0] word_count,
+    input logic [                   2:0] word_count,
     input logic [                   2:0] column_count
 );
 
@@ -77,9 +77,18 @@ module lbv_commit_chk
   assert property (@(posedge clk) disable iff (!live) sch_cmt_start_ready |-> idle);
 
   // FRAMING
-  a_done_at_last_beat :
-  assert property (@(posedge clk) disable iff (!live)
-                   cmt_sch_done == (m_axis_res_tvalid && m_axis_res_tready && m_axis_res_tlast));
+  logic last_fire_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_fire_q <= 1'b0;
+    end else begin
+      last_fire_q <= m_axis_res_tvalid && m_axis_res_tready && m_axis_res_tlast;
+    end
+  end
+
+  a_done_after_last_beat :
+  assert property (@(posedge clk) disable iff (!live) cmt_sch_done == last_fire_q);
 
   a_carry_only_while_carrying :
   assert property (@(posedge clk) disable iff (!live) cmt_ing_carry_valid |-> carrying);
@@ -99,7 +108,7 @@ module lbv_commit_chk
                    walk_carry_valid |-> (int'(carry_slot) < CarryBeats));
 
   a_word_queue :
-  assert property (@(posedge clk) disable iff (!live) word_count <= 2'd2);
+  assert property (@(posedge clk) disable iff (!live) word_count <= 3'd4);
 
   a_column_queue :
   assert property (@(posedge clk) disable iff (!live) column_count <= 3'd4);
