@@ -35,11 +35,11 @@ export PLACE_DENSITY ?= 0.60
 ifneq ($(filter $(LBV_UNIT),reset_sync),)
 export DIE_AREA = 0 0 30 30
 export CORE_AREA = 2 2 28 28
-else ifneq ($(filter $(LBV_UNIT),sol_store ingest),)
-# The register files of these units are placed by our own script, in pairs
-# whose pin edges face a 20 um channel, with every pin on an M4 track, and
-# with M5 blocked over the pin edges so that the router reaches the pins on
-# M4. Rows and the power grid keep 4 um off the macros' sides.
+else ifneq ($(filter $(LBV_UNIT),sol_store ingest commit),)
+# The macros of these units are placed by our own script, in pairs whose pin
+# edges face a 20 um channel, with every pin on an M4 track, and with M5
+# blocked over the pin edges so that the router reaches the pins on M4. Rows
+# and the power grid keep 4 um off the macros' sides.
 export CORE_UTILIZATION = $(if $(filter sol_store,$(LBV_UNIT)),18,30)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
@@ -48,12 +48,6 @@ export LBV_MACRO_CHANNEL = 20
 export LBV_MACRO_ROW_GAP = 6
 export LBV_MACRO_MARGIN = 10
 export MACRO_ROWS_HALO_X = 4
-else ifneq ($(filter $(LBV_UNIT),commit),)
-# The commit unit is mostly RAM macros, which leave no room for their halos
-# at the usual utilization.
-export CORE_UTILIZATION = 12
-export CORE_ASPECT_RATIO = 1
-export CORE_MARGIN = 2
 else ifneq ($(filter $(LBV_UNIT),bp_engine_ctl),)
 # The engine control has some 2,000 ports for 3,000 cells, more than the die
 # edge holds at the usual utilization.
