@@ -36,12 +36,15 @@ Missed targets
   ``make synth-vnu`` by -95.2 ps at 250 endpoints (the table bus port into
   the leg table). Inside the block both ports are driven by registers.
   ``doc/synthesis.rst`` has the figures.
-- Layout: ``make pnr`` passes for 10 of the 17 units laid out (commit
-  eea3eb1 sources). ``sol_store`` (1,042 and 1,478 router DRC faults) and
-  ``ingest`` (2,449 and 2,360) miss after two runs, with the faults at the
-  pin edges of the 128 x 64 register files on M4. ``commit`` was stopped in
-  detailed routing with -176.4 ps of WC setup slack at 1,318 endpoints after
-  clock tree repair. ``post_mem`` (142,285 cells at 24 words), ``vnu``
+- Layout: ``make pnr`` passes for 11 of the 17 units laid out (10 on commit
+  eea3eb1 sources, and ``ingest`` on commit c6b6057 with its register files
+  placed by our own script). ``sol_store`` misses after two further runs,
+  with 394 router DRC faults at best (``make pnr-sol_store``, commit 7163631),
+  from vias that the router put at the M4 pins of its register files beside
+  the macros' own supply straps. The M5 blockage over the pin edges that
+  cleared ``ingest`` came after those runs and has not been run on
+  ``sol_store``. ``commit`` was stopped in detailed routing with -176.4 ps of
+  WC setup slack at 1,318 endpoints after clock tree repair. ``post_mem`` (142,285 cells at 24 words), ``vnu``
   (168,126 cells at 8 words), ``graph_store`` (252,590 cells at test sizes)
   and ``prior_gen`` (605,011 cells at reduced sizes) were not laid out, for
   machine time, and the engine is laid out as its control unit

@@ -21,9 +21,15 @@ Constraints
   placement. Paths from the synchronized reset into data logic (the port
   handshakes) are timed.
 
-A unit synthesized alone takes the same port budgets. That is pessimistic for a
-port that another unit drives straight from a register, so we also give each
-unit's worst register-to-register path.
+A unit synthesized or laid out alone takes the same port budgets, with one
+exception. The table bus (``regs_all_tbl`` and ``regs_all_tbl_valid``) and
+the issue hold (``eng_gs_issue_hold``) come straight from a register in the
+block (the register block's bus register and the engine control), so a unit
+alone gives these inputs a maximum delay of 150 ps, the clock-to-output of a
+flip-flop at the slow corner into about 12 fF. The ports of ``lbv_top`` are not
+among them and keep a third of the period. For the other ports that another
+unit drives from a register, the budget is still pessimistic, so we also give
+each unit's worst register-to-register path.
 
 Memories
 --------
@@ -1380,19 +1386,115 @@ What the runs show:
   with 6 um halos it left 1,478, again at the pin edges of the register files
   (M4 and the vias above it). The flow stopped at its final report, because
   extraction refuses a layout with shorts, so these runs have no timing. The
-  configuration now gives ``sol_store`` and ``commit`` 12% with 10 um halos,
-  which was not run for ``sol_store``.
+  section on the macro pin edges below has the cause and the later runs.
 - The first ``ingest`` run, at 45% with 10 um halos, left 2,449 router faults
   at the pin edges of the ring's register files (2,113 on M4). The second,
   at 30%, left 2,360 at the same edges (2,138 on M4), so neither a wider halo
   nor a lower utilization gives these pins room. The check-node processor,
-  with 8 of the same register files, routed clean. We have not found the
-  cause.
+  with 8 of the same register files, routed clean. The cause is in the
+  section on the macro pin edges below.
 - The layout of ``commit`` had not finished when these figures were taken.
   It had reached detailed routing, and after the repair at clock tree
   synthesis its worst setup slack at WC was -176.4 ps, with 1,318 failing
   endpoints, the worst at the output ``cmt_ing_carry_valid``. The layouts of
   ``post_mem``, ``vnu``, ``graph_store`` and ``prior_gen`` were not run.
+
+Macro pin edges
+~~~~~~~~~~~~~~~
+
+Every RAM and register file of the platform has its signal pins on its left
+edge, on M4, each 24 nm square, and its own M4 supply straps start 24 nm
+inside that edge. The register files have 212 such pins, three M4 tracks
+apart. The DRC reports of the ``sol_store`` runs below show what goes wrong
+there. The router reaches a pin with a V4 via dropped onto the pin or just
+inside it, and the via's M4 end comes within 13 to 36 nm of the macro's
+supply strap, or within 65 nm of the macro's M4 obstruction, where wide metal
+needs 72 nm. A pin reached on M4 from outside, with the wire ending where the
+pin ends, leaves no fault.
+
+The macros of ``sol_store``, ``ingest`` and ``commit`` are therefore placed by
+our own script (``syn/pnr/macro_place.tcl``) and not by the macro placer:
+
+- Macros stand in pairs of columns whose pin edges face a 20 um channel, with
+  the back edges of neighbouring pairs 1 um apart, and the arrangement is
+  centred in the core at least 10 um from its edge.
+- Each macro is moved by less than a track, so that its pins lie on the M4
+  tracks and half-way between two M5 tracks.
+- M5 is blocked over the outer 0.1 um of every pin edge, so no via can land
+  on a pin.
+- Rows and the power grid keep 4 um off the sides of the macros
+  (``MACRO_ROWS_HALO_X``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Commit
+     - Placement
+     - DRC
+     - Result
+   * - ``make pnr-sol_store``
+     - 2bae621
+     - pairs at 18%, pins on the M4 and M5 tracks
+     - 7,773
+     - miss
+   * - ``make pnr-sol_store``
+     - 7163631
+     - pins between the M5 tracks, access vias on M4 asked to stay inside the
+       pins (``VIA_IN_PIN_MIN_LAYER`` and ``VIA_IN_PIN_MAX_LAYER``)
+     - 394
+     - miss
+   * - ``make pnr-ingest``
+     - c6b6057
+     - pairs at 30%, pins between the M5 tracks, M5 blocked over the pin edges
+     - 0
+     - pass
+
+What the runs show:
+
+- In the first run every pin centre lay on an M5 track, and the router
+  dropped a via into nearly every pin: 6,987 of the 7,773 faults were on M4
+  at the pin edges, 4,730 of them against the macros' supply pins and 2,250
+  against their obstructions. That is more than either earlier run with the
+  macro placer.
+- In the second run 246 faults were still on M4 at the pin edges, from vias
+  placed at the pins' edge or centre. The router keeps such vias inside the
+  pins only where it can, and it warned that 2,170 vias stood out of their
+  pins. Another 21 were on M1 to M3 between back-to-back macros that
+  stood 8 nm apart, which the 1 um gap now avoids. Extraction refused the
+  layout (63 shorts), so the run has no timing.
+- With M5 blocked over the pin edges, ``ingest`` routed clean (23 faults after
+  the first iteration, none after the second) and meets the clock at both
+  corners, with the 18 register files in three rows of three pairs.
+- ``sol_store`` has had two runs in this round and remains a miss at 394
+  faults. The M5 blockage came after its second run and has not been run on
+  it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Commit
+     - Area
+     - Util.
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - DRC
+     - Run time
+     - Result
+   * - ``make pnr-ingest``
+     - c6b6057
+     - 12,400
+     - 34%
+     - +77.3
+     - +55.2
+     - +431.3
+     - +13.4
+     - 0
+     - 117
+     - pass
 
 Equivalence
 ~~~~~~~~~~~
