@@ -34,8 +34,10 @@ Missed targets
   and the machine's memory was shared. Alone, ``make synth-graph_store``
   fails by -158.3 ps (the issue hold port into the scoreboard lookup) and
   ``make synth-vnu`` by -95.2 ps at 250 endpoints (the table bus port into
-  the leg table). Inside the block both ports are driven by registers.
-  ``doc/synthesis.rst`` has the figures.
+  the leg table). Inside the block both ports are driven by registers, and
+  the constraints now give them a register's clock-to-output (150 ps) when a
+  unit runs alone (commit 72b6d0d). Neither run has been repeated with that
+  budget, so both misses stand. ``doc/synthesis.rst`` has the figures.
 - Layout: ``make pnr`` passes for 11 of the 17 units laid out (10 on commit
   eea3eb1 sources, and ``ingest`` on commit c6b6057 with its register files
   placed by our own script). ``sol_store`` misses after two further runs,
