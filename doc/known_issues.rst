@@ -46,15 +46,18 @@ Missed targets
   the macros' own supply straps. The M5 blockage over the pin edges that
   cleared ``ingest`` came after those runs and has not been run on
   ``sol_store``. ``commit`` was stopped in detailed routing with -176.4 ps of
-  WC setup slack at 1,318 endpoints after clock tree repair. ``post_mem`` (142,285 cells at 24 words), ``vnu``
+  WC setup slack at 1,318 endpoints after clock tree repair. Its outputs now
+  come from registers and its RAMs are placed by the same script (commit
+  c6b6057), but it has not been laid out again. ``post_mem`` (142,285 cells
+  at 24 words), ``vnu``
   (168,126 cells at 8 words), ``graph_store`` (252,590 cells at test sizes)
   and ``prior_gen`` (605,011 cells at reduced sizes) were not laid out, for
   machine time, and the engine is laid out as its control unit
   (``bp_engine_ctl``), not whole.
 - Equivalence: ``make eqcheck`` proved the ten routed netlists and four
   synthesized unit netlists that exist. The full-size netlists of
-  ``post_mem``, ``vnu`` and ``graph_store`` and the units without a layout
-  were not proved.
+  ``post_mem``, ``vnu`` and ``graph_store``, the routed ``ingest`` netlist of
+  commit c6b6057 and the units without a layout were not proved.
 - Gate level: ``make gatesim`` (the whole test-build netlist) has not run,
   because ``make synth-test`` (1,552,811 cells) ran out of memory while the
   machine was shared. ``make gatesim-units`` passed ``top_smoke`` and

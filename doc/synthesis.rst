@@ -1469,6 +1469,11 @@ What the runs show:
 - ``sol_store`` has had two runs in this round and remains a miss at 394
   faults. The M5 blockage came after its second run and has not been run on
   it.
+- ``commit``, whose outputs now come from registers, is configured for the
+  same script at 30% (commit c6b6057) but has not been laid out again, and
+  the routed ``ingest`` netlist has not been through ``make
+  eqcheck-pnr-ingest``. Both runs waited in the machine's queue past the end
+  of this round.
 
 .. list-table::
    :header-rows: 1
