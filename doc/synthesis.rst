@@ -1472,8 +1472,8 @@ What the runs show:
 - ``commit``, whose outputs now come from registers, is configured for the
   same script at 30% (commit c6b6057) but has not been laid out again, and
   the routed ``ingest`` netlist has not been through ``make
-  eqcheck-pnr-ingest``. Both runs waited in the machine's queue past the end
-  of this round.
+  eqcheck-pnr-ingest``. Both runs were queued behind other work on the
+  machine and withdrawn before they started.
 
 .. list-table::
    :header-rows: 1
