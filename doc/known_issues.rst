@@ -42,22 +42,31 @@ Missed targets
   synth`` at commit 2f9eb81, +45.7 ps, +31 ps in the layout estimate).
   Alone, ``make synth-graph_store`` fails by -158.3 ps (the issue hold port
   into the scoreboard lookup) and ``make synth-vnu`` by -95.2 ps at 250
-  endpoints (the table bus port into the leg table). Inside the block both
-  ports are driven by registers. ``doc/synthesis.rst`` has the figures.
-- Layout: ``make pnr`` passes for 10 of the 17 units laid out (commit
-  eea3eb1 sources). ``sol_store`` (1,042 and 1,478 router DRC faults) and
-  ``ingest`` (2,449 and 2,360) miss after two runs, with the faults at the
-  pin edges of the 128 x 64 register files on M4. ``commit`` was stopped in
-  detailed routing with -176.4 ps of WC setup slack at 1,318 endpoints after
-  clock tree repair. ``post_mem`` (142,285 cells at 24 words), ``vnu``
+  endpoints (the table bus port into the leg table), both on sources before
+  commit 72b6d0d. Inside the block both ports are driven by registers, and
+  the constraints now give them a register's clock-to-output (150 ps) when a
+  unit runs alone (commit 72b6d0d). Neither run has been repeated with that
+  budget, so both misses stand. ``doc/synthesis.rst`` has the figures.
+- Layout: ``make pnr`` passes for 11 of the 17 units laid out (10 on commit
+  eea3eb1 sources, and ``ingest`` on commit c6b6057 with its register files
+  placed by our own script). ``sol_store`` misses after two further runs,
+  with 394 router DRC faults at best (``make pnr-sol_store``, commit 7163631),
+  from vias that the router put at the M4 pins of its register files beside
+  the macros' own supply straps. The M5 blockage over the pin edges that
+  cleared ``ingest`` came after those runs and has not been run on
+  ``sol_store``. ``commit`` was stopped in detailed routing with -176.4 ps of
+  WC setup slack at 1,318 endpoints after clock tree repair. Its outputs now
+  come from registers and its RAMs are placed by the same script (commit
+  c6b6057), but it has not been laid out again. ``post_mem`` (142,285 cells
+  at 24 words), ``vnu``
   (168,126 cells at 8 words), ``graph_store`` (252,590 cells at test sizes)
   and ``prior_gen`` (605,011 cells at reduced sizes) were not laid out, for
   machine time, and the engine is laid out as its control unit
   (``bp_engine_ctl``), not whole.
 - Equivalence: ``make eqcheck`` proved the ten routed netlists and four
   synthesized unit netlists that exist. The full-size netlists of
-  ``post_mem``, ``vnu`` and ``graph_store`` and the units without a layout
-  were not proved.
+  ``post_mem``, ``vnu`` and ``graph_store``, the routed ``ingest`` netlist of
+  commit c6b6057 and the units without a layout were not proved.
 - Engine idle with one context: ``make perf-one`` (``cols2048_one``) counts
   ``IDLE_PRIOR`` 0 and ``IDLE_INGEST`` 0, against a target of zero, but
   ``IDLE_CARRY`` rose from 463 to 598 (commit 81a2dd9), where it should
