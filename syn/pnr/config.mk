@@ -70,6 +70,22 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 endif
 
+# PORTS
+# These units have 10,000 to 20,000 ports, and every second track of M4 and
+# M5 around their dies holds about 9,000 pins. Their pins take every track of
+# M4 to M7.
+ifneq ($(filter $(LBV_UNIT),vnu graph_store_load graph_store_issue),)
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
+
+# The loader's 13,500 ports would fill 85% of those tracks around a die at
+# 45%, so it is given a longer edge.
+ifneq ($(filter $(LBV_UNIT),graph_store_load),)
+export CORE_UTILIZATION = 30
+endif
+
 # The hold repair aims a little above zero, so that the routed netlist keeps
 # its margin at the fast corner.
 export HOLD_SLACK_MARGIN ?= 10
