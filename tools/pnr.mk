@@ -7,13 +7,19 @@ PNR_CORES ?= 4
 
 # UNITS AND SIZES
 # Units past about 150,000 cells at their default sizes are laid out with the
-# parameters below; the README of tools/ gives the reasons.
-PNR_UNITS := reset_sync regs dma ingest sched prior_gen sol_store commit bp_engine_ctl \
-  graph_store hazard_sb post_mem benes cnp vnu conv relay
+# parameters below, and the graph store and the prior generator, which stay
+# past that at reduced sizes, through their own sub-units. The README of
+# tools/ gives the reasons.
+PNR_UNITS := reset_sync regs dma ingest sched sol_store commit bp_engine_ctl \
+  hazard_sb post_mem benes cnp vnu conv relay \
+  graph_store_pool graph_store_load graph_store_issue \
+  prior_gen_sched prior_gen_lane
 PNR_PARAMS_post_mem := SlotWords=24
 PNR_PARAMS_vnu := SlotWords=8
-PNR_PARAMS_graph_store := NumCtx=4 SlotWords=24 CsWords=64 NumRecords=128
-PNR_PARAMS_prior_gen := NumCtx=4 SlotWords=24 MechEntries=4096 SchedEntries=8192 NumSchedules=32
+PNR_PARAMS_graph_store_pool := NumRecords=128
+PNR_PARAMS_graph_store_load := NumCtx=4 SlotWords=24 CsWords=64 NumRecords=128
+PNR_PARAMS_graph_store_issue := SlotWords=24 CsWords=64
+PNR_PARAMS_prior_gen_sched := SchedEntries=8192 NumSchedules=32
 
 # Unit netlist with the stages that guide the equivalence check.
 # $(1): unit, $(2): parameters, $(3): run folder
