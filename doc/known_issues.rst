@@ -41,15 +41,31 @@ Missed targets
   ``ingest`` (2,449 and 2,360) miss after two runs, with the faults at the
   pin edges of the 128 x 64 register files on M4. ``commit`` was stopped in
   detailed routing with -176.4 ps of WC setup slack at 1,318 endpoints after
-  clock tree repair. ``post_mem`` (142,285 cells at 24 words), ``vnu``
-  (168,126 cells at 8 words), ``graph_store`` (252,590 cells at test sizes)
-  and ``prior_gen`` (605,011 cells at reduced sizes) were not laid out, for
-  machine time, and the engine is laid out as its control unit
+  clock tree repair. The engine is laid out as its control unit
   (``bp_engine_ctl``), not whole.
+- Layout of the large units (commit 2f9eb81 sources): ``make pnr-post_mem``
+  passes at 24 words. ``make pnr-vnu`` at 8 words misses WC setup by
+  -20.7 ps at 3 endpoints, the worst from the input ``cnp_vnu_valid``, after
+  a first run that stopped at pin placement. The hold repair pads the paths
+  from the inputs, because a port's minimum delay is taken from the ideal
+  clock edge while the unit's registers see some 250 ps of clock tree (about
+  1,000 ps of hold buffers on that path). Inside the engine the port comes
+  from a register under the same tree. The graph store's pool, loader and
+  issue and the prior generator's lane were not laid out in the machine time
+  we had.
+  The schedule path of the prior generator (``prior_gen_sched``, 342,718
+  cells at reduced sizes) was not laid out, for machine time. Its synthesis
+  (``make pnr-syn-prior_gen_sched``) misses the clock by 141 ps in the layout estimate (-295.0 ps in the netlist
+  timing), from the port ``rd_half`` through the slot scratch select to the
+  port ``rd_transport_sign``. Inside the prior generator that path runs from a
+  stage register and the mechanism RAM's read data to the lane registers, so
+  the miss comes from the two port budgets. The prior generator's mechanism
+  table, decode and prior buffer are in no layout.
 - Equivalence: ``make eqcheck`` proved the ten routed netlists and four
-  synthesized unit netlists that exist. The full-size netlists of
-  ``post_mem``, ``vnu`` and ``graph_store`` and the units without a layout
-  were not proved.
+  synthesized unit netlists that existed at commit eea3eb1, and then the
+  routed and full-size netlists of ``post_mem`` (commit 2f9eb81 sources).
+  The routed netlist of ``vnu``, the full-size netlists of ``vnu`` and
+  ``graph_store`` and the units without a layout were not proved.
 - Gate level: ``make gatesim`` (the whole test-build netlist) has not run,
   because ``make synth-test`` (1,552,811 cells) ran out of memory while the
   machine was shared. ``make gatesim-units`` passed ``top_smoke`` and

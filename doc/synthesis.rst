@@ -1391,8 +1391,137 @@ What the runs show:
 - The layout of ``commit`` had not finished when these figures were taken.
   It had reached detailed routing, and after the repair at clock tree
   synthesis its worst setup slack at WC was -176.4 ps, with 1,318 failing
-  endpoints, the worst at the output ``cmt_ing_carry_valid``. The layouts of
-  ``post_mem``, ``vnu``, ``graph_store`` and ``prior_gen`` were not run.
+  endpoints, the worst at the output ``cmt_ing_carry_valid``.
+
+Large units
+~~~~~~~~~~~
+
+The posterior memory, the VNU, the graph store and the prior generator were
+taken up later, from the sources at commit 2f9eb81. The posterior memory ran
+with the constraints of that commit, and the VNU with those of commit
+7163631, which time the table bus and the issue hold from a register, and
+with the pin settings of commit cf9f71e. The graph store and the prior
+generator are laid out through their sub-units, as the README of ``tools/``
+describes. Cells are those of the unit's netlist before layout.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Cells
+     - Area
+     - Util.
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - DRC
+     - Run time
+     - Result
+   * - ``make pnr-post_mem``
+     - 146,163
+     - 28,017
+     - 60%
+     - +103.7
+     - +60.9
+     - +840.9
+     - +16.9
+     - 0
+     - 235
+     - pass
+   * - ``make pnr-vnu``
+     - 140,715
+     - 29,822
+     - 64%
+     - -20.7
+     - +46.6
+     - +372.0
+     - +10.8
+     - 0
+     - 314
+     - miss: WC setup at 3 endpoints
+
+The graph store's pool, loader and issue, and the prior generator's lane and
+schedule path, were not laid out in the machine time we had. Their netlists
+from ``make pnr-syn-<unit>`` (commit 2f9eb81, with the constraints of that
+commit) give the figures below, before the table bus and the issue hold were
+timed from a register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Cells
+     - Registers
+     - Area
+     - Netlist slack
+     - Layout estimate
+   * - ``make pnr-syn-graph_store_pool``
+     - 27,478
+     - 5,714
+     - 34,402
+     - -525.5
+     - +6
+   * - ``make pnr-syn-graph_store_load``
+     - 36,510
+     - 11,638
+     - 5,448
+     - -7.9
+     - +191
+   * - ``make pnr-syn-graph_store_seq``
+     - 6,391
+     - 413
+     - 744
+     - -29.1
+     - +9
+   * - ``make pnr-syn-graph_store_issue``
+     - 181,534
+     - 22,827
+     - 24,490
+     - -159.1
+     - +29
+   * - ``make pnr-syn-prior_gen_sched``
+     - 342,718
+     - 25,395
+     - 223,612
+     - -295.0
+     - -141
+   * - ``make pnr-syn-prior_gen_lane``
+     - 470
+     - 61
+     - 61
+     - +47.8
+     - +85
+
+What the runs show:
+
+- Every net of both units is routed, with no router fault and no slew,
+  capacitance or fan-out violation.
+- The first run of ``vnu`` stopped at pin placement, because its 15,839 ports
+  did not fit on every second track of M4 and M5 around a die of 881 um. The
+  second run places them on every track of M4 to M7.
+- The VNU misses at WC at 3 endpoints (-45.0 ps in all). The worst is the
+  path from the input ``cnp_vnu_valid`` into ``vnu_wnb_lane``, which carries
+  some 1,000 ps of hold buffers. A port's minimum input delay of 40 ps is
+  taken from the ideal clock edge, while the clock reaches the unit's
+  registers about 250 ps later at WC through the unit's own tree, so the hold
+  repair pads the paths from the inputs. It inserted some 70,000 hold
+  buffers in the VNU and 62,000 in the posterior memory, and found 12,970
+  endpoints short of hold after clock tree synthesis in the VNU (worst
+  -264.9 ps). Inside the engine
+  ``cnp_vnu_valid`` comes from the pipeline register ``pipe_valid`` under the
+  same clock tree, so the miss is one of the unit alone. Its register paths
+  pass with +424.6 ps.
+- The graph store's sub-units meet the clock in the layout estimate, whose
+  latest paths are the pool's table bus register into the write data of the
+  record tiles, the template port into the loader's ``rec_end_q``, the
+  sequencer's ``leg_rec_end`` port into ``round_ends_q``, and in the issue the
+  buffer flag ``buf_q`` into the same register. The netlist timing leaves
+  wide nets unbuffered, and its failing paths were not listed by these runs.
+- The schedule path misses in the layout estimate on its slot reads, from
+  ``rd_half`` to ``rd_transport_sign``. Inside the prior generator they run
+  from a stage register and the mechanism RAM's read data to the lane
+  registers, and alone they get two port budgets around that one cycle.
 
 Equivalence
 ~~~~~~~~~~~
@@ -1466,12 +1595,20 @@ the table says so.
      - synthesized
      - 11 s
      - proved
+   * - ``make eqcheck-pnr-post_mem``
+     - routed
+     - 37 s
+     - proved, unknowns free
+   * - ``make eqcheck-synth-post_mem``
+     - synthesized
+     - 249 s
+     - proved, unknowns free
 
-``make eqcheck-synth-post_mem``, ``-vnu`` and ``-graph_store`` were not run.
-They need the netlists of ``make synth-units`` at full size (840,319 and
-919,253 cells for the first two), which we did not build in the time we had.
-The routed netlists of the units that did not finish their layout have no
-proof either.
+The proofs of the large units are for the sources at commit 2f9eb81. The
+full-size netlist of ``make synth-post_mem`` has 850,082 cells.
+``make eqcheck-pnr-vnu``, ``make eqcheck-synth-vnu`` and ``make
+eqcheck-synth-graph_store`` were not run in the machine time we had, and the
+sub-units without a layout have no routed netlist to prove.
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
