@@ -497,7 +497,8 @@ The scheduler raises ``sch_regs_win_done_valid`` in the cycle after
 ``cmt_sch_done``, with the bank of the window just sent, aborted windows
 included. Every formed window therefore gives one formation event and one
 release, and the registers can count the windows that hold each bank. A bank
-stays held for one cycle past the last beat of its result.
+stays held for two cycles past the last beat of its result, because the
+commit unit registers ``cmt_sch_done``.
 
 The checker ``lbv_sched_chk`` asserts in simulation that each context's jobs
 arrive, start decode and commit in sequence, that no start or commit happens
@@ -886,6 +887,12 @@ The commit unit sends the carry before the result packet, and only for a
 window that does not end its experiment and was not aborted. The column walk
 ends before the header is formed, and it waits for its last parity report, so
 a bad word in tables 3 to 5 always reaches the header's ``parity_error``.
+
+Every output of the unit comes from a register, because its ports have only
+part of the cycle in the layout constraints. The solution read is registered,
+so its data returns two cycles after the walk's fetch, and the walk's word
+queue holds four words. ``cmt_sch_done`` follows the last result beat by one
+cycle, and ``sch_cmt_start_ready`` is registered as the unit enters idle.
 
 lbv_regs
 ~~~~~~~~

@@ -134,6 +134,11 @@ Weaknesses
   the pool of 768. Two placements were tried; the general one gives rows
   about 32 distinct banks, and too few rows share no column for greedy
   grouping.
+- A window's bank stays in use for two cycles after the last beat of its
+  result, where the specification ends the use at that beat, because the
+  commit unit registers its done and the scheduler its release. A load into
+  that bank that starts in those two cycles is refused, and no test aims a
+  load at them.
 - A context enabled while a DMA load into its selected bank runs holds prior
   generation of every context until the load ends, because the schedule
   table's single-port RAMs cannot be read in a cycle of the load's writes
