@@ -172,6 +172,118 @@ Hazards
 - A window with a layout error still lets its fill end after its carry, and
   its carry always comes, because the window before it has started.
 
+Commit start with the export sweep
+----------------------------------
+
+This section is a proposal under review. Nothing in it is built yet, and
+where it differs from the rest of this note, the rest describes the RTL.
+
+With one context the engine waits after every export sweep until the carry
+of the window it has just exported is applied and the head of the next
+window is read. We traced ``make perf-one`` (``cols2048_one``, 16-word
+windows of 4 rounds committing 2) on the sources of commit ba2e8e8. A switch
+without carry bits ran as below, in cycles from the start of the export
+sweep.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Event
+   * - 3 to 18
+     - the sweep writes words 0 to 15, the committed words 0 to 7 by cycle 10
+   * - 19
+     - the engine starts to wait (``IDLE_CARRY``) and reports the decode done
+   * - 20
+     - the commit unit takes the window
+   * - 22 to 31
+     - the column walk fetches the 8 committed words
+   * - 37
+     - the walk ends
+   * - 39
+     - the carry's done beat leaves the commit unit
+   * - 41, 42
+     - the ingest applies it, and the loader's hold drops
+   * - 42 to 50
+     - the loader reads the 6 head beats and the buffer is filled
+   * - 51, 60
+     - leg start and first issue
+
+That switch counted 31 idle cycles. The 15 switches with a carry counted 589
+in all (30 to 54 each). Each boundary toggle of the walk added about 1.5
+cycles, and each carry beat with bits 2 cycles. The commit unit waits 10
+cycles for words it never reads, because it is started by the decode done,
+which comes at the end of the sweep.
+
+We therefore propose to start the commit when the export sweep starts. The
+summary of a window is final by then: the legs, iterations, convergence and
+weight are set at the leg end and in the export state, and parity events in
+the sweep are not counted for the window being exported. The column walk
+reads only the words of the committed rounds, which are the window's first
+words and the first ones the sweep writes, so its fetches can trail the
+sweep's writes.
+
+New signals
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Source
+     - Meaning
+   * - ``eng_sch_export_valid``
+     - engine
+     - pulse as a window's export sweep starts, after the relay's last buffer
+       swap of the window, with ``eng_sch_done_sum`` valid
+   * - ``eng_cmt_export_count``
+     - engine
+     - words the export sweep has written to the solution store, from 0 at the
+       pulse, held after the sweep until the next pulse (registered)
+   * - ``sch_cmt_exported``
+     - scheduler
+     - the window in commit has ended its export (its decode done has arrived)
+
+``eng_sch_done_valid`` keeps its other meanings (the sweep is over, the
+engine's start is answered for the idle events) and no longer carries the
+summary. A window that is not decoded (aborted, cancelled load or layout
+error) raises the pulse as its export state starts, like a decoded one.
+
+Scheduler and commit unit
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- The scheduler offers the commit start from ``eng_sch_export_valid``
+  instead of from the done, and stores the summary in the window's solution
+  slot at the pulse. The solution buffer is still released by
+  ``cmt_sch_done``, and the structural grant and the idle events still key on
+  the done.
+- ``sch_cmt_exported`` is registered from the scheduler's done and commit
+  pointers. While it is low, the sweep in progress or last finished is the
+  commit's own window, because the engine runs one sweep at a time and the
+  next export starts only after this window's done.
+- The walk fetches block word w only while ``sch_cmt_exported`` is high or w
+  is below ``eng_cmt_export_count``. The fetch reaches the solution store a
+  cycle after it is issued, so it never reads a word in the cycle it is
+  written. Words beyond the build are not read and need no check.
+- The correction vector is read after the walk, so it sees a complete export
+  without a check of its own.
+
+Expected gain and cases to check
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The walk of the switch above would start at about cycle 2 and end about 7
+cycles after the sweep writes word 7, near cycle 17 instead of 37. That is
+about 20 cycles of each switch, some 300 of the 589 on ``cols2048_one``. At
+full size the gain is the sweep's words of the uncommitted rounds per switch.
+The rest of the switch, the carry transfer, its application and the head
+fill, is unchanged.
+
+The unit tests should check a commit started before, during and after the
+export of its window, a walk that catches up with the sweep, an aborted
+window and a window with a layout error, and a commit held by result
+backpressure while the next window's export runs. The job-queue proof's
+model of the done must take the export pulse.
+
 Table writes
 ------------
 
