@@ -176,8 +176,10 @@ module lbv_commit
   // FRAME AND CARRY BUFFER
   logic                                  carry_valid_q;
   carry_t                                carry_q;
+  logic                                  carry_go;
   logic                                  carry_load;
   logic                                  carry_done_next;
+  logic                                  carry_last_next;
   logic   [$clog2(CarryBeats)-1:0]       carry_pick;
 
   logic   [            NumObs-1:0]       frame_q;
@@ -203,7 +205,7 @@ module lbv_commit
       if (walk_carry_valid) begin
         carry_touched_q[carry_slot] <= 1'b1;
       end
-      if (state_q == StCarry && carry_load && !carry_done_next) begin
+      if (carry_go && carry_load && !carry_done_next) begin
         carry_touched_q[carry_pick] <= 1'b0;
       end
       if (walk_parity_valid) begin
@@ -246,21 +248,26 @@ module lbv_commit
     end
   end
 
+  // The first beat is formed in the cycle the walk ends.
+  assign carry_go = (state_q == StCarry) || ((state_q == StWalk) && walk_done && carry_needed);
   assign carry_load = !carry_valid_q || cmt_ing_carry_ready;
   assign carry_done_next = (carry_touched_q == '0);
+  assign carry_last_next = ((carry_touched_q & (carry_touched_q - 1'b1)) == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       carry_valid_q <= 1'b0;
-    end else if (state_q == StCarry && carry_load && !(carry_valid_q && carry_q.done)) begin
+    end else if (carry_go && carry_load && !(carry_valid_q && carry_q.done)) begin
       carry_valid_q <= 1'b1;
     end else if (cmt_ing_carry_ready) begin
       carry_valid_q <= 1'b0;
     end
   end
 
+  // The last data beat carries done, and a separate done beat goes only when
+  // no beat was touched.
   always_ff @(posedge clk) begin
-    if (state_q == StCarry && carry_load && !(carry_valid_q && carry_q.done)) begin
+    if (carry_go && carry_load && !(carry_valid_q && carry_q.done)) begin
       carry_q         <= '0;
       carry_q.ctx     <= job_q.ctx;
       carry_q.exp_tag <= job_q.exp_tag;
@@ -271,6 +278,7 @@ module lbv_commit
         carry_q.round <= job_q.first_round + RoundW'(job_q.commit) + RoundW'(carry_pick[4:3]);
         carry_q.beat  <= carry_pick[2:0];
         carry_q.bits  <= carry_pick_bits;
+        carry_q.done  <= carry_last_next;
       end
     end
   end

@@ -231,9 +231,11 @@ module lbv_commit_walk
   logic [    WordW-1:0] pend_word_q;
   logic [ MechIdxW-1:0] pend_col_base_q;
   logic [    BaseW-1:0] fetch_addr;
+  logic                 it_last_fetch;  // the round moves on with its last fetch
 
   assign fetch_addr = it_base_q + BaseW'(it_word_q);
   assign fetch = (it_state_q == ItWords) && (it_word_q != it_words_q) && fetch_credit;
+  assign it_last_fetch = fetch && (it_word_q + 1'b1 == it_words_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -263,7 +265,7 @@ module lbv_commit_walk
           end
         end
         ItWords: begin
-          if (it_word_q == it_words_q) begin
+          if (it_last_fetch || (it_word_q == it_words_q)) begin
             it_state_q <= ItRound;
             it_round_q <= it_round_q + 1'b1;
             it_base_q  <= it_base_q + BaseW'(it_words_q);
