@@ -471,6 +471,10 @@ owed carry at it, and reports it in ``ing_sch_carry_wait`` and
 aborted. The experiment of a window taken ahead stays open until then, so
 that the carry finds its tag.
 
+The ring takes a carry beat into a second input register while the first
+waits for the ring, so the commit unit can send a beat every cycle and
+``cmt_ing_carry_ready`` still comes from a register.
+
 lbv_sched
 ~~~~~~~~~
 
@@ -996,9 +1000,12 @@ lbv_commit
        5 in the event)
 
 The commit unit sends the carry before the result packet, and only for a
-window that does not end its experiment and was not aborted. The column walk
-ends before the header is formed, and it waits for its last parity report, so
-a bad word in tables 3 to 5 always reaches the header's ``parity_error``.
+window that does not end its experiment and was not aborted. The first beat
+is formed in the cycle the column walk ends. The last beat with bits also
+carries ``done``, and a beat with ``done`` alone is sent only when the carry
+has no bits. The column walk ends before the header is formed, and it waits
+for its last parity report, so a bad word in tables 3 to 5 always reaches the
+header's ``parity_error``.
 
 Every output of the unit comes from a register, because its ports have only
 part of the cycle in the layout constraints. The solution read is registered,
