@@ -55,15 +55,25 @@ Missed targets
   machine was shared. ``make gatesim-units`` passed ``top_smoke`` and
   ``top_reset`` with eight unit netlists in the RTL test build, with every
   control output known from the first cycle out of reset.
-- Engine idle with one context: ``make perf-one`` (``cols2048_one``) counts
-  ``IDLE_PRIOR`` 0 and ``IDLE_INGEST`` 0, against a target of zero, but
-  ``IDLE_CARRY`` rose from 463 to 598 (commit 81a2dd9), where it should
-  fall. The wait for the carry itself did not change, and the reading of the
-  first three rounds after the carry now counts there too. On
-  ``full_size_tiles`` (``make perf-full``, commit 725d01a) ``IDLE_PRIOR`` and
-  ``IDLE_INGEST`` are 0 and ``IDLE_CARRY`` is 1,856 over 10 windows, against
-  536 and 1,640 on the same compiler output before the change (commit
-  ea34662), so the carry wait rose there too.
+- Engine idle with one context, after two attempts: ``make perf-one``
+  (``cols2048_one``) counts ``IDLE_PRIOR`` 0 and ``IDLE_INGEST`` 0, against a
+  target of zero, and ``IDLE_CARRY`` 549 at commit ae98cfb, its best figure,
+  where it should fall below the 463 counted before the decode start ran
+  ahead of the detector load. It read 598 at commit 81a2dd9 and 589 with the
+  commit unit's registered outputs (commit ba2e8e8). A traced switch without
+  carry bits waits 31 cycles: 1 to the commit start, 17 in the column walk,
+  2 to the carry's beat, 3 in the ingest and 8 to read the head. The commit
+  is started by the decode done at the end of the export sweep, 10 cycles
+  after the last word it reads is written. The second attempt sends the
+  carry's done on its last beat, lets the ingest take a beat every cycle,
+  forms the first beat as the walk ends and saves a cycle per committed round
+  in the walk. Starting the commit with the export sweep, for about 300
+  cycles more, is proposed in the architecture note (Commit start with the
+  export sweep) and not built. On ``full_size_tiles`` (``make perf-full``,
+  commit 725d01a) ``IDLE_PRIOR`` and ``IDLE_INGEST`` are 0 and
+  ``IDLE_CARRY`` is 1,856 over 10 windows, against 536 and 1,640 on the same
+  compiler output before the decode start change (commit ea34662).
+  ``make perf-full`` has not been run since.
 
 Weaknesses
 ----------
