@@ -169,6 +169,12 @@ Weaknesses
   flops left unmatched and each partition proved by k-induction at depth 3.
   The proof relies on eqy's rule that a cycle in which the reference output
   is still unknown from power-up is not compared.
+- Mutant m11 (the last beat of a round commit in ``lbv_ingest_ring``)
+  survives ``tb_ingest`` at commit ae98cfb, run alone with
+  ``dv/mutants/run.sh``. The mutant writes one beat past each round, which
+  the next round overwrites unless the ring is full. Whether it survived
+  before the ring's second carry input register changed the timing of
+  ``tb_ingest`` has not been checked, and ``make mutants`` was not run.
 - Mutant m81 (the parity flag of ``lbv_bp_engine_ctl``) survives
   ``tb_engine``, which raises no parity event of the VNU during a leg, so the
   engine's rows stay out of the mutant runs.
