@@ -471,10 +471,6 @@ owed carry at it, and reports it in ``ing_sch_carry_wait`` and
 aborted. The experiment of a window taken ahead stays open until then, so
 that the carry finds its tag.
 
-The ring takes a carry beat into a second input register while the first
-waits for the ring, so the commit unit can send a beat every cycle and
-``cmt_ing_carry_ready`` still comes from a register.
-
 lbv_sched
 ~~~~~~~~~
 

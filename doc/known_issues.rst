@@ -67,7 +67,9 @@ Missed targets
   after the last word it reads is written. The second attempt sends the
   carry's done on its last beat, lets the ingest take a beat every cycle,
   forms the first beat as the walk ends and saves a cycle per committed round
-  in the walk. Starting the commit with the export sweep, for about 300
+  in the walk. The ingest's second carry input register was taken out again
+  (the revert after commit ae98cfb), because mutant m11 then survived
+  ``tb_ingest``, and ``IDLE_CARRY`` without it was not measured. Starting the commit with the export sweep, for about 300
   cycles more, is proposed in the architecture note (Commit start with the
   export sweep) and not built. On ``full_size_tiles`` (``make perf-full``,
   commit 725d01a) ``IDLE_PRIOR`` and ``IDLE_INGEST`` are 0 and
@@ -169,12 +171,6 @@ Weaknesses
   flops left unmatched and each partition proved by k-induction at depth 3.
   The proof relies on eqy's rule that a cycle in which the reference output
   is still unknown from power-up is not compared.
-- Mutant m11 (the last beat of a round commit in ``lbv_ingest_ring``)
-  survives ``tb_ingest`` at commit ae98cfb, run alone with
-  ``dv/mutants/run.sh``. The mutant writes one beat past each round, which
-  the next round overwrites unless the ring is full. Whether it survived
-  before the ring's second carry input register changed the timing of
-  ``tb_ingest`` has not been checked, and ``make mutants`` was not run.
 - Mutant m81 (the parity flag of ``lbv_bp_engine_ctl``) survives
   ``tb_engine``, which raises no parity event of the VNU during a leg, so the
   engine's rows stay out of the mutant runs.
