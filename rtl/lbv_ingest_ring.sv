@@ -93,17 +93,11 @@ module lbv_ingest_ring
   logic   [NumCtx-1:0][          3:0][7:0] cbuf_valid_q;  // early carries per round mod 4 and beat
   logic   [NumCtx-1:0][         15:0]      tag_live_q;  // experiments whose frees still count
 
-  // CARRY INPUT REGISTERS
-  // A second register takes the next beat while the first waits, so that
-  // beats arrive one a cycle with ready still driven from a flop.
+  // CARRY INPUT REGISTER
   logic                                    carry_valid_q;
   carry_t                                  carry_q;
-  logic                                    carry_next_valid_q;
-  carry_t                                  carry_next_q;
-  logic                                    carry_take;
 
-  assign cmt_ing_carry_ready = rst_n && !carry_next_valid_q;
-  assign carry_take = cmt_ing_carry_valid && cmt_ing_carry_ready;
+  assign cmt_ing_carry_ready = rst_n && !carry_valid_q;
 
   // OPERATION SELECT
   logic [CtxIdxW-1:0] evt_idx;
@@ -207,26 +201,17 @@ module lbv_ingest_ring
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      carry_valid_q      <= 1'b0;
-      carry_next_valid_q <= 1'b0;
-    end else begin
-      if (!carry_valid_q || sel_carry) begin
-        carry_valid_q <= carry_next_valid_q || carry_take;
-      end
-      if (sel_carry && carry_next_valid_q) begin
-        carry_next_valid_q <= 1'b0;
-      end else if (carry_take && carry_valid_q && !sel_carry) begin
-        carry_next_valid_q <= 1'b1;
-      end
+      carry_valid_q <= 1'b0;
+    end else if (cmt_ing_carry_valid && cmt_ing_carry_ready) begin
+      carry_valid_q <= 1'b1;
+    end else if (sel_carry) begin
+      carry_valid_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if ((!carry_valid_q || sel_carry) && (carry_next_valid_q || carry_take)) begin
-      carry_q <= carry_next_valid_q ? carry_next_q : cmt_ing_carry;
-    end
-    if (carry_take && carry_valid_q && !sel_carry) begin
-      carry_next_q <= cmt_ing_carry;
+    if (cmt_ing_carry_valid && cmt_ing_carry_ready) begin
+      carry_q <= cmt_ing_carry;
     end
   end
 
