@@ -68,10 +68,10 @@ Missed targets
   carry's done on its last beat, lets the ingest take a beat every cycle,
   forms the first beat as the walk ends and saves a cycle per committed round
   in the walk. The ingest's second carry input register was taken out again
-  (the revert after commit ae98cfb), because mutant m11 then survived
-  ``tb_ingest``, and ``IDLE_CARRY`` without it was not measured. Starting the commit with the export sweep, for about 300
-  cycles more, is proposed in the architecture note (Commit start with the
-  export sweep) and not built. On ``full_size_tiles`` (``make perf-full``,
+  (commit 743d55b), because mutant m11 then survived ``tb_ingest``, and
+  ``IDLE_CARRY`` without it was not measured. Starting the commit with the
+  export sweep, for about 300 cycles more, is proposed in the architecture
+  note (Commit start with the export sweep) and not built. On ``full_size_tiles`` (``make perf-full``,
   commit 725d01a) ``IDLE_PRIOR`` and ``IDLE_INGEST`` are 0 and
   ``IDLE_CARRY`` is 1,856 over 10 windows, against 536 and 1,640 on the same
   compiler output before the decode start change (commit ea34662).
