@@ -175,8 +175,10 @@ Hazards
 Commit start with the export sweep
 ----------------------------------
 
-This section is a proposal under review. Nothing in it is built yet, and
-where it differs from the rest of this note, the rest describes the RTL.
+This section is a proposal. It has been through one design review (rows C1
+to C5 of the review table), whose fixes are folded in below, and nothing in
+it is built. Where it differs from the rest of this note, the rest describes
+the RTL.
 
 With one context the engine waits after every export sweep until the carry
 of the window it has just exported is applied and the head of the next
@@ -268,13 +270,30 @@ Scheduler and commit unit
 - The correction vector is read after the walk, so it sees a complete export
   without a check of its own.
 
+Fixes from the review
+~~~~~~~~~~~~~~~~~~~~~
+
+- ``sch_cmt_exported`` is registered from pointers that still name the
+  window before for one cycle after a take. The scheduler therefore passes
+  "done already arrived" with ``sch_cmt_start``, and the commit unit uses a
+  rise of ``sch_cmt_exported`` only from the second cycle after the take.
+- The commit can now end before the engine's done, so the structural grant
+  also waits until every decode start has been answered by its done.
+- The commit start is offered only once the loader no longer names the job
+  (after ``eng_sch_loaded``), so that an abort during the head fill of a
+  window stopped by a graph error still marks that window aborted.
+- A relay window whose export writes no word (an earlier solution stands)
+  sets the count to the window's words at the pulse.
+
 Expected gain and cases to check
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The walk of the switch above would start at about cycle 2 and end about 7
 cycles after the sweep writes word 7, near cycle 17 instead of 37. That is
-about 20 cycles of each switch, some 300 of the 589 on ``cols2048_one``. At
-full size the gain is the sweep's words of the uncommitted rounds per switch.
+about 20 cycles of each switch, some 270 to 300 of the 589 on
+``cols2048_one``, because the done-to-fetch pipeline and most of the walk are
+hidden under the sweep. At full size with one context the gain is close to
+the whole sweep, about 160 cycles per switch.
 The rest of the switch, the carry transfer, its application and the head
 fill, is unchanged.
 

@@ -6,8 +6,10 @@ reported the faults they could show. The table keeps each finding, the fix
 taken into the plan and specification, and the test or run that covers it.
 A test named here is one that exists in the repository and passes, unless the
 known-issues list says otherwise. Rows M1 to M4 come from the review of the
-mapping of the large arrays onto the RAM macros, and rows S1 to S9 from the
-review of the decode start ahead of the detector load.
+mapping of the large arrays onto the RAM macros, rows S1 to S9 from the
+review of the decode start ahead of the detector load, and rows C1 to C5
+from the review of the proposed commit start with the export sweep, which
+is not built.
 
 .. list-table::
    :header-rows: 1
@@ -237,3 +239,45 @@ review of the decode start ahead of the detector load.
      - low
      - A row for a started window whose detectors are not all read was added.
      - none (document)
+   * - C1
+     - The commit takes a window one cycle after its export pulse. The
+       registered ``sch_cmt_exported`` still reflects the window before and
+       reads high, so the walk fetches word 0 in the cycle the sweep writes
+       it and commits the old word.
+     - high
+     - The take carries "done already arrived", and the commit uses a rise of
+       ``sch_cmt_exported`` only from the second cycle after the take.
+     - none yet (proposal not built)
+   * - C2
+     - A window commits 80 of 160 words and is the last before a structural
+       request. Its result ends near cycle 100 while its sweep runs to 164,
+       so the grant would rise with the window still in decode.
+     - medium
+     - The grant also waits for every decode start to be answered by its
+       done.
+     - none yet (proposal not built)
+   * - C3
+     - A window stopped by a graph error does not wait for its head fill. A
+       host abort during that fill cancels the load but marks the window too
+       late, so its result goes out with ``graph_error`` and without
+       ``aborted``. This holds for the built design as well, and the proposal
+       widens the gap.
+     - high
+     - In the proposal, the commit start waits until the loader no longer
+       names the job. The built design is not fixed, and the known-issues
+       list carries the case.
+     - none (no test places an abort in that fill)
+   * - C4
+     - A relay window whose export writes no word keeps the count at 0, so
+       its walk waits for the done and gains nothing.
+     - low
+     - The count is set to the window's words at the pulse for such a window.
+     - none yet (proposal not built)
+   * - C5
+     - The gain was given as the uncommitted words of each switch. The trace
+       also hides the done-to-fetch pipeline and the walk's own time under
+       the sweep.
+     - low
+     - The note gives about 270 to 300 cycles on ``cols2048_one`` and about
+       160 per switch at full size with one context.
+     - none (figure to be measured by ``make perf-one`` once built)
