@@ -326,6 +326,13 @@ module lbv_sched_chk
     else $error("context %0d holds more jobs than its queue and the preparation", c);
   end : g_handed
 
+  // A load that outlives its job's start belongs to the last job its context started, so its
+  // hold names no later window.
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ld_busy_q && ld_started_q |->
+                   start_seen_q[ld_ctx_q] && (ld_tag_q == start_seq_q[ld_ctx_q][TagW-1:0]))
+  else $error("loader holds a job other than the last one its context started");
+
   // QUEUE AND PREPARATION INVARIANTS
   // The unbounded proof of the job queue rests on these.
   logic [TagW-1:0] pop_tag;

@@ -8,7 +8,7 @@ module fv_sched
     parameter int unsigned MaxBusy = 3,  // cycles a neighbour may take to answer
     parameter int unsigned StallBound = 8,  // cycles with work and no step
     parameter bit CheckDeadline = 1'b1,  // the deadline rule and the deadlines handed on
-    parameter bit CheckProgress = 1'b1  // the stall bound, which induction does not reach
+    parameter bit CheckProgress = 1'b1  // the stall bound, whose induction needs depth 12
 ) (
     input logic                            clk,
     input logic                            rst_n,
@@ -232,9 +232,9 @@ module fv_sched
     if (started && rst_n) begin
       for (int c = 0; c < NumCtx; c++) begin
         if (carry_wait[c]) begin
-          assume (((carry_seq[c] == SeqW'(pushed_q[c] - 1'b1)) &&
-                   (committed_q[c] + 1'b1 < pushed_q[c])) ||
-                  ((carry_seq[c] == SeqW'(pushed_q[c])) && (committed_q[c] < pushed_q[c])));
+          assume (((carry_seq[c] == SeqW'(CountW'(pushed_q[c] - 1'b1))) &&
+                   (CountW'(pushed_q[c] - committed_q[c]) >= CountW'(2))) ||
+                  ((carry_seq[c] == SeqW'(pushed_q[c])) && (pushed_q[c] != committed_q[c])));
         end
       end
     end
@@ -469,6 +469,11 @@ module fv_sched
         assert (!u_dut.ld_started_q);
       end else if (u_dut.ld_busy_q) begin
         assert (u_dut.ld_started_q);
+      end
+      // No other job of its context starts while the loader holds a started job, so its load
+      // is held only while the job before it has not committed.
+      if (u_dut.ld_busy_q && u_dut.ld_started_q) begin
+        assert (u_dut.ld_tag_q == TagW'(started_q[u_dut.ld_ctx_q] - 1'b1));
       end
       assert (3'(u_dut.cmt_ptr_q - u_dut.free_ptr_q) <= 3'(u_dut.done_ptr_q - u_dut.free_ptr_q));
       assert (3'(u_dut.done_ptr_q - u_dut.free_ptr_q) <= 3'(u_dut.alloc_ptr_q - u_dut.free_ptr_q));

@@ -6,8 +6,8 @@ cover
 [options]
 prove: mode prove
 prove: depth 4
-progress: mode bmc
-progress: depth 20
+progress: mode prove
+progress: depth 12
 cover: mode cover
 cover: depth 30
 
