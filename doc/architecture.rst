@@ -459,7 +459,11 @@ sequence number. A job and the newest job of its context are at most
 ``JobDepth`` + 1 windows apart, so those bits name the job that
 ``ing_sch_carry_seq`` reports. The ingest stamps a job's deadline in
 the cycle of its take, from the free-running cycle count and the context's
-``BUDGET``, which is registered when the window is taken. The pick runs in
+``BUDGET``, which is registered when the window is taken. The deadline and
+tag of each queue's oldest job are also held in registers of their own. They
+are loaded with the entry that becomes the oldest when the read pointer moves,
+or with the pushed job when it lands in an empty queue, so the compare below
+starts from flops and never reads through a queue pointer. The pick runs in
 three registered steps:
 
 - the oldest jobs of every two contexts are compared, and the 28 outcomes
@@ -504,7 +508,9 @@ arrive, start decode and commit in sequence, that no start or commit happens
 for a job not handed over, that a pick never passes a waiting head with an
 earlier deadline or, waiting for its carry, a head that does not, that the
 head of a load is held while the ingest reports its job waiting, that the
-loader takes one job at a time, that nothing is
+loader takes one job at a time and holds, after its job's start, the last job
+of that context to start, that the head registers match the oldest entries,
+that nothing is
 admitted while the structural update is requested or granted, and that the
 grant comes only with nothing in flight.
 
@@ -532,13 +538,20 @@ It checks:
 - with work left and admission open, some step (a pick, a start taken, a done)
   happens at least every 8 cycles.
 
-Every check but progress is proved unbounded by k-induction at depth 4.
+Every check is proved unbounded by k-induction, progress at depth 12 (so that
+a stall of 8 cycles fits in the induction window) and the others at depth 4.
 Invariants tie the queue pointers, each queued entry's tag and deadline, the
-job RAM, the job in preparation, the loader's job and the solution slots to
-the neighbour model's counts, which are four bits wide and compared only by
-difference. Progress is bounded at 20 cycles. It was proved by induction
-before the detector load could outlive its job's start, and with the held
-load the induction step no longer closes at depth 12 or 20. A cover task of
+head registers, the job RAM, the job in preparation, the loader's job and the
+solution slots to the neighbour model's counts, which are four bits wide and
+compared only by difference, as the model's rule for carry waits is too.
+Progress needs one more invariant: a load that outlives its job's start
+belongs to the last job its context started. Without it the induction step
+fails from an unreachable state in which the loader's tag names a window not
+yet formed. The ingest may owe that window's carry for as long as the window
+before it has not committed, and that window, skipped and of the same
+context, waits for the held load to end before its ring free, so nothing
+moves. Note that the model's engine may end a decode while its load is still
+held, which the block's engine does not. A cover task of
 30 cycles reaches two commits of each context, an earliest-deadline pick of
 the higher context, a grant with a job waiting, a decode start taken while
 its load's head waits for the carry, and a pick that passes an earlier head

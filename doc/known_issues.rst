@@ -36,6 +36,13 @@ Missed targets
   ``make synth-vnu`` by -95.2 ps at 250 endpoints (the table bus port into
   the leg table). Inside the block both ports are driven by registers.
   ``doc/synthesis.rst`` has the figures.
+- Scheduler alone: ``make synth-sched`` fails by -66.2 ps at 176 endpoints
+  (commit f512966), on the port path from ``ing_sch_job`` through
+  ``ing_sch_job_ready`` into the queue entries and the new head registers,
+  whose enable took the push. The pick compare passes with +277.2 ps. The
+  test-build run before the head registers failed by -156.4 ps at 129
+  endpoints (5 in the scheduler's pick, 123 in the ingest ring's
+  ``cbuf_valid_q``), and ``make synth-test`` has not been run since.
 - Layout: ``make pnr`` passes for 10 of the 17 units laid out (commit
   eea3eb1 sources). ``sol_store`` (1,042 and 1,478 router DRC faults) and
   ``ingest`` (2,449 and 2,360) miss after two runs, with the faults at the
@@ -143,12 +150,11 @@ Weaknesses
 - No top-level test lands an abort on a started window whose first three
   rounds still wait for their carry. The cancel is checked in the
   scheduler's and the engine's unit tests.
-- Formal: the job-queue proof proves every property but progress unbounded
-  (k-induction at depth 4). Progress, some step at least every 8 cycles with
-  work left, is bounded at 20 cycles. It was proved by induction before the
-  detector load could outlive its job's start. With the held load the
-  induction step fails at depths 12 and 20, and its counterexample, which
-  may start from an unreachable state, was not analyzed.
+- Formal: the job-queue proof proves progress unbounded (k-induction at
+  depth 12) at two contexts of two jobs, against an engine model that may end
+  a decode while its detector load is still held. The block's engine holds
+  the decode until the detectors are read, so progress while the engine
+  waits for a held load is checked only by simulation.
 - Mutant m68 (the reset value of ``last_s1`` in the VNU sweep) is proved
   equivalent by eqy inside ``make mutants``, with six reset-cleared stage
   flops left unmatched and each partition proved by k-induction at depth 3.

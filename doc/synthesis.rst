@@ -1185,6 +1185,45 @@ the rest are the ingest job sums (-307.5 ps), the sweep's weight sums, the
 scheduler's deadline compare and the window index into the carry valid bits,
 as before.
 
+Scheduler head registers
+------------------------
+
+``make synth-test`` failed by -156.4 ps at 129 endpoints (total -14,158 ps)
+before this change. Its worst path ran from ``u_sched.rd_ptr_q[7]`` to
+``u_sched.low_first_q[2]`` (40 cells), because at four contexts the head
+deadline was read through the queue pointer and compared in the same cycle.
+Five endpoints were in the scheduler's ``low_first_q``, one in the
+convergence check and 123 in the ingest ring's ``cbuf_valid_q``. Each queue
+now keeps its oldest entry's deadline and tag in registers (commit f512966),
+and the pair compare starts from them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Commit
+     - Cells
+     - Registers
+     - Area
+     - Netlist slack
+     - Layout estimate
+     - Failing endpoints
+   * - ``make synth-sched``
+     - f512966
+     - 15,530
+     - 3,572
+     - 2,845
+     - -66.2
+     - +222
+     - 176
+
+Alone, the scheduler's pick compare now has +277.2 ps (``head_deadline_q``
+to ``low_first_q``, 32 cells), against +38.5 ps before. The unit fails on the
+port path from ``ing_sch_job`` through ``ing_sch_job_ready`` into the queue
+entries and the head registers (-66.2 ps, 14 cells), which passed by +7.9 ps
+before, because the head registers' enable also took the push. Inside the
+block that port is driven by the ingest's registers.
+
 Layout
 ------
 
