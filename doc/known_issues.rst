@@ -42,7 +42,9 @@ Missed targets
   whose enable took the push. The pick compare passes with +277.2 ps. The
   test-build run before the head registers failed by -156.4 ps at 129
   endpoints (5 in the scheduler's pick, 123 in the ingest ring's
-  ``cbuf_valid_q``), and ``make synth-test`` has not been run since.
+  ``cbuf_valid_q``). With them (commit bff04e7) no scheduler endpoint fails,
+  and the test build fails by -194.0 ps at 2,809 endpoints, 2,752 of them in
+  the prior generator's schedule stage (``doc/synthesis.rst``).
 - Layout: ``make pnr`` passes for 10 of the 17 units laid out (commit
   eea3eb1 sources). ``sol_store`` (1,042 and 1,478 router DRC faults) and
   ``ingest`` (2,449 and 2,360) miss after two runs, with the faults at the

@@ -1216,6 +1216,14 @@ and the pair compare starts from them.
      - -66.2
      - +222
      - 176
+   * - ``make synth-test``
+     - bff04e7
+     - 1,490,861
+     - 295,171
+     - 533,308
+     - -194.0
+     - +8
+     - 2,809
 
 Alone, the scheduler's pick compare now has +277.2 ps (``head_deadline_q``
 to ``low_first_q``, 32 cells), against +38.5 ps before. The unit fails on the
@@ -1223,6 +1231,14 @@ port path from ``ing_sch_job`` through ``ing_sch_job_ready`` into the queue
 entries and the head registers (-66.2 ps, 14 cells), which passed by +7.9 ps
 before, because the head registers' enable also took the push. Inside the
 block that port is driven by the ingest's registers.
+
+In the test build no endpoint of the scheduler fails any more. The run still
+fails, in the prior generator's schedule stage (``u_prior_gen.u_sched``,
+``shift_q`` to ``idle_high_q`` and ``idle_low_q``, -194.0 ps at 2,752
+endpoints, 37 cells), in the ingest ring's ``cbuf_valid_q`` (55 endpoints),
+and at one endpoint each in ``u_prior_gen.slot_bad_q`` and the convergence
+check. The first group had no failing endpoint in the run before this
+change, which was not made on the same base commit.
 
 Layout
 ------
