@@ -35,10 +35,14 @@ Missed targets
   compare (``u_sched.rd_ptr_q`` to ``u_sched.low_first_q``, 5 endpoints), the
   window's look-ahead index into the ring's carry valid bits (-150.6 ps, 123)
   and the convergence check (-65.8 ps, 1). Its layout estimate meets the
-  clock with +19 ps. The scheduler's pair compare now starts from registered
-  head entries (commit f512966), and ``make synth-test`` has not been run
-  since, so the figure for that group is open. The ingest and convergence
-  paths were not changed. The full-size block meets the clock (``make
+  clock with +19 ps. With the scheduler's pair compare started from
+  registered head entries (commit f512966), ``make synth-test`` at commit
+  bff04e7 has no failing endpoint in the scheduler and fails by -194.0 ps at
+  2,809 endpoints, 2,752 of them in the prior generator's schedule stage
+  (``shift_q`` to ``idle_high_q`` and ``idle_low_q``), 55 in the ingest
+  ring's ``cbuf_valid_q`` and two single endpoints. The schedule stage had no
+  failing endpoint in the run before, so two runs disagree on that path. The
+  full-size block meets the clock (``make
   synth`` at commit 2f9eb81, +45.7 ps, +31 ps in the layout estimate).
   Alone, ``make synth-graph_store`` fails by -158.3 ps (the issue hold port
   into the scoreboard lookup) and ``make synth-vnu`` by -95.2 ps at 250
@@ -47,6 +51,11 @@ Missed targets
   the constraints now give them a register's clock-to-output (150 ps) when a
   unit runs alone (commit 72b6d0d). Neither run has been repeated with that
   budget, so both misses stand. ``doc/synthesis.rst`` has the figures.
+- Scheduler alone: ``make synth-sched`` fails by -66.2 ps at 176 endpoints
+  (commit f512966), on the port path from ``ing_sch_job`` through
+  ``ing_sch_job_ready`` into the queue entries and the new head registers,
+  whose enable took the push. The pick compare passes with +277.2 ps. One attempt was made, and an untested change that takes the push off the
+  head registers' enable is not merged.
 - Layout: ``make pnr`` passes for 11 of the 17 units laid out (10 on commit
   eea3eb1 sources, and ``ingest`` on commit c6b6057 with its register files
   placed by our own script). ``sol_store`` misses after two further runs,
@@ -215,12 +224,11 @@ Weaknesses
 - No top-level test lands an abort on a started window whose first three
   rounds still wait for their carry. The cancel is checked in the
   scheduler's and the engine's unit tests.
-- Formal: the job-queue proof proves every property but progress unbounded
-  (k-induction at depth 4). Progress, some step at least every 8 cycles with
-  work left, is bounded at 20 cycles. It was proved by induction before the
-  detector load could outlive its job's start. With the held load the
-  induction step fails at depths 12 and 20, and its counterexample, which
-  may start from an unreachable state, was not analyzed.
+- Formal: the job-queue proof proves progress unbounded (k-induction at
+  depth 12) at two contexts of two jobs, against an engine model that may end
+  a decode while its detector load is still held. The block's engine holds
+  the decode until the detectors are read, so progress while the engine
+  waits for a held load is checked only by simulation.
 - Mutant m68 (the reset value of ``last_s1`` in the VNU sweep) is proved
   equivalent by eqy inside ``make mutants``, with six reset-cleared stage
   flops left unmatched and each partition proved by k-induction at depth 3.
