@@ -47,26 +47,28 @@ Missed targets
   Alone, ``make synth-graph_store`` fails by -158.3 ps (the issue hold port
   into the scoreboard lookup) and ``make synth-vnu`` by -95.2 ps at 250
   endpoints (the table bus port into the leg table), both on sources before
-  commit 72b6d0d. Inside the block both ports are driven by registers, and
-  the constraints now give them a register's clock-to-output (150 ps) when a
-  unit runs alone (commit 72b6d0d). Neither run has been repeated with that
-  budget, so both misses stand. ``doc/synthesis.rst`` has the figures.
+  commit 72b6d0d, which gives those ports a register's clock-to-output
+  (150 ps) when a unit runs alone. On commit 840513b ``make synth-vnu``
+  meets the clock (+117.6 ps, +21 ps in the layout estimate) and ``make
+  synth-graph_store`` still fails, by -126.5 ps at 47 endpoints, now on the
+  port ``sch_eng_load_job`` into the loader's ``tail_q`` and, by -34.7 ps,
+  on the scoreboard lookup (``rd_ptr_next_q`` to ``ahead_blocked_q``), which
+  passes inside the full-size run. ``doc/synthesis.rst`` has the figures.
 - Scheduler alone: ``make synth-sched`` fails by -66.2 ps at 176 endpoints
   (commit f512966), on the port path from ``ing_sch_job`` through
   ``ing_sch_job_ready`` into the queue entries and the new head registers,
   whose enable took the push. The pick compare passes with +277.2 ps. One attempt was made, and an untested change that takes the push off the
   head registers' enable is not merged.
-- Layout: ``make pnr`` passes for 11 of the 17 units laid out (10 on commit
-  eea3eb1 sources, and ``ingest`` on commit c6b6057 with its register files
-  placed by our own script). ``sol_store`` misses after two further runs,
-  with 394 router DRC faults at best (``make pnr-sol_store``, commit 7163631),
-  from vias that the router put at the M4 pins of its register files beside
-  the macros' own supply straps. The M5 blockage over the pin edges that
-  cleared ``ingest`` came after those runs and has not been run on
-  ``sol_store``. ``commit`` was stopped in detailed routing with -176.4 ps of
-  WC setup slack at 1,318 endpoints after clock tree repair. Its outputs now
-  come from registers and its RAMs are placed by the same script (commit
-  c6b6057), but it has not been laid out again. The engine is laid out as its control unit
+- Layout: ``make pnr`` passes for 13 of the 20 units laid out (10 on commit
+  eea3eb1 sources, ``post_mem`` on commit 2f9eb81, ``ingest`` on commit
+  c6b6057 and ``sol_store`` on commit 840513b, the last two with their
+  register files placed by our own script and M5 blocked over the macros'
+  pin edges). ``commit``, with its outputs now from registers, routes with no
+  DRC fault but misses by -1.3 ps of WC setup and by -50.0 ps and -30.4 ps of
+  hold at WC and BC (``make pnr-commit``, commit 840513b), against -176.4 ps
+  of WC setup before. Its hold misses were not analysed. The 10 older
+  layouts predate later changes to their units (the scheduler's head
+  registers among them). The engine is laid out as its control unit
   (``bp_engine_ctl``), not whole.
 - Layout of the large units (commit 2f9eb81 sources): ``make pnr-post_mem``
   passes at 24 words. ``make pnr-vnu`` at 8 words misses WC setup by
@@ -89,12 +91,14 @@ Missed targets
 - Equivalence: ``make eqcheck`` proved the ten routed netlists and four
   synthesized unit netlists that existed at commit eea3eb1, and then the
   routed and full-size netlists of ``post_mem`` (commit 2f9eb81 sources).
-  The routed netlists of ``vnu`` and ``ingest`` (commit c6b6057), the
+  The routed ``sol_store`` netlist of commit 840513b is proved too. The
+  routed netlists of ``vnu``, ``commit`` and ``ingest`` (commit c6b6057), the
   full-size netlists of ``vnu`` and ``graph_store`` and the units without a
   layout were not proved.
 - Engine idle with one context, after two attempts: ``make perf-one``
   (``cols2048_one``) counts ``IDLE_PRIOR`` 0 and ``IDLE_INGEST`` 0, against a
-  target of zero, and ``IDLE_CARRY`` 549 at commit ae98cfb, its best figure,
+  target of zero, and ``IDLE_CARRY`` 549 at commit ae98cfb, its best figure
+  (555 on the merged sources at commit 5ae938b),
   where it should fall below the 463 counted before the decode start ran
   ahead of the detector load. It read 598 at commit 81a2dd9 and 589 with the
   commit unit's registered outputs (commit ba2e8e8). A traced switch without
@@ -105,8 +109,8 @@ Missed targets
   carry's done on its last beat, lets the ingest take a beat every cycle,
   forms the first beat as the walk ends and saves a cycle per committed round
   in the walk. The ingest's second carry input register was taken out again
-  (commit 743d55b), because mutant m11 then survived ``tb_ingest``, and
-  ``IDLE_CARRY`` without it was not measured. Starting the commit with the
+  (commit 743d55b), because mutant m11 then survived ``tb_ingest``. Without
+  it ``IDLE_CARRY`` reads 555 (commit 5ae938b). Starting the commit with the
   export sweep, for about 300 cycles more, is proposed in the architecture
   note (Commit start with the export sweep) and not built. On ``full_size_tiles`` (``make perf-full``,
   commit 725d01a) ``IDLE_PRIOR`` and ``IDLE_INGEST`` are 0 and

@@ -1778,14 +1778,12 @@ What the runs show:
 - With M5 blocked over the pin edges, ``ingest`` routed clean (23 faults after
   the first iteration, none after the second) and meets the clock at both
   corners, with the 18 register files in three rows of three pairs.
-- ``sol_store`` has had two runs in this round and remains a miss at 394
-  faults. The M5 blockage came after its second run and has not been run on
-  it.
-- ``commit``, whose outputs now come from registers, is configured for the
-  same script at 30% (commit c6b6057) but has not been laid out again, and
-  the routed ``ingest`` netlist has not been through ``make
-  eqcheck-pnr-ingest``. Both runs were queued behind other work on the
-  machine and withdrawn before they started.
+- ``sol_store`` had two runs in this round without the M5 blockage, and a
+  third with it, which passes (table below).
+- ``commit``, whose outputs now come from registers, uses the same script at
+  30% (commit c6b6057). The routed ``ingest`` netlist has not been through
+  ``make eqcheck-pnr-ingest``. The routed ``sol_store`` netlist of commit
+  840513b is proved equal to its RTL by ``make eqcheck-pnr-sol_store``.
 
 .. list-table::
    :header-rows: 1
@@ -1812,6 +1810,65 @@ What the runs show:
      - 0
      - 117
      - pass
+   * - ``make pnr-sol_store``
+     - 840513b
+     - 6,579
+     - 20%
+     - +333.8
+     - +34.3
+     - +902.8
+     - +31.6
+     - 0
+     - 76
+     - pass
+   * - ``make pnr-commit``
+     - 840513b
+     - 86,227
+     - 31%
+     - -1.3
+     - -50.0
+     - +418.9
+     - -30.4
+     - 0
+     - 147
+     - miss
+
+With the M5 blockage, ``sol_store`` routes clean and meets both corners. The
+commit unit, whose outputs now come from registers, routes with no fault and
+comes within 1.3 ps of the clock at WC, against -176.4 ps before. It misses
+on hold at both corners, and those paths have not been analysed. Both runs
+were made on the machine alone, after the other work of the day.
+
+Unit runs with the in-block port budget
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With the table bus and the issue hold given a register's clock-to-output
+(see Constraints), the two units that failed alone on those ports were run
+again on commit 840513b.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Cells
+     - Netlist slack
+     - Layout estimate
+     - Failing endpoints
+   * - ``make synth-vnu``
+     - 920,326
+     - +117.6
+     - +21
+     - 0
+   * - ``make synth-graph_store``
+     - 337,675
+     - -126.5
+     - +21
+     - 47
+
+The VNU now meets the clock alone. The graph store fails on another input,
+``sch_eng_load_job`` into the loader's ``tail_q`` (-126.5 ps, 25 cells), and
+on the scoreboard lookup from ``rd_ptr_next_q`` to ``ahead_blocked_q``
+(-34.7 ps, 36 cells), which passes inside the full-size run of ``make synth``.
 
 Equivalence
 ~~~~~~~~~~~
