@@ -838,6 +838,11 @@ registers of contexts the build does not have read as zero and ignore writes.
      - RO
      - 0
      - 0 ``struct_grant``, 1 a descriptor runs, 12:8 descriptors waiting (0 to 16), 20:16 completions waiting (0 to 16)
+   * - 0x038
+     - ``VERSION``
+     - RO
+     - 0x00010000
+     - 7:0 patch, 15:8 minor, 23:16 major (release 1.0.0)
    * - 0x040
      - ``RESULTS``
      - RO
