@@ -113,8 +113,11 @@ taken as zero at the first round. A round is staged whole and only a clean
 context. When a round does not fit in the ring, ``tready`` stays low until the
 decode of an earlier window frees room. This blocks every context, because the
 stream is shared. Up to two rounds and one header beyond a full ring may be
-taken before ``tready`` falls. ``tready`` also stays low while a context that
-still holds windows of two earlier experiments receives a new first round.
+taken before ``tready`` falls. A new first round of a context is also held
+while two earlier experiments of that context each still have a window to
+form. Its header beat is taken, and ``tready`` stays low on its payload until
+the last window of one of them is formed. Windows that are formed and wait
+for decode or for their result do not hold it.
 
 Bad packets
 ~~~~~~~~~~~
