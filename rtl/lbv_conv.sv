@@ -71,6 +71,13 @@ module lbv_conv
   logic [SlotCountW-1:0] good_tail;
   logic [WinRowW:0] count_sum;
   logic [WinRowW-1:0] count_next;
+  logic [WinRowW:0] rows_left;
+  logic rows_reached;
+  logic rows_passed;
+
+  // The rows still missing are formed from the registers beside the flip count, so the saturation
+  // and the decision compare the count alone and do not wait for the sum.
+  assign rows_left = (WinRowW + 1)'(rows_q) - (WinRowW + 1)'(count_q);
 
   always_comb begin
     slot_bad = slot_valid & ~slot_good;
@@ -86,18 +93,25 @@ module lbv_conv
     end
     if (|slot_bad) begin
       count_sum = (WinRowW + 1)'(good_tail);
+      rows_reached = ((WinRowW + 1)'(good_tail) >= (WinRowW + 1)'(rows_q));
+      rows_passed = ((WinRowW + 1)'(good_tail) > (WinRowW + 1)'(rows_q));
     end else begin
       count_sum = (WinRowW + 1)'(count_q) + (WinRowW + 1)'(good_all);
+      rows_reached = rows_left[WinRowW] || ((WinRowW + 1)'(good_all) >= rows_left);
+      rows_passed = rows_left[WinRowW] || ((WinRowW + 1)'(good_all) > rows_left);
     end
-    count_next = (count_sum > (WinRowW + 1)'(rows_q)) ? rows_q : count_sum[WinRowW-1:0];
+    count_next = rows_passed ? rows_q : count_sum[WinRowW-1:0];
   end
+
+  logic unused_sum;
+  assign unused_sum = count_sum[WinRowW];  // set only with rows_passed
 
   // STATE
   logic record_counts;
   logic converges;
 
   assign record_counts = eng_conv_valid && !converged_q;
-  assign converges = record_counts && eng_conv_group_last && (count_next == rows_q);
+  assign converges = record_counts && eng_conv_group_last && rows_reached;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
