@@ -101,6 +101,7 @@ module lbv_ingest
   logic       [          CtxIdxW-1:0]              ring_win_qry_ctx;
   logic       [          ExpTagW-1:0]              ring_win_qry_tag;
   logic       [           RoundW-1:0]              ring_win_qry_round;
+  logic       [                  2:1][RoundW-1:0]  ring_win_qry_round_back;
   logic                                            win_ring_qry_live;
   logic                                            win_ring_qry_in_range;
   logic                                            win_ring_qry_present;
@@ -215,6 +216,7 @@ module lbv_ingest
       .ring_win_qry_ctx         (ring_win_qry_ctx),
       .ring_win_qry_tag         (ring_win_qry_tag),
       .ring_win_qry_round       (ring_win_qry_round),
+      .ring_win_qry_round_back  (ring_win_qry_round_back),
       .win_ring_qry_live        (win_ring_qry_live),
       .win_ring_qry_in_range    (win_ring_qry_in_range),
       .win_ring_qry_present     (win_ring_qry_present),
@@ -249,6 +251,7 @@ module lbv_ingest
       .ring_win_qry_ctx         (ring_win_qry_ctx),
       .ring_win_qry_tag         (ring_win_qry_tag),
       .ring_win_qry_round       (ring_win_qry_round),
+      .ring_win_qry_round_back  (ring_win_qry_round_back),
       .win_ring_qry_live        (win_ring_qry_live),
       .win_ring_qry_in_range    (win_ring_qry_in_range),
       .win_ring_qry_present     (win_ring_qry_present),

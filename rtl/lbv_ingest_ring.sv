@@ -65,6 +65,7 @@ module lbv_ingest_ring
     output logic [  CtxIdxW-1:0] ring_win_qry_ctx,
     output logic [  ExpTagW-1:0] ring_win_qry_tag,
     output logic [   RoundW-1:0] ring_win_qry_round,
+    output logic [2:1][RoundW-1:0] ring_win_qry_round_back,  // the carry's round less 1 and 2
     input  logic                 win_ring_qry_live,
     input  logic                 win_ring_qry_in_range,
     input  logic                 win_ring_qry_present,
@@ -96,6 +97,7 @@ module lbv_ingest_ring
   // CARRY INPUT REGISTER
   logic                                    carry_valid_q;
   carry_t                                  carry_q;
+  logic   [            2:1][   RoundW-1:0] carry_round_back_q;
 
   assign cmt_ing_carry_ready = rst_n && !carry_valid_q;
 
@@ -187,6 +189,7 @@ module lbv_ingest_ring
   assign ring_win_qry_ctx = carry_idx;
   assign ring_win_qry_tag = carry_q.exp_tag;
   assign ring_win_qry_round = carry_q.round;
+  assign ring_win_qry_round_back = carry_round_back_q;
 
   assign carry_data = sel_carry && win_ring_qry_live && !carry_q.only_done &&
                       win_ring_qry_in_range && (BprW'(carry_q.beat) < win_ring_qry_bpr);
@@ -209,9 +212,13 @@ module lbv_ingest_ring
     end
   end
 
+  // The two rounds before the carry's are formed on arrival, so the window's range check is
+  // made of equality compares.
   always_ff @(posedge clk) begin
     if (cmt_ing_carry_valid && cmt_ing_carry_ready) begin
-      carry_q <= cmt_ing_carry;
+      carry_q               <= cmt_ing_carry;
+      carry_round_back_q[1] <= cmt_ing_carry.round - RoundW'(1);
+      carry_round_back_q[2] <= cmt_ing_carry.round - RoundW'(2);
     end
   end
 

@@ -28,6 +28,7 @@ module lbv_ingest_window
     input  logic [  CtxIdxW-1:0] ring_win_qry_ctx,
     input  logic [  ExpTagW-1:0] ring_win_qry_tag,
     input  logic [   RoundW-1:0] ring_win_qry_round,
+    input  logic [2:1][RoundW-1:0] ring_win_qry_round_back,  // the carry's round less 1 and 2
     output logic                 win_ring_qry_live,
     output logic                 win_ring_qry_in_range,
     output logic                 win_ring_qry_present,
@@ -190,26 +191,43 @@ module lbv_ingest_window
 
   // CARRY LOOKUP
   // A carry is aimed at the window formed ahead of it when there is one, and
-  // at the window still to be formed otherwise. The offset is formed for every
-  // context and the carry's context picks the answer, so the context select
-  // is not in front of the subtraction.
-  logic [CtxIdxW-1:0]                qry_idx;
-  logic [ NumCtx-1:0][   RoundW-1:0] qry_start;
-  logic [ NumCtx-1:0][RingAddrW-1:0] qry_base;
-  logic [ NumCtx-1:0][   RoundW-1:0] qry_offset;
-  logic [ NumCtx-1:0]                qry_in_range;
-  logic [ NumCtx-1:0]                qry_present;
+  // at the window still to be formed otherwise. Its round is in range when the
+  // window starts at it or at one of the two rounds before it, so every test is
+  // an equality compare of registers. The compares are made for both starts
+  // and both entries, and the selects come after them.
+  logic [CtxIdxW-1:0]                     qry_idx;
+  logic [ NumCtx-1:0][RingAddrW-1:0]      qry_base;
+  logic [ NumCtx-1:0][          2:0]      qry_at;  // one-hot, window start k rounds back
+  logic [ NumCtx-1:0][          1:0]      qry_offset;
+  logic [ NumCtx-1:0]                     qry_in_range;
+  logic [ NumCtx-1:0]                     qry_present;
+  logic [          2:0][RoundW-1:0]       qry_back;
   assign qry_idx = ring_win_qry_ctx;
+  assign qry_back = {ring_win_qry_round_back, ring_win_qry_round};
 
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
-      qry_start[c] = ahead_q[c] ? ahead_start_q[c] : cur_start_q[c];
+      logic [2:0] ahead_at;
+      logic [2:0] cur_at;
+      logic [1:0][2:0] arrived_at;
+      logic [2:0] arrived_back;
+      for (int k = 0; k < 3; k++) begin
+        ahead_at[k] = (ahead_start_q[c] == qry_back[k]);
+        cur_at[k] = (cur_start_q[c] == qry_back[k]);
+        for (int e = 0; e < 2; e++) begin
+          arrived_at[e][k] = (exp_q[c][e].arrived == qry_back[k]);
+        end
+      end
+      arrived_back = cur_idx_q[c] ? arrived_at[1] : arrived_at[0];
+      qry_at[c] = ahead_q[c] ? ahead_at : cur_at;
       qry_base[c] = ahead_q[c] ? ahead_base_q[c] : cur_base_q[c];
-      qry_offset[c] = ring_win_qry_round - qry_start[c];
-      qry_in_range[c] = (qry_offset[c] < RoundW'(3));
-      qry_present[c]  = cur_idx_q[c] ?
-          (qry_offset[c] < (exp_q[c][1].arrived - qry_start[c])) :
-          (qry_offset[c] < (exp_q[c][0].arrived - qry_start[c]));
+      qry_in_range[c] = (qry_at[c] != '0);
+      qry_offset[c] = {qry_at[c][2], qry_at[c][1]};
+
+      // In range, the carry's round has arrived unless the arrival count lies
+      // between the window start and the carry's round.
+      qry_present[c] = !arrived_back[0] && !((qry_at[c][1] || qry_at[c][2]) && arrived_back[1]) &&
+                       !(qry_at[c][2] && arrived_back[2]);
     end
   end
 
