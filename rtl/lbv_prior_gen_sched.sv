@@ -387,8 +387,8 @@ module lbv_prior_gen_sched
 
   // PIPELINE CONTROL
   // Stage 1 has the schedule words, stage 2 the table indices, stage 3 the PWL and heating
-  // entries, stage 4 the two halves of the slope product and stage 5 the product; the slot
-  // LLRs are written at the end of stage 5.
+  // entries, stage 4 the two halves of the slope product and stage 5 the shifted product; the
+  // slot LLRs are written at the end of stage 5.
   localparam int unsigned Stages = 5;
 
   logic [  Stages:1]             stage_valid_q;
@@ -538,25 +538,31 @@ module lbv_prior_gen_sched
     end
   end : g_partial
 
-  // STAGE 4: SLOPE TIMES FRACTION
-  logic [FillLanes-1:0][ProductW-1:0] stage5_product_q;
-  llr_t [FillLanes-1:0]               stage5_llr_q;
-  llr_t [FillLanes-1:0]               stage5_heat_q;
-  logic [FillLanes-1:0]               stage5_idle_bad_q;
-  logic [FillLanes-1:0]               stage5_heat_bad_q;
+  // STAGE 4: SLOPE TIMES FRACTION, SHIFTED
+  // The shift is taken a stage ahead of the saturation, to keep the fan-out of the shift
+  // register off the scratch write.
+  logic [FillLanes-1:0][15:0] stage5_term_q;
+  llr_t [FillLanes-1:0]       stage5_llr_q;
+  llr_t [FillLanes-1:0]       stage5_heat_q;
+  logic [FillLanes-1:0]       stage5_idle_bad_q;
+  logic [FillLanes-1:0]       stage5_heat_bad_q;
 
   for (genvar i = 0; i < FillLanes; i++) begin : g_product
     logic signed [ProductW-1:0] high;
     logic signed [ProductW-1:0] low;
     logic signed [ProductW-1:0] product;
+    logic signed [        15:0] term;
 
     assign high = ProductW'($signed(stage4_high_q[i]));
     assign low = ProductW'($signed(stage4_low_q[i]));
     assign product = (high <<< FracHalfW) + low;
 
+    // The arithmetic shift is the floor of the division by 2^S.
+    assign term = 16'(product >>> shift_q);
+
     always_ff @(posedge clk) begin
       if (stage_valid_q[4]) begin
-        stage5_product_q[i]  <= product;
+        stage5_term_q[i]     <= term;
         stage5_llr_q[i]      <= stage4_llr_q[i];
         stage5_heat_q[i]     <= stage4_heat_q[i];
         stage5_idle_bad_q[i] <= stage4_idle_bad_q[i];
@@ -572,12 +578,9 @@ module lbv_prior_gen_sched
   /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar i = 0; i < FillLanes; i++) begin : g_interp
-    logic signed [15:0] term;
     logic signed [15:0] sum;
 
-    // The arithmetic shift is the floor of the division by 2^S.
-    assign term = 16'($signed(stage5_product_q[i]) >>> shift_q);
-    assign sum = 16'($signed(stage5_llr_q[i])) + term;
+    assign sum = 16'($signed(stage5_llr_q[i])) + stage5_term_q[i];
     assign idle_fill[i] = to_sign_mag(stage5_idle_bad_q[i], sat_llr(sum));
     assign heat_fill[i] = to_sign_mag(stage5_heat_bad_q[i], stage5_heat_q[i]);
   end : g_interp
