@@ -426,6 +426,7 @@ module lbv_prior_gen
   mag_t [PriorLanes-1:0][MechPerCol-1:0] mech_mag_q;
   logic                                  parity_valid_q;
   logic [          15:0]                 parity_entry_q;
+  logic [PriorLanes-1:0]                 lane_slot_bad_q;
   logic                                  slot_bad_q;
   logic [     LaneW-1:0]                 parity_lane;
 
@@ -520,10 +521,26 @@ module lbv_prior_gen
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       parity_valid_q <= 1'b0;
-      slot_bad_q     <= 1'b0;
-    end else if (stage_valid_q[1] || parity_valid_q || slot_bad_q) begin
+    end else if (stage_valid_q[1] || parity_valid_q) begin
       parity_valid_q <= mech_report;
-      slot_bad_q     <= stage_valid_q[1] && (slot_bad != '0);
+    end
+  end
+
+  // A bad slot is gathered per lane at stage 2 and for the word at stage 3, because the slot
+  // reads leave no time for the whole OR. It is only marked in the job's done, long after.
+  always_ff @(posedge clk) begin
+    if (stage_valid_q[1]) begin
+      for (int l = 0; l < PriorLanes; l++) begin
+        lane_slot_bad_q[l] <= (slot_bad[l] != '0);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_bad_q <= 1'b0;
+    end else if (stage_valid_q[2] || slot_bad_q) begin
+      slot_bad_q <= stage_valid_q[2] && (lane_slot_bad_q != '0);
     end
   end
 
