@@ -22,9 +22,11 @@ Constraints
   handshakes) are timed.
 
 A unit synthesized or laid out alone takes the same port budgets, with one
-exception. The table bus (``regs_all_tbl`` and ``regs_all_tbl_valid``) and
-the issue hold (``eng_gs_issue_hold``) come straight from a register in the
-block (the register block's bus register and the engine control), so a unit
+exception. The table bus (``regs_all_tbl`` and ``regs_all_tbl_valid``), the
+issue hold (``eng_gs_issue_hold``) and the slot half of the prior generator's
+schedule path (``rd_half``) come straight from a register in the block (the
+register block's bus register, the engine control and the prior generator's
+stage 1 register), so a unit
 alone gives these inputs a maximum delay of 150 ps, the clock-to-output of a
 flip-flop at the slow corner into about 12 fF. The ports of ``lbv_top`` are not
 among them and keep a third of the period. For the other ports that another

@@ -17,11 +17,13 @@ set_output_delay -clock clk -min 10 [all_outputs]
 
 # A unit laid out or synthesized alone sees these inputs straight from a
 # register of another unit (the table bus from the register block's bus
-# register, the issue hold from the engine control), so they get that
-# register's clock-to-q at the slow corner into some 12 fF instead of a third
-# of the cycle. No port of the block is among them.
+# register, the issue hold from the engine control, the slot half of the
+# prior generator's schedule path from the stage 1 register of the prior
+# generator), so they get that register's clock-to-q at the slow corner into
+# some 12 fF instead of a third of the cycle. No port of the block is among
+# them.
 set register_inputs [get_ports -quiet -filter {direction == input} \
-  {regs_all_tbl_valid regs_all_tbl[*] eng_gs_issue_hold}]
+  {regs_all_tbl_valid regs_all_tbl[*] eng_gs_issue_hold rd_half}]
 if {[llength $register_inputs] > 0} {
   set_input_delay -clock clk -max 150 $register_inputs
 }
