@@ -742,7 +742,7 @@ round from the other half. A fill is skipped when a round has the same
 schedule ID as the last round filled in the same window. Round 0 of every
 window is filled. The fill pipeline has five stages (schedule words, table
 indices, PWL and heating entries, the two halves of the slope product, the
-product), so a fill of 256 slots takes 13 cycles. A parity error in a
+product shifted by ``PWL_SHIFT``), so a fill of 256 slots takes 13 cycles. A parity error in a
 schedule, PWL or heating word is reported from the stage after the check
 that finds it.
 

@@ -30,20 +30,17 @@ Failing tests
 Missed targets
 --------------
 
-- Clock: the test build misses the clock. ``make synth-test`` (commit
-  2f9eb81) fails by -156.4 ps at 129 endpoints, in the scheduler's pair
-  compare (``u_sched.rd_ptr_q`` to ``u_sched.low_first_q``, 5 endpoints), the
-  window's look-ahead index into the ring's carry valid bits (-150.6 ps, 123)
-  and the convergence check (-65.8 ps, 1). Its layout estimate meets the
-  clock with +19 ps. With the scheduler's pair compare started from
-  registered head entries (commit f512966), ``make synth-test`` at commit
-  bff04e7 has no failing endpoint in the scheduler and fails by -194.0 ps at
-  2,809 endpoints, 2,752 of them in the prior generator's schedule stage
-  (``shift_q`` to ``idle_high_q`` and ``idle_low_q``), 55 in the ingest
-  ring's ``cbuf_valid_q`` and two single endpoints. The schedule stage had no
-  failing endpoint in the run before, so two runs disagree on that path. The
-  full-size block meets the clock (``make
-  synth`` at commit 2f9eb81, +45.7 ps, +31 ps in the layout estimate).
+- Clock: the test build meets the clock with a small margin. ``make
+  synth-test`` at commit 7a9407c has +13.5 ps in the netlist timing and
+  +13 ps in the layout estimate, and its worst path is in the graph store's
+  issue sequencer. Before the convergence check, the carry lookup and the
+  slot fill were changed, it failed by -104.7 ps at 10 endpoints (commit
+  b6f8f2f), and at commit bff04e7 by -194.0 ps at 2,809 endpoints, 2,752 of
+  them in the prior generator's schedule stage, which had no failing
+  endpoint in the runs before and after. Runs thus move paths by more than
+  the margin, and a later run can fail. The full-size block meets the clock
+  (``make synth`` at commit 2f9eb81, +45.7 ps, +31 ps in the layout
+  estimate) and was not run on the changed sources.
   Alone, ``make synth-graph_store`` fails by -158.3 ps (the issue hold port
   into the scoreboard lookup) and ``make synth-vnu`` by -95.2 ps at 250
   endpoints (the table bus port into the leg table), both on sources before

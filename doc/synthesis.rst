@@ -1376,6 +1376,71 @@ and at one endpoint each in ``u_prior_gen.slot_bad_q`` and the convergence
 check. The first group had no failing endpoint in the run before this
 change, which was not made on the same base commit.
 
+Convergence check, carry lookup and slot fill
+---------------------------------------------
+
+On the merged sources (commit b6f8f2f) ``make synth-test`` failed by
+-104.7 ps at 10 endpoints. One was the convergence check
+(``u_bp_engine.u_vnu.vnu_conv_flip`` to ``u_bp_engine.u_conv.converged_q``,
+40 cells) and nine were in the ingest ring's ``cbuf_valid_q``, from the
+window's ``ahead_q`` (-23.3 ps, 30 cells). The prior generator's schedule
+stage had no failing endpoint in this run. We changed four paths:
+
+- Convergence check: the count and the decision waited for the sum of the
+  count and the record's good rows, and the decision compared the saturated
+  sum with the window's rows once more. The rows still missing are now formed
+  from the count and row registers beside the flip count, so the saturation
+  and the decision compare the record's good rows with them.
+- Carry lookup: ``ahead_q`` selected the window start, which was then
+  subtracted from the carry's round and from the rounds arrived before the
+  range and arrival compares. The ring now forms the carry's round less one
+  and less two when the carry arrives, and the window tests range and
+  arrival by equality compares of registers, for both starts and both
+  entries, with the selects after them.
+- Slot fill: the shift by ``PWL_SHIFT`` is taken at stage 4, so stage 5 holds
+  only the sum, the saturation and the sign and magnitude in front of the
+  scratch write. The fill keeps its five stages.
+- Bad slot reads: the OR over every mechanism is split into one per lane at
+  stage 2 and one per word at stage 3. ``slot_bad_q`` is set a cycle later
+  than before, and it only marks the job's done.
+
+No unit's cycle behaviour at its ports changes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Commit
+     - Cells
+     - Registers
+     - Area
+     - Netlist slack
+     - Layout estimate
+     - Failing endpoints
+   * - ``make synth-test``
+     - b6f8f2f
+     - 1,495,725
+     - 295,506
+     - 533,828
+     - -104.7
+     - +17
+     - 10
+   * - ``make synth-test``
+     - 7a9407c
+     - 1,494,263
+     - 295,298
+     - 533,605
+     - +13.5
+     - +13
+     - 0
+
+The test build now meets the clock in the netlist timing and in the layout
+estimate. Its five worst paths are all in the graph store's issue sequencer,
+the worst from ``u_seq.round_q`` to ``u_seq.record_q`` (+13.5 ps, 22 cells),
+so no path of the changed units is among them. The margin is small, and
+earlier runs moved unchanged paths by more than that, so a later run can
+fail again.
+
 Layout
 ------
 
