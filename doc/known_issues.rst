@@ -77,14 +77,17 @@ Missed targets
   from a register under the same tree. The graph store's pool, loader and
   issue and the prior generator's lane were not laid out in the machine time
   we had.
-  The schedule path of the prior generator (``prior_gen_sched``, 342,718
+  The schedule path of the prior generator (``prior_gen_sched``, 336,242
   cells at reduced sizes) was not laid out, for machine time. Its synthesis
-  (``make pnr-syn-prior_gen_sched``) misses the clock by 141 ps in the layout estimate (-295.0 ps in the netlist
-  timing), from the port ``rd_half`` through the slot scratch select to the
-  port ``rd_transport_sign``. Inside the prior generator that path runs from a
-  stage register and the mechanism RAM's read data to the lane registers, so
-  the miss comes from the two port budgets. The prior generator's mechanism
-  table, decode and prior buffer are in no layout.
+  (``make pnr-syn-prior_gen_sched``, commit 3024546) meets the clock in the
+  layout estimate with +18 ps and misses by -176.7 ps in the netlist timing,
+  against -141 ps and -295.0 ps before ``rd_half`` was timed from a register.
+  The latest path of the estimate runs from the port ``rd_slot`` through the
+  slot scratch select to ``rd_transport_mag``. Inside the prior generator
+  that path runs from the mechanism RAM's read data to the lane registers, so
+  the miss comes from the two port budgets. The failing netlist paths were
+  not listed. The prior generator's mechanism table, decode and prior buffer
+  are in no layout.
 - Equivalence: ``make eqcheck`` proved the ten routed netlists and four
   synthesized unit netlists that existed at commit eea3eb1, and then the
   routed and full-size netlists of ``post_mem`` (commit 2f9eb81 sources).

@@ -1778,6 +1778,16 @@ What the runs show:
   from a stage register and the mechanism RAM's read data to the lane
   registers, and alone they get two port budgets around that one cycle.
 
+With ``rd_half`` timed from a register (see Constraints) and the slot fill
+changed as above, ``make pnr-syn-prior_gen_sched`` at commit 3024546 has
+336,242 cells, 25,139 registers and an area of 222,358. It meets the clock
+in the layout estimate with +18 ps, whose latest path now runs from the port
+``rd_slot`` to ``rd_transport_mag``, and misses by -176.7 ps in the netlist
+timing (total -14,386 ps). That run writes no path report, so the failing
+netlist paths were not listed. Inside the prior generator ``rd_slot`` is the
+mechanism RAM's read data after the row select, not a register, and keeps a
+third of the period.
+
 Macro pin edges
 ~~~~~~~~~~~~~~~
 
