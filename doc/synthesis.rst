@@ -22,9 +22,11 @@ Constraints
   handshakes) are timed.
 
 A unit synthesized or laid out alone takes the same port budgets, with one
-exception. The table bus (``regs_all_tbl`` and ``regs_all_tbl_valid``) and
-the issue hold (``eng_gs_issue_hold``) come straight from a register in the
-block (the register block's bus register and the engine control), so a unit
+exception. The table bus (``regs_all_tbl`` and ``regs_all_tbl_valid``), the
+issue hold (``eng_gs_issue_hold``) and the slot half of the prior generator's
+schedule path (``rd_half``) come straight from a register in the block (the
+register block's bus register, the engine control and the prior generator's
+stage 1 register), so a unit
 alone gives these inputs a maximum delay of 150 ps, the clock-to-output of a
 flip-flop at the slow corner into about 12 fF. The ports of ``lbv_top`` are not
 among them and keep a third of the period. For the other ports that another
@@ -1374,6 +1376,71 @@ and at one endpoint each in ``u_prior_gen.slot_bad_q`` and the convergence
 check. The first group had no failing endpoint in the run before this
 change, which was not made on the same base commit.
 
+Convergence check, carry lookup and slot fill
+---------------------------------------------
+
+On the merged sources (commit b6f8f2f) ``make synth-test`` failed by
+-104.7 ps at 10 endpoints. One was the convergence check
+(``u_bp_engine.u_vnu.vnu_conv_flip`` to ``u_bp_engine.u_conv.converged_q``,
+40 cells) and nine were in the ingest ring's ``cbuf_valid_q``, from the
+window's ``ahead_q`` (-23.3 ps, 30 cells). The prior generator's schedule
+stage had no failing endpoint in this run. We changed four paths:
+
+- Convergence check: the count and the decision waited for the sum of the
+  count and the record's good rows, and the decision compared the saturated
+  sum with the window's rows once more. The rows still missing are now formed
+  from the count and row registers beside the flip count, so the saturation
+  and the decision compare the record's good rows with them.
+- Carry lookup: ``ahead_q`` selected the window start, which was then
+  subtracted from the carry's round and from the rounds arrived before the
+  range and arrival compares. The ring now forms the carry's round less one
+  and less two when the carry arrives, and the window tests range and
+  arrival by equality compares of registers, for both starts and both
+  entries, with the selects after them.
+- Slot fill: the shift by ``PWL_SHIFT`` is taken at stage 4, so stage 5 holds
+  only the sum, the saturation and the sign and magnitude in front of the
+  scratch write. The fill keeps its five stages.
+- Bad slot reads: the OR over every mechanism is split into one per lane at
+  stage 2 and one per word at stage 3. ``slot_bad_q`` is set a cycle later
+  than before, and it only marks the job's done.
+
+No unit's cycle behaviour at its ports changes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Commit
+     - Cells
+     - Registers
+     - Area
+     - Netlist slack
+     - Layout estimate
+     - Failing endpoints
+   * - ``make synth-test``
+     - b6f8f2f
+     - 1,495,725
+     - 295,506
+     - 533,828
+     - -104.7
+     - +17
+     - 10
+   * - ``make synth-test``
+     - 7a9407c
+     - 1,494,263
+     - 295,298
+     - 533,605
+     - +13.5
+     - +13
+     - 0
+
+The test build now meets the clock in the netlist timing and in the layout
+estimate. Its five worst paths are all in the graph store's issue sequencer,
+the worst from ``u_seq.round_q`` to ``u_seq.record_q`` (+13.5 ps, 22 cells),
+so no path of the changed units is among them. The margin is small, and
+earlier runs moved unchanged paths by more than that, so a later run can
+fail again.
+
 Layout
 ------
 
@@ -1710,6 +1777,16 @@ What the runs show:
   ``rd_half`` to ``rd_transport_sign``. Inside the prior generator they run
   from a stage register and the mechanism RAM's read data to the lane
   registers, and alone they get two port budgets around that one cycle.
+
+With ``rd_half`` timed from a register (see Constraints) and the slot fill
+changed as above, ``make pnr-syn-prior_gen_sched`` at commit 3024546 has
+336,242 cells, 25,139 registers and an area of 222,358. It meets the clock
+in the layout estimate with +18 ps, whose latest path now runs from the port
+``rd_slot`` to ``rd_transport_mag``, and misses by -176.7 ps in the netlist
+timing (total -14,386 ps). That run writes no path report, so the failing
+netlist paths were not listed. Inside the prior generator ``rd_slot`` is the
+mechanism RAM's read data after the row select, not a register, and keeps a
+third of the period.
 
 Macro pin edges
 ~~~~~~~~~~~~~~~
