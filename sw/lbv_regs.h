@@ -16,6 +16,7 @@
 #define LBV_TBL_DATA        0x02Cu
 #define LBV_TBL_ERR         0x030u
 #define LBV_GSTATUS         0x034u
+#define LBV_VERSION         0x038u
 #define LBV_DESC0           0x080u
 #define LBV_DESC1           0x084u
 #define LBV_DESC2           0x088u
@@ -23,6 +24,10 @@
 #define LBV_DESC_DONE       0x090u
 
 #define LBV_ID_VALUE        0x4C425044u
+#define LBV_VERSION_VALUE   0x00010000u
+#define LBV_VERSION_MAJOR(r)    LBV_GET(r, 16, 8)
+#define LBV_VERSION_MINOR(r)    LBV_GET(r, 8, 8)
+#define LBV_VERSION_PATCH(r)    LBV_GET(r, 0, 8)
 
 /* counters, 32 bits, wrapping, cleared by reset only */
 #define LBV_RESULTS         0x040u
