@@ -12,7 +12,8 @@ mutant_rows = $(shell awk -F'\t' 'FILENAME == ARGV[1] { if ($$1 ~ /^[a-z0-9_]+$$
                 FNR > 1 && ($$7 in on || $$7 == "eqy") { print $$1 ":" $$7 }' $(MUTANTS_ENABLED) $(MUTANTS_TABLE))
 MUTANT_ROWS := $(mutant_rows)
 MUTANT_IDS := $(foreach r,$(MUTANT_ROWS),$(word 1,$(subst :, ,$(r))))
-mutant_baseline = $(if $(filter top,$(1)),top,$(if $(filter eqy,$(1)),,$(BUILD)/unit/pass.$(1)))
+MUTANTS_BASE := $(MUTANTS_DIR)/base
+mutant_baseline = $(if $(filter top,$(1)),top,$(if $(filter eqy,$(1)),,$(MUTANTS_BASE)/unit/pass.$(1)))
 
 mutants: $(MUTANT_IDS:%=$(MUTANTS_DIR)/%.result)
 	@MUTANTS_DIR=$(MUTANTS_DIR) MUTANTS_TABLE=$(MUTANTS_TABLE) dv/mutants/check.sh $(MUTANT_IDS)
@@ -22,6 +23,11 @@ $(MUTANTS_DIR)/%.result: FORCE
 
 $(foreach r,$(MUTANT_ROWS),$(eval $(MUTANTS_DIR)/$(word 1,$(subst :, ,$(r))).result: \
   | $(call mutant_baseline,$(word 2,$(subst :, ,$(r))))))
+
+# The unmutated unit test is built as the mutant copies are, without coverage,
+# because a test that fails only in that build would count every row as killed.
+$(MUTANTS_BASE)/unit/pass.%: FORCE
+	@$(MAKE) --no-print-directory BUILD=$(MUTANTS_BASE) COVERAGE=0 JOBS=$(JOBS) $@
 
 # COVERAGE
 # The unit and top-level tests of the test target run with line, branch and user
