@@ -108,6 +108,7 @@ module lbv_regs
   localparam logic [13:0] AddrTblWord = 14'h00A;
   localparam logic [13:0] AddrTblErr = 14'h00C;
   localparam logic [13:0] AddrGStatus = 14'h00D;
+  localparam logic [13:0] AddrVersion = 14'h00E;
   localparam logic [13:0] AddrCountBase = 14'h010;  // RESULTS, first of the counters
   localparam logic [13:0] AddrDesc0 = 14'h020;
   localparam logic [13:0] AddrDesc1 = 14'h021;
@@ -128,6 +129,7 @@ module lbv_regs
   localparam int unsigned PosMap2W = NumPositions * TmplW - 64;
 
   localparam logic [31:0] IdValue = 32'h4C42_5044;
+  localparam logic [31:0] VersionValue = 32'h0001_0000;  // release 1.0.0
   localparam logic [31:0] BuildValue = {
     8'd0, 16'(SlotWords), 4'(NumCtx - 1), 1'b0, 1'(HasCorr), 1'(HasHeat), 1'(HasRelay)
   };
@@ -721,6 +723,7 @@ module lbv_regs
             11'd0, desc_completions, 3'd0, desc_waiting, 6'd0, desc_running, struct_grant
           };
         end
+        AddrVersion: rd_value = VersionValue;
         AddrDesc0: rd_value = desc0_value;
         AddrDesc1: rd_value = desc1_value;
         AddrDesc2: rd_value = desc2_value;

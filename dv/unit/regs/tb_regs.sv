@@ -282,6 +282,7 @@ module tb_regs;
         16'h028: return {25'd0, tbl_word_m};
         16'h030: return {err_entry_m, err_count_m, 3'd0, err_table_m};
         16'h034: return {11'd0, 5'(comp_m), 3'd0, 5'(waiting_m), 6'd0, running_m, grant_m()};
+        16'h038: return 32'h0001_0000;
         16'h080: return desc_m[0] & 32'hFF01_1F03;
         16'h084: return desc_m[1];
         16'h088: return desc_m[2];
