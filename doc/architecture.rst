@@ -117,6 +117,10 @@ Scheduler:
   came first, and the commit start passes the slot's job on.
 - The decode start of a job that skips its load (aborted at the pop) waits
   for its ring free. Otherwise the start waits only for the take of the load.
+- The commit start of a window waits while the loader still holds its job.
+  A window with a layout error does not wait for its fill, so its done can
+  come first, and an abort during the rest of the fill must still mark it
+  aborted.
 - ``eng_sch_loaded`` frees the ring of the loader's job from its record. A
   skipped job's free yields to it and waits while the loader holds a job of
   the same context, so a context's frees stay in order and none is lost.

@@ -593,14 +593,19 @@ module lbv_sched
   end : g_slot
 
   // COMMIT
+  // A window stopped by a layout error does not wait for its fill, so its done
+  // can come while the loader still reads its head. Hold its commit until the
+  // load ends, so that an abort during the fill still marks it aborted.
   dec_sum_t cmt_sum;
+  logic     cmt_load_open;
 
   always_comb begin
     cmt_sum = slot_sum_q[cmt_ptr_q[SolW-1:0]];
     cmt_sum.parity_error = cmt_sum.parity_error || slot_parity_q[cmt_ptr_q[SolW-1:0]];
   end
 
-  assign sch_cmt_start_valid = (cmt_ptr_q != done_ptr_q);
+  assign cmt_load_open = ld_busy_q && ld_started_q && (ld_slot_q == cmt_ptr_q[SolW-1:0]);
+  assign sch_cmt_start_valid = (cmt_ptr_q != done_ptr_q) && !cmt_load_open;
   assign sch_cmt_start_job = slot_job_q[cmt_ptr_q[SolW-1:0]];
   assign sch_cmt_start_sum = cmt_sum;
   assign sch_cmt_start_sol = cmt_ptr_q[SolW-1:0];

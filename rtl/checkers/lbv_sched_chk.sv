@@ -398,6 +398,49 @@ module lbv_sched_chk
   logic [NumCtx-1:0] seen_q;
   logic [NumCtx-1:0][SeqW-1:0] last_seq_q;
 
+  // LOAD OF A STARTED WINDOW
+  // A window whose decode starts before its detector load ends goes to commit
+  // only after the load, and flagged aborted when the load was cancelled.
+  logic       start_take;
+  logic       open_load_q;
+  logic [1:0] open_sol_q;
+  logic [3:0] sol_cancelled_q;
+
+  assign start_take = sch_eng_start_valid && sch_eng_start_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_load_q <= 1'b0;
+      open_sol_q  <= '0;
+    end else if (eng_sch_loaded) begin
+      open_load_q <= 1'b0;
+    end else if (start_take && ld_busy_q && !prep_skip_q) begin
+      open_load_q <= 1'b1;
+      open_sol_q  <= sch_eng_start_sol;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sol_cancelled_q <= '0;
+    end else begin
+      if (start_take) begin
+        sol_cancelled_q[sch_eng_start_sol] <= !eng_sch_loaded && ld_busy_q && !prep_skip_q &&
+            sch_eng_load_cancel;
+      end
+      if (open_load_q && sch_eng_load_cancel) sol_cancelled_q[open_sol_q] <= 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   sch_cmt_start_valid |-> !(open_load_q && (sch_cmt_start_sol == open_sol_q)))
+  else $error("commit start offered while the window's detector load runs");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   sch_cmt_start_valid && sol_cancelled_q[sch_cmt_start_sol] |->
+                   sch_cmt_start_job.flags.aborted)
+  else $error("window with a cancelled detector load committed without its abort flag");
+
   for (genvar c = 0; c < NumCtx; c++) begin : g_order
     logic take;
     assign take = sch_cmt_start_valid && sch_cmt_start_ready && (sch_cmt_start_job.ctx == CtxW'(c));

@@ -115,6 +115,7 @@ module tb_sched;
   int dec_min = 5, dec_max = 80;
   int sweep_min = 2, sweep_max = 12;
   int cm_min = 1, cm_max = 40;
+  int layout_error_rate = 0;  // percent of started windows ended without waiting for their fill
   int ready_rate = 80;
   bit check_idle = 1;
   bit [NumCtx-1:0] ctx_mask = '1;  // contexts that send jobs
@@ -149,6 +150,7 @@ module tb_sched;
     bit ld_buf;
     int start;
     bit aborted;
+    bit layout_error;
     bit [1:0] sol;
     bit start_half;
     int done;
@@ -178,6 +180,7 @@ module tb_sched;
   int wrapped_picks = 0;  // picks whose deadline is past 2^32 from a later one
   int carry_passes = 0;  // picks past an earlier head that waited for its carry
   int carry_holds = 0;  // cycles a prepared job's detector load waited for its carry
+  int late_cancels = 0;  // windows ended early by a layout error whose fill an abort then cancelled
   int held_loads = 0;  // cycles the loader's head was held
   localparam int HeldHistory = 5;
   bit [NumCtx-1:0] held_wait_q[HeldHistory];  // carry waits of the last cycles, newest first
@@ -392,7 +395,7 @@ module tb_sched;
   bit [3:0] pending_events = '0;
 
   function automatic int decode_time(input int key);
-    return recs[key].aborted ? 1 : rnd(dec_min, dec_max);
+    return (recs[key].aborted || recs[key].layout_error) ? 1 : rnd(dec_min, dec_max);
   endfunction
 
   // The window whose half and detector buffer the engine reads: the one loading or decoding.
@@ -539,6 +542,7 @@ module tb_sched;
         r = recs[k];
         recs[k].start = cycle;
         recs[k].aborted = st_job.flags.aborted;
+        recs[k].layout_error = (layout_error_rate > 0) && (rnd(0, 99) < layout_error_rate);
         recs[k].sol = st_sol;
         recs[k].start_half = st_half;
         // Aborted when the host aborted the context after the job was formed and before the
@@ -592,6 +596,10 @@ module tb_sched;
         void'(ctx_order[cm_job.ctx].pop_front());
       end
       if (r.done < 0 || r.done >= cycle) fail("commit before the decode finished");
+      if (r.ld_take >= 0 && (r.ld_done < 0 || r.ld_done >= cycle)) begin
+        fail($sformatf("context %0d window %0d committed before its detector load ended",
+                       cm_job.ctx, cm_job.win_seq));
+      end
       // A load cancelled by an abort also turns the result into an aborted one.
       begin
         bit must;
@@ -600,6 +608,10 @@ module tb_sched;
         may  = must || (r.ld_take >= 0 && abort_in(r.job.ctx, r.ld_take - 1, r.ld_done + 1));
         if (cm_job.flags.aborted != must && !(may && cm_job.flags.aborted)) begin
           fail($sformatf("commit aborted flag %0d, expected %0d", cm_job.flags.aborted, must));
+        end
+        if (r.layout_error && !r.aborted && r.ld_take >= 0 && r.done >= 0 && r.done < r.ld_done &&
+            abort_in(r.job.ctx, r.done, r.ld_done - 1)) begin
+          late_cancels++;
         end
       end
       check("commit solution buffer", cm_sol, r.sol);
@@ -827,7 +839,7 @@ module tb_sched;
       case (eng_mode)
         EngLoad: begin
           if (eng_timer > 0) eng_timer--;
-          else if (filled(eng_cur)) begin
+          else if (filled(eng_cur) || recs[eng_cur].layout_error) begin
             eng_mode  = EngDecode;
             eng_timer = decode_time(eng_cur);
           end
@@ -1089,6 +1101,24 @@ module tb_sched;
     abort_rate = 800;
     run_phase("abort bursts", 200);
 
+    // Windows stopped by a layout error finish before their fill, which context 0 holds for its
+    // carry, and aborts land in that fill after the decode summary is in.
+    ctx_mask = 4'b0001;
+    carry_chain = 4'b0001;
+    random_carry = 0;
+    cm_min = 40;
+    cm_max = 200;
+    layout_error_rate = 70;
+    abort_rate = 30;
+    run_phase("aborts after a layout error", 200);
+    if (late_cancels == 0) fail("no abort landed in the fill of a window ended by a layout error");
+    ctx_mask = '1;
+    carry_chain = '0;
+    random_carry = 1;
+    cm_min = 1;
+    cm_max = 40;
+    layout_error_rate = 0;
+
     // Reset in the middle of traffic, then traffic again from the first cycle.
     abort_rate = 0;
     ing_abort_rate = 0;
@@ -1100,8 +1130,9 @@ module tb_sched;
 
     if (releases == 0) fail("no bank was released");
     $display(
-        "%0d checks, %0d cycles, %0d bank releases, %0d overtakes, %0d ties, %0d wrapped picks, %0d picks past a carry wait, %0d cycles of held loads",
-        checks, cycle, releases, overtakes, ties, wrapped_picks, carry_passes, carry_holds);
+        "%0d checks, %0d cycles, %0d bank releases, %0d overtakes, %0d ties, %0d wrapped picks, %0d picks past a carry wait, %0d cycles of held loads, %0d fills cancelled after a layout error",
+        checks, cycle, releases, overtakes, ties, wrapped_picks, carry_passes, carry_holds,
+        late_cancels);
     if (errors != 0) $fatal(1, "FAIL tb_sched: %0d errors", errors);
     $display("PASS tb_sched");
     $finish;
