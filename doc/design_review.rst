@@ -263,10 +263,10 @@ is not built.
        ``aborted``. This holds for the built design as well, and the proposal
        widens the gap.
      - high
-     - In the proposal, the commit start waits until the loader no longer
-       names the job. The built design is not fixed, and the known-issues
-       list carries the case.
-     - none (no test places an abort in that fill)
+     - The commit start waits until the loader no longer holds the window's
+       job (after ``eng_sch_loaded``), in the built design and in the
+       proposal.
+     - ``tb_sched`` (aborts after a layout error)
    * - C4
      - A relay window whose export writes no word keeps the count at 0, so
        its walk waits for the done and gains nothing.

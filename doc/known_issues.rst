@@ -121,12 +121,10 @@ Missed targets
 Weaknesses
 ----------
 
-- A window stopped by a graph error does not wait for its head fill. Worked
-  through the plan in the design review (row C3), a host abort that lands
-  during that fill cancels the load but marks the window too late, so its
-  result can go out flagged ``graph_error`` and not ``aborted``, where the
-  specification's host abort asks for an aborted result. No test places an
-  abort in that fill, and the block was not changed.
+- A window stopped by a layout error whose head fill an abort then cancels
+  sends an aborted result, but ``IRQ_STATUS.graph_error`` was already set at
+  its decode done. The specification does not say whether such a window
+  raises the bit.
 - The gate-level run (``make gatesim``) has no delays and simulates the
   netlist of a test build that misses the clock. Its testbench leaves out the
   relay leg gap and the parity flips, which reach inside the RTL, so no
