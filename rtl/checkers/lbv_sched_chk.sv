@@ -262,7 +262,11 @@ module lbv_sched_chk
                    (ing_sch_carry_seq[sch_eng_load_job.ctx] == sch_eng_load_job.win_seq) |=>
                    sch_eng_load_hold || sch_eng_load_cancel || !ing_sch_carry_wait[$past(
       sch_eng_load_job.ctx
-  )])
+  )] || (ing_sch_carry_seq[$past(
+      sch_eng_load_job.ctx
+  )] != $past(
+      sch_eng_load_job.win_seq
+  )))
   else $error("detector load of a job waiting for its carry not held");
 
   // EVERY JOB HANDED ON ONCE, IN ORDER
