@@ -474,6 +474,11 @@ module fv_sched
       // is held only while the job before it has not committed.
       if (u_dut.ld_busy_q && u_dut.ld_started_q) begin
         assert (u_dut.ld_tag_q == TagW'(started_q[u_dut.ld_ctx_q] - 1'b1));
+        // its solution slot is not yet committed and holds its job
+        assert (3'(2'(u_dut.ld_slot_q - u_dut.cmt_ptr_q[1:0])) < 3'(u_dut.alloc_ptr_q - u_dut.cmt_ptr_q));
+        assert (u_dut.slot_job_q[u_dut.ld_slot_q].ctx == CtxW'(u_dut.ld_ctx_q));
+        assert (u_dut.slot_job_q[u_dut.ld_slot_q].win_seq ==
+                SeqW'(CountW'(started_q[u_dut.ld_ctx_q] - 1'b1)));
       end
       assert (3'(u_dut.cmt_ptr_q - u_dut.free_ptr_q) <= 3'(u_dut.done_ptr_q - u_dut.free_ptr_q));
       assert (3'(u_dut.done_ptr_q - u_dut.free_ptr_q) <= 3'(u_dut.alloc_ptr_q - u_dut.free_ptr_q));
