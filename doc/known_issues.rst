@@ -15,17 +15,11 @@ Failing tests
 - ``top_swap_race`` (known-fail) fails its own check that at least one window
   the swap may have met tells the banks apart. Its case
   (``bb72_four_contexts``) has static priors, so neither the zeroed PWL and
-  heating LLRs nor the leg table of bank 1 changes a result. The twelve
-  windows met matched both banks, and the block and the model agreed on every
-  window. A failure of the block is not shown by it.
-- ``top_swap_race_sched`` (known-fail) runs the same test on ``sched_change``,
-  whose priors come from the banked tables. Result 8 (context 1, window 3,
-  a one-round experiment near the swap, which was pushed after 17 beats and
-  seen complete after 45) came back with header ``0003000000191001`` and
-  flips 0, where the model expects flips ``3e9``. The mismatch is not yet
-  analysed, so it is not known whether the block, the model's decode of the
-  window on the other bank, or the test is at fault. One-round experiments
-  of this case have not run at the top level before.
+  heating LLRs nor the leg table of bank 1 changes a result. Every window
+  met matched both banks, and the block and the model agreed on every
+  window. A failure of the block is not shown by it. ``top_swap_race_sched``
+  runs the same test on ``sched_change``, whose priors come from the banked
+  tables, and passes.
 
 Missed targets
 --------------
@@ -150,13 +144,19 @@ Weaknesses
 - The model checks only the oldest waiting load for a change of its refusal
   (a bank coming into use, the grant) while it may have started unseen. A
   load behind it is judged as things stand when the ports show it ran.
-- A window formed while a swap of its context may have run unseen is decoded
-  on both banks, and ``top_swap_race`` accepts either result, with a
-  context's windows moving to the new bank in order. The cycle of the swap
-  is not seen at the ports, so the rule that a window formed in the swap's
-  own cycle keeps the old bank is not checked exactly. Such a window may not
-  carry into another window, and no parity fault may be stored, or the model
-  reports a violation.
+- A window that a swap of its context may have met is decoded on both
+  banks, and ``top_swap_race`` accepts either result, with a context's
+  windows moving to the new bank in order. The block assigns a window's
+  sequence number some cycles after the ``tlast`` of its last round (about
+  110 cycles for one window of ``top_swap_race_sched`` in a run that read
+  ``SEQ`` after the push, while its context held many one-round windows),
+  and the specification bounds neither that delay nor the cycle of the
+  swap. A swap that may run therefore meets every held
+  window of its contexts that no ``SEQ`` read has shown formed, and only
+  the windows shown formed before the push are held to the old bank. The
+  rule that a window formed in the swap's own cycle keeps the old bank is
+  not checked exactly. A window met may not carry into another window, and
+  no parity fault may be stored, or the model reports a violation.
 - The ``row_shapes`` case never converges, in the fixed-point model and in
   double-precision BP alike, because most of its columns have degree one, so
   its checks of convergence are weak.

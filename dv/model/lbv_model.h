@@ -48,6 +48,9 @@ int lbvm_parity_aborted_reads(void);
    same result. */
 void lbvm_swap_summary(int *old_bank, int *new_bank, int *either);
 
+/* A SEQ read returned this value, so the windows below it are formed. */
+void lbvm_seq_seen(int ctx, unsigned value);
+
 /* The last message of lbvm_res_check or lbvm_violations, for an import that
    returns string */
 const char *lbvm_message(void);

@@ -217,7 +217,28 @@ static int run_load(const struct lbvm_desc *desc)
   return 1;
 }
 
-static int run_swap(const struct lbvm_desc *desc)
+/* The held windows of the swap's contexts that may still be formed unseen */
+static void swap_reach(struct lbvm_desc *desc)
+{
+  int bank = (int)((desc->word[0] >> 16) & 1u);
+  int ctx;
+  desc->reached = 1;
+  for (ctx = 0; ctx < lbvm.num_ctx; ctx++)
+    if ((desc->word[0] >> (24 + ctx)) & 1u) lbvm_swap_reach(ctx, bank, desc->number);
+}
+
+static void reach_swaps(void)
+{
+  struct lbvm_host *state = host();
+  int index;
+  for (index = 0; index < state->waiting_count && may_start(index); index++) {
+    struct lbvm_desc *desc = &state->waiting[index];
+    if ((desc->word[0] & 3u) == 2u && !desc->reached && !state->bank_failed[(desc->word[0] >> 16) & 1u])
+      swap_reach(desc);
+  }
+}
+
+static int run_swap(struct lbvm_desc *desc)
 {
   int bank = (int)((desc->word[0] >> 16) & 1u);
   unsigned set = desc->word[0] >> 24;
@@ -227,6 +248,7 @@ static int run_swap(const struct lbvm_desc *desc)
     lbvm.irq_status |= IRQ_TABLE_REFUSED;
     return 3;
   }
+  if (!desc->reached) swap_reach(desc);
   for (ctx = 0; ctx < lbvm.num_ctx; ctx++)
     if ((set >> ctx) & 1u) lbvm.ctx[ctx].tbl_bank = bank;
   return 1;
@@ -274,6 +296,7 @@ void lbvm_host_watch(void)
   struct lbvm_desc *head = &host()->waiting[0];
   int refused;
 
+  reach_swaps();
   if (!may_start(0) || !is_load(head)) return;
   refused = desc_refused(head);
   if (!head->watched) {

@@ -68,10 +68,42 @@ static void decode_on_bank(struct lbvm_window *window, const struct lbvm_context
   lbvm.read_bank = 0;
 }
 
+/* The window decoded again on the other bank, for a swap that may have met
+   it. Its carry must not depend on the bank, and no stored word may have bad
+   parity, because the model follows one bank only for those. */
+static void add_alt(struct lbvm_window *window, const struct lbvm_context *context, int bank, unsigned number)
+{
+  struct lbvm_window *alt = (struct lbvm_window *)malloc(sizeof(struct lbvm_window));
+
+  *alt = *window;
+  memset(&alt->graph, 0, sizeof(alt->graph));
+  memset(&alt->dec, 0, sizeof(alt->dec));
+  alt->alt = NULL;
+  alt->next = NULL;
+  alt->tbl_bank = bank;
+  window->alt = alt;
+  window->swap_number = number;
+  if (lbvm_parity_bad_words() > 0)
+    lbvm_violation("ctx %d seq %u: formed while a swap may run, with bad parity words stored", window->ctx,
+                   window->seq);
+  decode_on_bank(alt, context);
+
+  if (!window->exp_last) {
+    struct lbvm_carry carry[3];
+    struct lbvm_carry other[3];
+    lbvm_commit_carry(window, window->dec.decision, carry);
+    lbvm_commit_carry(alt, alt->dec.decision, other);
+    if (memcmp(carry, other, sizeof(carry)) != 0)
+      lbvm_violation("ctx %d seq %u: formed while a swap may run, and its carry depends on the bank", window->ctx,
+                     window->seq);
+  }
+}
+
 static void form_window(int ctx, long start, int rounds, int commit, int exp_last, int truncated)
 {
   struct lbvm_context *context = &lbvm.ctx[ctx];
   struct lbvm_window *window = (struct lbvm_window *)calloc(1, sizeof(struct lbvm_window));
+  unsigned number;
   int round;
 
   window->ctx = ctx;
@@ -97,28 +129,13 @@ static void form_window(int ctx, long start, int rounds, int commit, int exp_las
 
   /* A swap of the context that may have run unseen leaves the window on
      either bank, so it is decoded on both. */
-  if (lbvm_swap_may_run(ctx, &window->swap_number)) {
-    window->alt = (struct lbvm_window *)malloc(sizeof(struct lbvm_window));
-    *window->alt = *window;
-    window->alt->alt = NULL;
-    window->alt->tbl_bank = !window->tbl_bank;
-    if (lbvm_parity_bad_words() > 0)
-      lbvm_violation("ctx %d seq %u: formed while a swap may run, with bad parity words stored", ctx, window->seq);
-  }
   decode_on_bank(window, context);
-  if (window->alt) decode_on_bank(window->alt, context);
+  if (lbvm_swap_may_run(ctx, &number)) add_alt(window, context, !window->tbl_bank, number);
 
   if (!exp_last) {
     struct lbvm_carry carry[3];
     int k;
     lbvm_commit_carry(window, window->dec.decision, carry);
-    if (window->alt) {
-      struct lbvm_carry other[3];
-      lbvm_commit_carry(window->alt, window->alt->dec.decision, other);
-      if (memcmp(carry, other, sizeof(carry)) != 0)
-        lbvm_violation("ctx %d seq %u: formed while a swap may run, and its carry depends on the bank", ctx,
-                       window->seq);
-    }
     for (k = 0; k < 3; k++) apply_carry(context, &carry[k]);
   }
   lbvm.read_bank = window->tbl_bank;
@@ -132,6 +149,39 @@ static void form_window(int ctx, long start, int rounds, int commit, int exp_las
   lbvm_parity_window(window);
   lbvm.read_bank = 0;
   if (lbvm.on_window) lbvm.on_window(window);
+}
+
+/* SWAPS AGAINST WINDOWS FORMED UNSEEN
+   The block assigns a window's sequence number some cycles after the tlast
+   of its last round, and nothing bounds how many. A swap that may run
+   therefore meets every held window that no SEQ read has yet shown formed. */
+static int seq_shown(const struct lbvm_context *context, unsigned seq)
+{
+  unsigned ahead = (context->seq_seen - seq) & 0xFFFFu;
+  return ahead != 0 && ahead < 0x8000u;
+}
+
+void lbvm_swap_reach(int ctx, int bank, unsigned number)
+{
+  struct lbvm_context *context = &lbvm.ctx[ctx];
+  struct lbvm_window *window;
+  for (window = context->head; window; window = window->next)
+    if (!window->alt && window->tbl_bank != bank && !seq_shown(context, window->seq))
+      add_alt(window, context, bank, number);
+}
+
+/* A SEQ read returned this value. */
+void lbvm_seq_seen(int ctx, unsigned value)
+{
+  struct lbvm_context *context;
+  unsigned ahead;
+  if (ctx < 0 || ctx >= lbvm.num_ctx) return;
+  context = &lbvm.ctx[ctx];
+  ahead = (value - context->seq) & 0xFFFFu;
+  if (ahead != 0 && ahead < 0x8000u)
+    lbvm_violation("ctx %d: SEQ reads %04x, ahead of the windows formed (%04x)", ctx, value & 0xFFFFu,
+                   context->seq);
+  context->seq_seen = value & 0xFFFFu;
 }
 
 /* The rounds since the pending window start form one last window. */

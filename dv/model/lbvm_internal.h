@@ -301,6 +301,7 @@ struct lbvm_context {
   int tbl_bank;
   int swap_seen;          /* a window met by the swap below came back on its new bank */
   unsigned swap_number;
+  unsigned seq_seen;      /* SEQ as last read: the windows below it are formed */
   /* received side, for the carry invariant */
   unsigned long rx_exp_serial;
   int rx_chain;
@@ -340,6 +341,7 @@ struct lbvm_desc {
   int watched; /* the refusal below was taken while the load could have started */
   int refused;
   int changed; /* and it changed before the load was seen to run */
+  int reached; /* a swap that met the held windows of its contexts */
 };
 
 struct lbvm_host {
@@ -438,6 +440,7 @@ void lbvm_gstatus_seen(unsigned value);
 void lbvm_dma_request(unsigned addr);
 void lbvm_dma_beat(int resp, int last);
 int lbvm_swap_may_run(int ctx, unsigned *number);
+void lbvm_swap_reach(int ctx, int bank, unsigned number);
 void lbvm_host_watch(void);
 int lbvm_ctx_seq(int ctx);
 void lbvm_host_reset(void);

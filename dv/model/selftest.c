@@ -1270,6 +1270,31 @@ static void test_desc_turn(void)
   lbvm.host.rules = 0;
 }
 
+/* Windows held when a swap may run, and those a SEQ read shows formed */
+static void test_swap_reach(void)
+{
+  struct lbvm_window *window;
+
+  lbvm_init(4, 24, 64, 128, 1, 1, 0);
+  load_tiny_graph(0);
+  enable_ctx(0, 1, 1, 2, 5);
+  send_round(0, 1, 1, 0, 0x3);
+  send_round(0, 1, 1, 0, 0x1);
+  send_round(0, 1, 1, 0, 0x2);
+  lbvm_seq_seen(0, 1);
+  check_value(lbvm_violations(NULL), 0, "swap reach: SEQ behind the model");
+  push_desc(2u | (1u << 16) | (1u << 24), 0, 0);
+  window = lbvm.ctx[0].head;
+  check(window->alt == NULL, "swap reach: a window shown formed keeps its bank");
+  check(window->next->alt != NULL && window->next->alt->tbl_bank == 1, "swap reach: a held window may take bank 1");
+  check(window->next->next->alt != NULL, "swap reach: every unshown window may take bank 1");
+  check_value(pop_done(), 0x90000000, "swap reach: swap done");
+  send_round(0, 1, 1, 0, 0x3);
+  check(lbvm.ctx[0].tail->alt == NULL && lbvm.ctx[0].tail->tbl_bank == 1, "swap reach: a later window takes bank 1");
+  lbvm_seq_seen(0, 7);
+  check(lbvm_violations(NULL) > 0, "swap reach: SEQ ahead of the model is a violation");
+}
+
 int main(void)
 {
   test_numbers();
@@ -1289,6 +1314,7 @@ int main(void)
   test_host();
   test_failed_load();
   test_desc_turn();
+  test_swap_reach();
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }

@@ -38,6 +38,10 @@ package tb_pkg;
     int schedules
   );
   import "DPI-C" function void lbvm_struct_granted();
+  import "DPI-C" function void lbvm_seq_seen(
+    int ctx,
+    int unsigned value
+  );
 
   // The model writes a C string into a 256-byte buffer
   function automatic string model_text(byte message[256]);

@@ -160,12 +160,14 @@
   // experiment and none carries into another. Bank 1 holds the case's tables
   // with every PWL and heating LLR at zero, so most windows decode
   // differently on it. The swap to bank 1 is pushed while the stream runs,
-  // and GSTATUS is read from a random 2,000 to 5,000 cycles later until the
-  // swap's completion shows. Windows formed before the push keep bank 0 and
-  // windows formed after the completion is seen take bank 1. The model
-  // decodes the windows formed in between on both banks: each must match one
-  // of them, and once a window of a context comes back on bank 1 no later
-  // window of it may come back on bank 0.
+  // just after SEQ is read for every context, and GSTATUS is read from a
+  // random 2,000 to 5,000 cycles later until the swap's completion shows.
+  // Windows that the SEQ reads show formed keep bank 0, and windows whose
+  // last round arrives after the completion is seen take bank 1. The block
+  // forms a window some cycles after its last round, so the model decodes
+  // every other window held while the swap may run on both banks: each must
+  // match one of them, and once a window of a context comes back on bank 1
+  // no later window of it may come back on bank 0.
   task automatic test_swap_race(tb_case test_case, tb_item stream[$]);
     tb_item sent[$];
     longint unsigned total = 0;
@@ -198,6 +200,11 @@
       run_stream(sent);
     join_none
     while (stream_running && syn_beats < total / 3) @(posedge clk);
+    for (int ctx = 0; ctx < int'(NumCtx); ctx++) begin
+      int unsigned value;
+      host.read(ctx_reg(ctx, CtxSeq), value);
+      $display("[%0d] context %0d SEQ %h before the swap", control.cycle, ctx, value);
+    end
     $display("[%0d] swap pushed after %0d beats", control.cycle, syn_beats);
     desc_push(DescSwap, 0, 1, AllContexts);
     repeat (test_random.range(2000, 5000)) @(posedge clk);

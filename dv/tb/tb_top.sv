@@ -181,11 +181,27 @@ module tb_top #(
   bit violation_seen;
   longint unsigned res_flags[5];  // converged, truncated, aborted, graph and parity error
 
+  // A SEQ read tells the model which windows the block has formed, so a
+  // read that returns before a swap is pushed shows they keep their bank.
+  int unsigned read_addr[$];
+  bit trace_registers;
+
   always @(posedge clk) begin
     if (rst_n) begin
+      if (axil_if.arvalid && axil_if.arready) read_addr.push_back(axil_if.araddr);
+      if (axil_if.rvalid && axil_if.rready && read_addr.size() > 0) begin
+        int unsigned addr;
+        addr = read_addr.pop_front() & 'hFFFC;
+        if (addr >= CtxBase && addr < CtxBase + CtxStride * NumCtx && addr % CtxStride == CtxSeq)
+          lbvm_seq_seen(int'((addr - CtxBase) / CtxStride), axil_if.rdata);
+        if (trace_registers) $display("[%0d] register read %h: %h", control.cycle, addr, axil_if.rdata);
+      end
+
       if (axil_if.awvalid && axil_if.awready) write_addr.push_back(axil_if.awaddr);
       if (axil_if.wvalid && axil_if.wready) write_data.push_back(axil_if.wdata);
       while (write_addr.size() > 0 && write_data.size() > 0) begin
+        if (trace_registers)
+          $display("[%0d] register write %h: %h", control.cycle, write_addr[0], write_data[0]);
         lbvm_reg_write(write_addr.pop_front(), write_data.pop_front());
       end
 
@@ -390,6 +406,7 @@ module tb_top #(
     lbvm_reset();
     write_addr.delete();
     write_data.delete();
+    read_addr.delete();
     res_packet_beats = 0;
     repeat (cycles) @(posedge clk);
     wait (!stream_running);
@@ -927,6 +944,7 @@ module tb_top #(
     if ($value$plusargs("stall_cycles=%d", plus_value)) stall_cycles = plus_value;
     control.stall_limit = stall_cycles;
     if ($value$plusargs("relay=%h", relay_value)) relay_override = 1;
+    trace_registers = $test$plusargs("trace_registers");
     $display("test %s case %s seed %0d build relay %0d heat %0d corr %0d", test_name, case_dir,
              seed, HasRelay, HasHeat, HasCorr);
 
