@@ -149,7 +149,8 @@ Weaknesses
   windows moving to the new bank in order. The block assigns a window's
   sequence number some cycles after the ``tlast`` of its last round (about
   110 cycles for one window of ``top_swap_race_sched`` in a run that read
-  ``SEQ`` after the push, while its context held many one-round windows),
+  ``SEQ`` after the push, on the block of commit b6f8f2f, while its context
+  held many one-round windows),
   and the specification bounds neither that delay nor the cycle of the
   swap. A swap that may run therefore meets every held
   window of its contexts that no ``SEQ`` read has shown formed, and only
