@@ -119,8 +119,18 @@ Weaknesses
   through the plan in the design review (row C3), a host abort that lands
   during that fill cancels the load but marks the window too late, so its
   result can go out flagged ``graph_error`` and not ``aborted``, where the
-  specification's host abort asks for an aborted result. No test places an
-  abort in that fill, and the block was not changed.
+  specification's host abort asks for an aborted result. ``top_abort_fill``
+  places aborts around that fill and passes on the block as it stands, so
+  it does not show the fault. In the test (seed 119) and a run with seed
+  120, on the block of commit b6f8f2f, window 1 came back
+  ``graph_error`` for every abort 2 to 32 cycles after the first beat of
+  window 0's result, and aborted where ``RECORDS`` still grew after the
+  abort (three placements of 14). The ports show no abort inside the fill,
+  because window 1's wait for its carry (about 21 cycles of
+  ``IDLE_CARRY``) had always ended by the first read after the abort,
+  ``IDLE_INGEST`` did not grow after it, and the specification bounds
+  neither the fill nor the detector reads after the carry. The block was
+  not changed.
 - The gate-level run (``make gatesim``) has no delays and simulates the
   netlist of a test build that misses the clock. Its testbench leaves out the
   relay leg gap and the parity flips, which reach inside the RTL, so no

@@ -51,6 +51,11 @@ void lbvm_swap_summary(int *old_bank, int *new_bank, int *either);
 /* A SEQ read returned this value, so the windows below it are formed. */
 void lbvm_seq_seen(int ctx, unsigned value);
 
+/* The window of the context with this sequence number had not read its
+   detectors when the last abort came, so it must come back aborted.
+   Returns 0 when the context holds no such window. */
+int lbvm_abort_unread(int ctx, int seq);
+
 /* The last message of lbvm_res_check or lbvm_violations, for an import that
    returns string */
 const char *lbvm_message(void);

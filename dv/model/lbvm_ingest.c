@@ -322,6 +322,24 @@ void lbvm_context_abort(int ctx)
   close_context(context);
 }
 
+/* The testbench saw that a window met by the last abort had not read its
+   detectors when the abort came, so its result must be aborted. Returns 0
+   when the context holds no such window. */
+int lbvm_abort_unread(int ctx, int seq)
+{
+  struct lbvm_window *window;
+  int epoch;
+  if (ctx < 0 || ctx >= lbvm.num_ctx) return 0;
+  epoch = lbvm.ctx[ctx].abort_epoch;
+  for (window = lbvm.ctx[ctx].head; window; window = window->next) {
+    if (window->seq == ((unsigned)seq & 0xFFFFu) && epoch != 0 && window->abort_epoch == epoch) {
+      window->unread = 1;
+      return 1;
+    }
+  }
+  return 0;
+}
+
 void lbvm_context_enable(int ctx, uint32_t cfg0)
 {
   struct lbvm_context *context = &lbvm.ctx[ctx];

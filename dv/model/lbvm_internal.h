@@ -253,6 +253,7 @@ struct lbvm_window {
   struct lbvm_decode dec;
   uint64_t flips;
   int abort_epoch; /* 0 while no abort has met the window */
+  int unread;      /* its detectors were seen unread after the abort */
   int tbl_bank;    /* latched at formation */
   struct lbvm_window *alt; /* the same window on the other bank, while a swap may have run */
   unsigned swap_number;    /* the swap that may have met the window */

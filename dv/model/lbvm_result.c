@@ -294,7 +294,10 @@ int lbvm_res_check(char *msg_out_256)
     got_normal |= got_new;
   }
 
-  if (window->abort_epoch && context->forced_abort_epoch == window->abort_epoch) {
+  if (window->unread && !got_aborted) {
+    describe(window, aborted, aborted_count, "must be aborted, its detectors were unread at the abort");
+    mismatch = 1;
+  } else if (window->abort_epoch && context->forced_abort_epoch == window->abort_epoch) {
     if (!got_aborted) {
       describe(window, aborted, aborted_count, "must be aborted after an earlier aborted result");
       mismatch = 1;

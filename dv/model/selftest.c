@@ -1295,6 +1295,27 @@ static void test_swap_reach(void)
   check(lbvm_violations(NULL) > 0, "swap reach: SEQ ahead of the model is a violation");
 }
 
+/* A window seen unread at the abort must come back aborted */
+static void test_abort_unread(void)
+{
+  char message[256];
+  uint64_t beats[2];
+
+  lbvm_init(4, 24, 64, 128, 1, 1, 0);
+  load_tiny_graph(0);
+  enable_ctx(0, 1, 1, 2, 5);
+  send_round(0, 1, 1, 0, 0x3);
+  send_round(0, 1, 1, 0, 0x1);
+  check_value(lbvm_abort_unread(0, 0), 0, "abort unread: no abort has met window 0");
+  lbvm_reg_write(ctx_reg(0, CTX_CMD), 1);
+  check_value(lbvm_abort_unread(0, 1), 1, "abort unread: window 1 met by the abort");
+  check_value(lbvm_abort_unread(0, 9), 0, "abort unread: no window 9");
+  lbvm_result_beats(lbvm.ctx[0].head, 0, 0, beats);
+  check_value(receive(beats, 2, message), 0, "abort unread: window 0 may finish normally");
+  lbvm_result_beats(lbvm.ctx[0].head, 0, 0, beats);
+  check_value(receive(beats, 2, message), 1, "abort unread: a normal result of window 1 is refused");
+}
+
 int main(void)
 {
   test_numbers();
@@ -1315,6 +1336,7 @@ int main(void)
   test_failed_load();
   test_desc_turn();
   test_swap_reach();
+  test_abort_unread();
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }

@@ -4,9 +4,13 @@
     output int new_bank,
     output int either
   );
+  import "DPI-C" function int lbvm_abort_unread(
+    int ctx,
+    int seq
+  );
 
   function automatic bit race_test(string name);
-    return name inside {"window_race", "swap_race", "struct_fall"};
+    return name inside {"window_race", "swap_race", "struct_fall", "abort_fill"};
   endfunction
 
   task automatic run_race_test(tb_case test_case, tb_item stream[$]);
@@ -14,6 +18,7 @@
       "window_race": test_window_race(test_case, stream);
       "swap_race": test_swap_race(test_case, stream);
       "struct_fall": test_struct_fall(test_case, stream);
+      "abort_fill": test_abort_fill(test_case, stream);
       default: $fatal(1, "unknown test %s", test_name);
     endcase
   endtask
@@ -319,4 +324,163 @@
     check_registers("before the stream");
     clear_irq();
     run_stream(stream);
+  endtask
+
+  // ABORT AGAINST THE HEAD FILL OF A WINDOW STOPPED BY A GRAPH ERROR
+  // The first record of the window-start template of context 3 gets a bank
+  // entry one round back, so window 1 of every experiment stops before its
+  // first group issues. Each placement sends rounds 0 to 5 of an experiment
+  // (windows 0 and 1) and writes CMD.abort some cycles after an event of
+  // window 0: RECORDS first growing, RECORDS unchanged for 40 cycles, or the
+  // first beat of its result. Window 1 reads the detectors of its first
+  // rounds only after window 0's carry, so where RECORDS, IDLE_CARRY or
+  // IDLE_INGEST still grows after the abort window 1 must come back aborted.
+  localparam int unsigned FillCtx = 3;
+  localparam int unsigned RegRecords = 'h04C;
+  localparam int unsigned RegIdleIngest = 'h05C;
+  localparam int unsigned RegIdleCarry = 'h060;
+
+  typedef enum {
+    FillGrown,
+    FillIssued,
+    FillResult
+  } fill_event_e;
+
+  task automatic first_group_error(tb_case test_case, int unsigned ctx);
+    table_image_t directory;
+    table_image_t records;
+    table_image_t edited;
+    int unsigned posmap = 0;
+    int unsigned template_id;
+    int unsigned first_record;
+    entry_words_t words;
+    int bank = -1;
+
+    foreach (test_case.cfg_addr[i])
+      if (test_case.cfg_addr[i] == ctx_reg(ctx, CtxPosMap0)) posmap = test_case.cfg_data[i];
+    template_id = (posmap >> 12) & 'hF;
+    case_table(test_case, 1, directory);
+    case_table(test_case, 0, records);
+    first_record = directory[template_id][0] & 'h3FF;
+    words = records[first_record];
+    for (int b = 0; b < 128 && bank < 0; b++)
+      if (((words[(11 * b + 10) / 32] >> ((11 * b + 10) % 32)) & 1) != 0) bank = b;
+    if (bank < 0) $fatal(1, "abort_fill: record %0d has no valid bank entry", first_record);
+    words[(11 * bank + 8) / 32] |= 32'd1 << ((11 * bank + 8) % 32);
+    words[(11 * bank + 9) / 32] &= ~(32'd1 << ((11 * bank + 9) % 32));
+    edited[first_record] = words;
+    struct_update_begin();
+    window_write(0, 0, first_record, edited);
+    struct_update_end();
+    $display("abort_fill: template %0d, record %0d, bank %0d now one round back", template_id,
+             first_record, bank);
+  endtask
+
+  // Waits for RECORDS to grow, or to stay unchanged for the given cycles
+  task automatic wait_records(fill_event_e event_kind, longint unsigned quiet);
+    int unsigned earlier;
+    int unsigned value;
+    longint unsigned since = control.cycle;
+    longint unsigned changed = control.cycle;
+    host.read(RegRecords, earlier);
+    forever begin
+      host.read(RegRecords, value);
+      if (control.stop) return;
+      if (value != earlier) changed = control.cycle;
+      if (event_kind == FillGrown && value != earlier) break;
+      if (event_kind == FillIssued && control.cycle - changed >= quiet) break;
+      earlier = value;
+      if (control.cycle - since > stall_cycles) begin
+        control.fail("abort_fill: RECORDS never showed the event");
+        $fatal(1, "hang");
+      end
+    end
+  endtask
+
+  task automatic test_abort_fill(tb_case test_case, tb_item stream[$]);
+    tb_item rounds[$];
+    fill_event_e events[$];
+    int unsigned delays[$];
+    int unsigned strict = 0;
+    int unsigned graph_errors = 0;
+    int unsigned aborts = 0;
+
+    load_tables(test_case);
+    first_group_error(test_case, FillCtx);
+    apply_config(test_case);
+    foreach (stream[i]) if (stream[i].is_packet() && stream[i].ctx() == FillCtx && rounds.size() < 6)
+      rounds.push_back(stream[i]);
+    if (rounds.size() < 6 || !rounds[0].first_round() || rounds[5].round() != 5)
+      $fatal(1, "abort_fill: context %0d has no experiment of six rounds", FillCtx);
+
+    // Placements
+    events = '{FillGrown, FillGrown, FillIssued, FillIssued, FillIssued, FillIssued, FillResult,
+               FillResult, FillResult, FillResult, FillResult, FillResult, FillResult, FillResult};
+    delays = '{0, 40, 0, 8, 16, 32, 0, 2, 4, 6, 8, 12, 16, 32};
+
+    foreach (events[placement]) begin
+      int window_seq;
+      int unsigned records_first;
+      int unsigned records_now;
+      int unsigned idle_first;
+      int unsigned ingest_first;
+      int unsigned ingest_now;
+      bit issued;
+      bit waited;
+      longint unsigned aborted_before = res_flags[2];
+      longint unsigned graph_before = res_flags[3];
+      longint unsigned beats_before = res_beats;
+      int unsigned idle_carry;
+      string outcome;
+
+      run_stream(rounds);
+      if (events[placement] == FillResult) wait (res_beats != beats_before || control.stop);
+      else wait_records(events[placement], 40);
+      repeat (delays[placement]) @(posedge clk);
+      if (lbvm_outstanding(FillCtx) != 2 && events[placement] != FillResult)
+        $fatal(1, "abort_fill: context %0d holds %0d windows", FillCtx, lbvm_outstanding(FillCtx));
+      window_seq = lbvm_ctx_seq(FillCtx) - 1;
+      host.write(ctx_reg(FillCtx, CtxCmd), 1);
+
+      // Records issued after the abort are window 0's, so window 0's carry
+      // was still to come. IDLE_CARRY or IDLE_INGEST counting after the
+      // abort means window 1 still waited for that carry or for its
+      // detectors. Either way window 1 had not read them when the abort came.
+      host.read(RegRecords, records_first);
+      host.read(RegIdleCarry, idle_first);
+      host.read(RegIdleIngest, ingest_first);
+      issued = 0;
+      waited = 0;
+      for (int n = 0; n < 8; n++) begin
+        host.read(RegRecords, records_now);
+        host.read(RegIdleCarry, idle_carry);
+        host.read(RegIdleIngest, ingest_now);
+        issued |= records_now != records_first;
+        waited |= idle_carry != idle_first || ingest_now != ingest_first;
+      end
+      if (issued || waited) begin
+        if (lbvm_abort_unread(FillCtx, window_seq) == 0)
+          control.fail($sformatf("abort_fill: the model holds no window %0d of context %0d", window_seq,
+                                 FillCtx));
+        strict++;
+      end
+      wait_results($sformatf("abort_fill placement %0d", placement));
+      if (res_flags[3] != graph_before) outcome = "graph_error";
+      else if (res_flags[2] - aborted_before == 2) outcome = "aborted, window 0 too";
+      else if (res_flags[2] != aborted_before) outcome = "aborted";
+      else outcome = "neither";
+      $display("[%0d] abort_fill: %0d cycles after %s: window 1 %s%s%s, IDLE_CARRY %0d", control.cycle,
+               delays[placement], events[placement] == FillGrown ? "RECORDS grew" :
+               events[placement] == FillIssued ? "RECORDS stayed 40 cycles" : "window 0's result",
+               outcome, issued ? ", RECORDS grew after the abort" : "",
+               waited ? ", IDLE_CARRY or IDLE_INGEST grew after the abort" : "", idle_carry);
+      aborts += int'(res_flags[2] != aborted_before);
+      graph_errors += int'(res_flags[3] - graph_before);
+      if (control.stop) break;
+    end
+    check_registers("after the aborts");
+    $display("abort_fill: %0d placements, %0d with window 1 seen unread after the abort, %0d %s, %0d %s",
+             events.size(), strict, aborts, "aborted", graph_errors, "graph_error");
+    if (strict == 0)
+      control.fail("abort_fill: no abort was seen to land before window 1 read its detectors");
   endtask
