@@ -61,6 +61,7 @@ enum {
 #define REG_TBL_WORD 0x028
 #define REG_TBL_DATA 0x02C
 #define REG_TBL_ERR 0x030
+#define REG_VERSION 0x038
 #define REG_RESULTS 0x040
 #define REG_BAD_PACKETS 0x044
 #define REG_DECODE_CYCLES 0x048
@@ -96,6 +97,7 @@ enum {
 #define CTX_TBLBANK 0x24
 
 #define ID_VALUE 0x4C425044u
+#define VERSION_VALUE 0x00010000u /* release 1.0.0 */
 
 /* IRQ BITS */
 #define IRQ_INGEST_ERROR 0x01u

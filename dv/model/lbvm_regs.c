@@ -209,6 +209,7 @@ int lbvm_reg_predict(unsigned addr, unsigned *data)
       value = (uint32_t)lbvm.has_relay | ((uint32_t)lbvm.has_heat << 1) | ((uint32_t)lbvm.has_corr << 2) |
               ((uint32_t)(lbvm.num_ctx - 1) << 4) | (((uint32_t)lbvm.slot_words & 0xFFFFu) << 8);
       break;
+    case REG_VERSION: value = VERSION_VALUE; break;
     case REG_CTRL: value = lbvm.ctrl; break;
     case REG_ALPHA_BETA: value = lbvm.alpha_beta; break;
     case REG_IRQ_STATUS:

@@ -644,6 +644,9 @@ static void test_registers(void)
   check(known && value == ID_VALUE, "regs: ID");
   value = predict(REG_BUILD, &known);
   check(known && value == (1u | 4u | (3u << 4) | (24u << 8)), "regs: BUILD");
+  lbvm_reg_write(REG_VERSION, 0);
+  value = predict(REG_VERSION, &known);
+  check(known && value == 0x00010000u, "regs: VERSION reads release 1.0.0 and ignores writes");
   value = predict(REG_ALPHA_BETA, &known);
   check(known && value == 0x0C, "regs: ALPHA_BETA reset");
   value = predict(REG_RELAY, &known);

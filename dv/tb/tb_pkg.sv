@@ -68,6 +68,7 @@ package tb_pkg;
   localparam int unsigned RegTblData = 'h02C;
   localparam int unsigned RegTblErr = 'h030;
   localparam int unsigned RegGstatus = 'h034;
+  localparam int unsigned RegVersion = 'h038;
   localparam int unsigned RegCountersEnd = 'h06C;
   localparam int unsigned CtxBase = 'h100;
   localparam int unsigned CtxStride = 'h40;

@@ -679,6 +679,7 @@ module tb_top #(
     writable.push_back(RegTblErr);
     writable.push_back(RegId);
     writable.push_back(RegBuild);
+    writable.push_back(RegVersion);
     writable.push_back('h040);
     writable.push_back('h0F0);
     for (int unsigned ctx = 0; ctx < CtxLimit; ctx++) begin
