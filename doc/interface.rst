@@ -310,6 +310,9 @@ legs). A graph that breaks a compiler rule other than these (a row half whose
 covers, a detector index at or above M) has no defined decoding result, but
 still yields exactly one result packet.
 
+``IRQ_STATUS.graph_error`` is set when the engine stops such a window. It
+stays set when a host abort then gives the window an aborted result.
+
 Numbers
 ~~~~~~~
 

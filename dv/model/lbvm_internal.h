@@ -61,6 +61,7 @@ enum {
 #define REG_TBL_WORD 0x028
 #define REG_TBL_DATA 0x02C
 #define REG_TBL_ERR 0x030
+#define REG_VERSION 0x038
 #define REG_RESULTS 0x040
 #define REG_BAD_PACKETS 0x044
 #define REG_DECODE_CYCLES 0x048
@@ -96,6 +97,7 @@ enum {
 #define CTX_TBLBANK 0x24
 
 #define ID_VALUE 0x4C425044u
+#define VERSION_VALUE 0x00010000u /* release 1.0.0 */
 
 /* IRQ BITS */
 #define IRQ_INGEST_ERROR 0x01u
@@ -253,6 +255,7 @@ struct lbvm_window {
   struct lbvm_decode dec;
   uint64_t flips;
   int abort_epoch; /* 0 while no abort has met the window */
+  int unread;      /* its detectors were seen unread after the abort */
   int tbl_bank;    /* latched at formation */
   struct lbvm_window *alt; /* the same window on the other bank, while a swap may have run */
   unsigned swap_number;    /* the swap that may have met the window */
@@ -301,6 +304,7 @@ struct lbvm_context {
   int tbl_bank;
   int swap_seen;          /* a window met by the swap below came back on its new bank */
   unsigned swap_number;
+  unsigned seq_seen;      /* SEQ as last read: the windows below it are formed */
   /* received side, for the carry invariant */
   unsigned long rx_exp_serial;
   int rx_chain;
@@ -340,6 +344,7 @@ struct lbvm_desc {
   int watched; /* the refusal below was taken while the load could have started */
   int refused;
   int changed; /* and it changed before the load was seen to run */
+  int reached; /* a swap that met the held windows of its contexts */
 };
 
 struct lbvm_host {
@@ -438,6 +443,7 @@ void lbvm_gstatus_seen(unsigned value);
 void lbvm_dma_request(unsigned addr);
 void lbvm_dma_beat(int resp, int last);
 int lbvm_swap_may_run(int ctx, unsigned *number);
+void lbvm_swap_reach(int ctx, int bank, unsigned number);
 void lbvm_host_watch(void);
 int lbvm_ctx_seq(int ctx);
 void lbvm_host_reset(void);

@@ -644,6 +644,9 @@ static void test_registers(void)
   check(known && value == ID_VALUE, "regs: ID");
   value = predict(REG_BUILD, &known);
   check(known && value == (1u | 4u | (3u << 4) | (24u << 8)), "regs: BUILD");
+  lbvm_reg_write(REG_VERSION, 0);
+  value = predict(REG_VERSION, &known);
+  check(known && value == 0x00010000u, "regs: VERSION reads release 1.0.0 and ignores writes");
   value = predict(REG_ALPHA_BETA, &known);
   check(known && value == 0x0C, "regs: ALPHA_BETA reset");
   value = predict(REG_RELAY, &known);
@@ -1270,6 +1273,52 @@ static void test_desc_turn(void)
   lbvm.host.rules = 0;
 }
 
+/* Windows held when a swap may run, and those a SEQ read shows formed */
+static void test_swap_reach(void)
+{
+  struct lbvm_window *window;
+
+  lbvm_init(4, 24, 64, 128, 1, 1, 0);
+  load_tiny_graph(0);
+  enable_ctx(0, 1, 1, 2, 5);
+  send_round(0, 1, 1, 0, 0x3);
+  send_round(0, 1, 1, 0, 0x1);
+  send_round(0, 1, 1, 0, 0x2);
+  lbvm_seq_seen(0, 1);
+  check_value(lbvm_violations(NULL), 0, "swap reach: SEQ behind the model");
+  push_desc(2u | (1u << 16) | (1u << 24), 0, 0);
+  window = lbvm.ctx[0].head;
+  check(window->alt == NULL, "swap reach: a window shown formed keeps its bank");
+  check(window->next->alt != NULL && window->next->alt->tbl_bank == 1, "swap reach: a held window may take bank 1");
+  check(window->next->next->alt != NULL, "swap reach: every unshown window may take bank 1");
+  check_value(pop_done(), 0x90000000, "swap reach: swap done");
+  send_round(0, 1, 1, 0, 0x3);
+  check(lbvm.ctx[0].tail->alt == NULL && lbvm.ctx[0].tail->tbl_bank == 1, "swap reach: a later window takes bank 1");
+  lbvm_seq_seen(0, 7);
+  check(lbvm_violations(NULL) > 0, "swap reach: SEQ ahead of the model is a violation");
+}
+
+/* A window seen unread at the abort must come back aborted */
+static void test_abort_unread(void)
+{
+  char message[256];
+  uint64_t beats[2];
+
+  lbvm_init(4, 24, 64, 128, 1, 1, 0);
+  load_tiny_graph(0);
+  enable_ctx(0, 1, 1, 2, 5);
+  send_round(0, 1, 1, 0, 0x3);
+  send_round(0, 1, 1, 0, 0x1);
+  check_value(lbvm_abort_unread(0, 0), 0, "abort unread: no abort has met window 0");
+  lbvm_reg_write(ctx_reg(0, CTX_CMD), 1);
+  check_value(lbvm_abort_unread(0, 1), 1, "abort unread: window 1 met by the abort");
+  check_value(lbvm_abort_unread(0, 9), 0, "abort unread: no window 9");
+  lbvm_result_beats(lbvm.ctx[0].head, 0, 0, beats);
+  check_value(receive(beats, 2, message), 0, "abort unread: window 0 may finish normally");
+  lbvm_result_beats(lbvm.ctx[0].head, 0, 0, beats);
+  check_value(receive(beats, 2, message), 1, "abort unread: a normal result of window 1 is refused");
+}
+
 int main(void)
 {
   test_numbers();
@@ -1289,6 +1338,8 @@ int main(void)
   test_host();
   test_failed_load();
   test_desc_turn();
+  test_swap_reach();
+  test_abort_unread();
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }

@@ -38,6 +38,10 @@ package tb_pkg;
     int schedules
   );
   import "DPI-C" function void lbvm_struct_granted();
+  import "DPI-C" function void lbvm_seq_seen(
+    int ctx,
+    int unsigned value
+  );
 
   // The model writes a C string into a 256-byte buffer
   function automatic string model_text(byte message[256]);
@@ -64,6 +68,7 @@ package tb_pkg;
   localparam int unsigned RegTblData = 'h02C;
   localparam int unsigned RegTblErr = 'h030;
   localparam int unsigned RegGstatus = 'h034;
+  localparam int unsigned RegVersion = 'h038;
   localparam int unsigned RegCountersEnd = 'h06C;
   localparam int unsigned CtxBase = 'h100;
   localparam int unsigned CtxStride = 'h40;
