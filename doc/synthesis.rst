@@ -1874,8 +1874,8 @@ on the scoreboard lookup from ``rd_ptr_next_q`` to ``ahead_blocked_q``
 Sub-unit layouts
 ~~~~~~~~~~~~~~~~
 
-The graph store's sub-units and the prior generator's lane were laid out
-later, on commit b6f8f2f, whose sources and constraints are those of commit
+The graph store's pool and loader and the prior generator's lane were laid
+out later, on commit b6f8f2f, whose sources and constraints are those of commit
 840513b. Cells are those of the unit's netlist before layout.
 
 .. list-table::
@@ -1914,6 +1914,17 @@ later, on commit b6f8f2f, whose sources and constraints are those of commit
      - 0
      - 96
      - pass
+   * - ``make pnr-prior_gen_lane``
+     - 470
+     - 70
+     - 54%
+     - +266.4
+     - +15.5
+     - +863.0
+     - +11.5
+     - 0
+     - 39
+     - pass
 
 What the runs show:
 
@@ -1926,6 +1937,9 @@ What the runs show:
   utilization.
 - The hold repair inserted 5,044 hold buffers in the pool and 3,638 in the
   loader.
+- ``make eqcheck-pnr-graph_store_pool``, ``make eqcheck-pnr-graph_store_load``
+  and ``make eqcheck-pnr-prior_gen_lane`` prove the three routed netlists
+  equal to their RTL (table below).
 
 Equivalence
 ~~~~~~~~~~~
@@ -2007,9 +2021,23 @@ the table says so.
      - synthesized
      - 249 s
      - proved, unknowns free
+   * - ``make eqcheck-pnr-graph_store_pool``
+     - routed
+     - 10 s
+     - proved
+   * - ``make eqcheck-pnr-graph_store_load``
+     - routed
+     - 11 s
+     - proved, unknowns free
+   * - ``make eqcheck-pnr-prior_gen_lane``
+     - routed
+     - 1 s
+     - proved
 
-The proofs of the large units are for the sources at commit 2f9eb81. The
-full-size netlist of ``make synth-post_mem`` has 850,082 cells.
+The proofs of the large units are for the sources at commit 2f9eb81, and
+those of the graph store's pool and loader and the prior generator's lane for
+commit b6f8f2f. The full-size netlist of ``make synth-post_mem`` has 850,082
+cells.
 ``make eqcheck-pnr-vnu``, ``make eqcheck-synth-vnu`` and ``make
 eqcheck-synth-graph_store`` were not run in the machine time we had, and the
 sub-units without a layout have no routed netlist to prove.
