@@ -68,7 +68,9 @@ Missed targets
   hold at WC and BC (``make pnr-commit``, commit 840513b), against -176.4 ps
   of WC setup before. Its hold misses were not analysed. The 10 older
   layouts predate later changes to their units (the scheduler's head
-  registers among them). The engine is laid out as its control unit
+  registers among them). Of these, the registers (the counter read) and the
+  engine control were not laid out again in the machine time we had, and the
+  DMA's sources have not changed since. The engine is laid out as its control unit
   (``bp_engine_ctl``), not whole.
 - Layout of the large units (commit 2f9eb81 sources): ``make pnr-post_mem``
   passes at 24 words. ``make pnr-vnu`` at 8 words misses WC setup by
@@ -78,8 +80,9 @@ Missed targets
   clock edge while the unit's registers see some 250 ps of clock tree (about
   1,000 ps of hold buffers on that path). Inside the engine the port comes
   from a register under the same tree. The graph store's pool, loader and
-  issue and the prior generator's lane were not laid out in the machine time
-  we had.
+  issue and the prior generator's lane pass on commit b6f8f2f (``make
+  pnr-graph_store_pool``, ``make pnr-graph_store_load``, ``make
+  pnr-graph_store_issue`` and ``make pnr-prior_gen_lane``).
   The schedule path of the prior generator (``prior_gen_sched``, 342,718
   cells at reduced sizes) was not laid out, for machine time. Its synthesis
   (``make pnr-syn-prior_gen_sched``) misses the clock by 141 ps in the layout estimate (-295.0 ps in the netlist
@@ -91,7 +94,9 @@ Missed targets
 - Equivalence: ``make eqcheck`` proved the ten routed netlists and four
   synthesized unit netlists that existed at commit eea3eb1, and then the
   routed and full-size netlists of ``post_mem`` (commit 2f9eb81 sources).
-  The routed ``sol_store`` netlist of commit 840513b is proved too. The
+  The routed ``sol_store`` netlist of commit 840513b is proved too, and so
+  are the routed netlists of the graph store's pool and loader and the prior
+  generator's lane (commit b6f8f2f). The
   routed netlists of ``vnu``, ``commit`` and ``ingest`` (commit c6b6057), the
   full-size netlists of ``vnu`` and ``graph_store`` and the units without a
   layout were not proved.

@@ -1874,8 +1874,8 @@ on the scoreboard lookup from ``rd_ptr_next_q`` to ``ahead_blocked_q``
 Sub-unit layouts
 ~~~~~~~~~~~~~~~~
 
-The graph store's pool and loader and the prior generator's lane were laid
-out later, on commit b6f8f2f, whose sources and constraints are those of commit
+The graph store's sub-units and the prior generator's lane were laid out
+later, on commit b6f8f2f, whose sources and constraints are those of commit
 840513b. Cells are those of the unit's netlist before layout.
 
 .. list-table::
@@ -1914,6 +1914,17 @@ out later, on commit b6f8f2f, whose sources and constraints are those of commit
      - 0
      - 96
      - pass
+   * - ``make pnr-graph_store_issue``
+     - 181,717
+     - 32,135
+     - 59%
+     - +35.8
+     - +56.2
+     - +418.5
+     - +14.6
+     - 0
+     - 316
+     - pass
    * - ``make pnr-prior_gen_lane``
      - 470
      - 70
@@ -1934,12 +1945,18 @@ What the runs show:
   wires and wide nets unbuffered, and its layout estimate +11 ps. The layout
   meets the clock.
 - The loader's 13,523 ports fit on M4 to M7 around its die at 30%
-  utilization.
-- The hold repair inserted 5,044 hold buffers in the pool and 3,638 in the
-  loader.
+  utilization, and the issue's 19,883 ports around its die at 45%.
+- The issue, with the sequencer and the scoreboard at 24 words, routes
+  286,874 nets with no fault. Before layout its netlist timing showed
+  -188.0 ps and its layout estimate +27 ps. The latest path at WC after
+  routing runs from the input ``load_issue_rec_base`` into the sequencer's
+  ``round_ends_q`` (+35.8 ps), and the latest register path into the same
+  register from ``buf_q`` (+131.3 ps).
+- The hold repair inserted 5,044 hold buffers in the pool, 3,638 in the
+  loader and 39,296 in the issue.
 - ``make eqcheck-pnr-graph_store_pool``, ``make eqcheck-pnr-graph_store_load``
-  and ``make eqcheck-pnr-prior_gen_lane`` prove the three routed netlists
-  equal to their RTL (table below).
+  and ``make eqcheck-pnr-prior_gen_lane`` prove those routed netlists equal
+  to their RTL (table below).
 
 Equivalence
 ~~~~~~~~~~~
