@@ -98,8 +98,8 @@ Missed targets
   are the routed netlists of the graph store's pool and loader and the prior
   generator's lane (commit b6f8f2f). The
   routed netlists of ``vnu``, ``commit`` and ``ingest`` (commit c6b6057), the
-  full-size netlists of ``vnu`` and ``graph_store`` and the units without a
-  layout were not proved.
+  full-size netlists of ``vnu`` and ``graph_store``, the routed netlist of the
+  graph store's issue and the units without a layout were not proved.
 - Engine idle with one context, after two attempts: ``make perf-one``
   (``cols2048_one``) counts ``IDLE_PRIOR`` 0 and ``IDLE_INGEST`` 0, against a
   target of zero, and ``IDLE_CARRY`` 549 at commit ae98cfb, its best figure

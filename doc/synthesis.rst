@@ -1956,7 +1956,8 @@ What the runs show:
   loader and 39,296 in the issue.
 - ``make eqcheck-pnr-graph_store_pool``, ``make eqcheck-pnr-graph_store_load``
   and ``make eqcheck-pnr-prior_gen_lane`` prove those routed netlists equal
-  to their RTL (table below).
+  to their RTL (table below). ``make eqcheck-pnr-graph_store_issue`` was not
+  run in the machine time we had.
 
 Equivalence
 ~~~~~~~~~~~
