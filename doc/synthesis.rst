@@ -1696,11 +1696,12 @@ describes. Cells are those of the unit's netlist before layout.
      - 314
      - miss: WC setup at 3 endpoints
 
-The graph store's pool, loader and issue, and the prior generator's lane and
-schedule path, were not laid out in the machine time we had. Their netlists
+The graph store's sub-units and the prior generator's lane were not laid out
+in this round, and the schedule path was not laid out at all. Their netlists
 from ``make pnr-syn-<unit>`` (commit 2f9eb81, with the constraints of that
 commit) give the figures below, before the table bus and the issue hold were
-timed from a register.
+timed from a register. The layouts that followed are under Sub-unit layouts
+below.
 
 .. list-table::
    :header-rows: 1
@@ -1947,6 +1948,94 @@ The VNU now meets the clock alone. The graph store fails on another input,
 on the scoreboard lookup from ``rd_ptr_next_q`` to ``ahead_blocked_q``
 (-34.7 ps, 36 cells), which passes inside the full-size run of ``make synth``.
 
+Sub-unit layouts
+~~~~~~~~~~~~~~~~
+
+The graph store's sub-units and the prior generator's lane were laid out
+later, on commit b6f8f2f, whose sources and constraints are those of commit
+840513b. Cells are those of the unit's netlist before layout.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Cells
+     - Area
+     - Util.
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - DRC
+     - Run time
+     - Result
+   * - ``make pnr-graph_store_pool``
+     - 27,482
+     - 36,448
+     - 47%
+     - +121.8
+     - +72.7
+     - +405.1
+     - +14.4
+     - 0
+     - 198
+     - pass
+   * - ``make pnr-graph_store_load``
+     - 36,510
+     - 7,087
+     - 39%
+     - +240.6
+     - +69.3
+     - +596.6
+     - +21.4
+     - 0
+     - 96
+     - pass
+   * - ``make pnr-graph_store_issue``
+     - 181,717
+     - 32,135
+     - 59%
+     - +35.8
+     - +56.2
+     - +418.5
+     - +14.6
+     - 0
+     - 316
+     - pass
+   * - ``make pnr-prior_gen_lane``
+     - 470
+     - 70
+     - 54%
+     - +266.4
+     - +15.5
+     - +863.0
+     - +11.5
+     - 0
+     - 39
+     - pass
+
+What the runs show:
+
+- The pool's 11 RAM macros (``fakeram7_256x256``) are placed by the macro
+  placer with 10 um halos, and the router leaves no fault at their pin edges.
+  The netlist timing of synthesis showed -557.5 ps for the pool, with ideal
+  wires and wide nets unbuffered, and its layout estimate +11 ps. The layout
+  meets the clock.
+- The loader's 13,523 ports fit on M4 to M7 around its die at 30%
+  utilization, and the issue's 19,883 ports around its die at 45%.
+- The issue, with the sequencer and the scoreboard at 24 words, routes
+  286,874 nets with no fault. Before layout its netlist timing showed
+  -188.0 ps and its layout estimate +27 ps. The latest path at WC after
+  routing runs from the input ``load_issue_rec_base`` into the sequencer's
+  ``round_ends_q`` (+35.8 ps), and the latest register path into the same
+  register from ``buf_q`` (+131.3 ps).
+- The hold repair inserted 5,044 hold buffers in the pool, 3,638 in the
+  loader and 39,296 in the issue.
+- ``make eqcheck-pnr-graph_store_pool``, ``make eqcheck-pnr-graph_store_load``
+  and ``make eqcheck-pnr-prior_gen_lane`` prove those routed netlists equal
+  to their RTL (table below). ``make eqcheck-pnr-graph_store_issue`` was not
+  run in the machine time we had.
+
 Equivalence
 ~~~~~~~~~~~
 
@@ -2027,9 +2116,23 @@ the table says so.
      - synthesized
      - 249 s
      - proved, unknowns free
+   * - ``make eqcheck-pnr-graph_store_pool``
+     - routed
+     - 10 s
+     - proved
+   * - ``make eqcheck-pnr-graph_store_load``
+     - routed
+     - 11 s
+     - proved, unknowns free
+   * - ``make eqcheck-pnr-prior_gen_lane``
+     - routed
+     - 1 s
+     - proved
 
-The proofs of the large units are for the sources at commit 2f9eb81. The
-full-size netlist of ``make synth-post_mem`` has 850,082 cells.
+The proofs of the large units are for the sources at commit 2f9eb81, and
+those of the graph store's pool and loader and the prior generator's lane for
+commit b6f8f2f. The full-size netlist of ``make synth-post_mem`` has 850,082
+cells.
 ``make eqcheck-pnr-vnu``, ``make eqcheck-synth-vnu`` and ``make
 eqcheck-synth-graph_store`` were not run in the machine time we had, and the
 sub-units without a layout have no routed netlist to prove.
