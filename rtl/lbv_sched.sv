@@ -152,22 +152,22 @@ module lbv_sched
       end
     end
 
-    // The head registers take the entry that the pointers name after this cycle, or the push
-    // that writes it, so the pair compare starts from flops.
+    // The head registers take the entry that the pointers name after this cycle, so the pair
+    // compare starts from flops. While that entry is the one a push would write, they take the
+    // offered job whether or not it is pushed, to keep the push off their enable. Without the
+    // push the queue is empty and the copy is not read.
     logic [PtrW-1:0] head_next_ptr;
-    logic            head_next_is_tail;  // the next head is the entry a push would write
-    logic            head_from_push;
+    logic            head_next_is_tail;
     logic            head_load;
     assign head_next_ptr = rd_ptr_q[c][PtrW-1:0] + PtrW'(pop_here);
     assign head_next_is_tail = (wr_ptr_q[c] == rd_ptr_q[c] + (PtrW + 1)'(pop_here));
-    assign head_from_push = push_here && head_next_is_tail;
-    assign head_load = pop_here || head_from_push;
+    assign head_load = pop_here || head_next_is_tail;
 
     always_ff @(posedge clk) begin
       if (head_load) begin
-        head_deadline_q[c] <= head_from_push ? ing_sch_job.deadline :
+        head_deadline_q[c] <= head_next_is_tail ? ing_sch_job.deadline :
             entry_deadline_q[c][head_next_ptr];
-        head_tag_q[c] <= head_from_push ? ing_sch_job.win_seq[TagW-1:0] :
+        head_tag_q[c] <= head_next_is_tail ? ing_sch_job.win_seq[TagW-1:0] :
             entry_tag_q[c][head_next_ptr];
       end
     end
