@@ -133,7 +133,9 @@ module lbv_sched
   for (genvar c = 0; c < NumCtx; c++) begin : g_queue
     logic push_here;
     logic pop_here;
-    assign push_here = push && (push_ctx == CtxSelW'(c));
+    // The push of this context is formed from its own full flag, the same as push && context
+    // c, so that the ready's select by context stays off the enables of its entries.
+    assign push_here = ing_sch_job_valid && (push_ctx == CtxSelW'(c)) && !queue_full[c];
     assign pop_here  = pop && (pop_ctx == CtxSelW'(c));
 
     always_ff @(posedge clk or negedge rst_n) begin
