@@ -311,14 +311,13 @@ module lbv_graph_store_issue
   // RECORD FIFO
   // Fetch runs on credit, counting the records still in the two stages above, so the issue
   // decision never reaches back into the fetch path. The two entries after the head have
-  // pointers of their own, because the scoreboard's lookup reads them.
+  // pointers of their own, for the copies below.
   entry_t [FifoDepth-1:0] fifo_q;
   entry_t [(1 << PtrW)-1:0] fifo_view;  // padded to the pointer range with empty entries
   logic [PtrW-1:0] wr_ptr_q;
   logic [PtrW-1:0] rd_ptr_q;
   logic [PtrW-1:0] rd_ptr_next_q;
   logic [PtrW-1:0] rd_ptr_after_q;
-  logic [PtrW-1:0] rd_ptr_next;
   logic [CountW-1:0] count_q;
   logic push;
   logic pop;
@@ -328,7 +327,6 @@ module lbv_graph_store_issue
   endfunction
 
   assign push = p_valid_q && !flush;
-  assign rd_ptr_next = rd_ptr_next_q;
   assign fetch_ready = running_q && !flush && !pool_busy
                        && ((count_q + CountW'(r_valid_q) + CountW'(p_valid_q)) < CountW'(FifoDepth));
 
@@ -370,6 +368,45 @@ module lbv_graph_store_issue
     end
   end
 
+  // LOOKUP COPIES
+  // The head and the two entries after it are kept in registers as well, with what the
+  // scoreboard's lookup and the group checks read of them, so that the lookup starts from flops.
+  // A copy takes the push when the push writes the entry that it names after this cycle.
+  typedef struct packed {
+    logic                      error;
+    logic                      group_last;
+    bank_addr_t [NumBanks-1:0] bank;
+  } lookup_t;
+
+  function automatic lookup_t lookup_of(input entry_t entry);
+    lookup_t view;
+    view.error      = entry.error;
+    view.group_last = entry.rec.flags.group_last;
+    view.bank       = entry.rec.bank;
+    return view;
+  endfunction
+
+  lookup_t [2:0] copy_q;  // head, next, after
+  lookup_t [2:0] copy_stay;
+  lookup_t [2:0] copy_shift;
+  logic [PtrW-1:0] rd_ptr_later;
+
+  assign rd_ptr_later = ptr_inc(rd_ptr_after_q);
+
+  always_comb begin
+    copy_stay[0]  = (push && (wr_ptr_q == rd_ptr_q)) ? lookup_of(p_entry) : copy_q[0];
+    copy_stay[1]  = (push && (wr_ptr_q == rd_ptr_next_q)) ? lookup_of(p_entry) : copy_q[1];
+    copy_stay[2]  = (push && (wr_ptr_q == rd_ptr_after_q)) ? lookup_of(p_entry) : copy_q[2];
+    copy_shift[0] = copy_stay[1];
+    copy_shift[1] = copy_stay[2];
+    copy_shift[2] = (push && (wr_ptr_q == rd_ptr_later)) ? lookup_of(p_entry)
+                                                          : lookup_of(fifo_view[rd_ptr_later]);
+  end
+
+  always_ff @(posedge clk) begin
+    copy_q <= pop ? copy_shift : copy_stay;
+  end
+
   // HEAD GROUP AND THE GROUP AFTER IT
   entry_t head;
   bank_addr_t [NumBanks-1:0] head_next_bank;
@@ -383,9 +420,9 @@ module lbv_graph_store_issue
   bank_addr_t [NumBanks-1:0] follow_next_bank;
 
   assign head = fifo_view[rd_ptr_q];
-  assign head_next_bank = fifo_view[rd_ptr_next].rec.bank;
-  assign head_next_error = fifo_view[rd_ptr_next].error;
-  assign head_two = !head.rec.flags.group_last;
+  assign head_next_bank = copy_q[1].bank;
+  assign head_next_error = copy_q[1].error;
+  assign head_two = !copy_q[0].group_last;
 
   // LEG FILL
   // Fetch and issue both move one record per cycle, so the FIFO keeps the depth it had when
@@ -407,13 +444,12 @@ module lbv_graph_store_issue
   // A held head is neither looked up nor checked, so it issues two cycles after the hold ends.
   assign head_ready = !eng_gs_issue_hold && filled && (count_q != '0) &&
       (!head_two || (count_q >= CountW'(2)));
-  assign head_error = head.error || (head_two && head_next_error);
+  assign head_error = copy_q[0].error || (head_two && head_next_error);
 
-  assign follow_two = !fifo_view[rd_ptr_next].rec.flags.group_last;
+  assign follow_two = !copy_q[1].group_last;
   assign follow_ready = (count_q >= CountW'(2)) && (!follow_two || (count_q >= CountW'(3)));
-  assign follow_next_bank = fifo_view[rd_ptr_after_q].rec.bank;
-  assign follow_error = fifo_view[rd_ptr_next].error ||
-      (follow_two && fifo_view[rd_ptr_after_q].error);
+  assign follow_next_bank = copy_q[2].bank;
+  assign follow_error = copy_q[1].error || (follow_two && copy_q[2].error);
 
   // HAZARD CHECK
   // A group issues as a whole: its second record follows in the next cycle without a check.
@@ -447,14 +483,14 @@ module lbv_graph_store_issue
   always_comb begin
     if (lookup_follow) begin
       ahead_valid   = !flush && follow_ready && !follow_error;
-      ahead_addr[0] = fifo_view[rd_ptr_next].rec.bank;
+      ahead_addr[0] = copy_q[1].bank;
       ahead_addr[1] = follow_next_bank;
       if (!follow_two) begin
         for (int b = 0; b < NumBanks; b++) ahead_addr[1][b].valid = 1'b0;
       end
     end else begin
       ahead_valid   = !flush && head_ready && !head_error;
-      ahead_addr[0] = head.rec.bank;
+      ahead_addr[0] = copy_q[0].bank;
       ahead_addr[1] = head_next_bank;
       if (!head_two) begin
         for (int b = 0; b < NumBanks; b++) ahead_addr[1][b].valid = 1'b0;
@@ -470,7 +506,7 @@ module lbv_graph_store_issue
       .gs_sb_ahead_valid (ahead_valid),
       .gs_sb_ahead_addr  (ahead_addr),
       .gs_sb_next_valid  (pop && !eng_gs_leg_start),
-      .gs_sb_next_addr   (head.rec.bank),
+      .gs_sb_next_addr   (copy_q[0].bank),
       .gs_sb_check_valid (head_waiting),
       .sb_gs_clear       (sb_clear),
       .gs_sb_issue_valid (gs_eng_issue_valid),

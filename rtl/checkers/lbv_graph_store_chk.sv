@@ -5,7 +5,8 @@ module lbv_graph_store_chk
 #(
     parameter int unsigned SlotWords = 160,
     parameter int unsigned CsWords   = 512,
-    parameter int unsigned FifoDepth = 6
+    parameter int unsigned FifoDepth = 6,
+    localparam int unsigned LookupW = 2 + NumBanks * $bits(bank_addr_t)
 ) (
     input logic                                 clk,
     input logic                                 rst_n,
@@ -43,6 +44,8 @@ module lbv_graph_store_chk
     input logic       [  $clog2(FifoDepth)-1:0] issue_rd_ptr,
     input logic       [  $clog2(FifoDepth)-1:0] issue_rd_ptr_next,
     input logic       [  $clog2(FifoDepth)-1:0] issue_rd_ptr_after,
+    input logic       [                    2:0][LookupW-1:0] issue_copy,
+    input logic       [                    2:0][LookupW-1:0] issue_copy_entry,
     input logic                                 seq_fetch,
     input logic       [               RecW-1:0] seq_record,
     input logic       [               RecW-1:0] seq_cursor,
@@ -140,6 +143,14 @@ module lbv_graph_store_chk
       (int'(issue_rd_ptr_next) < FifoDepth) && (int'(issue_rd_ptr_after) < FifoDepth))
   else $error("graph_store: record FIFO pointer past the FIFO");
 
+  // The registered copies of the head and the two entries after it match the FIFO wherever
+  // the FIFO holds an entry.
+  for (genvar k = 0; k < 3; k++) begin : g_copy
+    assert property (@(posedge clk) disable iff (!rst_n)
+        int'(issue_count) > k |-> issue_copy[k] == issue_copy_entry[k])
+    else $error("graph_store: lookup copy %0d differs from its FIFO entry", k);
+  end
+
   // SEQUENCER RECORD COPY
   assert property (@(posedge clk) disable iff (!rst_n)
       seq_fetch |-> (seq_record == seq_cursor) && (seq_round_ends == seq_cursor_last))
@@ -195,6 +206,18 @@ bind lbv_graph_store lbv_graph_store_chk #(
     .issue_rd_ptr      (u_issue.rd_ptr_q),
     .issue_rd_ptr_next (u_issue.rd_ptr_next_q),
     .issue_rd_ptr_after(u_issue.rd_ptr_after_q),
+    .issue_copy        (u_issue.copy_q),
+    .issue_copy_entry  ({
+      u_issue.fifo_view[u_issue.rd_ptr_after_q].error,
+      u_issue.fifo_view[u_issue.rd_ptr_after_q].rec.flags.group_last,
+      u_issue.fifo_view[u_issue.rd_ptr_after_q].rec.bank,
+      u_issue.fifo_view[u_issue.rd_ptr_next_q].error,
+      u_issue.fifo_view[u_issue.rd_ptr_next_q].rec.flags.group_last,
+      u_issue.fifo_view[u_issue.rd_ptr_next_q].rec.bank,
+      u_issue.fifo_view[u_issue.rd_ptr_q].error,
+      u_issue.fifo_view[u_issue.rd_ptr_q].rec.flags.group_last,
+      u_issue.fifo_view[u_issue.rd_ptr_q].rec.bank
+    }),
     .seq_fetch         (u_issue.u_seq.fetch_valid),
     .seq_record        (u_issue.u_seq.record_q),
     .seq_cursor        (u_issue.u_seq.cursor_q[u_issue.u_seq.round_q]),
