@@ -378,6 +378,7 @@ module lbv_graph_store_issue
     bank_addr_t [NumBanks-1:0] bank;
   } lookup_t;
 
+  /* verilator lint_off UNUSEDSIGNAL */  // a copy keeps only what the lookup reads
   function automatic lookup_t lookup_of(input entry_t entry);
     lookup_t view;
     view.error      = entry.error;
@@ -385,6 +386,7 @@ module lbv_graph_store_issue
     view.bank       = entry.rec.bank;
     return view;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   lookup_t [2:0] copy_q;  // head, next, after
   lookup_t [2:0] copy_stay;
@@ -408,7 +410,9 @@ module lbv_graph_store_issue
   end
 
   // HEAD GROUP AND THE GROUP AFTER IT
+  /* verilator lint_off UNUSEDSIGNAL */  // the group checks read the head's error from its copy
   entry_t head;
+  /* verilator lint_on UNUSEDSIGNAL */
   bank_addr_t [NumBanks-1:0] head_next_bank;
   logic head_next_error;
   logic head_two;
