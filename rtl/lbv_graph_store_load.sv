@@ -71,6 +71,7 @@ module lbv_graph_store_load
   logic [BeatCountW-1:0] rd_index_q;  // beat of the next read
   logic [BeatCountW-1:0] wr_index_q;  // beat of the next read data
   logic owed_q;
+  logic sized_q;  // beats, tail and first index taken from the registered job
   logic accept;
   logic finish;
   logic walk_done;
@@ -82,9 +83,9 @@ module lbv_graph_store_load
 
   assign sch_eng_load_ready = !busy_q;
   assign accept = sch_eng_load_valid && !busy_q;
-  assign job_beats = sch_eng_load_job.rounds * sch_eng_load_job.bpr;
-  assign job_head = (RoundCntW + BprW)'((sch_eng_load_job.rounds > RoundCntW'(HeadRounds)) ?
-      RoundCntW'(HeadRounds) : sch_eng_load_job.rounds) * (RoundCntW + BprW)'(sch_eng_load_job.bpr);
+  assign job_beats = rounds_q * bpr_q;
+  assign job_head = (RoundCntW + BprW)'((rounds_q > RoundCntW'(HeadRounds)) ?
+      RoundCntW'(HeadRounds) : rounds_q) * (RoundCntW + BprW)'(bpr_q);
   assign job_beats_kept = (job_beats > (RoundCntW + BprW)'(Beats)) ? BeatCountW'(Beats)
                                                                   : BeatCountW'(job_beats);
   assign job_head_kept = (job_head > (RoundCntW + BprW)'(job_beats_kept)) ? job_beats_kept
@@ -92,17 +93,14 @@ module lbv_graph_store_load
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      busy_q       <= 1'b0;
-      ctx_q        <= '0;
-      rounds_q     <= '0;
-      bpr_q        <= '0;
-      ring_base_q  <= '0;
-      exp_first_q  <= 1'b0;
-      exp_last_q   <= 1'b0;
-      buf_q        <= 1'b0;
-      beats_q      <= '0;
-      beats_over_q <= 1'b0;
-      tail_q       <= '0;
+      busy_q      <= 1'b0;
+      ctx_q       <= '0;
+      rounds_q    <= '0;
+      bpr_q       <= '0;
+      ring_base_q <= '0;
+      exp_first_q <= 1'b0;
+      exp_last_q  <= 1'b0;
+      buf_q       <= 1'b0;
     end else if (accept) begin
       busy_q <= 1'b1;
       ctx_q <= sch_eng_load_job.ctx;
@@ -112,11 +110,27 @@ module lbv_graph_store_load
       exp_first_q <= sch_eng_load_job.flags.exp_first;
       exp_last_q <= sch_eng_load_job.flags.exp_last;
       buf_q <= sch_eng_load_buf;
-      beats_over_q <= job_beats > (RoundCntW + BprW)'(Beats);
-      beats_q <= job_beats_kept;
-      tail_q <= job_beats_kept - job_head_kept;
     end else if (finish) begin
       busy_q <= 1'b0;
+    end
+  end
+
+  // SIZES
+  // Taken in the cycle after the accept from the registered job, so that the job's multiply
+  // starts at a register and not at the scheduler's RAM. The first ring read waits for them.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sized_q      <= 1'b0;
+      beats_q      <= '0;
+      beats_over_q <= 1'b0;
+      tail_q       <= '0;
+    end else if (accept) begin
+      sized_q <= 1'b0;
+    end else if (busy_q && !sized_q) begin
+      sized_q      <= 1'b1;
+      beats_over_q <= job_beats > (RoundCntW + BprW)'(Beats);
+      beats_q      <= job_beats_kept;
+      tail_q       <= job_beats_kept - job_head_kept;
     end
   end
 
@@ -130,7 +144,7 @@ module lbv_graph_store_load
 
   assign in_head = (requested_q >= tail_q);
   assign first_index = (job_head_kept < job_beats_kept) ? job_head_kept : '0;
-  assign eng_ing_rd_valid = busy_q && !sch_eng_load_cancel && (requested_q != beats_q) &&
+  assign eng_ing_rd_valid = busy_q && sized_q && !sch_eng_load_cancel && (requested_q != beats_q) &&
                             !(in_head && sch_eng_load_hold);
   assign eng_ing_rd_ctx = ctx_q;
   assign eng_ing_rd_addr = ring_base_q + RingAddrW'(rd_index_q);
@@ -145,9 +159,11 @@ module lbv_graph_store_load
     end else if (accept) begin
       requested_q <= '0;
       received_q  <= '0;
-      rd_index_q  <= first_index;
-      wr_index_q  <= first_index;
       owed_q      <= 1'b0;
+    end else if (busy_q && !sized_q) begin
+      rd_index_q <= first_index;
+      wr_index_q <= first_index;
+      if (sch_eng_load_hold) owed_q <= 1'b1;
     end else begin
       if (eng_ing_rd_valid && eng_ing_rd_ready) begin
         requested_q <= requested_q + 1'b1;
@@ -300,7 +316,7 @@ module lbv_graph_store_load
   logic [1:0] filled_q;
   logic [1:0] cancelled_q;
 
-  assign walk_end = busy_q && walk_done && !tmpl_valid_q && !laid_q[buf_q];
+  assign walk_end = busy_q && sized_q && walk_done && !tmpl_valid_q && !laid_q[buf_q];
   assign finish = busy_q && laid_q[buf_q] && (received_q == requested_q) &&
                   ((requested_q == beats_q) || sch_eng_load_cancel);
   assign layout_error = (word_sum_q > WordSumW'(SlotWords)) || (cs_sum_q > CsSumW'(CsWords))
