@@ -26,6 +26,13 @@ if {[llength $register_inputs] > 0} {
   set_input_delay -clock clk -max 150 $register_inputs
 }
 
+# The graph store alone sees the template directory straight from the register block's
+# directory registers, so it gets the same clock-to-q.
+set directory_inputs [get_ports -quiet -filter {direction == input} {regs_gs_tmpl[*]}]
+if {[llength $directory_inputs] > 0} {
+  set_input_delay -clock clk -max 150 $directory_inputs
+}
+
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 [all_outputs]
 
