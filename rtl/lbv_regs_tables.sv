@@ -122,7 +122,8 @@ module lbv_regs_tables
       end
     end
 
-    assign tbl_dq_bank_in_use[b] = bank_selected[b] || (hold_q[b] != '0);
+    // A window released in this cycle no longer holds the bank.
+    assign tbl_dq_bank_in_use[b] = bank_selected[b] || (hold_q[b] != HoldW'(done));
   end : g_hold
 
   assign regs_ing_tbl_bank = bank_sel_q;
