@@ -609,20 +609,10 @@ module lbv_sched
   assign cmt_take = sch_cmt_start_valid && sch_cmt_start_ready;
 
   // BANK RELEASE
-  // Registered, so a bank is held one cycle past the last beat of its window's result.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sch_regs_win_done_valid <= 1'b0;
-    end else if (cmt_sch_done || sch_regs_win_done_valid) begin
-      sch_regs_win_done_valid <= cmt_sch_done;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (cmt_sch_done) begin
-      sch_regs_win_done_bank <= slot_job_q[free_ptr_q[SolW-1:0]].tbl_bank;
-    end
-  end
+  // The commit's done comes in the cycle after the last beat of the result, and the bank must
+  // be free from that cycle on, so the release passes the done on unregistered.
+  assign sch_regs_win_done_valid = cmt_sch_done;
+  assign sch_regs_win_done_bank  = slot_job_q[free_ptr_q[SolW-1:0]].tbl_bank;
 
   // STRUCTURAL UPDATE
   // No pick while the update is requested or still granted. The grant comes a cycle after the

@@ -189,13 +189,13 @@ module lbv_sched_chk
   else $error("decode start names a buffer out of turn");
 
   // BANK RELEASE
-  assert property (@(posedge clk) disable iff (!rst_n) sch_regs_win_done_valid |-> $past(
-      cmt_sch_done
-  ))
+  // The commit's done follows the last beat of the result by one cycle, and the bank is free
+  // from that cycle on, so the release goes out in the cycle of the done.
+  assert property (@(posedge clk) disable iff (!rst_n) sch_regs_win_done_valid |-> cmt_sch_done)
   else $error("bank released without a result");
 
-  assert property (@(posedge clk) disable iff (!rst_n) cmt_sch_done |=> sch_regs_win_done_valid)
-  else $error("result sent without a bank release");
+  assert property (@(posedge clk) disable iff (!rst_n) cmt_sch_done |-> sch_regs_win_done_valid)
+  else $error("result sent without a bank release in its cycle");
 
   // STRUCTURAL UPDATE
   assert property (@(posedge clk) disable iff (!rst_n)

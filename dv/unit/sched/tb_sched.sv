@@ -625,13 +625,13 @@ module tb_sched;
       end
     end
 
-    // Each result releases its window's bank in the next cycle.
+    // Each result releases its window's bank in the cycle of its commit done.
     if (win_done_valid) begin
       releases++;
       if (release_cycle.size() == 0) begin
         fail("bank released with no result sent");
       end else begin
-        check("bank release cycle", cycle, release_cycle.pop_front() + 1);
+        check("bank release cycle", cycle, release_cycle.pop_front());
         check("bank released", win_done_bank, release_bank.pop_front());
       end
     end
