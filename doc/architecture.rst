@@ -628,12 +628,13 @@ until their last structural write is done. Jobs pushed meanwhile wait in
 their queues. Idle cycles in which no job is in preparation and admission is
 held count in no cause.
 
-The scheduler raises ``sch_regs_win_done_valid`` in the cycle after
+The scheduler raises ``sch_regs_win_done_valid`` in the cycle of
 ``cmt_sch_done``, with the bank of the window just sent, aborted windows
 included. Every formed window therefore gives one formation event and one
-release, and the registers can count the windows that hold each bank. A bank
-stays held for two cycles past the last beat of its result, because the
-commit unit registers ``cmt_sch_done``.
+release, and the registers can count the windows that hold each bank. The
+commit unit raises ``cmt_sch_done`` in the cycle after the last beat of the
+result, and the registers leave a window released in that cycle out of the
+bank's use at once, so the bank is free from the cycle after that beat.
 
 The checker ``lbv_sched_chk`` asserts in simulation that each context's jobs
 arrive, start decode and commit in sequence, that no start or commit happens

@@ -44,21 +44,10 @@ Missed targets
   failing endpoint in the run before, so two runs disagree on that path. The
   full-size block meets the clock (``make
   synth`` at commit 2f9eb81, +45.7 ps, +31 ps in the layout estimate).
-  Alone, ``make synth-graph_store`` fails by -158.3 ps (the issue hold port
-  into the scoreboard lookup) and ``make synth-vnu`` by -95.2 ps at 250
-  endpoints (the table bus port into the leg table), both on sources before
-  commit 72b6d0d, which gives those ports a register's clock-to-output
-  (150 ps) when a unit runs alone. On commit 840513b ``make synth-vnu``
-  meets the clock (+117.6 ps, +21 ps in the layout estimate) and ``make
-  synth-graph_store`` still fails, by -126.5 ps at 47 endpoints, now on the
-  port ``sch_eng_load_job`` into the loader's ``tail_q`` and, by -34.7 ps,
-  on the scoreboard lookup (``rd_ptr_next_q`` to ``ahead_blocked_q``), which
-  passes inside the full-size run. ``doc/synthesis.rst`` has the figures.
-- Scheduler alone: ``make synth-sched`` fails by -66.2 ps at 176 endpoints
-  (commit f512966), on the port path from ``ing_sch_job`` through
-  ``ing_sch_job_ready`` into the queue entries and the new head registers,
-  whose enable took the push. The pick compare passes with +277.2 ps. One attempt was made, and an untested change that takes the push off the
-  head registers' enable is not merged.
+  Alone, ``make synth-vnu`` (commit 840513b), ``make synth-sched`` and
+  ``make synth-graph_store`` (commit cfdba45) meet the clock, the graph
+  store with 6 ps to spare in its layout estimate. ``doc/synthesis.rst`` has
+  the figures.
 - Layout: ``make pnr`` passes for 13 of the 20 units laid out (10 on commit
   eea3eb1 sources, ``post_mem`` on commit 2f9eb81, ``ingest`` on commit
   c6b6057 and ``sol_store`` on commit 840513b, the last two with their
@@ -214,11 +203,10 @@ Weaknesses
   the pool of 768. Two placements were tried; the general one gives rows
   about 32 distinct banks, and too few rows share no column for greedy
   grouping.
-- A window's bank stays in use for two cycles after the last beat of its
-  result, where the specification ends the use at that beat, because the
-  commit unit registers its done and the scheduler its release. A load into
-  that bank that starts in those two cycles is refused, and no test aims a
-  load at them.
+- A window's bank is free from the cycle after the last beat of its result.
+  The scheduler's checker and unit test check that its release goes out in
+  the cycle of the commit's done, but no test starts a load into the bank in
+  that cycle, at the top level or in the registers' unit test.
 - A context enabled while a DMA load into its selected bank runs holds prior
   generation of every context until the load ends, because the schedule
   table's single-port RAMs cannot be read in a cycle of the load's writes

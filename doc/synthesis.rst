@@ -22,11 +22,12 @@ Constraints
   handshakes) are timed.
 
 A unit synthesized or laid out alone takes the same port budgets, with one
-exception. The table bus (``regs_all_tbl`` and ``regs_all_tbl_valid``) and
-the issue hold (``eng_gs_issue_hold``) come straight from a register in the
-block (the register block's bus register and the engine control), so a unit
-alone gives these inputs a maximum delay of 150 ps, the clock-to-output of a
-flip-flop at the slow corner into about 12 fF. The ports of ``lbv_top`` are not
+exception. The table bus (``regs_all_tbl`` and ``regs_all_tbl_valid``), the
+issue hold (``eng_gs_issue_hold``) and the graph store's template directory
+(``regs_gs_tmpl``) come straight from a register in the block (the register
+block's bus register, the engine control and the register block's directory
+registers), so a unit alone gives these inputs a maximum delay of 150 ps, the
+clock-to-output of a flip-flop at the slow corner into about 12 fF. The ports of ``lbv_top`` are not
 among them and keep a third of the period. For the other ports that another
 unit drives from a register, the budget is still pessimistic, so we also give
 each unit's worst register-to-register path.
@@ -1869,6 +1870,90 @@ The VNU now meets the clock alone. The graph store fails on another input,
 ``sch_eng_load_job`` into the loader's ``tail_q`` (-126.5 ps, 25 cells), and
 on the scoreboard lookup from ``rd_ptr_next_q`` to ``ahead_blocked_q``
 (-34.7 ps, 36 cells), which passes inside the full-size run of ``make synth``.
+
+Scheduler and graph store alone
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The scheduler's head registers were first changed to load without the push
+on their enable (commit f9e019b). On that change ``make synth-sched`` still
+failed by -65.0 ps at 111 endpoints, all from ``ing_sch_job`` through
+``ing_sch_job_ready`` into the queue entries (``entry_deadline_q``,
+``entry_tag_q`` and ``entry_aborted_q``). Each queue now forms its push from
+its own full flag and the offered context, which is the same signal without
+the ready's select by context (commit 4ffa342).
+
+In the graph store the scoreboard lookup read its group from the record FIFO
+through the read pointers, and the FIFO select and the fan-out of the word
+address took some 860 ps of the failing path. The head and the two entries
+after it are now also kept in registers, with the bank addresses and the
+group-last and error flags that the lookup and the group checks read (commit
+9ed5c81). The checker asserts that each copy equals its FIFO entry wherever
+the FIFO holds one. The loader used to size a load from the
+``sch_eng_load_job`` port through a multiply in the cycle of the accept. It
+now registers the job and sizes the load in the next cycle, so its first ring
+read comes one cycle later (commit 02050e4). The template directory port
+``regs_gs_tmpl`` gets a register's clock-to-output (see Constraints). The
+job port does not, because the scheduler drives it from its job RAM through
+the wrapper's hold select, and the scheduler alone delivers it 685 ps after
+the clock, close to the default budget.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Commit
+     - Cells
+     - Netlist slack
+     - Layout estimate
+     - Failing endpoints
+   * - ``make synth-sched``
+     - f9e019b
+     - 15,524
+     - -65.0
+     - +145
+     - 111
+   * - ``make synth-sched``
+     - 9ed5c81
+     - 15,534
+     - +176.8
+     - +185
+     - 0
+   * - ``make synth-graph_store``
+     - 9ed5c81
+     - 347,334
+     - -51.3
+     - +6
+     - 59
+   * - ``make synth-graph_store``
+     - cfdba45
+     - 346,093
+     - +50.7
+     - +6
+     - 0
+   * - ``make synth-sched``
+     - cfdba45
+     - 15,533
+     - +161.6
+     - +187
+     - 0
+
+What the runs show:
+
+- Both units meet the clock alone at commit cfdba45. The scheduler's worst
+  path is now from ``pick_ctx_q`` to ``head_tag_q`` (+161.6 ps, 17 cells),
+  and its input paths keep +176.6 ps into ``ing_sch_job_ready``.
+- With the copies the lookup passes, and the latest path of the graph store's
+  layout estimate moved from the copies to the sequencer (``u_issue.buf_q``
+  to ``u_seq.round_ends_q``). Its worst netlist path runs from the pool's
+  table bus register ``tbl_q`` to ``u_seq.active_q`` (+50.7 ps, 22 cells).
+- The run at commit 9ed5c81 failed on the template directory port into the
+  loader's ``rec_end_q`` (58 endpoints) and ``record_over_q`` (-51.3 ps,
+  20 cells), which had passed at commit 840513b. The job port into
+  ``tail_q``, which had failed there by -126.5 ps, passed in that run with
+  the loader unchanged, so the port paths of this unit move by more than
+  100 ps between runs of changed sources.
+- The graph store alone keeps 6 ps in its layout estimate, so its margin
+  stays small.
 
 Equivalence
 ~~~~~~~~~~~
