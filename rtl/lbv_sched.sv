@@ -133,7 +133,9 @@ module lbv_sched
   for (genvar c = 0; c < NumCtx; c++) begin : g_queue
     logic push_here;
     logic pop_here;
-    assign push_here = push && (push_ctx == CtxSelW'(c));
+    // The push of this context is formed from its own full flag, the same as push && context
+    // c, so that the ready's select by context stays off the enables of its entries.
+    assign push_here = ing_sch_job_valid && (push_ctx == CtxSelW'(c)) && !queue_full[c];
     assign pop_here  = pop && (pop_ctx == CtxSelW'(c));
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -152,22 +154,22 @@ module lbv_sched
       end
     end
 
-    // The head registers take the entry that the pointers name after this cycle, or the push
-    // that writes it, so the pair compare starts from flops.
+    // The head registers take the entry that the pointers name after this cycle, so the pair
+    // compare starts from flops. While that entry is the one a push would write, they take the
+    // offered job whether or not it is pushed, to keep the push off their enable. Without the
+    // push the queue is empty and the copy is not read.
     logic [PtrW-1:0] head_next_ptr;
-    logic            head_next_is_tail;  // the next head is the entry a push would write
-    logic            head_from_push;
+    logic            head_next_is_tail;
     logic            head_load;
     assign head_next_ptr = rd_ptr_q[c][PtrW-1:0] + PtrW'(pop_here);
     assign head_next_is_tail = (wr_ptr_q[c] == rd_ptr_q[c] + (PtrW + 1)'(pop_here));
-    assign head_from_push = push_here && head_next_is_tail;
-    assign head_load = pop_here || head_from_push;
+    assign head_load = pop_here || head_next_is_tail;
 
     always_ff @(posedge clk) begin
       if (head_load) begin
-        head_deadline_q[c] <= head_from_push ? ing_sch_job.deadline :
+        head_deadline_q[c] <= head_next_is_tail ? ing_sch_job.deadline :
             entry_deadline_q[c][head_next_ptr];
-        head_tag_q[c] <= head_from_push ? ing_sch_job.win_seq[TagW-1:0] :
+        head_tag_q[c] <= head_next_is_tail ? ing_sch_job.win_seq[TagW-1:0] :
             entry_tag_q[c][head_next_ptr];
       end
     end
@@ -612,20 +614,10 @@ module lbv_sched
   assign cmt_take = sch_cmt_start_valid && sch_cmt_start_ready;
 
   // BANK RELEASE
-  // Registered, so a bank is held one cycle past the last beat of its window's result.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sch_regs_win_done_valid <= 1'b0;
-    end else if (cmt_sch_done || sch_regs_win_done_valid) begin
-      sch_regs_win_done_valid <= cmt_sch_done;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (cmt_sch_done) begin
-      sch_regs_win_done_bank <= slot_job_q[free_ptr_q[SolW-1:0]].tbl_bank;
-    end
-  end
+  // The commit's done comes in the cycle after the last beat of the result, and the bank must
+  // be free from that cycle on, so the release passes the done on unregistered.
+  assign sch_regs_win_done_valid = cmt_sch_done;
+  assign sch_regs_win_done_bank  = slot_job_q[free_ptr_q[SolW-1:0]].tbl_bank;
 
   // STRUCTURAL UPDATE
   // No pick while the update is requested or still granted. The grant comes a cycle after the
