@@ -7,13 +7,12 @@ set_clock_uncertainty -setup 60 [get_clocks clk]
 set_clock_uncertainty -hold 20 [get_clocks clk]
 
 # PORTS
-# Each port is given a third of the cycle outside the block at most, and a
-# short minimum for hold.
+# Each port is given a third of the cycle outside the block at most. The
+# minimums for hold follow at the end, because a delay set later without
+# -add_delay replaces those of other clocks.
 set data_inputs [delete_from_list [all_inputs -no_clocks] [get_ports rst_n]]
 set_input_delay -clock clk -max [expr {0.33 * $clock_period}] $data_inputs
-set_input_delay -clock clk -min 40 $data_inputs
 set_output_delay -clock clk -max [expr {0.33 * $clock_period}] [all_outputs]
-set_output_delay -clock clk -min 10 [all_outputs]
 
 # A unit laid out or synthesized alone sees these inputs straight from a
 # register of another unit (the table bus from the register block's bus
@@ -34,6 +33,22 @@ set_load 2.0 [all_outputs]
 # asynchronous clear pins are left untimed until then. Paths from the
 # synchronized reset into data logic are still timed.
 set_input_delay -clock clk -max [expr {0.33 * $clock_period}] [get_ports rst_n]
-set_input_delay -clock clk -min 40 [get_ports rst_n]
 set_false_path -from [get_ports rst_n]
 set_false_path -to [all_registers -async_pins]
+
+# MINIMUM DELAYS
+# A unit alone takes its input minimums against a virtual clock that layout
+# aligns to the arrival of the clock at the unit's registers, since each of
+# its inputs comes from a register under the same tree. Against the ideal edge
+# the hold repair would pad every input path by the depth of the tree.
+# Outputs stay on the clock edge, because the virtual clock has one latency
+# for both corners, and the slow corner's would fail every output at the fast
+# corner. The block's own ports keep their minimums.
+if {[current_design] eq "lbv_top"} {
+  set input_min_clock clk
+} else {
+  create_clock -name clk_neighbour -period $clock_period
+  set input_min_clock clk_neighbour
+}
+set_input_delay -clock $input_min_clock -min 40 -add_delay [all_inputs -no_clocks]
+set_output_delay -clock clk -min 10 -add_delay [all_outputs]
