@@ -43,9 +43,10 @@ endef
 
 # One layout in the stock flow. The flow takes the netlist and constraints as
 # its synthesis results, and -o keeps it from building them again.
-# PNR_ALIGN_VIRTUAL_CLOCKS=1 has laypnr give the virtual clock of the input
-# minimums (syn/lbv.sdc) the arrival of the clock at the unit's registers, at
-# every step from the floorplan on (align_virtual_clocks -follow).
+# The floorplan's hook gives the virtual clock of the input minimums
+# (syn/lbv.sdc) the arrival of the clock at the unit's registers, and later
+# steps keep it so. The stock flow does not read laypnr's own
+# PNR_ALIGN_VIRTUAL_CLOCKS.
 # $(1): unit, $(2): run folder
 pnr_results = $(abspath $(2))/flow/results/asap7/lbv_$(1)/base
 define PNR_FLOW
@@ -54,10 +55,11 @@ define PNR_FLOW
 	cp $(2)/syn/lbv_$(1).v $(pnr_results)/1_2_yosys.v
 	cp $(SYN_SDC) $(pnr_results)/1_2_yosys.sdc
 	@start=$$(date +%s); \
-	env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS PNR_ALIGN_VIRTUAL_CLOCKS=1 make -C $(2)/flow -f $(FLOW_HOME)/Makefile \
+	env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS make -C $(2)/flow -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) WORK_HOME=$(abspath $(2))/flow \
 	  OPENROAD_EXE=$(LAYPNR_EXE) NUM_CORES=$(PNR_CORES) \
 	  LBV_UNIT=$(1) LBV_NETLIST=$(abspath $(2))/syn/lbv_$(1).v \
+	  PRE_FLOORPLAN_TCL=$(abspath tools/pnr_align_clocks.tcl) \
 	  -o $(pnr_results)/1_2_yosys.v -o $(pnr_results)/1_2_yosys.sdc \
 	  finish > $(2)/flow.log 2>&1; \
 	status=$$?; \
