@@ -59,27 +59,18 @@ Missed targets
   ``ing_sch_job_ready`` into the queue entries and the new head registers,
   whose enable took the push. The pick compare passes with +277.2 ps. One attempt was made, and an untested change that takes the push off the
   head registers' enable is not merged.
-- Layout: ``make pnr`` passes for 13 of the 20 units laid out (10 on commit
+- Layout: ``make pnr`` passes for 15 of the 20 units laid out (10 on commit
   eea3eb1 sources, ``post_mem`` on commit 2f9eb81, ``ingest`` on commit
-  c6b6057 and ``sol_store`` on commit 840513b, the last two with their
-  register files placed by our own script and M5 blocked over the macros'
-  pin edges). ``commit``, with its outputs now from registers, routes with no
-  DRC fault but misses by -1.3 ps of WC setup and by -50.0 ps and -30.4 ps of
-  hold at WC and BC (``make pnr-commit``, commit 840513b), against -176.4 ps
-  of WC setup before. Its hold misses were not analysed. The 10 older
-  layouts predate later changes to their units (the scheduler's head
-  registers among them). The engine is laid out as its control unit
+  c6b6057, ``sol_store`` on commit 840513b, and ``commit`` and ``vnu`` on
+  commit ed04f8e, with the input minimums of a unit alone timed against a
+  virtual clock at the unit's own registers). The 10 older layouts predate
+  later changes to their units (the scheduler's head registers among them),
+  and none of the units that passed before was laid out again with the new
+  input minimums. The engine is laid out as its control unit
   (``bp_engine_ctl``), not whole.
 - Layout of the large units (commit 2f9eb81 sources): ``make pnr-post_mem``
-  passes at 24 words. ``make pnr-vnu`` at 8 words misses WC setup by
-  -20.7 ps at 3 endpoints, the worst from the input ``cnp_vnu_valid``, after
-  a first run that stopped at pin placement. The hold repair pads the paths
-  from the inputs, because a port's minimum delay is taken from the ideal
-  clock edge while the unit's registers see some 250 ps of clock tree (about
-  1,000 ps of hold buffers on that path). Inside the engine the port comes
-  from a register under the same tree. The graph store's pool, loader and
-  issue and the prior generator's lane were not laid out in the machine time
-  we had.
+  passes at 24 words. The graph store's pool, loader and issue and the prior
+  generator's lane were not laid out in the machine time we had.
   The schedule path of the prior generator (``prior_gen_sched``, 342,718
   cells at reduced sizes) was not laid out, for machine time. Its synthesis
   (``make pnr-syn-prior_gen_sched``) misses the clock by 141 ps in the layout estimate (-295.0 ps in the netlist
@@ -134,6 +125,13 @@ Weaknesses
 - The platform's macro models give every macro the same 218 ps clock to
   output and 50 ps setup, at a typical corner only, so the macro paths of
   ``make synth`` are not slow-corner figures.
+- A unit laid out alone checks hold at its inputs against a virtual clock
+  with one latency for both corners (the earliest arrival at either), so at
+  WC its inputs are padded for more skew than its own tree has. Its outputs
+  keep a minimum of 10 ps from the clock edge, which any register-driven
+  output meets, so hold between two units rests on the reading unit's input
+  check. Neither stands in for a layout of the whole block, whose clock tree
+  differs from every unit's.
 - ``top_dma_partial`` sees a word kept against the rule only where a window's
   result depends on it. With ``+partial_clean``, giving the block the words
   of the error beat (``+partial_probe``) fails the test for the schedule and

@@ -16,12 +16,16 @@ Constraints
 - Every data port has a maximum delay of a third of the period (733 ps) outside
   the block, and a minimum of 40 ps at inputs and 10 ps at outputs. Inputs are
   driven by a BUFx2 cell and outputs drive 2 fF.
+- The minimums of ``lbv_top`` count from the clock edge at its ports. A unit
+  alone takes its input minimums against a virtual clock ``clk_neighbour`` of
+  the same period, which layout aligns to the arrival of the clock at the
+  unit's own registers (see Layout).
 - ``rst_n`` gets the same delays but is a false path, and so are the
   asynchronous clear pins, because the reset net is not buffered before
   placement. Paths from the synchronized reset into data logic (the port
   handshakes) are timed.
 
-A unit synthesized or laid out alone takes the same port budgets, with one
+A unit synthesized or laid out alone takes the same maximum delays, with one
 exception. The table bus (``regs_all_tbl`` and ``regs_all_tbl_valid``) and
 the issue hold (``eng_gs_issue_hold``) come straight from a register in the
 block (the register block's bus register and the engine control), so a unit
@@ -1869,6 +1873,102 @@ The VNU now meets the clock alone. The graph store fails on another input,
 ``sch_eng_load_job`` into the loader's ``tail_q`` (-126.5 ps, 25 cells), and
 on the scoreboard lookup from ``rd_ptr_next_q`` to ``ahead_blocked_q``
 (-34.7 ps, 36 cells), which passes inside the full-size run of ``make synth``.
+
+Input minimums at the unit's clock tree
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The hold misses of ``commit`` and the setup miss of ``vnu`` had one cause. A
+minimum input delay counted from the ideal clock edge, while the unit's own
+tree brings the clock to its registers 150 to 650 ps later, so the hold repair
+padded every path from an input by about the depth of the tree. In the
+``commit`` run of commit 840513b it put in 15,269 hold buffers and stopped at
+its limit on buffers with 31 endpoints still short of hold, every one of them
+on a path from an input. The padding on the path from ``rst_n`` into
+``u_walk.pos_map_q`` cost the last 1.3 ps of setup. No path between
+registers missed hold.
+
+Inside the block each input of a unit comes from a register under the same
+tree. A unit alone therefore takes its input minimums against the virtual
+clock ``clk_neighbour`` (see Constraints), and from the floorplan on the
+router gives that clock the arrival of the clock at the unit's own registers.
+The clock has one latency for both corners, and hold takes the earliest
+arrival at either corner, so at WC a neighbour's register may be taken to see
+the clock earlier than any register of the unit does. Outputs keep their
+minimum of 10 ps against the clock edge, because the latest arrival at WC
+would fail every output at BC. The hold of such a path is checked at the input
+of the unit that reads it.
+
+The change affects every unit laid out or synthesized alone, and not
+``lbv_top``. It moves only the hold checks at inputs, and the netlist of
+synthesis does not change (``make pnr-syn-commit`` gives 15,073 cells and
+-75.9 ps of netlist slack before and after). The units that passed before were
+not laid out again with it. The first run below left the virtual clock at zero
+latency, because the stock flow does not pass the router's own setting for it
+on, so its figures are those of commit 840513b. The layout's hook now sets it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Commit
+     - Area
+     - Util.
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - DRC
+     - Hold buffers
+     - Run time
+     - Result
+   * - ``make pnr-commit``
+     - 02370be
+     - 86,227
+     - 31%
+     - -1.3
+     - -50.0
+     - +418.9
+     - -30.4
+     - 0
+     - 15,269
+     - 131
+     - miss, clock at zero latency
+   * - ``make pnr-commit``
+     - ed04f8e
+     - 85,035
+     - 31%
+     - +371.6
+     - +43.6
+     - +543.2
+     - +12.7
+     - 0
+     - 2,809
+     - 88
+     - pass
+   * - ``make pnr-vnu``
+     - ed04f8e
+     - 24,561
+     - 53%
+     - +209.9
+     - +28.3
+     - +467.7
+     - +10.9
+     - 0
+     - 18,005
+     - 213
+     - pass
+
+What the runs show:
+
+- In ``commit`` the virtual clock took 231 ps (earliest, at BC) to 416 ps
+  (latest, at WC) at the end, and the hold repair put in 2,809 buffers. The
+  routed design has 24,099 signal nets, against 36,815 before.
+- In ``vnu`` (8 words, 140,715 cells before layout, sources of commit
+  ed04f8e) it took 155 ps to 284 ps, and the hold repair put in 18,005
+  buffers, against some 70,000 in the run of commit 2f9eb81. The input
+  ``cnp_vnu_valid`` no longer limits setup.
+- Both units meet the clock at both corners with every net routed and no
+  router fault.
 
 Equivalence
 ~~~~~~~~~~~
