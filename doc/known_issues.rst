@@ -61,8 +61,8 @@ Missed targets
   head registers' enable is not merged.
 - Layout: ``make pnr`` passes for 15 of the 20 units laid out (10 on commit
   eea3eb1 sources, ``post_mem`` on commit 2f9eb81, ``ingest`` on commit
-  c6b6057, ``sol_store`` on commit 840513b, and ``commit`` and ``vnu`` on
-  commit ed04f8e, with the input minimums of a unit alone timed against a
+  c6b6057 and again on commit ed04f8e, ``sol_store`` on commit 840513b, and
+  ``commit`` and ``vnu`` on commit ed04f8e, with the input minimums of a unit alone timed against a
   virtual clock at the unit's own registers). The 10 older layouts predate
   later changes to their units (the scheduler's head registers among them),
   and none of the units that passed before was laid out again with the new
@@ -82,10 +82,10 @@ Missed targets
 - Equivalence: ``make eqcheck`` proved the ten routed netlists and four
   synthesized unit netlists that existed at commit eea3eb1, and then the
   routed and full-size netlists of ``post_mem`` (commit 2f9eb81 sources).
-  The routed ``sol_store`` netlist of commit 840513b is proved too. The
-  routed netlists of ``vnu``, ``commit`` and ``ingest`` (commit c6b6057), the
-  full-size netlists of ``vnu`` and ``graph_store`` and the units without a
-  layout were not proved.
+  The routed ``sol_store`` netlist of commit 840513b is proved too, and so
+  is the routed ``commit`` netlist of commit ed04f8e. The routed netlists of
+  ``vnu`` and ``ingest`` (commit ed04f8e), the full-size netlists of ``vnu``
+  and ``graph_store`` and the units without a layout were not proved.
 - Engine idle with one context, after two attempts: ``make perf-one``
   (``cols2048_one``) counts ``IDLE_PRIOR`` 0 and ``IDLE_INGEST`` 0, against a
   target of zero, and ``IDLE_CARRY`` 549 at commit ae98cfb, its best figure

@@ -1840,7 +1840,8 @@ What the runs show:
 With the M5 blockage, ``sol_store`` routes clean and meets both corners. The
 commit unit, whose outputs now come from registers, routes with no fault and
 comes within 1.3 ps of the clock at WC, against -176.4 ps before. It misses
-on hold at both corners, and those paths have not been analysed. Both runs
+on hold at both corners. The section on input minimums below gives the cause
+and a run that passes. Both runs
 were made on the machine alone, after the other work of the day.
 
 Unit runs with the in-block port budget
@@ -1957,6 +1958,18 @@ on, so its figures are those of commit 840513b. The layout's hook now sets it.
      - 18,005
      - 213
      - pass
+   * - ``make pnr-ingest``
+     - ed04f8e
+     - 11,575
+     - 32%
+     - +195.2
+     - +23.9
+     - +466.0
+     - +13.3
+     - 0
+     - 1,099
+     - 102
+     - pass
 
 What the runs show:
 
@@ -1967,8 +1980,10 @@ What the runs show:
   ed04f8e) it took 155 ps to 284 ps, and the hold repair put in 18,005
   buffers, against some 70,000 in the run of commit 2f9eb81. The input
   ``cnp_vnu_valid`` no longer limits setup.
-- Both units meet the clock at both corners with every net routed and no
-  router fault.
+- ``ingest`` was laid out again on the same commit, so that its routed
+  netlist can be proved. Its sources have not changed since commit c6b6057.
+- All three units meet the clock at both corners with every net routed and
+  no router fault.
 
 Equivalence
 ~~~~~~~~~~~
@@ -2050,12 +2065,19 @@ the table says so.
      - synthesized
      - 249 s
      - proved, unknowns free
+   * - ``make eqcheck-pnr-commit``
+     - routed
+     - 8 s
+     - proved, unknowns free
 
 The proofs of the large units are for the sources at commit 2f9eb81. The
-full-size netlist of ``make synth-post_mem`` has 850,082 cells.
-``make eqcheck-pnr-vnu``, ``make eqcheck-synth-vnu`` and ``make
-eqcheck-synth-graph_store`` were not run in the machine time we had, and the
-sub-units without a layout have no routed netlist to prove.
+full-size netlist of ``make synth-post_mem`` has 850,082 cells. The routed
+``commit`` netlist is that of commit ed04f8e in the section on input
+minimums above. ``make eqcheck-pnr-vnu`` and ``make eqcheck-pnr-ingest`` on
+the layouts of that commit had not finished when this table was written.
+``make eqcheck-synth-vnu`` and ``make eqcheck-synth-graph_store`` were not
+run in the machine time we had, and the sub-units without a layout have no
+routed netlist to prove.
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
