@@ -83,9 +83,9 @@ Missed targets
   synthesized unit netlists that existed at commit eea3eb1, and then the
   routed and full-size netlists of ``post_mem`` (commit 2f9eb81 sources).
   The routed ``sol_store`` netlist of commit 840513b is proved too, and so
-  is the routed ``commit`` netlist of commit ed04f8e. The routed netlists of
-  ``vnu`` and ``ingest`` (commit ed04f8e), the full-size netlists of ``vnu``
-  and ``graph_store`` and the units without a layout were not proved.
+  are the routed ``commit`` and ``vnu`` netlists of commit ed04f8e. The
+  routed ``ingest`` netlist (commit ed04f8e), the full-size netlists of
+  ``vnu`` and ``graph_store`` and the units without a layout were not proved.
 - Engine idle with one context, after two attempts: ``make perf-one``
   (``cols2048_one``) counts ``IDLE_PRIOR`` 0 and ``IDLE_INGEST`` 0, against a
   target of zero, and ``IDLE_CARRY`` 549 at commit ae98cfb, its best figure

@@ -2069,13 +2069,17 @@ the table says so.
      - routed
      - 8 s
      - proved, unknowns free
+   * - ``make eqcheck-pnr-vnu``
+     - routed
+     - 66 s
+     - proved
 
 The proofs of the large units are for the sources at commit 2f9eb81. The
 full-size netlist of ``make synth-post_mem`` has 850,082 cells. The routed
-``commit`` netlist is that of commit ed04f8e in the section on input
-minimums above. ``make eqcheck-pnr-vnu`` and ``make eqcheck-pnr-ingest`` on
-the layouts of that commit had not finished when this table was written.
-``make eqcheck-synth-vnu`` and ``make eqcheck-synth-graph_store`` were not
+``commit`` and ``vnu`` netlists are those of commit ed04f8e in the section on
+input minimums above. ``make eqcheck-pnr-ingest`` on the layout of that
+commit had not finished when this table was written. ``make
+eqcheck-synth-vnu`` and ``make eqcheck-synth-graph_store`` were not
 run in the machine time we had, and the sub-units without a layout have no
 routed netlist to prove.
 
