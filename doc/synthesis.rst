@@ -1785,7 +1785,7 @@ What the runs show:
 - ``sol_store`` had two runs in this round without the M5 blockage, and a
   third with it, which passes (table below).
 - ``commit``, whose outputs now come from registers, uses the same script at
-  30% (commit c6b6057). The routed ``ingest`` netlist has not been through
+  30% (commit c6b6057). No routed ``ingest`` netlist has been through
   ``make eqcheck-pnr-ingest``. The routed ``sol_store`` netlist of commit
   840513b is proved equal to its RTL by ``make eqcheck-pnr-sol_store``.
 
@@ -2078,7 +2078,7 @@ The proofs of the large units are for the sources at commit 2f9eb81. The
 full-size netlist of ``make synth-post_mem`` has 850,082 cells. The routed
 ``commit`` and ``vnu`` netlists are those of commit ed04f8e in the section on
 input minimums above. ``make eqcheck-pnr-ingest`` on the layout of that
-commit had not finished when this table was written. ``make
+commit waited for the machine and was not run in the time we had. ``make
 eqcheck-synth-vnu`` and ``make eqcheck-synth-graph_store`` were not
 run in the machine time we had, and the sub-units without a layout have no
 routed netlist to prove.
