@@ -39,30 +39,20 @@ Missed targets
   ``make synth-graph_store`` (commit cfdba45) meet the clock, the graph
   store with 6 ps to spare in its layout estimate. ``doc/synthesis.rst`` has
   the figures.
-- Layout: ``make pnr`` passes for 13 of the 20 units laid out (10 on commit
-  eea3eb1 sources, ``post_mem`` on commit 2f9eb81, ``ingest`` on commit
-  c6b6057 and ``sol_store`` on commit 840513b, the last two with their
-  register files placed by our own script and M5 blocked over the macros'
-  pin edges). ``commit``, with its outputs now from registers, routes with no
-  DRC fault but misses by -1.3 ps of WC setup and by -50.0 ps and -30.4 ps of
-  hold at WC and BC (``make pnr-commit``, commit 840513b), against -176.4 ps
-  of WC setup before. Its hold misses were not analysed. The 10 older
-  layouts predate later changes to their units (the scheduler's head
-  registers among them). Of these, the registers (the counter read) and the
-  engine control were not laid out again in the machine time we had, and the
-  DMA's sources have not changed since. The engine is laid out as its control unit
-  (``bp_engine_ctl``), not whole.
-- Layout of the large units (commit 2f9eb81 sources): ``make pnr-post_mem``
-  passes at 24 words. ``make pnr-vnu`` at 8 words misses WC setup by
-  -20.7 ps at 3 endpoints, the worst from the input ``cnp_vnu_valid``, after
-  a first run that stopped at pin placement. The hold repair pads the paths
-  from the inputs, because a port's minimum delay is taken from the ideal
-  clock edge while the unit's registers see some 250 ps of clock tree (about
-  1,000 ps of hold buffers on that path). Inside the engine the port comes
-  from a register under the same tree. The graph store's pool, loader and
-  issue and the prior generator's lane pass on commit b6f8f2f (``make
-  pnr-graph_store_pool``, ``make pnr-graph_store_load``, ``make
-  pnr-graph_store_issue`` and ``make pnr-prior_gen_lane``).
+- Layout: ``make pnr`` passes for 19 of the 20 units laid out. Ten passed on
+  commit eea3eb1 sources, ``post_mem`` on commit 2f9eb81, ``sol_store`` on
+  commit 840513b, the graph store's pool, loader and issue and the prior
+  generator's lane on commit b6f8f2f, and ``commit``, ``vnu`` and ``ingest``
+  on commit ed04f8e, where the input minimums of a unit alone are timed
+  against a virtual clock at the unit's own registers. Of the ten older
+  layouts, ``regs``, ``sched`` and ``bp_engine_ctl`` predate later changes
+  to their units (the scheduler's head registers and bank release, the
+  registers' bank use and ``VERSION``) and were not laid out again in the
+  machine time we had. None of the older layouts was run with the new input
+  minimums. The engine is laid out as its control unit (``bp_engine_ctl``),
+  not whole.
+- Layout of the large units: ``make pnr-post_mem`` passes at 24 words and
+  ``make pnr-vnu`` at 8 words.
   The schedule path of the prior generator (``prior_gen_sched``, 336,242
   cells at reduced sizes) was not laid out, for machine time. Its synthesis
   (``make pnr-syn-prior_gen_sched``, commit 3024546) meets the clock in the
@@ -79,10 +69,10 @@ Missed targets
   routed and full-size netlists of ``post_mem`` (commit 2f9eb81 sources).
   The routed ``sol_store`` netlist of commit 840513b is proved too, and so
   are the routed netlists of the graph store's pool and loader and the prior
-  generator's lane (commit b6f8f2f). The
-  routed netlists of ``vnu``, ``commit`` and ``ingest`` (commit c6b6057), the
-  full-size netlists of ``vnu`` and ``graph_store``, the routed netlist of the
-  graph store's issue and the units without a layout were not proved.
+  generator's lane (commit b6f8f2f) and of ``commit`` and ``vnu`` (commit
+  ed04f8e). The routed netlists of ``ingest`` (commit ed04f8e) and of the
+  graph store's issue, the full-size netlists of ``vnu`` and
+  ``graph_store`` and the units without a layout were not proved.
 - Engine idle with one context, after two attempts: ``make perf-one``
   (``cols2048_one``) counts ``IDLE_PRIOR`` 0 and ``IDLE_INGEST`` 0, against a
   target of zero, and ``IDLE_CARRY`` 549 at commit ae98cfb, its best figure
@@ -130,6 +120,13 @@ Weaknesses
 - The platform's macro models give every macro the same 218 ps clock to
   output and 50 ps setup, at a typical corner only, so the macro paths of
   ``make synth`` are not slow-corner figures.
+- A unit laid out alone checks hold at its inputs against a virtual clock
+  with one latency for both corners (the earliest arrival at either), so at
+  WC its inputs are padded for more skew than its own tree has. Its outputs
+  keep a minimum of 10 ps from the clock edge, which any register-driven
+  output meets, so hold between two units rests on the reading unit's input
+  check. Neither stands in for a layout of the whole block, whose clock tree
+  differs from every unit's.
 - ``top_dma_partial`` sees a word kept against the rule only where a window's
   result depends on it. With ``+partial_clean``, giving the block the words
   of the error beat (``+partial_probe``) fails the test for the schedule and

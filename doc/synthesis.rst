@@ -16,12 +16,16 @@ Constraints
 - Every data port has a maximum delay of a third of the period (733 ps) outside
   the block, and a minimum of 40 ps at inputs and 10 ps at outputs. Inputs are
   driven by a BUFx2 cell and outputs drive 2 fF.
+- The minimums of ``lbv_top`` count from the clock edge at its ports. A unit
+  alone takes its input minimums against a virtual clock ``clk_neighbour`` of
+  the same period, which layout aligns to the arrival of the clock at the
+  unit's own registers (see Layout).
 - ``rst_n`` gets the same delays but is a false path, and so are the
   asynchronous clear pins, because the reset net is not buffered before
   placement. Paths from the synchronized reset into data logic (the port
   handshakes) are timed.
 
-A unit synthesized or laid out alone takes the same port budgets, with one
+A unit synthesized or laid out alone takes the same maximum delays, with one
 exception. The table bus (``regs_all_tbl`` and ``regs_all_tbl_valid``), the
 issue hold (``eng_gs_issue_hold``), the graph store's template directory
 (``regs_gs_tmpl``) and the slot half of the prior generator's schedule path
@@ -1860,7 +1864,7 @@ What the runs show:
 - ``sol_store`` had two runs in this round without the M5 blockage, and a
   third with it, which passes (table below).
 - ``commit``, whose outputs now come from registers, uses the same script at
-  30% (commit c6b6057). The routed ``ingest`` netlist has not been through
+  30% (commit c6b6057). No routed ``ingest`` netlist has been through
   ``make eqcheck-pnr-ingest``. The routed ``sol_store`` netlist of commit
   840513b is proved equal to its RTL by ``make eqcheck-pnr-sol_store``.
 
@@ -1915,7 +1919,8 @@ What the runs show:
 With the M5 blockage, ``sol_store`` routes clean and meets both corners. The
 commit unit, whose outputs now come from registers, routes with no fault and
 comes within 1.3 ps of the clock at WC, against -176.4 ps before. It misses
-on hold at both corners, and those paths have not been analysed. Both runs
+on hold at both corners. The section on input minimums below gives the cause
+and a run that passes. Both runs
 were made on the machine alone, after the other work of the day.
 
 Unit runs with the in-block port budget
@@ -2121,6 +2126,117 @@ What the runs show:
   to their RTL (table below). ``make eqcheck-pnr-graph_store_issue`` was not
   run in the machine time we had.
 
+Input minimums at the unit's clock tree
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The hold misses of ``commit`` and the setup miss of ``vnu`` had one cause. A
+minimum input delay counted from the ideal clock edge, while the unit's own
+tree brings the clock to its registers 150 to 650 ps later, so the hold repair
+padded every path from an input by about the depth of the tree. In the
+``commit`` run of commit 840513b it put in 15,269 hold buffers and stopped at
+its limit on buffers with 31 endpoints still short of hold, every one of them
+on a path from an input. The padding on the path from ``rst_n`` into
+``u_walk.pos_map_q`` cost the last 1.3 ps of setup. No path between
+registers missed hold.
+
+Inside the block each input of a unit comes from a register under the same
+tree. A unit alone therefore takes its input minimums against the virtual
+clock ``clk_neighbour`` (see Constraints), and from the floorplan on the
+router gives that clock the arrival of the clock at the unit's own registers.
+The clock has one latency for both corners, and hold takes the earliest
+arrival at either corner, so at WC a neighbour's register may be taken to see
+the clock earlier than any register of the unit does. Outputs keep their
+minimum of 10 ps against the clock edge, because the latest arrival at WC
+would fail every output at BC. The hold of such a path is checked at the input
+of the unit that reads it.
+
+The change affects every unit laid out or synthesized alone, and not
+``lbv_top``. It moves only the hold checks at inputs, and the netlist of
+synthesis does not change (``make pnr-syn-commit`` gives 15,073 cells and
+-75.9 ps of netlist slack before and after). The units that passed before were
+not laid out again with it. The first run below left the virtual clock at zero
+latency, because the stock flow does not pass the router's own setting for it
+on, so its figures are those of commit 840513b. The layout's hook now sets it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Commit
+     - Area
+     - Util.
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - DRC
+     - Hold buffers
+     - Run time
+     - Result
+   * - ``make pnr-commit``
+     - 02370be
+     - 86,227
+     - 31%
+     - -1.3
+     - -50.0
+     - +418.9
+     - -30.4
+     - 0
+     - 15,269
+     - 131
+     - miss, clock at zero latency
+   * - ``make pnr-commit``
+     - ed04f8e
+     - 85,035
+     - 31%
+     - +371.6
+     - +43.6
+     - +543.2
+     - +12.7
+     - 0
+     - 2,809
+     - 88
+     - pass
+   * - ``make pnr-vnu``
+     - ed04f8e
+     - 24,561
+     - 53%
+     - +209.9
+     - +28.3
+     - +467.7
+     - +10.9
+     - 0
+     - 18,005
+     - 213
+     - pass
+   * - ``make pnr-ingest``
+     - ed04f8e
+     - 11,575
+     - 32%
+     - +195.2
+     - +23.9
+     - +466.0
+     - +13.3
+     - 0
+     - 1,099
+     - 102
+     - pass
+
+What the runs show:
+
+- In ``commit`` the virtual clock took 231 ps (earliest, at BC) to 416 ps
+  (latest, at WC) at the end, and the hold repair put in 2,809 buffers. The
+  routed design has 24,099 signal nets, against 36,815 before.
+- In ``vnu`` (8 words, 140,715 cells before layout, sources of commit
+  ed04f8e) it took 155 ps to 284 ps, and the hold repair put in 18,005
+  buffers, against some 70,000 in the run of commit 2f9eb81. The input
+  ``cnp_vnu_valid`` no longer limits setup.
+- ``ingest`` was laid out again on the same commit, so that its routed
+  netlist can be proved. Its sources have not changed since commit c6b6057.
+- All three units meet the clock at both corners with every net routed and
+  no router fault.
+
+
 Equivalence
 ~~~~~~~~~~~
 
@@ -2213,14 +2329,24 @@ the table says so.
      - routed
      - 1 s
      - proved
+   * - ``make eqcheck-pnr-commit``
+     - routed
+     - 8 s
+     - proved, unknowns free
+   * - ``make eqcheck-pnr-vnu``
+     - routed
+     - 66 s
+     - proved
 
 The proofs of the large units are for the sources at commit 2f9eb81, and
 those of the graph store's pool and loader and the prior generator's lane for
 commit b6f8f2f. The full-size netlist of ``make synth-post_mem`` has 850,082
-cells.
-``make eqcheck-pnr-vnu``, ``make eqcheck-synth-vnu`` and ``make
-eqcheck-synth-graph_store`` were not run in the machine time we had, and the
-sub-units without a layout have no routed netlist to prove.
+cells. The routed ``commit`` and ``vnu`` netlists are those of commit ed04f8e
+in the section on input minimums above. ``make eqcheck-pnr-ingest`` on the
+layout of that commit, ``make eqcheck-pnr-graph_store_issue``, ``make
+eqcheck-synth-vnu`` and ``make eqcheck-synth-graph_store`` were not run in the
+machine time we had, and the units without a layout have no routed netlist to
+prove.
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
