@@ -11,6 +11,8 @@ module lbv_bp_engine_chk
     input logic                      sch_eng_start_buf,
     input logic       [         1:0] sch_eng_start_sol,
     input logic                      eng_sch_done_valid,
+    input logic       [         1:0] gs_eng_layout_error,
+    input logic       [         1:0] gs_eng_filled,
     input logic                      gs_eng_issue_valid,
     input logic                      ctl_leg_start,
     input logic                      eng_vnu_sweep_start,
@@ -102,6 +104,46 @@ module lbv_bp_engine_chk
     end
   end
 
+  // A window holds the engine from the cycle after its start to the cycle
+  // before its done. It waits for its detectors from the end of the
+  // sweep that loads it until its buffer is filled, unless it was taken
+  // aborted or with a layout error. The count lags the engine by one cycle.
+  logic engine_busy;
+  logic load_sweep;
+  logic load_decode;
+  logic load_buffer;
+  logic detector_phase;
+  logic detector_buffer;
+  logic detector_wait;
+  logic decode_expected;
+
+  assign engine_busy = (outstanding != '0) && !((outstanding == 2'd1) && eng_sch_done_valid);
+  assign detector_wait = detector_phase && !gs_eng_filled[detector_buffer];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_sweep      <= 1'b0;
+      load_decode     <= 1'b0;
+      load_buffer     <= 1'b0;
+      detector_phase  <= 1'b0;
+      detector_buffer <= 1'b0;
+      decode_expected <= 1'b0;
+    end else begin
+      decode_expected <= engine_busy && !detector_wait;
+      if (detector_phase && gs_eng_filled[detector_buffer]) detector_phase <= 1'b0;
+      if (vnu_eng_sweep_done && load_sweep) begin
+        load_sweep      <= 1'b0;
+        detector_phase  <= load_decode;
+        detector_buffer <= load_buffer;
+      end
+      if (sch_eng_start_valid && sch_eng_start_ready) begin
+        load_sweep  <= 1'b1;
+        load_decode <= !sch_eng_start_job.flags.aborted && !gs_eng_layout_error[sch_eng_start_buf];
+        load_buffer <= sch_eng_start_buf;
+      end
+    end
+  end
+
   /* verilator lint_off SYNCASYNCNET */  // the disable condition samples the asynchronous reset
 
   // START AND DONE
@@ -152,6 +194,19 @@ module lbv_bp_engine_chk
 
   a_leg_report_once :
   assert property (@(posedge clk) disable iff (!rst_n) leg_event |-> !leg_seen);
+
+  // DECODE COUNT
+  a_decode_held_in_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      detector_wait |=> !eng_regs_events.decode_cycle);
+
+  a_decode_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      engine_busy && !detector_wait |=> eng_regs_events.decode_cycle);
+
+  a_decode_only_on_windows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eng_regs_events.decode_cycle |-> decode_expected);
 
   // CONVERGENCE KILL
   a_kill_holds :

@@ -14,6 +14,8 @@ module tb_engine;
   localparam int unsigned BigRounds = 20;  // a window that does not fit the banks
   localparam int unsigned Templates = 2;
   localparam int unsigned LegWords = 33;
+  localparam int unsigned DecodeHold = 60;  // head hold of the decode count case
+  localparam int SweepDoneLag = 2;  // last prior read to the sweep's done
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -890,6 +892,26 @@ module tb_engine;
     end
   end
 
+  // DECODE COUNT PROBES
+  // Port events of the latest window, for the count the rule gives.
+  int decode_total = 0;
+  int accept_cycle = 0;
+  int done_cycle = 0;
+  int last_prior_cycle = 0;
+  int loaded_cycle = 0;
+  int probe_cycle = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      probe_cycle++;
+      if (events.decode_cycle) decode_total++;
+      if (start_valid && start_ready) accept_cycle = probe_cycle;
+      if (done_valid) done_cycle = probe_cycle;
+      if (pg_rd_en) last_prior_cycle = probe_cycle;
+      if (loaded) loaded_cycle = probe_cycle;
+    end
+  end
+
   // DONE CHECKS
   always @(posedge clk) begin
     if (rst_n) begin
@@ -1076,6 +1098,50 @@ module tb_engine;
     if (idle_carry_events < 20 * 4) begin
       errors++;
       $error("early starts: the wait for held detectors was not counted");
+    end
+    repeat (5) @(posedge clk);
+
+    // DECODE COUNT
+    // A window started from idle counts every cycle between its start and its
+    // done, less its wait for the detectors. The wait runs from the end of its
+    // load sweep to the cycle its load is reported. The first window's head is
+    // held well past its sweep, and the second one's detectors are in before
+    // its start.
+    #1;
+    for (int k = 0; k < 2; k++) begin
+      int n;
+      int decode_before;
+      int wait_cycles;
+      int expected_count;
+      n = jobs.size();
+      jobs.push_back(make_job(n, 1'b0, 1'b0));
+      prepare_window(n, jobs[n], 2);
+      decode_before = decode_total;
+      if (k == 0) begin
+        held_load_and_start(jobs[n], n, DecodeHold, 1'b0);
+      end else begin
+        detector_load(jobs[n], n % 2, n);
+        offer_start(jobs[n], n);
+      end
+      while (done_count <= n) begin
+        @(posedge clk);
+      end
+      repeat (2) @(posedge clk);
+      #1;
+      wait_cycles = loaded_cycle - last_prior_cycle - SweepDoneLag - 1;
+      if (wait_cycles < 0) wait_cycles = 0;
+      expected_count = done_cycle - accept_cycle - 1 - wait_cycles;
+      $display("decode count: window %0d waited %0d cycles, counted %0d, expected %0d", n,
+               wait_cycles, decode_total - decode_before, expected_count);
+      if (decode_total - decode_before != expected_count) begin
+        errors++;
+        $error("decode count: window %0d counted %0d cycles, expected %0d", n,
+               decode_total - decode_before, expected_count);
+      end
+      if ((k == 0) != (wait_cycles > 0)) begin
+        errors++;
+        $error("decode count: window %0d waited %0d cycles for its detectors", n, wait_cycles);
+      end
     end
     repeat (5) @(posedge clk);
 
