@@ -912,6 +912,7 @@ module tb_top #(
   `include "tb_relay_tests.svh"
   `include "tb_host_tests.svh"
   `include "tb_parity.svh"
+  `include "tb_decode_count.svh"
 
   // MAIN
   initial begin : main
@@ -958,7 +959,8 @@ module tb_top #(
       "case", "reset", "rand_init", "bad_packets", "abort", "zero_syndrome", "registers": ;
       "relay", "relay_reset", "relay_abort": ;
       default:
-      if (!host_test(test_name) && !parity_test(test_name)) $fatal(1, "unknown test %s", test_name);
+      if (!host_test(test_name) && !parity_test(test_name) && !decode_count_test(test_name))
+        $fatal(1, "unknown test %s", test_name);
     endcase
 
     fork
@@ -998,6 +1000,11 @@ module tb_top #(
 
     if (parity_test(test_name)) begin
       run_parity_test(test_case, stream);
+      finish_test();
+    end
+
+    if (decode_count_test(test_name)) begin
+      test_decode_hold(test_case, stream);
       finish_test();
     end
 
