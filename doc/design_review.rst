@@ -80,7 +80,7 @@ is not built.
      - critical
      - Rounds are interleaved group by group within P phases, and the graph
        compiler keeps a reuse distance of L and reports the stalls left.
-     - the graph compiler's reuse and stall report (``make cases``, and the README of each throughput case); ``make perf-full`` on compiler output at full size (1,015.5 and 993.6 cycles per iteration)
+     - the graph compiler's reuse and stall report (``make cases``, and the README of each throughput case); ``make perf-full`` on compiler output at full size (1,015.9 cycles per iteration on ``full_size`` and 973.0 on ``full_size_tiles``, at commit 725d01a)
    * - DR8
      - Rows of 8 edges take a whole 16-lane processor cycle, and utilization
        falls to about 25%.
@@ -95,7 +95,7 @@ is not built.
      - Slot fill 32 per cycle, double-buffered and overlapped with the merge,
        skipped when the schedule repeats. Idle counting starts at the first
        decode.
-     - slot fill built and tested in ``tb_prior_gen``; ``make perf`` measures zero idle cycles over 32 windows of the 2,048-column case ``cols2048``, also with every window converging in one iteration; ``top_cols2048``
+     - slot fill built and tested in ``tb_prior_gen``; ``make perf`` measures zero idle cycles over 32 windows of the 2,048-column case ``cols2048``, also with every window converging in one iteration (commit ae98cfb); ``top_cols2048``
    * - DR10
      - At M = 1,024 five templates need 1,280 records against a pool of 512.
      - high
@@ -219,7 +219,11 @@ is not built.
      - ``DECODE_CYCLES`` counts the detector wait as decode.
      - medium
      - The decode count is held while the engine waits for detectors.
-     - none yet (known issues)
+     - ``lbv_bp_engine_chk`` (the count held in every cycle of a detector
+       wait and taken in every other cycle of a window, in every test that
+       binds it); ``tb_engine`` (a window whose head is held past its load
+       sweep and one whose detectors are in before its start, each against
+       the count the rule gives); ``top_decode_hold``
    * - S7
      - The scheduler checker and the job-queue proof still describe a load
        that ends before its job's start.
@@ -280,4 +284,5 @@ is not built.
      - low
      - The note gives about 270 to 300 cycles on ``cols2048_one`` and about
        160 per switch at full size with one context.
-     - none (figure to be measured by ``make perf-one`` once built)
+     - none yet (proposal not built, the figure is to be measured by
+       ``make perf-one``)

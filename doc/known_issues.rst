@@ -223,8 +223,6 @@ Weaknesses
   generation of every context until the load ends, because the schedule
   table's single-port RAMs cannot be read in a cycle of the load's writes
   and the DMA writes on every beat.
-- ``DECODE_CYCLES`` is held while a started window waits for its detectors,
-  but no test compares the counter with an expected value.
 - No top-level test lands an abort on a started window whose first three
   rounds still wait for their carry. The cancel is checked in the
   scheduler's and the engine's unit tests.
