@@ -270,7 +270,9 @@ is not built.
      - The commit start waits until the loader no longer holds the window's
        job (after ``eng_sch_loaded``), in the built design and in the
        proposal.
-     - ``tb_sched`` (aborts after a layout error)
+     - ``tb_sched`` (aborts after a layout error), ``lbv_sched_chk``;
+       ``top_abort_fill`` places aborts around the fill but cannot show one
+       inside it (known issues)
    * - C4
      - A relay window whose export writes no word keeps the count at 0, so
        its walk waits for the done and gains nothing.

@@ -24,21 +24,6 @@ Failing tests
 Missed targets
 --------------
 
-- Clock: the test build meets the clock with a small margin. ``make
-  synth-test`` at commit 7a9407c has +13.5 ps in the netlist timing and
-  +13 ps in the layout estimate, and its worst path is in the graph store's
-  issue sequencer. Before the convergence check, the carry lookup and the
-  slot fill were changed, it failed by -104.7 ps at 10 endpoints (commit
-  b6f8f2f), and at commit bff04e7 by -194.0 ps at 2,809 endpoints, 2,752 of
-  them in the prior generator's schedule stage, which had no failing
-  endpoint in the runs before and after. Runs thus move paths by more than
-  the margin, and a later run can fail. The full-size block meets the clock
-  (``make synth`` at commit 2f9eb81, +45.7 ps, +31 ps in the layout
-  estimate).
-  Alone, ``make synth-vnu`` (commit 840513b), ``make synth-sched`` and
-  ``make synth-graph_store`` (commit cfdba45) meet the clock, the graph
-  store with 6 ps to spare in its layout estimate. ``doc/synthesis.rst`` has
-  the figures.
 - Layout: ``make pnr`` passes for 19 of the 20 units laid out. Ten passed on
   commit eea3eb1 sources, ``post_mem`` on commit 2f9eb81, ``sol_store`` on
   commit 840513b, the graph store's pool, loader and issue and the prior
@@ -94,14 +79,29 @@ Missed targets
   commit 725d01a) ``IDLE_PRIOR`` and ``IDLE_INGEST`` are 0 and
   ``IDLE_CARRY`` is 1,856 over 10 windows, against 536 and 1,640 on the same
   compiler output before the decode start change (commit ea34662).
-  ``make perf-full`` has not been run since.
+  ``make perf-full`` has not been run since. The graph store's loader now
+  sizes a load a cycle after its accept (commit 02050e4), so the first ring
+  read of every load comes a cycle later, and ``make perf-one`` has not been
+  run since that change.
 
 Weaknesses
 ----------
 
-- A window stopped by a layout error whose head fill an abort then cancels
-  sends an aborted result, but ``IRQ_STATUS.graph_error`` was already set at
-  its decode done, as the specification now says.
+- Clock margin: the test build meets the clock with a small margin. ``make
+  synth-test`` at commit 7a9407c has +13.5 ps in the netlist timing and
+  +13 ps in the layout estimate, and its worst path is in the graph store's
+  issue sequencer. Before the convergence check, the carry lookup and the
+  slot fill were changed, it failed by -104.7 ps at 10 endpoints (commit
+  b6f8f2f), and at commit bff04e7 by -194.0 ps at 2,809 endpoints, 2,752 of
+  them in the prior generator's schedule stage, which had no failing
+  endpoint in the runs before and after. Runs thus move paths by more than
+  the margin, and a later run can fail. The full-size block meets the clock
+  (``make synth`` at commit 2f9eb81, +45.7 ps, +31 ps in the layout
+  estimate).
+  Alone, ``make synth-vnu`` (commit 840513b), ``make synth-sched`` and
+  ``make synth-graph_store`` (commit cfdba45) meet the clock, the graph
+  store with 6 ps to spare in its layout estimate. ``doc/synthesis.rst`` has
+  the figures.
 - The fix of design-review row C3 (the commit of a window stopped by a graph
   error waits while the loader still holds its job) is checked by
   ``tb_sched`` and the scheduler's checker. ``top_abort_fill`` places aborts
@@ -113,8 +113,10 @@ Weaknesses
   carry had always ended by the first read after the abort, and the
   specification bounds neither the fill nor the detector reads after the
   carry.
-- The gate-level run (``make gatesim``) has no delays and simulates the
-  netlist of a test build that misses the clock. Its testbench leaves out the
+- The gate-level run (``make gatesim``) has no delays. It passed on the
+  netlist of the test build at commit 63f304b, which meets the clock, and was
+  not run again on the later scheduler, graph store and register changes.
+  Its testbench leaves out the
   relay leg gap and the parity flips, which reach inside the RTL, so no
   parity test and no relay gap measurement runs on a netlist.
 - The platform's macro models give every macro the same 218 ps clock to
