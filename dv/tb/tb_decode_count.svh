@@ -6,8 +6,8 @@
   // cycle and requires DECODE_CYCLES to stay put over that interval.
   localparam int unsigned DecodeHoldInterval = 1000;
   localparam int unsigned DecodeHoldTries = 200;
-  localparam int unsigned RegDecodeCycles = 'h048;
-  localparam int unsigned RegIdleCarry = 'h060;
+  localparam int unsigned RegHoldDecodeCycles = 'h048;
+  localparam int unsigned RegHoldIdleCarry = 'h060;
 
   function automatic bit decode_count_test(string name);
     return name == "decode_hold";
@@ -15,9 +15,9 @@
 
   task automatic read_decode_idle(output int unsigned decode, output int unsigned idle,
                                   output longint unsigned at);
-    host.read(RegDecodeCycles, decode);
+    host.read(RegHoldDecodeCycles, decode);
     at = control.cycle;
-    host.read(RegIdleCarry, idle);
+    host.read(RegHoldIdleCarry, idle);
   endtask
 
   task automatic test_decode_hold(tb_case test_case, tb_item stream[$]);
