@@ -24,22 +24,23 @@ Failing tests
 Missed targets
 --------------
 
-- Layout: ``make pnr`` passes for 19 of the 20 units laid out. Ten passed on
-  commit eea3eb1 sources, ``post_mem`` on commit 2f9eb81, ``sol_store`` on
-  commit 840513b, the graph store's pool, loader and issue and the prior
-  generator's lane on commit b6f8f2f, and ``commit``, ``vnu`` and ``ingest``
-  on commit ed04f8e, where the input minimums of a unit alone are timed
-  against a virtual clock at the unit's own registers. Of the ten older
-  layouts, ``regs``, ``sched`` and ``bp_engine_ctl`` predate later changes
-  to their units (the scheduler's head registers and bank release, the
-  registers' bank use and ``VERSION``) and were not laid out again in the
-  machine time we had. None of the older layouts was run with the new input
-  minimums. The engine is laid out as its control unit (``bp_engine_ctl``),
-  not whole.
-- Layout of the large units: ``make pnr-post_mem`` passes at 24 words and
-  ``make pnr-vnu`` at 8 words.
+- Layout: ``make pnr`` passes for 19 of the 20 units, each on sources whose
+  RTL equals the final one but for ``cnp``, whose register-file wrapper
+  since gained a guard that keeps the row select inside the array (commit
+  325b8d5). ``sched``, ``ingest``, ``conv``, ``regs``,
+  ``bp_engine_ctl`` and the graph store's loader and issue passed on commit
+  38ef5ce, ``commit`` and ``vnu`` on commit ed04f8e, the graph store's pool
+  and the prior generator's lane on commit b6f8f2f, ``sol_store`` on commit
+  840513b, ``post_mem`` on commit 2f9eb81, and ``reset_sync``, ``dma``,
+  ``cnp``, ``benes``, ``relay`` and ``hazard_sb`` on commit eea3eb1. The
+  layouts before commit ed04f8e took their input minimums from the ideal
+  clock edge, which pads more for hold than the virtual clock at the unit's
+  tree does, and were not run again with it. The engine is laid out as its
+  control unit (``bp_engine_ctl``), not whole.
   The schedule path of the prior generator (``prior_gen_sched``, 336,242
-  cells at reduced sizes) was not laid out, for machine time. Its synthesis
+  cells at reduced sizes) has no layout. One run on commit 38ef5ce was
+  stopped in global placement after five minutes, to leave the machine to
+  the CI run, and no other was made. Its synthesis
   (``make pnr-syn-prior_gen_sched``, commit 3024546) meets the clock in the
   layout estimate with +18 ps and misses by -176.7 ps in the netlist timing,
   against -141 ps and -295.0 ps before ``rd_half`` was timed from a register.
@@ -49,15 +50,15 @@ Missed targets
   the miss comes from the two port budgets. The failing netlist paths were
   not listed. The prior generator's mechanism table, decode and prior buffer
   are in no layout.
-- Equivalence: ``make eqcheck`` proved the ten routed netlists and four
-  synthesized unit netlists that existed at commit eea3eb1, and then the
-  routed and full-size netlists of ``post_mem`` (commit 2f9eb81 sources).
-  The routed ``sol_store`` netlist of commit 840513b is proved too, and so
-  are the routed netlists of the graph store's pool and loader and the prior
-  generator's lane (commit b6f8f2f) and of ``commit`` and ``vnu`` (commit
-  ed04f8e). The routed netlists of ``ingest`` (commit ed04f8e) and of the
-  graph store's issue, the full-size netlists of ``vnu`` and
-  ``graph_store`` and the units without a layout were not proved.
+- Equivalence: ``make eqcheck`` proves the routed netlists of the 19 laid-out
+  units (those of commit 38ef5ce in the synthesis note's table of the merged
+  sources, the others in the tables before it) and the synthesized netlists
+  of ``make synth-post_mem`` and the units of commit eea3eb1. The routed
+  netlists of ``reset_sync``, ``dma``, ``cnp``, ``benes``, ``relay`` and
+  ``hazard_sb`` were proved at commit eea3eb1.
+  The full-size netlists of ``make synth-vnu`` and ``make synth-graph_store``
+  and of ``make synth-sched`` and ``make synth-ingest`` on the final sources
+  were not proved.
 - Engine idle with one context, after two attempts: ``make perf-one``
   (``cols2048_one``) counts ``IDLE_PRIOR`` 0 and ``IDLE_INGEST`` 0, against a
   target of zero, and ``IDLE_CARRY`` 549 at commit ae98cfb, its best figure

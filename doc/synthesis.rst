@@ -2237,6 +2237,104 @@ What the runs show:
   no router fault.
 
 
+Layouts of the merged sources
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The units whose sources changed after their last layout were laid out again
+on commit 38ef5ce, with the input minimums at the unit's clock tree, one at a
+time on a machine with nothing else running, and each routed netlist was
+proved equal to its RTL with ``make eqcheck-pnr-<unit>``. The RTL of commit
+38ef5ce is that of the final sources of this round of work.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Area
+     - Util.
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - DRC
+     - Run time
+     - Proof
+   * - ``make pnr-sched``
+     - 3,400
+     - 51%
+     - +347.9
+     - +25.4
+     - +533.0
+     - +13.1
+     - 0
+     - 57
+     - proved in 10 s
+   * - ``make pnr-ingest``
+     - 12,007
+     - 32%
+     - +259.8
+     - +27.5
+     - +504.6
+     - +13.4
+     - 0
+     - 95
+     - proved in 17 s
+   * - ``make pnr-graph_store_load``
+     - 6,710
+     - 37%
+     - +546.2
+     - +20.7
+     - +625.9
+     - +21.4
+     - 0
+     - 87
+     - proved in 11 s
+   * - ``make pnr-conv``
+     - 64
+     - 63%
+     - +87.4
+     - +26.8
+     - +652.7
+     - +28.3
+     - 0
+     - 38
+     - proved in 1 s
+   * - ``make pnr-graph_store_issue``
+     - 30,102
+     - 53%
+     - +339.1
+     - +31.0
+     - +543.3
+     - +14.7
+     - 0
+     - 259
+     - proved in 151 s
+   * - ``make pnr-regs``
+     - 3,800
+     - 52%
+     - +334.8
+     - +31.8
+     - +541.0
+     - +15.1
+     - 0
+     - 64
+     - proved in 11 s
+   * - ``make pnr-bp_engine_ctl``
+     - 674
+     - 32%
+     - +429.1
+     - +16.4
+     - +566.4
+     - +21.1
+     - 0
+     - 44
+     - proved in 3 s
+
+Every run passes. The prior generator's schedule path (``make
+pnr-prior_gen_sched``) was started on the same commit and stopped in global
+placement after about five minutes, to leave the machine to the CI run, so it
+has no layout.
+
 Equivalence
 ~~~~~~~~~~~
 
