@@ -97,7 +97,7 @@ Weaknesses
   them in the prior generator's schedule stage, which had no failing
   endpoint in the runs before and after. Runs thus move paths by more than
   the margin, and a later run can fail. The full-size block meets the clock
-  (``make synth`` at commit 2f9eb81, +45.7 ps, +31 ps in the layout
+  (``make synth`` at commit 38ef5ce, +72.7 ps, +15 ps in the layout
   estimate).
   Alone, ``make synth-vnu`` (commit 840513b), ``make synth-sched`` and
   ``make synth-graph_store`` (commit cfdba45) meet the clock, the graph

@@ -1206,6 +1206,16 @@ clock. No endpoint fails in the netlist timing, and the layout estimate meets
 2,222 ps with 31 ps to spare. The run took 3 minutes 52 seconds on four
 threads (498 s of processor time) with a peak of 8.4 GB.
 
+We ran it again on commit 38ef5ce, after the convergence, carry lookup, slot
+fill, scheduler and graph store changes, alone on the machine with eight
+threads (3 minutes 13 seconds, 543 s of processor time, a peak of 8.8 GB).
+It meets the clock with +72.7 ps in the netlist timing and 15 ps to spare in
+the layout estimate, whose latest path now runs from the record pool's macro
+read register to the issue's ``p_edges_q``. The worst register path is the
+graph store's sequencer (``round_q`` to ``round_ends_q``, depth 21), the
+worst input path +210.0 ps and the worst output path +637.5 ps. The tables
+below give the groups of the first run.
+
 .. list-table::
    :header-rows: 1
 
@@ -1228,6 +1238,16 @@ threads (498 s of processor time) with a peak of 8.4 GB.
      - 547,727
      - +45.7
      - +31
+     - 0
+   * - ``make synth``
+     - 38ef5ce
+     - 2,794,748
+     - 623,659
+     - 316
+     - 948,403
+     - 547,727
+     - +72.7
+     - +15
      - 0
 
 Its worst path in each group:
