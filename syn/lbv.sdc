@@ -27,6 +27,14 @@ if {[llength $register_inputs] > 0} {
   set_input_delay -clock clk -max 150 $register_inputs
 }
 
+# The schedule path of the prior generator alone sees its slot numbers
+# straight from the mechanism RAM's read data, so they get the macro's
+# clock-to-output of 218 ps and some wire instead of a third of the cycle.
+set ram_inputs [get_ports -quiet -filter {direction == input} {rd_slot[*]}]
+if {[llength $ram_inputs] > 0} {
+  set_input_delay -clock clk -max 250 $ram_inputs
+}
+
 # The graph store alone sees the template directory straight from the register block's
 # directory registers, so it gets the same clock-to-q.
 set directory_inputs [get_ports -quiet -filter {direction == input} {regs_gs_tmpl[*]}]
