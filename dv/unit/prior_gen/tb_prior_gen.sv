@@ -533,6 +533,22 @@ module tb_prior_gen;
     write_mech(entry, kinds, args, bad);
   endtask
 
+  // Entries written with bad parity are written again with their own lists and good parity.
+  // Clearing the model alone would leave the bad words in the table, to be reported by a later
+  // window that the model expects to be clean.
+  task automatic repair_entries();
+    foreach (entry_bad[e]) begin
+      int kinds[4];
+      int args [4];
+      if (!entry_bad[e]) continue;
+      for (int i = 0; i < 4; i++) begin
+        kinds[i] = int'(mech_kind[e][i]);
+        args[i]  = int'(mech_arg[e][i]);
+      end
+      write_mech(e, kinds, args, 0);
+    end
+  endtask
+
   task automatic wait_ready();
     do begin
       @(posedge clk);
@@ -1216,7 +1232,7 @@ module tb_prior_gen;
         job_and_check(job, 1'(j % 2), 1);
       end
     end
-    foreach (entry_bad[e]) entry_bad[e] = 0;
+    repair_entries();
 
     // One bad entry of a template that every round uses, read in each round of each of two
     // windows: one report in each window.
