@@ -21,15 +21,6 @@ Failing tests
   runs the same test on ``sched_change``, whose priors come from the banked
   tables, and passes.
 
-- ``tb_prior_gen`` passes in the test build (with coverage) but fails when
-  built as the mutant copies are, without coverage (seed 1, cycle 482,875:
-  a parity report of generator 0 for table 2 entry 129 that the test does
-  not expect). The cause is not analysed, so it is not known whether the
-  prior generator or its testbench is at fault. The mutant run now checks
-  each unit test unmutated in that build first, so the prior generator's
-  rows (m09, m74, m75) are left out of ``make mutants`` until it passes, and
-  their earlier kills are not to be relied on.
-
 Missed targets
 --------------
 
