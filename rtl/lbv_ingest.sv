@@ -68,6 +68,7 @@ module lbv_ingest
   logic                                            parse_ring_evt_final;
   logic       [           RoundW-1:0]              parse_ring_evt_round;
   logic       [           SchedW-1:0]              parse_ring_evt_sched;
+  logic       [        DeadlineW-1:0]              parse_ring_evt_stamp;
   logic       [          ExpTagW-1:0]              parse_ring_evt_tag;
   logic       [             BprW-1:0]              parse_ring_evt_bpr;
   logic       [        RoundCntW-1:0]              parse_ring_evt_rounds;
@@ -112,7 +113,8 @@ module lbv_ingest
 
   logic                                            ring_issue_info_wr_en;
   logic       [CtxIdxW+RingAddrW-1:0]              ring_issue_info_wr_addr;
-  logic       [           SchedW-1:0]              ring_issue_info_wr_data;
+  logic       [           SchedW-1:0]              ring_issue_info_wr_sched;
+  logic       [        DeadlineW-1:0]              ring_issue_info_wr_stamp;
 
   // WINDOW STATE TO JOB BUILDER
   logic       [           NumCtx-1:0]              win_issue_ready;
@@ -134,6 +136,7 @@ module lbv_ingest
   ) u_parse (
       .clk                     (clk),
       .rst_n                   (rst_n),
+      .ing_cycle               (cycle_q),
       .s_axis_syn_tvalid       (s_axis_syn_tvalid),
       .s_axis_syn_tready       (s_axis_syn_tready),
       .s_axis_syn_tdata        (s_axis_syn_tdata),
@@ -151,6 +154,7 @@ module lbv_ingest
       .parse_ring_evt_final    (parse_ring_evt_final),
       .parse_ring_evt_round    (parse_ring_evt_round),
       .parse_ring_evt_sched    (parse_ring_evt_sched),
+      .parse_ring_evt_stamp    (parse_ring_evt_stamp),
       .parse_ring_evt_tag      (parse_ring_evt_tag),
       .parse_ring_evt_bpr      (parse_ring_evt_bpr),
       .parse_ring_evt_rounds   (parse_ring_evt_rounds),
@@ -180,6 +184,7 @@ module lbv_ingest
       .parse_ring_evt_final     (parse_ring_evt_final),
       .parse_ring_evt_round     (parse_ring_evt_round),
       .parse_ring_evt_sched     (parse_ring_evt_sched),
+      .parse_ring_evt_stamp     (parse_ring_evt_stamp),
       .parse_ring_evt_tag       (parse_ring_evt_tag),
       .parse_ring_evt_bpr       (parse_ring_evt_bpr),
       .parse_ring_evt_rounds    (parse_ring_evt_rounds),
@@ -226,7 +231,8 @@ module lbv_ingest
       .win_ring_qry_bpr         (win_ring_qry_bpr),
       .ring_issue_info_wr_en    (ring_issue_info_wr_en),
       .ring_issue_info_wr_addr  (ring_issue_info_wr_addr),
-      .ring_issue_info_wr_data  (ring_issue_info_wr_data)
+      .ring_issue_info_wr_sched (ring_issue_info_wr_sched),
+      .ring_issue_info_wr_stamp (ring_issue_info_wr_stamp)
   );
 
   lbv_ingest_window #(
@@ -280,32 +286,33 @@ module lbv_ingest
   lbv_ingest_issue #(
       .NumCtx(NumCtx)
   ) u_issue (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .ing_cycle              (cycle_q),
-      .regs_ing_cfg           (regs_ing_cfg),
-      .regs_ing_tbl_bank      (regs_ing_tbl_bank),
-      .regs_ing_abort         (regs_ing_abort),
-      .win_issue_ready        (win_issue_ready),
-      .issue_win_take_valid   (issue_win_take_valid),
-      .issue_win_take_ctx     (issue_win_take_ctx),
-      .win_issue_tag          (win_issue_tag),
-      .win_issue_seq          (win_issue_seq),
-      .win_issue_start        (win_issue_start),
-      .win_issue_rounds       (win_issue_rounds),
-      .win_issue_commit       (win_issue_commit),
-      .win_issue_base         (win_issue_base),
-      .win_issue_slot         (win_issue_slot),
-      .win_issue_bpr          (win_issue_bpr),
-      .win_issue_flags        (win_issue_flags),
-      .ring_issue_info_wr_en  (ring_issue_info_wr_en),
-      .ring_issue_info_wr_addr(ring_issue_info_wr_addr),
-      .ring_issue_info_wr_data(ring_issue_info_wr_data),
-      .ing_sch_job_valid      (ing_sch_job_valid),
-      .ing_sch_job_ready      (ing_sch_job_ready),
-      .ing_sch_job            (ing_sch_job),
-      .ing_regs_form_valid    (ing_regs_form_valid),
-      .ing_regs_form_bank     (ing_regs_form_bank)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .ing_cycle               (cycle_q),
+      .regs_ing_cfg            (regs_ing_cfg),
+      .regs_ing_tbl_bank       (regs_ing_tbl_bank),
+      .regs_ing_abort          (regs_ing_abort),
+      .win_issue_ready         (win_issue_ready),
+      .issue_win_take_valid    (issue_win_take_valid),
+      .issue_win_take_ctx      (issue_win_take_ctx),
+      .win_issue_tag           (win_issue_tag),
+      .win_issue_seq           (win_issue_seq),
+      .win_issue_start         (win_issue_start),
+      .win_issue_rounds        (win_issue_rounds),
+      .win_issue_commit        (win_issue_commit),
+      .win_issue_base          (win_issue_base),
+      .win_issue_slot          (win_issue_slot),
+      .win_issue_bpr           (win_issue_bpr),
+      .win_issue_flags         (win_issue_flags),
+      .ring_issue_info_wr_en   (ring_issue_info_wr_en),
+      .ring_issue_info_wr_addr (ring_issue_info_wr_addr),
+      .ring_issue_info_wr_sched(ring_issue_info_wr_sched),
+      .ring_issue_info_wr_stamp(ring_issue_info_wr_stamp),
+      .ing_sch_job_valid       (ing_sch_job_valid),
+      .ing_sch_job_ready       (ing_sch_job_ready),
+      .ing_sch_job             (ing_sch_job),
+      .ing_regs_form_valid     (ing_regs_form_valid),
+      .ing_regs_form_bank      (ing_regs_form_bank)
   );
 
   // STATUS

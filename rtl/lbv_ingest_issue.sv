@@ -30,7 +30,8 @@ module lbv_ingest_issue
     // round info written at each round commit
     input logic                         ring_issue_info_wr_en,
     input logic [CtxIdxW+RingAddrW-1:0] ring_issue_info_wr_addr,
-    input logic [           SchedW-1:0] ring_issue_info_wr_data,
+    input logic [           SchedW-1:0] ring_issue_info_wr_sched,
+    input logic [        DeadlineW-1:0] ring_issue_info_wr_stamp,
 
     output logic ing_sch_job_valid,
     input  logic ing_sch_job_ready,
@@ -53,13 +54,18 @@ module lbv_ingest_issue
 
   localparam int unsigned HalfW = DeadlineW / 2;
 
+  typedef struct packed {
+    logic [DeadlineW-1:0] stamp;  // cycle of the round's tlast
+    logic [SchedW-1:0]    sched;
+  } info_t;
+
   build_state_e                 state_q;
   job_t                         job_q;
   logic         [RingAddrW-1:0] slot_q;
   logic         [RoundCntW-1:0] rd_count_q;  // reads issued
   logic                         rd_pend_q;  // a read returns this cycle
   logic         [RoundIdxW-1:0] rd_index_q;  // round of the returning read
-  logic         [DeadlineW-1:0] stamp_q;
+  logic         [DeadlineW-1:0] stamp_q;  // the deadline's origin
   logic         [DeadlineW-1:0] budget_q;  // context budget, taken with the window
   logic         [      HalfW:0] sum_low_q;  // low half of the deadline and its carry
   logic         [  CtxIdxW-1:0] rr_q;
@@ -92,21 +98,24 @@ module lbv_ingest_issue
   assign ing_regs_form_bank   = regs_ing_tbl_bank[pick_idx];
 
   // ROUND INFO
-  logic              info_rd_en;
-  logic [InfoAw-1:0] info_rd_addr;
-  logic [SchedW-1:0] info_rd_data;
+  info_t              info_wr_data;
+  logic               info_rd_en;
+  logic  [InfoAw-1:0] info_rd_addr;
+  info_t              info_rd_data;
 
-  assign info_rd_en   = (state_q == StRead) && (rd_count_q != job_q.rounds);
+  assign info_wr_data.stamp = ring_issue_info_wr_stamp;
+  assign info_wr_data.sched = ring_issue_info_wr_sched;
+  assign info_rd_en = (state_q == StRead) && (rd_count_q != job_q.rounds);
   assign info_rd_addr = {job_q.ctx[CtxIdxW-1:0], slot_q + RingAddrW'(rd_count_q)};
 
   lbv_ram_1r1w #(
       .Depth(NumCtx * (1 << RingAddrW)),
-      .Width(SchedW)
+      .Width($bits(info_t))
   ) u_info_ram (
       .clk    (clk),
       .wr_en  (ring_issue_info_wr_en),
       .wr_addr(ring_issue_info_wr_addr),
-      .wr_data(ring_issue_info_wr_data),
+      .wr_data(info_wr_data),
       .rd_en  (info_rd_en),
       .rd_addr(info_rd_addr),
       .rd_data(info_rd_data)
@@ -138,7 +147,7 @@ module lbv_ingest_issue
         rd_index_q <= RoundIdxW'(rd_count_q);
       end
       if (rd_pend_q) begin
-        job_q.sched[rd_index_q] <= info_rd_data;
+        job_q.sched[rd_index_q] <= info_rd_data.sched;
       end
 
       unique case (state_q)
@@ -158,18 +167,20 @@ module lbv_ingest_issue
             job_q.sched       <= '0;
             slot_q            <= win_issue_slot;
             rd_count_q        <= '0;
-            // The deadline counts from the take, which assigns the sequence number. The budget
-            // is registered here too, so that the sum starts from two registers and not from
-            // the context select behind job_q.ctx.
+            // The budget is registered here, so that the sum starts from two registers and not
+            // from the context select behind job_q.ctx.
             stamp_q           <= ing_cycle;
             budget_q          <= regs_ing_cfg[pick_idx].budget;
             rr_q              <= (pick_idx == CtxIdxW'(NumCtx - 1)) ? '0 : pick_idx + 1'b1;
-            // an aborted window needs no schedule IDs
+            // An aborted window reads no round info and keeps the take as its stamp. The abort
+            // emptied its ring, so the next experiment's rounds may have reused its entries.
             state_q           <= win_issue_flags.aborted ? StSumLow : StRead;
           end
         end
         StRead: begin
+          // stamp of the last round
           if (rd_pend_q && !info_rd_en) begin
+            stamp_q <= info_rd_data.stamp;
             state_q <= StSumLow;
           end
         end

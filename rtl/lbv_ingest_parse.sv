@@ -7,6 +7,8 @@ module lbv_ingest_parse
     input logic clk,
     input logic rst_n,
 
+    input logic [DeadlineW-1:0] ing_cycle,
+
     input  logic        s_axis_syn_tvalid,
     output logic        s_axis_syn_tready,
     input  logic [63:0] s_axis_syn_tdata,
@@ -27,6 +29,7 @@ module lbv_ingest_parse
     output logic                 parse_ring_evt_final,
     output logic [   RoundW-1:0] parse_ring_evt_round,
     output logic [   SchedW-1:0] parse_ring_evt_sched,
+    output logic [DeadlineW-1:0] parse_ring_evt_stamp,   // cycle of the round's tlast
     output logic [  ExpTagW-1:0] parse_ring_evt_tag,
     output logic [     BprW-1:0] parse_ring_evt_bpr,
     output logic [RoundCntW-1:0] parse_ring_evt_rounds,
@@ -62,6 +65,7 @@ module lbv_ingest_parse
     logic                 final_round;
     logic [RoundW-1:0]    round;
     logic [SchedW-1:0]    sched;
+    logic [DeadlineW-1:0] stamp;
     logic [ExpTagW-1:0]   tag;
     logic [BprW-1:0]      bpr;
     logic [RoundCntW-1:0] rounds;
@@ -245,6 +249,7 @@ module lbv_ingest_parse
     push_evt.final_round = pkt_final_q;
     push_evt.round       = pkt_round_q;
     push_evt.sched       = pkt_sched_q;
+    push_evt.stamp       = ing_cycle;
     push_evt.tag         = tag_q[pkt_idx_q] + {{(ExpTagW - 1) {1'b0}}, pkt_first_q};
     push_evt.bpr         = pkt_bpr_q;
     push_evt.rounds      = pkt_rounds_q;
@@ -505,6 +510,7 @@ module lbv_ingest_parse
   assign parse_ring_evt_final = head.final_round;
   assign parse_ring_evt_round = head.round;
   assign parse_ring_evt_sched = head.sched;
+  assign parse_ring_evt_stamp = head.stamp;
   assign parse_ring_evt_tag = head.tag;
   assign parse_ring_evt_bpr = head.bpr;
   assign parse_ring_evt_rounds = head.rounds;

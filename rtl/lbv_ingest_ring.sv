@@ -19,6 +19,7 @@ module lbv_ingest_ring
     input  logic                 parse_ring_evt_final,
     input  logic [   RoundW-1:0] parse_ring_evt_round,
     input  logic [   SchedW-1:0] parse_ring_evt_sched,
+    input  logic [DeadlineW-1:0] parse_ring_evt_stamp,
     input  logic [  ExpTagW-1:0] parse_ring_evt_tag,
     input  logic [     BprW-1:0] parse_ring_evt_bpr,
     input  logic [RoundCntW-1:0] parse_ring_evt_rounds,
@@ -77,7 +78,8 @@ module lbv_ingest_ring
     // round info (schedule ID and arrival cycle) for the job builder
     output logic                         ring_issue_info_wr_en,
     output logic [CtxIdxW+RingAddrW-1:0] ring_issue_info_wr_addr,
-    output logic [           SchedW-1:0] ring_issue_info_wr_data
+    output logic [           SchedW-1:0] ring_issue_info_wr_sched,
+    output logic [        DeadlineW-1:0] ring_issue_info_wr_stamp
 );
 
   localparam int unsigned RingAw = CtxIdxW + RingAddrW;
@@ -582,6 +584,7 @@ module lbv_ingest_ring
 
   assign ring_issue_info_wr_en = commit_last;
   assign ring_issue_info_wr_addr = {evt_idx, slot_q[evt_idx]};
-  assign ring_issue_info_wr_data = parse_ring_evt_sched;
+  assign ring_issue_info_wr_sched = parse_ring_evt_sched;
+  assign ring_issue_info_wr_stamp = parse_ring_evt_stamp;
 
 endmodule

@@ -28,17 +28,21 @@ module lbv_ingest_chk
     input logic ing_regs_form_bank,
 
     // internal state
-    input logic [       2:0]              evt_count,
-    input logic                           evt_push,
-    input logic                           evt_pop,
-    input logic [       1:0]              bufs_used,
-    input logic [NumCtx-1:0][        1:0] exps,
-    input logic [NumCtx-1:0][RingAddrW:0] wr_ptr,
-    input logic [NumCtx-1:0][RingAddrW:0] free_ptr,
-    input logic                           commit_sel,
-    input logic                           carry_sel,
-    input logic                           trunc_sel,
-    input logic                           abort_sel
+    input logic [          2:0]              evt_count,
+    input logic                              evt_push,
+    input logic                              evt_pop,
+    input logic [          1:0]              bufs_used,
+    input logic [   NumCtx-1:0][        1:0] exps,
+    input logic [   NumCtx-1:0][RingAddrW:0] wr_ptr,
+    input logic [   NumCtx-1:0][RingAddrW:0] free_ptr,
+    input logic                              commit_sel,
+    input logic                              carry_sel,
+    input logic                              trunc_sel,
+    input logic                              abort_sel,
+    input logic [DeadlineW-1:0]              cycle,
+    input logic                              info_rd_valid,
+    input logic [RoundIdxW-1:0]              info_rd_index,
+    input logic [DeadlineW-1:0]              info_rd_stamp
 );
 
   // Checking starts on the first edge after reset. The ports in reset are
@@ -138,6 +142,32 @@ module lbv_ingest_chk
       ing_regs_form_bank
   ));
 
+  // ROUND STAMPS
+  // A window's rounds are read in order, and each was stamped at its own tlast, after the
+  // round before it and before the read. An entry left from before a reset or from an earlier
+  // pass around the ring would most likely break one of the two.
+  logic [DeadlineW-1:0] stamp_prev_q;
+  logic [DeadlineW-1:0] stamp_age;
+  logic [DeadlineW-1:0] stamp_step;
+
+  assign stamp_age  = cycle - info_rd_stamp;
+  assign stamp_step = info_rd_stamp - stamp_prev_q;
+
+  always @(posedge clk) begin
+    if (info_rd_valid) begin
+      stamp_prev_q <= info_rd_stamp;
+    end
+  end
+
+  a_stamp_past :
+  assert property (@(posedge clk) disable iff (!live)
+                   info_rd_valid |-> (stamp_age != '0) && !stamp_age[DeadlineW-1]);
+
+  a_stamp_order :
+  assert property (@(posedge clk) disable iff (!live)
+                   info_rd_valid && (info_rd_index != '0) |->
+                   (stamp_step != '0) && !stamp_step[DeadlineW-1]);
+
   // PER-CONTEXT INVARIANTS
   for (genvar c = 0; c < NumCtx; c++) begin : g_ctx
     a_ring_bound :
@@ -180,5 +210,9 @@ bind lbv_ingest lbv_ingest_chk #(
     .commit_sel         (u_ring.sel_commit),
     .carry_sel          (u_ring.sel_carry),
     .trunc_sel          (u_ring.sel_trunc),
-    .abort_sel          (u_ring.sel_abort)
+    .abort_sel          (u_ring.sel_abort),
+    .cycle              (cycle_q),
+    .info_rd_valid      (u_issue.rd_pend_q),
+    .info_rd_index      (u_issue.rd_index_q),
+    .info_rd_stamp      (u_issue.info_rd_data.stamp)
 );
