@@ -208,12 +208,13 @@ module tb_ingest;
 
   // BANK SELECTION AND FORMATION EVENTS
   // The selection changes at random every cycle. Each formation pulse is kept with the
-  // selection and the sequence numbers of its cycle and of the next one, and matched to the
-  // next job that leaves the ingest.
+  // selection, the budgets and the sequence numbers of its cycle and of the next one, and
+  // matched to the next job that leaves the ingest.
   typedef struct {
     longint cycle;
     bit bank;
     logic [NumCtx-1:0] selection;
+    logic [NumCtx-1:0][DeadlineW-1:0] budget;
     logic [NumCtx-1:0][SeqW-1:0] seq_at;
     logic [NumCtx-1:0][SeqW-1:0] seq_after;
   } form_t;
@@ -240,7 +241,10 @@ module tb_ingest;
         f.cycle = cycle;
         f.bank = ing_regs_form_bank;
         f.selection = regs_ing_tbl_bank;
-        for (int c = 0; c < NumCtx; c++) f.seq_at[c] = ing_regs_status[c].win_seq;
+        for (int c = 0; c < NumCtx; c++) begin
+          f.budget[c] = regs_ing_cfg[c].budget;
+          f.seq_at[c] = ing_regs_status[c].win_seq;
+        end
         form_q.push_back(f);
         form_after = 1'b1;
         forms_seen++;
@@ -249,14 +253,15 @@ module tb_ingest;
     regs_ing_tbl_bank <= NumCtx'($urandom);
   end
 
-  function automatic void check_form(job_t j);
-    form_t f;
+  function automatic void check_form(job_t j, output form_t f, output bit found);
     int c = int'(j.ctx);
+    found = 1'b0;
     if (form_q.size() == 0 || (form_after && form_q.size() == 1)) begin
       fail($sformatf("job ctx %0d seq %0d without a formation event", c, j.win_seq));
       return;
     end
     f = form_q.pop_front();
+    found = 1'b1;
     if (f.bank != f.selection[c] || j.tbl_bank != f.selection[c])
       fail($sformatf(
            "job ctx %0d seq %0d: bank %0d, event bank %0d, selected %0d at its formation",
@@ -265,15 +270,6 @@ module tb_ingest;
            j.tbl_bank,
            f.bank,
            f.selection[c]
-           ));
-    if (j.deadline != DeadlineW'(f.cycle + model.cfg[c].budget))
-      fail($sformatf(
-           "job ctx %0d seq %0d: deadline %0d, expected %0d from formation at %0d",
-           c,
-           j.win_seq,
-           j.deadline,
-           DeadlineW'(f.cycle + model.cfg[c].budget),
-           f.cycle
            ));
     if (f.seq_at[c] != j.win_seq || f.seq_after[c] != SeqW'(j.win_seq + 1'b1))
       fail($sformatf(
@@ -285,11 +281,71 @@ module tb_ingest;
            ));
   endfunction
 
+  // DEADLINES
+  // A deadline counts from the cycle of the tlast of the window's last round, with the budget
+  // its context had at the take. A window taken after its abort has reached the window
+  // bookkeeping counts from the take. The abort gets there a few cycles after its pulse, so
+  // for a take in the AbortReach cycles after the pulse either origin is accepted.
+  localparam longint AbortReach = 100;
+
+  longint abort_cycle[NumCtx];
+  int deadlines_tlast = 0;
+  int deadlines_take = 0;
+  int budgets_moved = 0;  // budget written between the last tlast and the take
+  longint late_most = 0;  // cycles from the last tlast to the take
+
+  always @(posedge clk) begin
+    for (int c = 0; c < NumCtx; c++) begin
+      if (!rst_n) abort_cycle[c] = -1;
+      else if (regs_ing_abort[c]) abort_cycle[c] = cycle;
+    end
+  end
+
+  function automatic void check_deadline(job_t j, WinModel w, form_t f);
+    int c = int'(j.ctx);
+    int last = w.start + w.rounds - 1;
+    longint tlast = w.e.arrive[last];
+    logic [DeadlineW-1:0] due_tlast = DeadlineW'(tlast + longint'(f.budget[c]));
+    logic [DeadlineW-1:0] due_take = DeadlineW'(f.cycle + longint'(f.budget[c]));
+    bit after_abort = j.flags.aborted && (abort_cycle[c] >= 0) && (f.cycle > abort_cycle[c]);
+    bit take_sure = after_abort && (f.cycle > abort_cycle[c] + AbortReach);
+    if (take_sure || (after_abort && (j.deadline == due_take))) begin
+      deadlines_take++;
+      if (j.deadline != due_take)
+        fail($sformatf(
+             "job ctx %0d seq %0d: deadline %0d, expected %0d from its take at %0d after the abort at %0d",
+             c,
+             j.win_seq,
+             j.deadline,
+             due_take,
+             f.cycle,
+             abort_cycle[c]
+             ));
+      return;
+    end
+    deadlines_tlast++;
+    if (!j.flags.aborted && (f.cycle - tlast > late_most)) late_most = f.cycle - tlast;
+    if (f.budget[c] != DeadlineW'(w.e.arrive_budget[last])) budgets_moved++;
+    if (j.deadline != due_tlast)
+      fail($sformatf(
+           "job ctx %0d seq %0d: deadline %0d, expected %0d from the tlast of round %0d at %0d (taken at %0d)",
+           c,
+           j.win_seq,
+           j.deadline,
+           due_tlast,
+           last,
+           tlast,
+           f.cycle
+           ));
+  endfunction
+
   function automatic void check_job(job_t j, output pend_job_t p);
     int c = int'(j.ctx);
     WinModel w;
+    form_t f;
+    bit formed;
     p.job = j;
-    check_form(j);
+    check_form(j, f, formed);
     if (c >= NumCtx || model.ctx[c].wins.size() == 0) begin
       fail($sformatf("unexpected job ctx %0d seq %0d", c, j.win_seq));
       p.w = null;
@@ -297,6 +353,7 @@ module tb_ingest;
     end
     w   = model.ctx[c].wins.pop_front();
     p.w = w;
+    if (formed) check_deadline(j, w, f);
     if (j.win_seq != SeqW'(w.seq) || j.first_round != RoundW'(w.start) ||
         j.rounds != RoundCntW'(w.rounds) || j.commit != RoundCntW'(w.commit) ||
         j.exp_tag != ExpTagW'(w.e.tag) || j.bpr != BprW'((w.e.dets + 63) / 64) ||
@@ -333,7 +390,6 @@ module tb_ingest;
     end
     if (!w.may_abort) model.ctx[c].abort_seen = 0;
     if (!j.flags.aborted) begin
-      longint stamp = longint'(DeadlineW'(j.deadline - DeadlineW'(model.cfg[c].budget)));
       for (int r = 0; r < w.rounds; r++) begin
         if (j.sched[r] != SchedW'(w.e.sched[w.start+r]))
           fail($sformatf("job ctx %0d seq %0d: schedule of round %0d", c, w.seq, r));
@@ -342,15 +398,6 @@ module tb_ingest;
         if (j.sched[r] != '0)
           fail($sformatf("job ctx %0d seq %0d: schedule beyond window", c, w.seq));
       end
-      if (stamp < w.e.arrive[w.start+w.rounds-1] || stamp > cycle)
-        fail($sformatf(
-             "job ctx %0d seq %0d: deadline %0d outside [%0d, %0d] + budget",
-             c,
-             w.seq,
-             j.deadline,
-             w.e.arrive[w.start+w.rounds-1],
-             cycle
-             ));
     end
   endfunction
 
@@ -1023,6 +1070,31 @@ module tb_ingest;
     carry_delay_max = 20;
 
     // ----------------------------------------------------------------------
+    // windows taken long after their last round behind a held job queue, with a
+    // budget written and an abort while they wait. The registers refuse a budget
+    // write while the context is enabled, but the ingest takes the budget at the
+    // take and is checked for it here.
+    set_cfg(0, 1'b1, 2, 2, 64, 300);
+    set_cfg(1, 1'b1, 2, 2, 100, 400);
+    set_cfg(2, 1'b1, 2, 2, 64, 500);
+    set_cfg(3, 1'b1, 2, 2, 64, 600);
+    p_job_ready = 0;
+    for (int x = 0; x < 2; x++) begin
+      for (int c = 0; c < NumCtx; c++) begin
+        for (int r = 0; r < 2; r++) push_round(c, r, r == 0, r == 1);
+      end
+    end
+    wait_stream();
+    wait_cycles(300);
+    @(negedge clk);
+    set_cfg(1, 1'b1, 2, 2, 100, 2000);
+    wait_cycles(100);
+    do_abort(2);
+    wait_cycles(300);
+    p_job_ready = 100;
+    checkpoint("late windows");
+
+    // ----------------------------------------------------------------------
     // ring full: frees held, the stream stalls for every context
     set_cfg(0, 1'b1, 4, 4, 100);
     hold_free[0] = 1'b1;
@@ -1106,6 +1178,12 @@ module tb_ingest;
              loads_held);
     if (carry_wait_cycles == 0) fail("no window was ever formed ahead of its carry");
     if (loads_held == 0) fail("no detector load waited for its carry");
+    $display(
+        "deadlines: %0d from the last tlast, %0d from the take, latest take %0d cycles after its tlast, %0d budgets written in between",
+        deadlines_tlast, deadlines_take, late_most, budgets_moved);
+    if (deadlines_take == 0) fail("no window aborted before its take was checked");
+    if (late_most < 500) fail("no window was taken long after its last round");
+    if (budgets_moved == 0) fail("no budget was written between a window's last round and its take");
     if (errors != 0) $fatal(1, "FAIL tb_ingest: %0d errors", errors);
     $display("PASS tb_ingest");
     $finish;

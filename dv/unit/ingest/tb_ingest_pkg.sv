@@ -31,6 +31,7 @@ package tb_ingest_pkg;
     round_vec_t det[$];
     int sched[$];
     longint arrive[$];  // cycle of the round's tlast
+    longint arrive_budget[$];  // the context's budget at that tlast
     round_vec_t meas_prev;
     round_vec_t pending[int];  // carries for rounds not yet arrived
     bit final_seen;
@@ -189,6 +190,7 @@ package tb_ingest_pkg;
       e.det.push_back(d & k.mask());
       e.sched.push_back(pk_sched);
       e.arrive.push_back(cycle);
+      e.arrive_budget.push_back(k.budget);
       e.meas_prev = meas;
       cm.open = !pk_final;
       cm.expected = pk_final ? 0 : (pk_round + 1) % 65536;
