@@ -175,11 +175,26 @@ Scheduling
 ~~~~~~~~~~
 
 A window's deadline is the value of a free-running 32-bit cycle count (0 at
-reset) when its sequence number is assigned, plus the context's ``BUDGET``,
-modulo 2^32. Deadline a is earlier than b when ``(a - b) mod 2^32`` is at
-least 2^31. The next window to enter prior generation is the earliest-deadline
-window among the contexts' oldest waiting windows, ties going to the lower
-context. A context's windows enter in their own order, so each context's
+reset, one more every cycle) in the cycle in which ``s_axis_syn`` accepts the
+``tlast`` beat of the newest round the window holds, plus the context's
+``BUDGET``, modulo 2^32. The deadlines of two windows therefore differ by the
+cycles between their ``tlast`` beats plus the difference of their budgets,
+however long either waits for its sequence number.
+
+A window that is already flagged aborted when its sequence number is
+assigned counts from the cycle of the assignment instead, because the abort
+frees the ring that held its rounds. A host abort reaches the windows once
+the rounds taken ahead of it are in the ring, and a window assigned its
+number in between can count from either. Such a window yields an aborted
+result in any case.
+
+Deadline a is earlier than b when ``(a - b) mod 2^32`` is at least 2^31, so
+two deadlines are ordered correctly only while they differ by less than 2^31
+cycles (about 4.7 s). A window still waiting that long after its last
+``tlast``, less the difference of the budgets, is taken as due later than the
+other contexts' fresh windows. The next window to enter prior generation is
+the earliest-deadline window among the contexts' oldest waiting windows, ties
+going to the lower context. A context's windows enter in their own order, so each context's
 results keep their order. A window whose carry has not yet been applied goes
 after every other context's oldest waiting window, and only the reading of
 the detectors of its first three rounds waits for the carry. The order of results between contexts
