@@ -478,6 +478,17 @@ lbv_ingest
      - pulse
      - a packet was dropped
 
+The parser keeps the free-running cycle count of the clean ``tlast`` beat of
+every round with the round's event. At the round's commit the ring writer
+writes it beside the schedule ID into the job information RAM, which holds 128
+rounds per context (1,024 x 40 at full size, in eight 128 x 64 register
+files). After the take the job builder reads the entries of the window's
+rounds in order, and the read of the last round loads the stamp. The budget is registered at the take, and the deadline is
+added from the two registers in two halves once the reads are done. A window
+that is already aborted at the take reads no entry and is stamped with the
+cycle of the take. Its context's ring was emptied by the abort, so the next
+experiment's rounds may have reused its entries.
+
 The job builder takes one formed window at a time. In the cycle of the take
 the window gets its sequence number, latches its context's bit of
 ``regs_ing_tbl_bank`` into ``job_t.tbl_bank`` and raises
@@ -592,9 +603,10 @@ Each context has a queue of ``JobDepth`` jobs (4). The job RAM holds the jobs,
 and flops hold each entry's deadline and the low ``PtrW`` + 2 bits of its
 sequence number. A job and the newest job of its context are at most
 ``JobDepth`` + 1 windows apart, so those bits name the job that
-``ing_sch_carry_seq`` reports. The ingest stamps a job's deadline in
-the cycle of its take, from the free-running cycle count and the context's
-``BUDGET``, which is registered when the window is taken. The deadline and
+``ing_sch_carry_seq`` reports. The ingest stamps a job's deadline from the
+cycle of its last round's ``tlast`` beat and the context's ``BUDGET`` at the
+take (see lbv_ingest), so the deadline does not depend on how long the job
+waited for room in its queue. The deadline and
 tag of each queue's oldest job are also held in registers of their own. They
 are loaded with the entry that becomes the oldest when the read pointer moves,
 or with the pushed job when it lands in an empty queue, so the compare below
@@ -1407,13 +1419,13 @@ bits over the bits of its macros.
      - 128 x 64 register file
      - 20
      - 63%
-   * - detector ring (1,024 x 64), carries (256 x 64), job information (1,024 x 8)
-     - 90,112
+   * - detector ring (1,024 x 64), carries (256 x 64), job information (1,024 x 40)
+     - 122,880
      - ingest, every cycle
      - ingest and engine load, every cycle
      - 128 x 64 register file
      - 18
-     - 61%
+     - 83%
    * - scheduler jobs (32 x 355)
      - 11,360
      - ingest job push
