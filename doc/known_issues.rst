@@ -202,13 +202,19 @@ Weaknesses
   of a window stopped by a graph error as reading its gamma words. The
   specification does not say these in so many words, and no parity test
   reaches the last two.
-- ``top_deadline_order`` checks every window of one-round experiments from
-  four contexts against the earliest-deadline rule, but exact ties between
-  contexts cannot be placed, because the cycle in which a window is formed is
-  known only between two ``SEQ`` reads. The specification ties a window's
-  deadline to the cycle its sequence number is assigned, and does not fix
-  that cycle relative to the ``tlast`` of its last round, so no test builds
-  equal deadlines in two contexts.
+- ``top_deadline`` and ``top_deadline_order`` still bracket each window's
+  deadline by the ``SEQ`` reads around the assignment of its sequence
+  number. A deadline now counts from the ``tlast`` of the window's last
+  round, which comes before that assignment, so the start of a bracket no
+  longer bounds the deadline, and a pair of windows can be taken as ordered
+  when it is not. No top-level test yet builds equal deadlines in two
+  contexts. The unit test of the ingest checks every job's deadline exactly.
+- The scheduler orders two deadlines correctly only while they differ by
+  less than 2^31 cycles (about 4.7 s). A window that waits that long after
+  the ``tlast`` of its last round, such as a truncated last window formed by
+  a late bad packet or windows held while a structural update holds
+  admission, compares as due later than the fresh windows of other contexts.
+  It still leaves once they drain. Simulation does not reach that age.
 - The relay tests that land a reset or an abort inside a leg wait for
   ``RECORDS`` to grow by 36 (about three iterations of their cases, a figure
   of the model) and then up to 200 cycles. ``LEGS`` and ``ITERATIONS`` grow
