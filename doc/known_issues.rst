@@ -30,6 +30,20 @@ Failing tests
   rows (m09, m74, m75) are left out of ``make mutants`` until it passes, and
   their earlier kills are not to be relied on.
 
+- ``top_deadline_order_2`` fails since a deadline counts from the ``tlast``
+  of the window's last round. The test bounds each window's deadline by the
+  ``SEQ`` reads around the assignment of its sequence number, and that
+  assignment now comes after the deadline's origin, so the lower bound no
+  longer holds. In batch 2 it finds context 2's window 5 (deadline from
+  71,507 by those reads) ahead of context 0's window 4 (deadline by 71,504).
+  The eight windows of that batch left in exactly the order that the new
+  rule gives when their one-beat packets are accepted two cycles apart. That
+  order was worked out from the budgets, and the cycles of the beats were
+  not traced. ``top_deadline`` and ``top_deadline_order`` pass but rest on
+  the same bounds. No top-level test yet builds equal deadlines in two
+  contexts. The unit test of the ingest checks every job's deadline
+  exactly.
+
 Missed targets
 --------------
 
@@ -202,13 +216,6 @@ Weaknesses
   of a window stopped by a graph error as reading its gamma words. The
   specification does not say these in so many words, and no parity test
   reaches the last two.
-- ``top_deadline`` and ``top_deadline_order`` still bracket each window's
-  deadline by the ``SEQ`` reads around the assignment of its sequence
-  number. A deadline now counts from the ``tlast`` of the window's last
-  round, which comes before that assignment, so the start of a bracket no
-  longer bounds the deadline, and a pair of windows can be taken as ordered
-  when it is not. No top-level test yet builds equal deadlines in two
-  contexts. The unit test of the ingest checks every job's deadline exactly.
 - The scheduler orders two deadlines correctly only while they differ by
   less than 2^31 cycles (about 4.7 s). A window that waits that long after
   the ``tlast`` of its last round, such as a truncated last window formed by
