@@ -21,6 +21,20 @@ Failing tests
   runs the same test on ``sched_change``, whose priors come from the banked
   tables, and passes.
 
+- ``top_deadline_order_2`` fails since a deadline counts from the ``tlast``
+  of the window's last round. The test bounds each window's deadline by the
+  ``SEQ`` reads around the assignment of its sequence number, and that
+  assignment now comes after the deadline's origin, so the lower bound no
+  longer holds. In batch 2 it finds context 2's window 5 (deadline from
+  71,507 by those reads) ahead of context 0's window 4 (deadline by 71,504).
+  The eight windows of that batch left in exactly the order that the new
+  rule gives when their one-beat packets are accepted two cycles apart. That
+  order was worked out from the budgets, and the cycles of the beats were
+  not traced. ``top_deadline`` and ``top_deadline_order`` pass but rest on
+  the same bounds. No top-level test yet builds equal deadlines in two
+  contexts. The unit test of the ingest checks every job's deadline
+  exactly.
+
 Missed targets
 --------------
 
@@ -193,13 +207,12 @@ Weaknesses
   of a window stopped by a graph error as reading its gamma words. The
   specification does not say these in so many words, and no parity test
   reaches the last two.
-- ``top_deadline_order`` checks every window of one-round experiments from
-  four contexts against the earliest-deadline rule, but exact ties between
-  contexts cannot be placed, because the cycle in which a window is formed is
-  known only between two ``SEQ`` reads. The specification ties a window's
-  deadline to the cycle its sequence number is assigned, and does not fix
-  that cycle relative to the ``tlast`` of its last round, so no test builds
-  equal deadlines in two contexts.
+- The scheduler orders two deadlines correctly only while they differ by
+  less than 2^31 cycles (about 4.7 s). A window that waits that long after
+  the ``tlast`` of its last round, such as a truncated last window formed by
+  a late bad packet or windows held while a structural update holds
+  admission, compares as due later than the fresh windows of other contexts.
+  It still leaves once they drain. Simulation does not reach that age.
 - The relay tests that land a reset or an abort inside a leg wait for
   ``RECORDS`` to grow by 36 (about three iterations of their cases, a figure
   of the model) and then up to 200 cycles. ``LEGS`` and ``ITERATIONS`` grow
