@@ -288,3 +288,98 @@ is not built.
        160 per switch at full size with one context.
      - none yet (proposal not built, the figure is to be measured by
        ``make perf-one``)
+
+Deadline from the last round's tlast
+------------------------------------
+
+The proposed change counts a window's deadline from the cycle in which the
+syndrome port accepts the ``tlast`` beat of the window's last round, instead
+of from the take in the job builder. The stamp travels in the parser's event
+queue and is written with the schedule ID into the job information RAM at the
+round's commit. The review worked the cases below before any RTL was written.
+Cases D1, D3, D4 and D7 to D9 showed no fault and have no row. The last read
+of a window names its own last round, and a dropped, aborted or reset round
+never reaches a window's slot. The info RAM is read at least four cycles
+after its write, and a slot is reused only after the window's prior
+generation. The carry rule and the sum from registers are unchanged, and no
+counter, checker or proof depends on the deadline's origin. The change is not built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - D2
+     - Every window flagged aborted holds all of its rounds, so the proposed
+       text about a window that has no last round does not apply. A window
+       flagged aborted at the take must still skip the info reads, because
+       the abort empties the ring and a new experiment can reuse its slots.
+       A window aborted during the reads gets its real stamp, so an aborted
+       window's deadline depends on a race the ports do not show.
+     - medium
+     - The specification says that a window already flagged aborted when its
+       sequence number is assigned counts from that cycle. Such a window
+       never reads the info RAM. The unit testbench accepts either of the
+       two values it computes for an aborted job.
+     - to be built
+   * - D5
+     - A stamp registered from the packet state, or taken a cycle after the
+       beat, is one cycle late and breaks every exact tie.
+     - low
+     - The event is stamped with the cycle count in the cycle of the clean
+       ``tlast`` beat. The unit testbench checks that the deadline equals
+       the last round's accept cycle plus ``BUDGET`` exactly.
+     - to be built
+   * - D6
+     - A truncated last window formed by a bad packet long after its last
+       clean round, or a window held in the ingest while the structural
+       update is held, can be more than 2^31 cycles old. It then compares
+       as later than fresh windows of other contexts until its own ring
+       fills and the stream stops. The old rule has the same limit in the
+       scheduler's queue.
+     - low
+     - The specification states that the order holds while a waiting
+       window's age plus the difference of budgets stays below 2^31 cycles,
+       and the limit is listed in the known issues. No RTL change.
+     - to be built
+   * - D10
+     - The unit testbench expects the deadline from the take, and
+       ``top_deadline`` and ``top_deadline_order`` bracket it by the ``SEQ``
+       reads around the take. With the stamp taken earlier the lower bracket
+       no longer holds, so these checks fail or pass by chance.
+     - high
+     - The checks change with the RTL and become exact. Each window's stamp
+       comes from the testbench's own monitor of the syndrome port handshake,
+       and ``dv/tb/README.rst`` is updated.
+     - to be built
+   * - D11
+     - No test builds equal deadlines in two contexts.
+     - low
+     - A top test holds admission, records the accept cycle of context A's
+       last ``tlast`` and offers context B's last beat exactly
+       ``BUDGET_A - BUDGET_B`` cycles later. It fails when ``tready`` is low
+       in that cycle, and checks that the lower context's result leaves
+       first. The known issue on ties closes only once it passes.
+     - to be built
+   * - D12
+     - The job information RAM grows from 1,024 x 8 to 1,024 x 40. It still
+       takes eight 128 x 64 register files, but the figures of the Macro
+       mapping table change (90,112 to 122,880 bits, 61% to 83% used), and
+       with one context the array moves from flops to a macro.
+     - low
+     - The table is updated from the next synthesis run, and synthesis,
+       layout, equivalence and gate level are run again on the widened RAM.
+     - to be built
+   * - D13
+     - The proposed text takes ``BUDGET`` as it stands when the window is
+       formed, although it cannot change while the context is enabled. The
+       architecture note still stamps the deadline at the take.
+     - low
+     - The specification says "plus the context's ``BUDGET``", and the
+       notes on the ingest and the scheduler describe the new stamp. The
+       table bank is still latched when the sequence number is assigned.
+     - to be built
