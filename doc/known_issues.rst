@@ -91,8 +91,9 @@ Missed targets
   compiler output before the decode start change (commit ea34662).
   ``make perf-full`` has not been run since. The graph store's loader now
   sizes a load a cycle after its accept (commit 02050e4), so the first ring
-  read of every load comes a cycle later, and ``make perf-one`` has not been
-  run since that change.
+  read of every load comes a cycle later. ``make perf-one`` on commit c68f9f5,
+  after that change, still counts ``IDLE_PRIOR`` 0, ``IDLE_INGEST`` 0 and
+  ``IDLE_CARRY`` 555.
 
 Weaknesses
 ----------
