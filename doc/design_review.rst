@@ -28,7 +28,8 @@ is not built.
      - Rows are credited at write-back when satisfied and flip-free. Any flip
        or unsatisfied row resets the count, and the write-backs of later
        groups are cancelled once the count completes.
-     - ``tb_conv`` (a flip in the last counted row), ``top_last_row_flip``, the pipeline model
+     - ``tb_conv`` (a flip in the last counted row), ``top_last_row_flip``,
+       the pipeline model (``make model``)
    * - DR2
      - The memory term changes the sign of P at the first read of an
        iteration. Comparing P_new with P' misses the flip, so convergence is
@@ -73,7 +74,7 @@ is not built.
        round truncates the experiment with a flagged last window, and the
        context then accepts only a first-round header. A host abort flushes
        with flagged results.
-     - ``top_bad_packets``, ``top_bad_packets_c_eq_w``, ``top_one_round_bad_packets``, ``tb_ingest``, the window model
+     - ``top_bad_packets``, ``top_bad_packets_c_eq_w``, ``top_one_round_bad_packets``, ``tb_ingest``, the window model (``make model``)
    * - DR7
      - Passes in ascending round order read each column several times within
        the pipeline latency, so an iteration takes about 1,984 cycles.
@@ -100,13 +101,13 @@ is not built.
      - At M = 1,024 five templates need 1,280 records against a pool of 512.
      - high
      - M is capped at 512 and the pool holds 768 records.
-     - ``tb_regs`` (M above 512 refused); ``make perf-full`` loads five templates of 128 records at M = 512 as the graph compiler packs them (640 records) and decodes windows that use all five against the model. A full-degree code without translate structure still takes 1,072 records (known issues)
+     - ``tb_regs`` (M above 512 refused); ``make perf-full`` (commit 725d01a) loads five templates of 128 records at M = 512 as the graph compiler packs them (640 records) and decodes windows that use all five against the model. A full-degree code without translate structure still takes 1,072 records (known issues)
    * - DR11
      - 24 rounds of 680 columns fit 16,384 columns but need 18,432 aligned
        slots.
      - medium
      - 160 words per bank (20,480 slots).
-     - ``top_bb144`` (216 columns per round); ``top_long_rounds`` (680-column rounds filling the test build's 24 words); ``make perf-relay`` (``long_window_full``, 160 words at full size, against the model)
+     - ``top_bb144`` (216 columns per round); ``top_long_rounds`` (680-column rounds filling the test build's 24 words); ``make perf-relay`` (``long_window_full``, 160 words at full size, against the model, commit ea34662)
    * - DR12
      - 256 schedules of 256 slots need 65,536 entries per bank.
      - medium
@@ -131,7 +132,7 @@ is not built.
      - high
      - Windows and carries carry an experiment tag, and a carry whose
        experiment has ended is discarded.
-     - ``tb_ingest`` (stale carry discarded), ``top_stale_carry``, ``top_stale_carry_abort``, the window model
+     - ``tb_ingest`` (stale carry discarded), ``top_stale_carry``, ``top_stale_carry_abort``, the window model (``make model``)
    * - R3
      - A group of two records completes the count at its first record, and
        the second record of the same group then flips a column of a 32-edge
@@ -164,13 +165,14 @@ is not built.
      - The fill waits out every cycle in which the table bus writes the bank
        it reads, in every build, and reads the word written. The
        specification says so under Table banks.
-     - ``tb_prior_gen`` (``test_fill_meets_load``)
+     - ``tb_prior_gen`` (``test_fill_meets_load``), which passes in the
+       test build but not without coverage (known issues)
    * - M3
      - In the case of M2 the DMA writes the bank on every beat, so prior
        generation of every context waits until the load ends.
      - low
      - None. The wait is listed in the known issues.
-     - ``tb_prior_gen`` (``test_fill_meets_load``)
+     - ``tb_prior_gen`` (``test_fill_meets_load``), as for M2
    * - M4
      - Two check-state entries packed in one register-file word let a read of
        one entry meet the masked write of the other in the same cycle, which
@@ -187,8 +189,8 @@ is not built.
      - critical
      - A load whose job is already aborted is cancelled at its take, and a
        cancelled load is never held.
-     - ``tb_sched`` (abort phases), the job-queue proof (its loader ends a
-       held load only after the hold falls)
+     - ``tb_sched`` (abort phases), the job-queue proof of ``make formal``
+       (its loader ends a held load only after the hold falls)
    * - S2
      - An abort between the offer and the take of a decode start finds no
        solution slot to mark, so the window is committed as a normal result.
