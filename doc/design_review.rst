@@ -96,7 +96,7 @@ is not built.
      - Slot fill 32 per cycle, double-buffered and overlapped with the merge,
        skipped when the schedule repeats. Idle counting starts at the first
        decode.
-     - slot fill built and tested in ``tb_prior_gen``; ``make perf`` measures zero idle cycles over 32 windows of the 2,048-column case ``cols2048``, also with every window converging in one iteration (commit ae98cfb); ``top_cols2048``
+     - slot fill built and tested in ``tb_prior_gen``; ``make perf`` measures zero idle cycles over 32 windows of the 2,048-column case ``cols2048``, also with every window converging in one iteration (commit c68f9f5); ``top_cols2048``
    * - DR10
      - At M = 1,024 five templates need 1,280 records against a pool of 512.
      - high
