@@ -165,8 +165,7 @@ is not built.
      - The fill waits out every cycle in which the table bus writes the bank
        it reads, in every build, and reads the word written. The
        specification says so under Table banks.
-     - ``tb_prior_gen`` (``test_fill_meets_load``), which passes in the
-       test build but not without coverage (known issues)
+     - ``tb_prior_gen`` (``test_fill_meets_load``)
    * - M3
      - In the case of M2 the DMA writes the bank on every beat, so prior
        generation of every context waits until the load ends.
