@@ -6,7 +6,8 @@ SS libraries) and time the netlist against a 450 MHz clock (2,222 ps). The
 constraints are in ``syn/lbv.sdc``, and the command lines are in ``tools/``,
 whose README tells where each run writes its netlist and reports. Registers
 keep the polarity of their RTL signals, so that the netlist can later be
-proved equivalent register by register. Place and route was not run.
+proved equivalent register by register. The block is laid out unit by unit
+(see Layout).
 
 Constraints
 -----------
@@ -25,16 +26,21 @@ Constraints
   placement. Paths from the synchronized reset into data logic (the port
   handshakes) are timed.
 
-A unit synthesized or laid out alone takes the same maximum delays, with one
-exception. The table bus (``regs_all_tbl`` and ``regs_all_tbl_valid``), the
+A unit synthesized or laid out alone takes the same maximum delays, with two
+exceptions. The table bus (``regs_all_tbl`` and ``regs_all_tbl_valid``), the
 issue hold (``eng_gs_issue_hold``), the graph store's template directory
 (``regs_gs_tmpl``) and the slot half of the prior generator's schedule path
 (``rd_half``) come straight from a register in the block (the register
 block's bus register, the engine control, the register block's directory
 registers and the prior generator's stage 1 register), so a unit alone gives
 these inputs a maximum delay of 150 ps, the clock-to-output of a flip-flop at
-the slow corner into about 12 fF. The ports of ``lbv_top`` are not
-among them and keep a third of the period. For the other ports that another
+the slow corner into about 12 fF. The schedule path of the prior generator
+alone also takes its slot numbers (``rd_slot``) at 250 ps, because they come
+straight from the mechanism RAM (218 ps clock to output in the platform's
+model), and gives its slot value outputs (``rd_idle_*`` and
+``rd_transport_*``) 200 ps, because inside the prior generator they pass only
+the mechanism kind select before the stage 2 registers. The ports of
+``lbv_top`` are not among them and keep a third of the period. For the other ports that another
 unit drives from a register, the budget is still pessimistic, so we also give
 each unit's worst register-to-register path.
 
