@@ -12,15 +12,6 @@ None of the planned features is missing.
 Failing tests
 -------------
 
-- ``top_swap_race`` (known-fail) fails its own check that at least one window
-  the swap may have met tells the banks apart. Its case
-  (``bb72_four_contexts``) has static priors, so neither the zeroed PWL and
-  heating LLRs nor the leg table of bank 1 changes a result. Every window
-  met matched both banks, and the block and the model agreed on every
-  window. A failure of the block is not shown by it. ``top_swap_race_sched``
-  runs the same test on ``sched_change``, whose priors come from the banked
-  tables, and passes.
-
 - ``tb_prior_gen`` passes in the test build (with coverage) but fails when
   built as the mutant copies are, without coverage (seed 1, cycle 482,875:
   a parity report of generator 0 for table 2 entry 129 that the test does

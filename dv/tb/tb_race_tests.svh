@@ -163,16 +163,20 @@
   // SWAP AGAINST THE FORMING OF WINDOWS
   // Every round packet is a one-round experiment, so every window ends its
   // experiment and none carries into another. Bank 1 holds the case's tables
-  // with every PWL and heating LLR at zero, so most windows decode
-  // differently on it. The swap to bank 1 is pushed while the stream runs,
-  // just after SEQ is read for every context, and GSTATUS is read from a
-  // random 2,000 to 5,000 cycles later until the swap's completion shows.
+  // with every PWL and heating LLR at zero and every gamma at -0.5, so most
+  // windows decode differently on it. Gamma acts from a window's second
+  // iteration, so it also tells the banks apart on a case with static priors.
+  // The swap to bank 1 is pushed while the stream runs, just after SEQ is
+  // read for every context, and GSTATUS is read from a random 2,000 to 5,000
+  // cycles later until the swap's completion shows.
   // Windows that the SEQ reads show formed keep bank 0, and windows whose
   // last round arrives after the completion is seen take bank 1. The block
   // forms a window some cycles after its last round, so the model decodes
   // every other window held while the swap may run on both banks: each must
   // match one of them, and once a window of a context comes back on bank 1
   // no later window of it may come back on bank 0.
+  localparam int unsigned SwapGamma = 32'h3030_3030;  // gamma -16/32 for four banks
+
   task automatic test_swap_race(tb_case test_case, tb_item stream[$]);
     tb_item sent[$];
     longint unsigned total = 0;
@@ -187,6 +191,8 @@
       table_image_t image;
       case_table(test_case, table_id, image);
       if (table_id == 9 || table_id == 10) foreach (image[entry]) image[entry][0] = 0;
+      if (table_id == 6)
+        foreach (image[entry]) for (int w = 0; w < 32; w++) image[entry][w] = SwapGamma;
       window_write(table_id, 1, 0, image);
     end
     apply_config(test_case);
