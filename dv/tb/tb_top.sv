@@ -931,6 +931,7 @@ module tb_top #(
   `include "tb_host_tests.svh"
   `include "tb_parity.svh"
   `include "tb_decode_count.svh"
+  `include "tb_carry_release.svh"
 
   // MAIN
   initial begin : main
@@ -978,7 +979,8 @@ module tb_top #(
       "case", "reset", "rand_init", "bad_packets", "abort", "zero_syndrome", "registers": ;
       "relay", "relay_reset", "relay_abort": ;
       default:
-      if (!host_test(test_name) && !parity_test(test_name) && !decode_count_test(test_name))
+      if (!host_test(test_name) && !parity_test(test_name) && !decode_count_test(test_name) &&
+          !carry_release_test(test_name))
         $fatal(1, "unknown test %s", test_name);
     endcase
 
@@ -1024,6 +1026,11 @@ module tb_top #(
 
     if (decode_count_test(test_name)) begin
       test_decode_hold(test_case, stream);
+      finish_test();
+    end
+
+    if (carry_release_test(test_name)) begin
+      run_carry_release_test(test_case, stream);
       finish_test();
     end
 
