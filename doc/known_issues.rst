@@ -30,6 +30,16 @@ Failing tests
   rows (m09, m74, m75) are left out of ``make mutants`` until it passes, and
   their earlier kills are not to be relied on.
 
+- ``top_bank_release`` (known-fail) takes a ``TBL_DATA`` write into PWL
+  bank 0 at the same edge as the last beat of the last result of a window on
+  bank 0, with every context swapped to bank 1. The specification keeps the
+  bank in use in that cycle, so the write must be refused, and the model
+  refuses it. The block stores it and leaves ``IRQ_STATUS.table_refused``
+  clear (placement 1, seeds 125 and 6, on the block of commit c68f9f5). The
+  write one edge before the beat is refused as expected. The test stops at
+  the first failure, so its writes one and two edges after the beat and its
+  two loads have not run.
+
 Missed targets
 --------------
 
@@ -227,16 +237,42 @@ Weaknesses
   about 32 distinct banks, and too few rows share no column for greedy
   grouping.
 - A window's bank is free from the cycle after the last beat of its result.
-  The scheduler's checker and unit test check that its release goes out in
-  the cycle of the commit's done, but no test starts a load into the bank in
-  that cycle, at the top level or in the registers' unit test.
+  ``top_bank_release`` takes a ``TBL_DATA`` write into such a bank one edge
+  before that beat, at the same edge and one or two edges after it, and the
+  write must be refused up to the beat's edge and stored after it (the test
+  fails, see Failing tests). A descriptor load cannot be placed in that
+  cycle. The ports show neither the cycle in which a load starts nor a bound
+  on it after the completion or the ``DESC_DONE`` read that lets it start,
+  and the model reports a load whose refusal may change while it may run
+  unseen as a violation. The test therefore lets a waiting load start either
+  before the beat, settled while the beat is still held (refused), or
+  through a ``DESC_DONE`` read one edge after the beat, so that it starts in
+  the cycle after the beat at the earliest (taken). Whether such a load
+  starts in exactly that cycle is not known, and neither load has run yet.
 - A context enabled while a DMA load into its selected bank runs holds prior
   generation of every context until the load ends, because the schedule
   table's single-port RAMs cannot be read in a cycle of the load's writes
   and the DMA writes on every beat.
-- No top-level test lands an abort on a started window whose first three
-  rounds still wait for their carry. The cancel is checked in the
-  scheduler's and the engine's unit tests.
+- ``top_abort_carry`` writes ``CMD.abort`` while results are held and a
+  window waits for the carry of the window before it, which ``IDLE_CARRY``
+  shows by growing on every cycle of a 300-cycle read interval, and the
+  waiting window must come back aborted. The ports do not show whether that
+  window was already offered to the engine or still queued, and the
+  specification aborts it either way, so the cancel of a started window
+  alone is checked only in the scheduler's and the engine's unit tests. The
+  abort is written a few cycles after the read that showed the wait. The
+  specification does not say that held results hold back a carry, so the
+  test takes the wait to last over those cycles, as it did over the whole
+  interval before them.
+- In one run of an earlier version of ``top_abort_carry`` that held only
+  windows 0 and 1 of ``bb72_c_w_minus_1`` (seed 123, on the block of commit
+  c68f9f5), the abort was written at the first beat of window 0's result,
+  and the last of seven ``IDLE_CARRY`` reads after it was answered about
+  208,000 cycles after the one before, inside the testbench's handshake
+  limit of 400,000 cycles. With ``bb72_four_contexts`` a similar wait lasted
+  about 384,000 cycles, and ``top_bank_release`` spent about 300,000 cycles
+  in its placement 1 before the failing read. The cause is not analysed, and
+  ``top_abort_carry`` no longer holds only two windows.
 - Formal: the job-queue proof proves progress unbounded (k-induction at
   depth 12) at two contexts of two jobs, against an engine model that may end
   a decode while its detector load is still held. The block's engine holds
