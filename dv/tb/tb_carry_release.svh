@@ -189,8 +189,9 @@
       repeat (place.delay) @(posedge clk);
       host.write(ctx_reg(ctx, CtxCmd), 1);
 
-      // IDLE_CARRY may count after the abort with no formed window waiting,
-      // so its growth is only logged.
+      // Results flow in the placements after a result beat, so the last
+      // window may have left before these reads end, and IDLE_CARRY growth
+      // after the abort is only logged.
       host.read(RegIdleCarry, idle_first);
       for (int n = 0; n < CarryAfterReads; n++) begin
         host.read(RegIdleCarry, idle_now);
@@ -370,15 +371,17 @@
     without_quiesce(stream, rounds);
     if (pwl_entries.size() == 0) $fatal(1, "bank_release: the case has no PWL entry");
 
+    // The writes at the beat's own edge come last, because the block takes
+    // them (see the known issues) and the test stops at its first failure.
     placements = '{
         '{ReleaseWrite, -1},
-        '{ReleaseWrite, 0},
         '{ReleaseWrite, 1},
         '{ReleaseWrite, 2},
         '{ReleaseLoadBefore, 0},
         '{ReleaseLoadAfter, 1},
+        '{ReleaseWrite, 1},
         '{ReleaseWrite, 0},
-        '{ReleaseWrite, 1}
+        '{ReleaseWrite, 0}
     };
 
     foreach (placements[p]) begin
