@@ -35,10 +35,10 @@ Failing tests
   bank 0, with every context swapped to bank 1. The specification keeps the
   bank in use in that cycle, so the write must be refused, and the model
   refuses it. The block stores it and leaves ``IRQ_STATUS.table_refused``
-  clear (placement 1, seeds 125 and 6, on the block of commit c68f9f5). The
-  write one edge before the beat is refused as expected. The test stops at
-  the first failure, so its writes one and two edges after the beat and its
-  two loads have not run.
+  clear (placement 6 of seeds 125 and 6, on the block of commit c68f9f5).
+  The writes one edge before the beat (refused) and one and two edges after
+  it (taken) and the two loads pass. The writes at the beat's edge come
+  last, because the test stops at its first failure.
 
 Missed targets
 --------------
@@ -247,8 +247,8 @@ Weaknesses
   unseen as a violation. The test therefore lets a waiting load start either
   before the beat, settled while the beat is still held (refused), or
   through a ``DESC_DONE`` read one edge after the beat, so that it starts in
-  the cycle after the beat at the earliest (taken). Whether such a load
-  starts in exactly that cycle is not known, and neither load has run yet.
+  the cycle after the beat at the earliest (taken). Both pass. Whether the
+  second load starts in exactly that cycle is not known.
 - A context enabled while a DMA load into its selected bank runs holds prior
   generation of every context until the load ends, because the schedule
   table's single-port RAMs cannot be read in a cycle of the load's writes
@@ -264,15 +264,6 @@ Weaknesses
   specification does not say that held results hold back a carry, so the
   test takes the wait to last over those cycles, as it did over the whole
   interval before them.
-- In one run of an earlier version of ``top_abort_carry`` that held only
-  windows 0 and 1 of ``bb72_c_w_minus_1`` (seed 123, on the block of commit
-  c68f9f5), the abort was written at the first beat of window 0's result,
-  and the last of seven ``IDLE_CARRY`` reads after it was answered about
-  208,000 cycles after the one before, inside the testbench's handshake
-  limit of 400,000 cycles. With ``bb72_four_contexts`` a similar wait lasted
-  about 384,000 cycles, and ``top_bank_release`` spent about 300,000 cycles
-  in its placement 1 before the failing read. The cause is not analysed, and
-  ``top_abort_carry`` no longer holds only two windows.
 - Formal: the job-queue proof proves progress unbounded (k-induction at
   depth 12) at two contexts of two jobs, against an engine model that may end
   a decode while its detector load is still held. The block's engine holds
