@@ -34,7 +34,10 @@ Failing tests
   clear (placement 6 of seeds 125 and 6, on the block of commit c68f9f5).
   The writes one edge before the beat (refused) and one and two edges after
   it (taken) and the two loads pass. The writes at the beat's edge come
-  last, because the test stops at its first failure.
+  last, because the test stops at its first failure. The block thus frees
+  the bank one cycle earlier than the specification says. The word lands in
+  a bank whose last window has already been decoded, so we expect no result
+  to change, but this was not analysed in the RTL.
 
 Missed targets
 --------------
