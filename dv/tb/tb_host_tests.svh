@@ -27,6 +27,8 @@
   localparam int unsigned MemBase = 'h1000_0000;
   localparam int unsigned MaxCtxTb = 8;
 
+  `include "tb_deadline.svh"
+
   // DESCRIPTOR TURNS
   // The model runs a load when its first burst is requested and follows its
   // beats, so it knows when a load certainly runs.
@@ -47,7 +49,7 @@
     case (name)
       "dma_tables", "dma_errors", "desc_queue", "table_rewrite", "bank_share", "idle_swap",
           "struct_update", "schedules", "reset_dma", "reset_swap", "reset_update", "deadline",
-          "desc_refused", "deadline_order":
+          "desc_refused", "deadline_order", "deadline_tie":
       return 1;
       default: return 0;
     endcase
@@ -633,12 +635,10 @@
 
   // DEADLINE ORDER
   // Admission is held by the structural update while every context forms
-  // its first window. Each window's deadline is bracketed by the cycles of
-  // the SEQ reads around its assignment, and the first results of the
-  // contexts must leave in deadline order wherever the brackets do not
-  // overlap, ties going to the lower context.
-  longint unsigned seq_early[MaxCtxTb];
-  longint unsigned seq_late[MaxCtxTb];
+  // its first window, and the first results of the contexts must then leave
+  // in the order of those windows' deadlines, ties going to the lower
+  // context. A context's later windows wait for their carry, so they cannot
+  // come between.
   int unsigned first_result_rank[MaxCtxTb];
   int unsigned results_ranked;
 
@@ -665,8 +665,8 @@
 
   task automatic test_deadline(tb_case test_case, tb_item stream[$]);
     int unsigned budget[MaxCtxTb];
-    longint unsigned last_read[MaxCtxTb];
     bit formed[MaxCtxTb];
+    pick_window_t first[MaxCtxTb];
     int unsigned contexts[$];
     longint unsigned since;
 
@@ -694,15 +694,9 @@
       foreach (contexts[k]) begin
         int unsigned ctx = contexts[k];
         int unsigned value;
-        longint unsigned read_start = control.cycle;
         if (formed[ctx]) continue;
         host.read(ctx_reg(ctx, CtxSeq), value);
-        if (value[15:0] != 0) begin
-          formed[ctx] = 1;
-          seq_early[ctx] = last_read[ctx];
-          seq_late[ctx] = control.cycle;
-        end
-        last_read[ctx] = read_start;
+        if (value[15:0] != 0) formed[ctx] = 1;
       end
       if (control.cycle - since > stall_cycles) begin
         control.fail("deadline: not every context formed a window while admission was held");
@@ -714,29 +708,25 @@
     struct_update_end();
     wait (!stream_running);
     wait_results("deadline");
-    foreach (contexts[k])
-    $display("context %0d: budget %h, window 0 formed in cycles %0d to %0d, first result rank %0d",
-             contexts[k], budget[contexts[k]], seq_early[contexts[k]], seq_late[contexts[k]],
-             first_result_rank[contexts[k]]);
 
-    foreach (contexts[k])
-    if (first_result_rank[contexts[k]] == 0)
-      control.fail($sformatf("deadline: no result of context %0d", contexts[k]));
+    foreach (contexts[k]) begin
+      int unsigned ctx = contexts[k];
+      first[ctx].ctx = ctx;
+      first[ctx].seq = 0;
+      first[ctx].deadline = window_deadline(ctx, 0, budget[ctx]);
+      first[ctx].rank = first_result_rank[ctx];
+      $display("context %0d: budget %h, window 0 tlast in cycle %0d, deadline %h, first result rank %0d", ctx,
+               budget[ctx], window_tlast[window_key(ctx, 0)], first[ctx].deadline, first[ctx].rank);
+      if (first[ctx].rank == 0) control.fail($sformatf("deadline: no result of context %0d", ctx));
+    end
     foreach (contexts[a]) begin
       foreach (contexts[b]) begin
-        int unsigned x = contexts[a];
-        int unsigned y = contexts[b];
-        int unsigned x_latest = 32'(seq_late[x]) + budget[x];
-        int unsigned y_earliest = 32'(seq_early[y]) + budget[y];
-        int unsigned difference = x_latest - y_earliest;
-        if (x == y) continue;
-        // x surely has the earlier deadline, or the same and the lower context
-        if (difference >= 32'h8000_0000 || (difference == 0 && x < y)) begin
-          if (first_result_rank[x] > first_result_rank[y])
-            control.fail($sformatf(
-                         "deadline: context %0d (deadline by %h) left after context %0d (deadline from %h)",
-                         x, x_latest, y, y_earliest));
-        end
+        pick_window_t x = first[contexts[a]];
+        pick_window_t y = first[contexts[b]];
+        if (a == b) continue;
+        if (picked_before(x, y) && x.rank > y.rank)
+          control.fail($sformatf("deadline: context %0d (deadline %h) left after context %0d (deadline %h)",
+                                 x.ctx, x.deadline, y.ctx, y.deadline));
       end
     end
   endtask
@@ -788,30 +778,18 @@
   // DEADLINE ORDER OF EVERY WINDOW
   // Every round packet of the case is sent as a one-round experiment, so no
   // window waits for a carry. In each batch every context forms two windows
-  // while admission is held (a third first round would hold the stream), and
-  // each window's deadline is bracketed by the SEQ reads around its
-  // assignment. Once admission resumes, the scheduler picks among the
-  // contexts' oldest windows by deadline, and each context's deadlines grow
-  // with its windows, so the results must leave in deadline order, ties to
-  // the lower context. Every pair of windows of different contexts whose
-  // brackets decide the order is checked, and the budgets are drawn so that
-  // the contexts' deadlines interleave and some brackets overlap.
-  typedef struct {
-    int unsigned ctx;
-    int unsigned seq;
-    longint unsigned early;
-    longint unsigned late;
-  } formed_window_t;
-
+  // while admission is held (a third first round would hold the stream).
+  // Once admission resumes, the scheduler picks among the contexts' oldest
+  // windows by deadline, so the results must leave in the order that the
+  // earliest-deadline rule gives from the tlast cycles, ties to the lower
+  // context. The budgets are drawn so that the contexts' deadlines
+  // interleave.
   task automatic test_deadline_order(tb_case test_case, tb_item stream[$]);
     int unsigned budget[MaxCtxTb];
     tb_item queue[MaxCtxTb][$];
     int unsigned contexts[$];
     int unsigned per_batch = 2;
     int unsigned batches = '1;
-    int unsigned decided = 0;
-    int unsigned undecided = 0;
-    int unsigned interleaved = 0;
 
     load_tables(test_case);
     foreach (test_case.cfg_addr[i]) begin
@@ -841,13 +819,14 @@
 
     for (int unsigned batch = 0; batch < batches; batch++) begin
       tb_item sent[$];
-      formed_window_t formed[$];
+      pick_window_t windows[$];
       int unsigned seq[MaxCtxTb];
+      int unsigned first_seq[MaxCtxTb];
       int unsigned target[MaxCtxTb];
-      longint unsigned last_read[MaxCtxTb];
       int unsigned first_header = relay_headers.size();
       int unsigned done;
       longint unsigned since;
+      string where = $sformatf("deadline_order batch %0d", batch);
 
       for (int unsigned k = 0; k < per_batch; k++)
         foreach (contexts[c]) sent.push_back(queue[contexts[c]][batch * per_batch + k]);
@@ -856,8 +835,8 @@
         int unsigned value;
         host.read(ctx_reg(contexts[c], CtxSeq), value);
         seq[contexts[c]] = value[15:0];
+        first_seq[contexts[c]] = value[15:0];
         target[contexts[c]] = (value[15:0] + per_batch) & 'hFFFF;
-        last_read[contexts[c]] = control.cycle;
       end
       stream_running = 1;
       fork
@@ -870,17 +849,12 @@
         foreach (contexts[c]) begin
           int unsigned ctx = contexts[c];
           int unsigned value;
-          longint unsigned read_start = control.cycle;
           if (seq[ctx] == target[ctx]) begin
             done++;
             continue;
           end
           host.read(ctx_reg(ctx, CtxSeq), value);
-          while (seq[ctx] != value[15:0]) begin
-            formed.push_back('{ctx, seq[ctx], last_read[ctx], control.cycle});
-            seq[ctx] = (seq[ctx] + 1) & 'hFFFF;
-          end
-          last_read[ctx] = read_start;
+          seq[ctx] = value[15:0];
         end
         if (control.cycle - since > stall_cycles) begin
           control.fail("deadline_order: the batch's windows were not formed while admission was held");
@@ -893,47 +867,24 @@
       struct_update_end();
       wait_results($sformatf("deadline batch %0d", batch));
 
-      // Result rank of every window of the batch
-      begin
-        int unsigned rank[$];
-        foreach (formed[i]) begin
-          rank.push_back(0);
-          for (int unsigned h = first_header; h < relay_headers.size(); h++)
-            if (32'(relay_headers[h][2:0]) == formed[i].ctx && 32'(relay_headers[h][63:48]) == formed[i].seq)
-              rank[i] = h - first_header + 1;
-          if (rank[i] == 0)
-            control.fail($sformatf("deadline_order: no result of context %0d window %0d", formed[i].ctx,
-                                   formed[i].seq));
-          $display("batch %0d: context %0d window %0d formed in cycles %0d to %0d, deadline by %0d, result %0d",
-                   batch, formed[i].ctx, formed[i].seq, formed[i].early, formed[i].late,
-                   formed[i].late + budget[formed[i].ctx], rank[i]);
-        end
-        foreach (formed[x]) begin
-          foreach (formed[y]) begin
-            longint unsigned x_latest = formed[x].late + budget[formed[x].ctx];
-            longint unsigned x_earliest = formed[x].early + budget[formed[x].ctx];
-            longint unsigned y_earliest = formed[y].early + budget[formed[y].ctx];
-            longint unsigned y_latest = formed[y].late + budget[formed[y].ctx];
-            if (formed[x].ctx == formed[y].ctx || x == y) continue;
-            if (x_latest < y_earliest || (x_latest == y_earliest && formed[x].ctx < formed[y].ctx)) begin
-              decided++;
-              if (rank[x] > rank[y])
-                control.fail($sformatf(
-                             "deadline_order: batch %0d, context %0d window %0d (deadline by %0d) left after context %0d window %0d (deadline from %0d)",
-                             batch, formed[x].ctx, formed[x].seq, x_latest, formed[y].ctx, formed[y].seq,
-                             y_earliest));
-              if (formed[y].ctx < formed[x].ctx) interleaved++;
-            end else if (formed[x].ctx < formed[y].ctx && !(y_latest < x_earliest)) begin
-              undecided++;
-            end
-          end
+      foreach (contexts[c]) begin
+        int unsigned ctx = contexts[c];
+        for (int unsigned k = 0; k < per_batch; k++) begin
+          pick_window_t window;
+          window.ctx = ctx;
+          window.seq = (first_seq[ctx] + k) & 'hFFFF;
+          window.deadline = window_deadline(ctx, window.seq, budget[ctx]);
+          window.carry_from = -1;
+          windows.push_back(window);
         end
       end
+      rank_results(where, windows, first_header);
+      show_picks(where, windows);
+      check_pick_order(where, windows);
     end
-    $display("deadline_order: %0d batches, %0d window pairs ordered by their deadlines (%0d against context order), %0d undecided",
-             batches, decided, interleaved, undecided);
-    if (decided == 0) control.fail("deadline_order: no pair of windows has deadlines the brackets order");
-    if (interleaved == 0) control.fail("deadline_order: no higher context's window was due before a lower one's");
+    show_order_counts("deadline_order");
+    if (order_compared == 0) control.fail("deadline_order: no pick had another context's window beside it");
+    if (order_against_context == 0) control.fail("deadline_order: no higher context's window was due before a lower one's");
   endtask
 
   task automatic run_host_test(tb_case test_case, tb_item stream[$]);
@@ -952,6 +903,7 @@
       "deadline": test_deadline(test_case, stream);
       "desc_refused": test_desc_refused(test_case, stream);
       "deadline_order": test_deadline_order(test_case, stream);
+      "deadline_tie": test_deadline_tie(test_case, stream);
       default:
       if (dma_test(test_name)) run_dma_test(test_case, stream);
       else if (race_test(test_name)) run_race_test(test_case, stream);

@@ -206,7 +206,9 @@ module tb_top #(
       end
 
       if (syn_if.tvalid && syn_if.tready) begin
+        stamp_windows(1'b0);
         lbvm_beat(syn_if.tdata, int'(syn_if.tlast));
+        if (syn_if.tlast) stamp_windows(1'b1);
         syn_beats++;
       end
 
@@ -404,6 +406,7 @@ module tb_top #(
     control.stop = 1;
     control.in_reset = 1;
     lbvm_reset();
+    stamp_reset();
     write_addr.delete();
     write_data.delete();
     read_addr.delete();
