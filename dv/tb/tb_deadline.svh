@@ -3,9 +3,9 @@
   // takes the tlast beat of its last round. The model forms a window on that
   // very beat, so every window it forms there takes the beat's cycle. A
   // window formed without a beat (an abort) gets no stamp.
-  longint unsigned stamp_clock;
+  longint unsigned stamp_clock = 0;
   longint unsigned window_tlast[int unsigned];
-  int unsigned stamp_next[MaxCtxTb];
+  int unsigned stamp_next[MaxCtxTb] = '{default: 0};
 
   // The count moves with a nonblocking update, so every process woken by an
   // edge reads the same value in it.
@@ -111,10 +111,9 @@
       pick_ok = best < 0 || picked_before(windows[seen], windows[best]);
       if (!pick_ok)
         control.fail($sformatf(
-                     "%s: result %0d is context %0d window %0d (deadline %0d%s), but context %0d window %0d (deadline %0d) is due first",
+                     "%s: result %0d is context %0d window %0d (deadline %0d), but context %0d window %0d (deadline %0d) is due first",
                      where, step + 1, windows[seen].ctx, windows[seen].seq, windows[seen].deadline,
-                     windows[seen].carry_from >= 0 ? ", carry" : "", windows[best].ctx, windows[best].seq,
-                     windows[best].deadline));
+                     windows[best].ctx, windows[best].seq, windows[best].deadline));
 
       // Picks the ports decide
       foreach (head[ctx]) begin
@@ -152,10 +151,12 @@
   endfunction
 
   function automatic void show_picks(string where, pick_window_t windows[$]);
-    foreach (windows[i])
-    $display("%s: context %0d window %0d, tlast in cycle %0d, deadline %0d%s, result %0d", where,
-             windows[i].ctx, windows[i].seq, window_tlast[window_key(windows[i].ctx, windows[i].seq)],
-             windows[i].deadline, windows[i].carry_from >= 0 ? " after a carry" : "", windows[i].rank);
+    foreach (windows[i]) begin
+      string carry = windows[i].carry_from >= 0 ? " after a carry" : "";
+      $display("%s: context %0d window %0d, tlast in cycle %0d, deadline %0d%s, result %0d", where,
+               windows[i].ctx, windows[i].seq, window_tlast[window_key(windows[i].ctx, windows[i].seq)],
+               windows[i].deadline, carry, windows[i].rank);
+    end
   endfunction
 
   function automatic void show_order_counts(string test);
@@ -169,28 +170,10 @@
   // The beats before tlast go at once, and the tlast beat is first offered
   // in the cycle before the stamp target, so it is taken in the target
   // cycle unless tready is low then.
-  task automatic drive_syn_beat(logic [63:0] data, bit last);
-    longint unsigned since = control.cycle;
-    syn_if.tvalid <= 1'b1;
-    syn_if.tdata  <= data;
-    syn_if.tlast  <= last;
-    do begin
-      @(posedge clk);
-      control.check_wait(since, "s_axis_syn tready");
-    end while (!syn_if.tready);
-    syn_if.tvalid <= 1'b0;
-    syn_if.tdata  <= '0;
-    syn_if.tlast  <= 1'b0;
-  endtask
-
   task automatic send_tlast_at(tb_item packet, longint unsigned target);
-    for (int unsigned b = 0; b + 1 < packet.data.size(); b++) drive_syn_beat(packet.data[b], 1'b0);
+    for (int unsigned b = 0; b + 1 < packet.data.size(); b++) syn_driver.send_beat(packet.data[b], 1'b0);
     while (stamp_clock + 1 < target) @(posedge clk);
-    drive_syn_beat(packet.data[packet.data.size()-1], 1'b1);
-  endtask
-
-  task automatic send_now(tb_item packet);
-    foreach (packet.data[b]) drive_syn_beat(packet.data[b], packet.last[b]);
+    syn_driver.send_beat(packet.data[packet.data.size()-1], 1'b1);
   endtask
 
   function automatic tb_item round_packet(tb_item source, int unsigned round, bit first, bit final_round);
@@ -227,7 +210,7 @@
     int unsigned max_budget = 0;
     int unsigned contexts[$];
     tb_item pool[MaxCtxTb][$];
-    int unsigned pool_next[MaxCtxTb];
+    int unsigned pool_next[MaxCtxTb] = '{default: 0};
     int unsigned on_target = 0;
     int unsigned timed = 0;
 
@@ -243,6 +226,7 @@
     if (test_case.cfg_addr[i] == ctx_reg(contexts[k], CtxBudget)) test_case.cfg_data[i] = budget[contexts[k]];
     apply_config(test_case);
     foreach (contexts[k]) $display("context %0d: budget %0d", contexts[k], budget[contexts[k]]);
+    syn_driver.gap_percent = 0;
 
     foreach (stream[i]) if (stream[i].is_packet()) pool[stream[i].ctx()].push_back(stream[i]);
     foreach (contexts[k])
@@ -312,7 +296,7 @@
       plan.sort with (item.target);
 
       foreach (plan[i]) begin
-        foreach (plan[i].lead[j]) send_now(plan[i].lead[j]);
+        foreach (plan[i].lead[j]) syn_driver.send_packet(plan[i].lead[j]);
         send_tlast_at(plan[i].packet, plan[i].target);
         timed++;
         if (stamp_clock == plan[i].target) on_target++;
