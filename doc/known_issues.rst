@@ -202,13 +202,20 @@ Weaknesses
   of a window stopped by a graph error as reading its gamma words. The
   specification does not say these in so many words, and no parity test
   reaches the last two.
-- ``top_deadline`` and ``top_deadline_order`` still bracket each window's
-  deadline by the ``SEQ`` reads around the assignment of its sequence
-  number. A deadline now counts from the ``tlast`` of the window's last
-  round, which comes before that assignment, so the start of a bracket no
-  longer bounds the deadline, and a pair of windows can be taken as ordered
-  when it is not. No top-level test yet builds equal deadlines in two
-  contexts. The unit test of the ingest checks every job's deadline exactly.
+- The deadline tests (``top_deadline``, ``top_deadline_order`` and
+  ``top_deadline_tie``) take each window's deadline from the cycle in which
+  the ``tlast`` beat of its last round was taken, and check the order of the
+  results against the earliest-deadline rule exactly, ties to the lower
+  context. ``top_deadline_tie`` builds equal deadlines in two to four
+  contexts and deadlines one cycle apart both ways. Every window of a batch
+  is formed before admission resumes and soon after its ``tlast``, so no
+  top-level test reaches a window formed long after its ``tlast`` behind a
+  full queue, or an abort that reaches a window before its sequence number
+  is assigned. The ingest's unit test checks every job's deadline exactly,
+  behind a held queue and across an abort. The ports do not show when a
+  carry is applied, so a window that waits for one is checked only not to
+  pass an earlier window of another context, and its place after the others
+  is not checked.
 - The scheduler orders two deadlines correctly only while they differ by
   less than 2^31 cycles (about 4.7 s). A window that waits that long after
   the ``tlast`` of its last round, such as a truncated last window formed by
