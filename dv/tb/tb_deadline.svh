@@ -250,7 +250,10 @@
         two_windows[ctx] = 0;
         case (batch)
           0: offset[ctx] = '{0, 2};
-          1: offset[ctx] = '{k % 2 == 0 ? 1 : 0, 2};
+          1: begin
+            offset[ctx][0] = k % 2 == 0 ? 1 : 0;
+            offset[ctx][1] = offset[ctx][0] + 2;
+          end
           default: begin
             two_windows[ctx] = batch == 2 ? k % 2 == 0 : test_random.chance(40);
             offset[ctx][0] = test_random.range(0, 3);
