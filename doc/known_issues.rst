@@ -12,20 +12,6 @@ None of the planned features is missing.
 Failing tests
 -------------
 
-- ``top_deadline_order_2`` fails since a deadline counts from the ``tlast``
-  of the window's last round. The test bounds each window's deadline by the
-  ``SEQ`` reads around the assignment of its sequence number, and that
-  assignment now comes after the deadline's origin, so the lower bound no
-  longer holds. In batch 2 it finds context 2's window 5 (deadline from
-  71,507 by those reads) ahead of context 0's window 4 (deadline by 71,504).
-  The eight windows of that batch left in exactly the order that the new
-  rule gives when their one-beat packets are accepted two cycles apart. That
-  order was worked out from the budgets, and the cycles of the beats were
-  not traced. ``top_deadline`` and ``top_deadline_order`` pass but rest on
-  the same bounds. No top-level test yet builds equal deadlines in two
-  contexts. The unit test of the ingest checks every job's deadline
-  exactly.
-
 - ``top_bank_release`` (known-fail) takes a ``TBL_DATA`` write into PWL
   bank 0 at the same edge as the last beat of the last result of a window on
   bank 0, with every context swapped to bank 1. The specification keeps the
@@ -212,6 +198,20 @@ Weaknesses
   of a window stopped by a graph error as reading its gamma words. The
   specification does not say these in so many words, and no parity test
   reaches the last two.
+- The deadline tests (``top_deadline``, ``top_deadline_order`` and
+  ``top_deadline_tie``) take each window's deadline from the cycle in which
+  the ``tlast`` beat of its last round was taken, and check the order of the
+  results against the earliest-deadline rule exactly, ties to the lower
+  context. ``top_deadline_tie`` builds equal deadlines in two to four
+  contexts and deadlines one cycle apart both ways. Every window of a batch
+  is formed before admission resumes and soon after its ``tlast``, so no
+  top-level test reaches a window formed long after its ``tlast`` behind a
+  full queue, or an abort that reaches a window before its sequence number
+  is assigned. The ingest's unit test checks every job's deadline exactly,
+  behind a held queue and across an abort. The ports do not show when a
+  carry is applied, so a window that waits for one is checked only not to
+  pass an earlier window of another context, and its place after the others
+  is not checked.
 - The scheduler orders two deadlines correctly only while they differ by
   less than 2^31 cycles (about 4.7 s). A window that waits that long after
   the ``tlast`` of its last round, such as a truncated last window formed by
