@@ -475,18 +475,29 @@ module lbv_ingest_ring
       for (int c = 0; c < NumCtx; c++) begin
         logic evt_here;
         logic free_here;
-        logic [RingAddrW:0] used_add;
-        logic [RingAddrW:0] used_sub;
-        evt_here  = (evt_idx == CtxIdxW'(c));
-        free_here = free_ok && (free_idx_q == CtxIdxW'(c));
-        used_add  = (commit_last && evt_here) ? (RingAddrW + 1)'(parse_ring_evt_bpr) : '0;
-        used_sub  = free_here ? (RingAddrW + 1)'(free_delta_q) : '0;
+        logic commit_here;
+        logic [RingAddrW:0] used_plus;
+        logic [RingAddrW:0] used_minus;
+        logic [RingAddrW:0] used_both;
+        evt_here    = (evt_idx == CtxIdxW'(c));
+        free_here   = free_ok && (free_idx_q == CtxIdxW'(c));
+        commit_here = commit_last && evt_here;
+
+        // The three sums form beside the commit select, which only picks one, because
+        // the select and a sum behind it do not fit one cycle.
+        used_plus  = used_q[c] + (RingAddrW + 1)'(parse_ring_evt_bpr);
+        used_minus = used_q[c] - (RingAddrW + 1)'(free_delta_q);
+        used_both  = used_plus - (RingAddrW + 1)'(free_delta_q);
 
         if (free_here) begin
           free_ptr_q[c] <= free_ptr_q[c] + (RingAddrW + 1)'(free_delta_q);
         end
-        if (free_here || (commit_last && evt_here)) begin
-          used_q[c] <= used_q[c] + used_add - used_sub;
+        if (free_here && commit_here) begin
+          used_q[c] <= used_both;
+        end else if (free_here) begin
+          used_q[c] <= used_minus;
+        end else if (commit_here) begin
+          used_q[c] <= used_plus;
         end
 
         if (sel_commit && evt_here && commit_use_cbuf) begin
