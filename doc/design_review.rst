@@ -303,7 +303,8 @@ of a window names its own last round, and a dropped, aborted or reset round
 never reaches a window's slot. The info RAM is read at least four cycles
 after its write, and a slot is reused only after the window's prior
 generation. The carry rule and the sum from registers are unchanged, and no
-counter, checker or proof depends on the deadline's origin. The change is not built.
+counter, checker or proof depends on the deadline's origin. The change was
+built after the review (commit 4fca166).
 
 .. list-table::
    :header-rows: 1
@@ -326,7 +327,7 @@ counter, checker or proof depends on the deadline's origin. The change is not bu
        sequence number is assigned counts from that cycle. Such a window
        never reads the info RAM. The unit testbench accepts either of the
        two values it computes for an aborted job.
-     - to be built
+     - ``tb_ingest`` (aborted jobs, either value in the window of the race)
    * - D5
      - A stamp registered from the packet state, or taken a cycle after the
        beat, is one cycle late and breaks every exact tie.
@@ -334,7 +335,7 @@ counter, checker or proof depends on the deadline's origin. The change is not bu
      - The event is stamped with the cycle count in the cycle of the clean
        ``tlast`` beat. The unit testbench checks that the deadline equals
        the last round's accept cycle plus ``BUDGET`` exactly.
-     - to be built
+     - ``tb_ingest`` (every deadline exact)
    * - D6
      - A truncated last window formed by a bad packet long after its last
        clean round, or a window held in the ingest while the structural
@@ -346,7 +347,7 @@ counter, checker or proof depends on the deadline's origin. The change is not bu
      - The specification states that the order holds while a waiting
        window's age plus the difference of budgets stays below 2^31 cycles,
        and the limit is listed in the known issues. No RTL change.
-     - to be built
+     - specification (Scheduling) and the known issues
    * - D10
      - The unit testbench expects the deadline from the take, and
        ``top_deadline`` and ``top_deadline_order`` bracket it by the ``SEQ``
@@ -356,7 +357,7 @@ counter, checker or proof depends on the deadline's origin. The change is not bu
      - The checks change with the RTL and become exact. Each window's stamp
        comes from the testbench's own monitor of the syndrome port handshake,
        and ``dv/tb/README.rst`` is updated.
-     - to be built
+     - ``tb_ingest``, ``top_deadline``, ``top_deadline_order``, ``top_deadline_order_2``
    * - D11
      - No test builds equal deadlines in two contexts.
      - low
@@ -365,7 +366,7 @@ counter, checker or proof depends on the deadline's origin. The change is not bu
        ``BUDGET_A - BUDGET_B`` cycles later. It fails when ``tready`` is low
        in that cycle, and checks that the lower context's result leaves
        first. The known issue on ties closes only once it passes.
-     - to be built
+     - ``top_deadline_tie``
    * - D12
      - The job information RAM grows from 1,024 x 8 to 1,024 x 40. It still
        takes eight 128 x 64 register files, but the figures of the Macro
@@ -374,7 +375,7 @@ counter, checker or proof depends on the deadline's origin. The change is not bu
      - low
      - The table is updated from the next synthesis run, and synthesis,
        layout, equivalence and gate level are run again on the widened RAM.
-     - to be built
+     - ``make synth-ingest``, ``make synth-test``, ``make pnr-ingest``, ``make eqcheck-pnr-ingest`` (commit 0e477c0)
    * - D13
      - The proposed text takes ``BUDGET`` as it stands when the window is
        formed, although it cannot change while the context is enabled. The
@@ -383,4 +384,4 @@ counter, checker or proof depends on the deadline's origin. The change is not bu
      - The specification says "plus the context's ``BUDGET``", and the
        notes on the ingest and the scheduler describe the new stamp. The
        table bank is still latched when the sequence number is assigned.
-     - to be built
+     - specification (Scheduling) and the architecture note (``lbv_ingest``, ``lbv_sched``)

@@ -22,47 +22,54 @@ Failing tests
   it (taken) and the two loads pass. The writes at the beat's edge come
   last, because the test stops at its first failure. The block thus frees
   the bank one cycle earlier than the specification says. The word lands in
-  a bank whose last window has already been decoded, so we expect no result
-  to change, but this was not analysed in the RTL.
+  a bank that no window holds any more, and a window reads its bank's tables
+  only in prior generation and decode, both over before its commit starts,
+  so by the architecture no result can change. The RTL was not traced for
+  this case, and the block or the specification still has to change so that
+  they agree.
 
 Missed targets
 --------------
 
-- Layout: ``make pnr`` passes for 19 of the 20 units, each on sources whose
-  RTL equals the final one but for ``cnp``, whose register-file wrapper
-  since gained a guard that keeps the row select inside the array (commit
-  325b8d5). ``sched``, ``ingest``, ``conv``, ``regs``,
-  ``bp_engine_ctl`` and the graph store's loader and issue passed on commit
-  38ef5ce, ``commit`` and ``vnu`` on commit ed04f8e, the graph store's pool
-  and the prior generator's lane on commit b6f8f2f, ``sol_store`` on commit
-  840513b, ``post_mem`` on commit 2f9eb81, and ``reset_sync``, ``dma``,
-  ``cnp``, ``benes``, ``relay`` and ``hazard_sb`` on commit eea3eb1. The
-  layouts before commit ed04f8e took their input minimums from the ideal
-  clock edge, which pads more for hold than the virtual clock at the unit's
-  tree does, and were not run again with it. The engine is laid out as its
-  control unit (``bp_engine_ctl``), not whole.
-  The schedule path of the prior generator (``prior_gen_sched``, 336,242
-  cells at reduced sizes) has no layout. One run on commit 38ef5ce was
-  stopped in global placement after five minutes, to leave the machine to
-  the CI run, and no other was made. Its synthesis
-  (``make pnr-syn-prior_gen_sched``, commit 3024546) meets the clock in the
-  layout estimate with +18 ps and misses by -176.7 ps in the netlist timing,
-  against -141 ps and -295.0 ps before ``rd_half`` was timed from a register.
-  The latest path of the estimate runs from the port ``rd_slot`` through the
-  slot scratch select to ``rd_transport_mag``. Inside the prior generator
-  that path runs from the mechanism RAM's read data to the lane registers, so
-  the miss comes from the two port budgets. The failing netlist paths were
-  not listed. The prior generator's mechanism table, decode and prior buffer
-  are in no layout.
-- Equivalence: ``make eqcheck`` proves the routed netlists of the 19 laid-out
-  units (those of commit 38ef5ce in the synthesis note's table of the merged
-  sources, the others in the tables before it) and the synthesized netlists
-  of ``make synth-post_mem`` and the units of commit eea3eb1. The routed
-  netlists of ``reset_sync``, ``dma``, ``cnp``, ``benes``, ``relay`` and
-  ``hazard_sb`` were proved at commit eea3eb1.
-  The full-size netlists of ``make synth-vnu`` and ``make synth-graph_store``
-  and of ``make synth-sched`` and ``make synth-ingest`` on the final sources
-  were not proved.
+- Layout of the prior generator's schedule path, after two attempts:
+  ``make pnr-prior_gen_sched`` (334,983 cells at reduced sizes) routes every
+  net with no router fault and meets hold at both corners and setup at BC,
+  but misses setup at WC by -158.5 ps (commit cda908e), its best figure,
+  against -296.8 ps in the first attempt (commit c68f9f5). The failing paths
+  run from the input ``rd_slot`` through the slot scratch select to the
+  outputs ``rd_transport_mag`` and ``rd_idle_mag``. Inside the prior
+  generator they run from the mechanism RAM's read data through the kind
+  select into the stage 2 registers. The first attempt took ``rd_slot`` at the
+  RAM's clock to output and the second also gave the outputs the budget of
+  their receivers (see the synthesis note, Constraints), which left a path
+  of about 1,870 ps between two ports that the floorplan puts on different
+  edges of the die. Registering the slot values
+  inside the schedule path would end the miss, but adds a stage to the prior
+  generator's pipeline, which is an architecture change that was not made.
+  Its route needed 17.1 GB of memory. The routed netlist of the second
+  attempt is proved equal to its RTL. The prior generator's mechanism table,
+  decode and prior buffer are in no layout.
+- Layout of the other units: ``make pnr`` passes for the other 19 units.
+  ``ingest`` passed on commit 0e477c0 (the release sources), ``sched``,
+  ``conv``, ``regs``, ``bp_engine_ctl`` and the graph store's loader and
+  issue on commit 38ef5ce, ``commit`` and ``vnu`` on commit ed04f8e, the
+  graph store's pool and the prior generator's lane on commit b6f8f2f,
+  ``sol_store`` on commit 840513b, ``post_mem`` on commit 2f9eb81, and
+  ``reset_sync``, ``dma``, ``cnp``, ``benes``, ``relay`` and ``hazard_sb``
+  on commit eea3eb1. Every unit's RTL is that of the release but for the
+  last six, whose RAM wrappers since gained a guard that keeps the row
+  select inside the array (commits 7be7d8c and db698cc). The layouts before
+  commit ed04f8e took their input minimums from the ideal clock edge, which
+  pads more for hold than the virtual clock at the unit's tree does, and
+  were not run again with it. The engine is laid out as its control unit
+  (``bp_engine_ctl``), not whole.
+- Equivalence: ``make eqcheck`` proves the routed netlists of the 20 laid-out
+  units (the synthesis note gives the commit of each proof) and the
+  synthesized netlists of ``make synth-post_mem``, ``make synth-vnu``,
+  ``make synth-ingest`` and the units of commit eea3eb1. The full-size
+  netlists of ``make synth-graph_store`` (synthesized on commit c68f9f5,
+  whose graph store is that of the release) and of ``make synth-sched`` on
+  the release sources were not proved in the machine time we had.
 - Engine idle with one context, after two attempts: ``make perf-one``
   (``cols2048_one``) counts ``IDLE_PRIOR`` 0 and ``IDLE_INGEST`` 0, against a
   target of zero, and ``IDLE_CARRY`` 549 at commit ae98cfb, its best figure
@@ -94,20 +101,21 @@ Weaknesses
 ----------
 
 - Clock margin: the test build meets the clock with a small margin. ``make
-  synth-test`` at commit 7a9407c has +13.5 ps in the netlist timing and
-  +13 ps in the layout estimate, and its worst path is in the graph store's
-  issue sequencer. Before the convergence check, the carry lookup and the
-  slot fill were changed, it failed by -104.7 ps at 10 endpoints (commit
-  b6f8f2f), and at commit bff04e7 by -194.0 ps at 2,809 endpoints, 2,752 of
-  them in the prior generator's schedule stage, which had no failing
-  endpoint in the runs before and after. Runs thus move paths by more than
-  the margin, and a later run can fail. The full-size block meets the clock
-  (``make synth`` at commit 38ef5ce, +72.7 ps, +15 ps in the layout
-  estimate).
-  Alone, ``make synth-vnu`` (commit 840513b), ``make synth-sched`` and
-  ``make synth-graph_store`` (commit cfdba45) meet the clock, the graph
-  store with 6 ps to spare in its layout estimate. ``doc/synthesis.rst`` has
-  the figures.
+  synth-test`` on the release sources (commit 0e477c0) has +43.8 ps in the
+  netlist timing and +4 ps in the layout estimate, with its worst path in
+  the graph store's issue sequencer. On commit 51cc45e it failed by -29.9 ps
+  at one endpoint in the ingest ring, which commit 0e477c0 fixed, and at
+  commit 7a9407c it had +13.5 ps. Before that it failed by -104.7 ps at 10
+  endpoints (commit b6f8f2f) and by -194.0 ps at 2,809 endpoints (commit
+  bff04e7), 2,752 of them in the prior generator's schedule stage, which had
+  no failing endpoint in the runs before and after. Runs thus move paths by
+  more than the margin, and a later run can fail. The full-size block meets
+  the clock with +131.0 ps, and +26 ps in the layout estimate (``make
+  synth``, commit 0e477c0). Alone, ``make synth-vnu``,
+  ``make synth-graph_store`` (commit c68f9f5) and ``make synth-ingest``
+  (commit 0e477c0) meet the clock, the graph store with 6 ps and the ingest
+  with 2 ps to spare in the layout estimate. ``doc/synthesis.rst`` has the
+  figures.
 - The fix of design-review row C3 (the commit of a window stopped by a graph
   error waits while the loader still holds its job) is checked by
   ``tb_sched`` and the scheduler's checker. ``top_abort_fill`` places aborts
@@ -120,9 +128,8 @@ Weaknesses
   specification bounds neither the fill nor the detector reads after the
   carry.
 - The gate-level run (``make gatesim``) has no delays. It passed on the
-  netlist of the test build at commit 63f304b, which meets the clock, and was
-  not run again on the later scheduler, graph store and register changes.
-  Its testbench leaves out the
+  netlist of the test build at commit 0e477c0 (the release sources), which
+  meets the clock. Its testbench leaves out the
   relay leg gap and the parity flips, which reach inside the RTL, so no
   parity test and no relay gap measurement runs on a netlist.
 - The platform's macro models give every macro the same 218 ps clock to

@@ -2466,11 +2466,11 @@ The proofs of the large units are for the sources at commit 2f9eb81, and
 those of the graph store's pool and loader and the prior generator's lane for
 commit b6f8f2f. The full-size netlist of ``make synth-post_mem`` has 850,082
 cells. The routed ``commit`` and ``vnu`` netlists are those of commit ed04f8e
-in the section on input minimums above. ``make eqcheck-pnr-ingest`` on the
-layout of that commit, ``make eqcheck-pnr-graph_store_issue``, ``make
-eqcheck-synth-vnu`` and ``make eqcheck-synth-graph_store`` were not run in the
-machine time we had, and the units without a layout have no routed netlist to
-prove.
+in the section on input minimums above. The routed ``ingest`` and graph
+store issue netlists were proved later on commit 38ef5ce (see Layouts of the
+merged sources), and the release runs below add the proofs of ``make
+synth-vnu``, ``make synth-ingest`` and the schedule path of the prior
+generator.
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
@@ -2523,3 +2523,206 @@ the first cycle out of reset (``1011010000``, from ``s_axis_syn_tready`` to
 of the block ran as RTL. ``make gatesim-units GATE_TEST=top_reset``, which
 resets the block again in the middle of its traffic, passed the same way in
 469 s.
+
+Release sign-off
+~~~~~~~~~~~~~~~~
+
+The release sources differ from those of commit 38ef5ce in the ingest only:
+a window's deadline is stamped at the ``tlast`` beat of its last round
+(commit 4fca166), and the ring's used counts form their sums beside the
+commit select (commit 0e477c0). The constraints of the prior generator's
+schedule path alone changed as well (see Constraints). We ran each step below
+alone on the machine, with no simulation beside it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Commit
+     - Cells
+     - Netlist slack
+     - Layout estimate
+     - Failing endpoints
+     - Peak memory
+   * - ``make synth-vnu``
+     - c68f9f5
+     - 920,326
+     - +117.6
+     - +21
+     - 0
+     - 2.8 GB
+   * - ``make synth-graph_store``
+     - c68f9f5
+     - 346,093
+     - +50.7
+     - +6
+     - 0
+     - 1.5 GB
+   * - ``make synth-ingest``
+     - 51cc45e
+     - 41,087
+     - +177.7
+     - +36
+     - 0
+     - 0.3 GB
+   * - ``make synth-test``
+     - 51cc45e
+     - 1,486,201
+     - -29.9
+     - +14
+     - 1
+     - 5.0 GB
+   * - ``make synth-ingest``
+     - 0e477c0
+     - 42,037
+     - +38.0
+     - +2
+     - 0
+     - 0.3 GB
+   * - ``make synth-test``
+     - 0e477c0
+     - 1,485,962
+     - +43.8
+     - +4
+     - 0
+     - 4.8 GB
+   * - ``make synth``
+     - 0e477c0
+     - 2,794,481
+     - +131.0
+     - +26
+     - 0
+     - 8.7 GB
+
+The test build of commit 51cc45e failed at one endpoint, from the head of the
+ingest's event queue through the ring's commit select and the used count's
+add and subtract into ``u_ingest.u_ring.used_q``, 32 cells deep. The deadline
+change did not touch that logic, but widened the event entry that the path
+starts from. Commit 0e477c0 forms the three possible sums beside the select,
+which then only picks one. The full-size block of commit 0e477c0 has
+623,851 registers, 316 macros and 948,388 square micrometres (547,727 of
+macros), and ran in 3 minutes 43 seconds. Its worst path moved to the graph store's issue
+sequencer (``p_det_addr_q`` to ``fifo_q``), with +43.8 ps, and the layout
+estimate keeps only 4 ps. ``make synth-ingest`` at full size keeps 2 ps in
+its estimate, with its latest path in the window unit, which neither change
+touched, so the margins still move by tens of picoseconds between runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Commit
+     - Area
+     - Util.
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - DRC
+     - Run time
+     - Result
+   * - ``make pnr-prior_gen_sched``
+     - c68f9f5
+     - 240,092
+     - 48%
+     - -296.8
+     - +46.2
+     - +367.0
+     - +11.2
+     - 0
+     - 1,337
+     - miss
+   * - ``make pnr-prior_gen_sched``
+     - cda908e
+     - 243,834
+     - 49%
+     - -158.5
+     - +31.8
+     - +499.8
+     - +13.0
+     - 0
+     - 1,403
+     - miss
+   * - ``make pnr-ingest``
+     - 51cc45e
+     - 12,021
+     - 32%
+     - +196.1
+     - +21.8
+     - +487.8
+     - +13.6
+     - 0
+     - 152
+     - pass
+   * - ``make pnr-ingest``
+     - 0e477c0
+     - 12,008
+     - 32%
+     - +330.9
+     - +31.5
+     - +511.8
+     - +4.1
+     - 0
+     - 93
+     - pass
+
+The schedule path of the prior generator was laid out for the first time.
+Its synthesis of commit c68f9f5 (334,680 cells) missed by -339.7 ps in the
+netlist timing and met the layout estimate by 2 ps, and the layout missed WC
+setup by -296.8 ps on a path from ``rd_slot`` through the slot scratch
+select to ``rd_idle_mag``, which the unit's port budgets took 983 ps of.
+That run already took ``rd_slot`` at the mechanism RAM's clock to output.
+Inside the prior generator the slot values pass only the kind select before
+the stage 2 registers, so the second attempt also gave those outputs the
+budget of their receivers. Its synthesis then met with +1.9 ps and +6 ps in the
+estimate, but the layout still missed by -158.5 ps, on the same kind of path
+to ``rd_transport_mag``. Of its 1,870 ps about 600 ps are buffers on wires
+between pins that the floorplan puts on different edges of the die. Both
+runs routed every net with no router fault. The detailed route needed
+17.1 GB, the most of any run here. Registering the slot values inside the
+unit would add a stage to the prior generator's pipeline, so we list the
+miss rather than change the architecture at this point.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Commit
+     - Proof time
+     - Result
+   * - ``make eqcheck-synth-vnu``
+     - c68f9f5
+     - 856 s
+     - proved
+   * - ``make eqcheck-pnr-prior_gen_sched``
+     - cda908e
+     - 332 s
+     - proved, unknowns free
+   * - ``make eqcheck-synth-ingest``
+     - 51cc45e
+     - 18 s
+     - proved
+   * - ``make eqcheck-pnr-ingest``
+     - 51cc45e
+     - 20 s
+     - proved
+   * - ``make eqcheck-synth-ingest``
+     - 0e477c0
+     - 18 s
+     - proved
+   * - ``make eqcheck-pnr-ingest``
+     - 0e477c0
+     - 18 s
+     - proved
+
+``make eqcheck-synth-graph_store`` and ``make eqcheck-synth-sched`` were not
+run on these sources, for machine time. The proof of the prior generator's
+schedule path is of the routed netlist of the second attempt, whose layout
+misses the clock.
+
+``make gatesim`` passed ``top_registers`` on the whole ``make synth-test``
+netlist of commit 51cc45e (340 s with its build), with the control outputs
+``1011010000`` in the first cycle out of reset and no assertion of
+``tb_xcheck`` failing. It passed the same way on the netlist of commit
+0e477c0, which meets the clock (235 s with its build): the 8 windows of
+``hp_small`` matched the reference model (5 converged).
