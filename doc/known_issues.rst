@@ -66,10 +66,11 @@ Missed targets
 - Equivalence: ``make eqcheck`` proves the routed netlists of the 20 laid-out
   units (the synthesis note gives the commit of each proof) and the
   synthesized netlists of ``make synth-post_mem``, ``make synth-vnu``,
-  ``make synth-ingest`` and the units of commit eea3eb1. The full-size
-  netlists of ``make synth-graph_store`` (synthesized on commit c68f9f5,
-  whose graph store is that of the release) and of ``make synth-sched`` on
-  the release sources were not proved in the machine time we had.
+  ``make synth-ingest``, ``make synth-sched`` and the units of commit
+  eea3eb1. The full-size netlist of ``make synth-graph_store`` (synthesized
+  on commit c68f9f5, whose graph store is that of the release) is not
+  proved: its proof was stopped undecided after 12 minutes of its hour,
+  for machine time.
 - Engine idle with one context, after two attempts: ``make perf-one``
   (``cols2048_one``) counts ``IDLE_PRIOR`` 0 and ``IDLE_INGEST`` 0, against a
   target of zero, and ``IDLE_CARRY`` 549 at commit ae98cfb, its best figure

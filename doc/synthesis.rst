@@ -2572,6 +2572,13 @@ alone on the machine, with no simulation beside it.
      - +14
      - 1
      - 5.0 GB
+   * - ``make synth-sched``
+     - 0e477c0
+     - 15,517
+     - +150.9
+     - +154
+     - 0
+     - 0.1 GB
    * - ``make synth-ingest``
      - 0e477c0
      - 42,037
@@ -2714,9 +2721,15 @@ miss rather than change the architecture at this point.
      - 0e477c0
      - 18 s
      - proved
+   * - ``make eqcheck-synth-sched``
+     - 0e477c0
+     - 4 s
+     - proved
 
-``make eqcheck-synth-graph_store`` and ``make eqcheck-synth-sched`` were not
-run on these sources, for machine time. The proof of the prior generator's
+``make eqcheck-synth-graph_store`` on the netlist of commit c68f9f5 (whose
+graph store is that of the release) was stopped undecided after 12 minutes
+of its hour, to leave the machine to the CI run, so that netlist is not
+proved. The proof of the prior generator's
 schedule path is of the routed netlist of the second attempt, whose layout
 misses the clock.
 
