@@ -69,8 +69,8 @@ Missed targets
   ``make synth-ingest``, ``make synth-sched`` and the units of commit
   eea3eb1. The full-size netlist of ``make synth-graph_store`` (synthesized
   on commit c68f9f5, whose graph store is that of the release) is not
-  proved: its proof was stopped undecided after 12 minutes of its hour,
-  for machine time.
+  proved: its proof was stopped undecided twice, after 12 and 16 minutes of
+  its hour, for machine time.
 - Engine idle with one context, after two attempts: ``make perf-one``
   (``cols2048_one``) counts ``IDLE_PRIOR`` 0 and ``IDLE_INGEST`` 0, against a
   target of zero, and ``IDLE_CARRY`` 549 at commit ae98cfb, its best figure

@@ -2728,8 +2728,8 @@ miss rather than change the architecture at this point.
 
 ``make eqcheck-synth-graph_store`` on the netlist of commit c68f9f5 (whose
 graph store is that of the release) was stopped undecided after 12 minutes
-of its hour, to leave the machine to the CI run, so that netlist is not
-proved. The proof of the prior generator's
+of its hour, to leave the machine to the CI run, and again after 16 minutes
+at the end of our machine time, so that netlist is not proved. The proof of the prior generator's
 schedule path is of the routed netlist of the second attempt, whose layout
 misses the clock.
 
