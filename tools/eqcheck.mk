@@ -66,7 +66,9 @@ $(foreach unit,$(PNR_UNITS),$(eval $(call eq_pnr_rule,$(unit))))
 define eq_synth_rule
 eqcheck-synth-$(1):
 	@test -f $(SYN_DIR)/$(1)/lbv_$(1).v || { echo "eqcheck: no netlist of $(1) (make synth-$(1))"; exit 1; }
-	$$(call EQ_RUN,lbv_$(1),,$(SYN_DIR)/$(1)/lbv_$(1).v,$(EQ_DIR)/synth-$(1),)
+	@rm -rf $(EQ_DIR)/synth-$(1)/stages
+	@if [ -d $(SYN_DIR)/$(1)/stages ]; then mkdir -p $(EQ_DIR)/synth-$(1) && cp -r $(SYN_DIR)/$(1)/stages $(EQ_DIR)/synth-$(1)/stages; fi
+	$$(call EQ_RUN,lbv_$(1),,$(SYN_DIR)/$(1)/lbv_$(1).v,$(EQ_DIR)/synth-$(1),$$(if $$(wildcard $(SYN_DIR)/$(1)/stages),stages))
 endef
 $(foreach unit,$(SYN_UNITS),$(eval $(call eq_synth_rule,$(unit))))
 

@@ -68,9 +68,11 @@ syn_summary = { cat $(1)/results.rpt && grep -h "FLOW-040" $(1)/synth.log && \
       $(1)/path_reg2reg.rpt $(1)/path_in2reg.rpt $(1)/path_reg2out.rpt $(1)/path_in2out.rpt && \
   echo "failing endpoints $$(grep -c '^Endpoint' $(1)/failing.rpt)"; }
 
-# One synthesis run. $(1): top module, $(2): sources, $(3): parameters, $(4): run folder
+# One synthesis run. $(1): top module, $(2): sources, $(3): parameters, $(4): run folder,
+# $(5): stages folder that guides the equivalence check, or empty
 define SYN_RUN
 	@mkdir -p $(4)
+	$(if $(5),@rm -rf $(5))
 	printf '%s\n' $(2) > $(4)/files.f
 	$(GATESYN) -e "set_thread_count $(SYN_THREADS)" \
 	  "read_liberty {$(SYN_LIBS) $(SYN_MACRO_LIBS)}" \
@@ -81,7 +83,7 @@ define SYN_RUN
 	  "read_rtl -top $(1) $(addprefix -define ,$(SYN_DEFINES)) $(addprefix -parameter ,$(3)) $(2)" \
 	  "read_sdc $(SYN_SDC)" \
 	  "set_layout_estimate -figures {pin_trees $(SYN_PIN_TREES)}" \
-	  "synthesize" \
+	  "synthesize$(if $(5), -stages $(abspath $(5)))" \
 	  "write_netlist $(4)/$(1).v" \
 	  "report_results > $(4)/results.rpt" \
 	  "report_cell_usage -flat > $(4)/cells.rpt" \
@@ -124,7 +126,7 @@ synth-units:
 
 define syn_unit_rule
 synth-$(1):
-	$$(call SYN_RUN,lbv_$(1),rtl/lbv_pkg.sv $(addprefix rtl/,$(addsuffix .sv,$(SYN_FILES_$(1)))) $(SYN_MACRO_FILES),,$(SYN_DIR)/$(1))
+	$$(call SYN_RUN,lbv_$(1),rtl/lbv_pkg.sv $(addprefix rtl/,$(addsuffix .sv,$(SYN_FILES_$(1)))) $(SYN_MACRO_FILES),,$(SYN_DIR)/$(1),$(SYN_DIR)/$(1)/stages)
 endef
 $(foreach unit,$(SYN_UNITS),$(eval $(call syn_unit_rule,$(unit))))
 
