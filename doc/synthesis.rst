@@ -279,7 +279,7 @@ pool) hold when synthesized alone.
    ``make synth-hazard_sb``, b7fa8bf, "124,605", "20,482", "18,602", +258, +262, 0, not recorded
    ``make synth-post_mem``, ae2b7ff, "850,082", "229,504", "123,724", +310.3, +594, 0, not recorded
    ``make synth-vnu``, c68f9f5, "920,326", not recorded, not recorded, +117.6, +21, 0, 2.8 GB
-   ``make synth-graph_store``, c68f9f5, "346,093", not recorded, not recorded, +50.7, +6, 0, 1.5 GB
+   ``make synth-graph_store``, ee019fa, "346,093", "61,698", "140,907", +50.7, +6, 0, 1.6 GB
    ``make synth-dma``, b7fa8bf, "15,993", "4,488", "2,383", +110, +21, 0, not recorded
    ``make synth-sched``, 0e477c0, "15,517", not recorded, not recorded, +150.9, +154, 0, 0.1 GB
    ``make synth-ingest``, 0e477c0, "42,037", not recorded, not recorded, +38.0, +2, 0, 0.3 GB
@@ -297,9 +297,9 @@ utilization that the run reported.
    :header-rows: 1
 
    Target, Commit, Cells, Area, Util., WC setup, WC hold, BC setup, BC hold, DRC, Run time, Peak memory
-   ``make pnr-reset_sync``, eea3eb1, not recorded, 8, 1%, "+1,270.5", +26.3, "+1,356.2", +11.4, 0, 432, not recorded
+   ``make pnr-reset_sync``, ee019fa, 5, 8, 1%, "+1,270.5", +23.6, "+1,356.2", +11.5, 0, 43, 0.4 GB
    ``make pnr-regs``, 38ef5ce, not recorded, "3,800", 52%, +334.8, +31.8, +541.0, +15.1, 0, 64, not recorded
-   ``make pnr-dma``, eea3eb1, not recorded, 473, 58%, +329.3, +27.7, +519.6, +13.5, 0, 165, not recorded
+   ``make pnr-dma``, ee019fa, "2,633", 444, 55%, +559.3, +20.9, +630.7, +19.0, 0, 39, 0.4 GB
    ``make pnr-ingest``, 0e477c0, not recorded, "12,008", 32%, +330.9, +31.5, +511.8, +4.1, 0, 93, not recorded
    ``make pnr-sched``, 38ef5ce, not recorded, "3,400", 51%, +347.9, +25.4, +533.0, +13.1, 0, 57, not recorded
    ``make pnr-prior_gen_sched``, cda908e, not recorded, "243,834", 49%, -158.5, +31.8, +499.8, +13.0, 0, "1,403", not recorded
@@ -307,13 +307,13 @@ utilization that the run reported.
    ``make pnr-graph_store_pool``, b6f8f2f, "27,482", "36,448", 47%, +121.8, +72.7, +405.1, +14.4, 0, 198, not recorded
    ``make pnr-graph_store_load``, 38ef5ce, not recorded, "6,710", 37%, +546.2, +20.7, +625.9, +21.4, 0, 87, not recorded
    ``make pnr-graph_store_issue``, 38ef5ce, not recorded, "30,102", 53%, +339.1, +31.0, +543.3, +14.7, 0, 259, not recorded
-   ``make pnr-hazard_sb``, eea3eb1, "124,605", "23,722", 57%, +173.0, +64.6, +635.3, +18.9, 0, "2,670", not recorded
+   ``make pnr-hazard_sb``, ee019fa, "124,605", "20,962", 51%, +573.4, +26.1, +635.0, +19.4, 0, 208, 2.5 GB
    ``make pnr-post_mem``, 2f9eb81, "146,163", "28,017", 60%, +103.7, +60.9, +840.9, +16.9, 0, 235, not recorded
-   ``make pnr-benes``, eea3eb1, not recorded, "6,053", 61%, +840.9, +61.2, "+1,164.4", +15.7, 0, "1,627", not recorded
-   ``make pnr-cnp``, eea3eb1, not recorded, "4,170", 49%, +542.1, +53.0, "+1,013.5", +12.4, 0, 591, not recorded
+   ``make pnr-benes``, ee019fa, "32,431", "5,059", 51%, "+1,080.8", +19.0, "+1,241.7", +17.5, 0, 76, 0.9 GB
+   ``make pnr-cnp``, d747195, "11,300", "4,098", 32%, +669.8, +33.0, "+1,068.9", +13.6, 0, 49, 0.6 GB
    ``make pnr-vnu``, ed04f8e, "140,715", "24,561", 53%, +209.9, +28.3, +467.7, +10.9, 0, 213, not recorded
    ``make pnr-conv``, 38ef5ce, not recorded, 64, 63%, +87.4, +26.8, +652.7, +28.3, 0, 38, not recorded
-   ``make pnr-relay``, eea3eb1, not recorded, 41, 60%, +278.9, +11.8, +497.9, +11.1, 0, 136, not recorded
+   ``make pnr-relay``, ee019fa, 196, 40, 60%, +278.6, +26.7, +497.8, +16.1, 0, 30, 0.4 GB
    ``make pnr-bp_engine_ctl``, 38ef5ce, not recorded, 674, 32%, +429.1, +16.4, +566.4, +21.1, 0, 44, not recorded
    ``make pnr-commit``, ed04f8e, "15,073", "85,035", 31%, +371.6, +43.6, +543.2, +12.7, 0, 88, not recorded
    ``make pnr-sol_store``, 840513b, not recorded, "6,579", 20%, +333.8, +34.3, +902.8, +31.6, 0, 76, not recorded
@@ -336,9 +336,9 @@ Equivalence
    :header-rows: 1
 
    Target, Commit, Netlist, Proof time, Result
-   ``make eqcheck-pnr-reset_sync``, eea3eb1, routed, 12, proved
+   ``make eqcheck-pnr-reset_sync``, ee019fa, routed, 0, proved
    ``make eqcheck-pnr-regs``, 38ef5ce, routed, 11, "proved, unknowns not recorded"
-   ``make eqcheck-pnr-dma``, eea3eb1, routed, 33, proved
+   ``make eqcheck-pnr-dma``, ee019fa, routed, 1, proved
    ``make eqcheck-pnr-ingest``, 0e477c0, routed, 18, proved
    ``make eqcheck-pnr-sched``, 38ef5ce, routed, 10, "proved, unknowns not recorded"
    ``make eqcheck-pnr-prior_gen_sched``, cda908e, routed, 332, "proved, unknowns free"
@@ -346,13 +346,13 @@ Equivalence
    ``make eqcheck-pnr-graph_store_pool``, b6f8f2f, routed, 10, proved
    ``make eqcheck-pnr-graph_store_load``, 38ef5ce, routed, 11, "proved, unknowns not recorded"
    ``make eqcheck-pnr-graph_store_issue``, 38ef5ce, routed, 151, "proved, unknowns not recorded"
-   ``make eqcheck-pnr-hazard_sb``, eea3eb1, routed, 156, "proved, unknowns free"
+   ``make eqcheck-pnr-hazard_sb``, ee019fa, routed, 73, "proved, unknowns free"
    ``make eqcheck-pnr-post_mem``, 2f9eb81, routed, 37, "proved, unknowns free"
-   ``make eqcheck-pnr-benes``, eea3eb1, routed, 91, proved
-   ``make eqcheck-pnr-cnp``, eea3eb1, routed, 56, proved
+   ``make eqcheck-pnr-benes``, ee019fa, routed, 4, proved
+   ``make eqcheck-pnr-cnp``, d747195, routed, 3, proved
    ``make eqcheck-pnr-vnu``, ed04f8e, routed, 66, proved
    ``make eqcheck-pnr-conv``, 38ef5ce, routed, 1, "proved, unknowns not recorded"
-   ``make eqcheck-pnr-relay``, eea3eb1, routed, 13, proved
+   ``make eqcheck-pnr-relay``, ee019fa, routed, 0, proved
    ``make eqcheck-pnr-bp_engine_ctl``, 38ef5ce, routed, 3, "proved, unknowns not recorded"
    ``make eqcheck-pnr-commit``, ed04f8e, routed, 8, "proved, unknowns free"
    ``make eqcheck-pnr-sol_store``, 840513b, routed, not recorded, proved
@@ -364,7 +364,7 @@ Equivalence
    ``make eqcheck-synth-vnu``, c68f9f5, synthesized, 856, proved
    ``make eqcheck-synth-ingest``, 0e477c0, synthesized, 18, proved
    ``make eqcheck-synth-sched``, 0e477c0, synthesized, 4, proved
-   ``make eqcheck-synth-graph_store``, c68f9f5, synthesized, "stopped after 12 and 16 minutes", "not proved, undecided"
+   ``make eqcheck-synth-graph_store``, ee019fa, synthesized, "2,087 (budget 2,100), 8 threads, 8.2 GB", "not proved, undecided"
 
 Every routed netlist in the layout table is proved equal to its RTL, the
 schedule path's included, whose layout misses the clock. The proofs of
