@@ -337,8 +337,9 @@ module lbv_prior_gen
   end : g_mech
 
   // PIPELINE CONTROL
-  // Stage 1 has the RAM data, stage 2 the decoded mechanisms, stages 3 to 6 the merge lanes.
-  localparam int unsigned Stages = 6;
+  // Stage 1 has the RAM data, stage 2 the mechanism word and its slot values, stage 3 the decoded
+  // mechanisms, stages 4 to 7 the merge lanes.
+  localparam int unsigned Stages = 7;
 
   typedef struct packed {
     logic [WordW-1:0]  word;
@@ -404,6 +405,7 @@ module lbv_prior_gen
       .fill_half         (next_half_q),
       .fill_busy         (fill_busy),
       .fill_done         (fill_done),
+      .rd_en             (stage_valid_q[1]),
       .rd_half           (stage_meta_q[1].half),
       .rd_slot           (slot),
       .rd_idle_sign      (idle_sign),
@@ -418,42 +420,58 @@ module lbv_prior_gen
       .parity_entry      (sched_parity_entry)
   );
 
-  // DECODE AND PARITY CHECK (stage 1 to 2)
-  logic [PriorLanes-1:0]                 parity_bad;
+  // PARITY CHECK AND SLOT NUMBERS (stage 1)
+  logic        [PriorLanes-1:0] parity_bad;
+  mech_entry_t [PriorLanes-1:0] stage1_entry;
+  mech_entry_t [PriorLanes-1:0] stage2_entry_q;
+  logic                         parity_valid_q;
+  logic        [          15:0] parity_entry_q;
+  logic        [     LaneW-1:0] parity_lane;
+
+  for (genvar l = 0; l < PriorLanes; l++) begin : g_read
+    assign stage1_entry[l] = mech_entry_t'(MechBits'({rd_word[l].high, rd_word[l].low}));
+    assign parity_bad[l] = ((^rd_word[l].low) != rd_word[l].parity_low) ||
+        ((^rd_word[l].high) != rd_word[l].parity_high);
+
+    for (genvar m = 0; m < MechPerCol; m++) begin : g_slot
+      assign slot[l][m] = stage1_entry[l].mech[m].arg;
+    end : g_slot
+  end : g_read
+
+  always_ff @(posedge clk) begin
+    if (stage_valid_q[1]) begin
+      stage2_entry_q <= stage1_entry;
+    end
+  end
+
+  // DECODE (stage 2 to 3)
   logic [PriorLanes-1:0][MechPerCol-1:0] slot_bad;
   logic [PriorLanes-1:0][MechPerCol-1:0] mech_valid_q;
   logic [PriorLanes-1:0][MechPerCol-1:0] mech_sign_q;
   mag_t [PriorLanes-1:0][MechPerCol-1:0] mech_mag_q;
-  logic                                  parity_valid_q;
-  logic [          15:0]                 parity_entry_q;
   logic [PriorLanes-1:0]                 lane_slot_bad_q;
   logic                                  slot_bad_q;
-  logic [     LaneW-1:0]                 parity_lane;
 
   for (genvar l = 0; l < PriorLanes; l++) begin : g_decode
-    mech_entry_t entry;
-    assign entry = mech_entry_t'(MechBits'({rd_word[l].high, rd_word[l].low}));
-    assign parity_bad[l] = ((^rd_word[l].low) != rd_word[l].parity_low) ||
-        ((^rd_word[l].high) != rd_word[l].parity_high);
-
     for (genvar m = 0; m < MechPerCol; m++) begin : g_mech_decode
-      logic static_sign;
-      mag_t static_mag;
-      logic valid;
-      logic sign;
-      mag_t mag;
+      mech_t mech;
+      logic  static_sign;
+      mag_t  static_mag;
+      logic  valid;
+      logic  sign;
+      mag_t  mag;
 
-      assign slot[l][m]  = entry.mech[m].arg;
-      assign static_sign = entry.mech[m].arg[LlrW-1];
+      assign mech = stage2_entry_q[l].mech[m];
+      assign static_sign = mech.arg[LlrW-1];
 
       // A table value of -128 is read as -127.
       always_comb begin
-        if (entry.mech[m].arg == 8'h80) begin
+        if (mech.arg == 8'h80) begin
           static_mag = mag_t'(LlrMax);
         end else if (static_sign) begin
-          static_mag = mag_t'(-entry.mech[m].arg);
+          static_mag = mag_t'(-mech.arg);
         end else begin
-          static_mag = mag_t'(entry.mech[m].arg);
+          static_mag = mag_t'(mech.arg);
         end
       end
 
@@ -463,7 +481,7 @@ module lbv_prior_gen
         sign = static_sign;
         mag = static_mag;
         slot_bad[l][m] = 1'b0;
-        case (entry.mech[m].kind)
+        case (mech.kind)
           MechStatic: begin
             valid = 1'b1;
           end
@@ -486,7 +504,7 @@ module lbv_prior_gen
       end
 
       always_ff @(posedge clk) begin
-        if (stage_valid_q[1]) begin
+        if (stage_valid_q[2]) begin
           mech_valid_q[l][m] <= valid;
           mech_sign_q[l][m]  <= sign;
           mech_mag_q[l][m]   <= mag;
@@ -526,10 +544,10 @@ module lbv_prior_gen
     end
   end
 
-  // A bad slot is gathered per lane at stage 2 and for the word at stage 3, because the slot
-  // reads leave no time for the whole OR. It is only marked in the job's done, long after.
+  // A bad slot is gathered per lane at stage 3 and for the word at stage 4, to keep the OR over
+  // every mechanism out of the kind select's cycle. It is only marked in the job's done, long after.
   always_ff @(posedge clk) begin
-    if (stage_valid_q[1]) begin
+    if (stage_valid_q[2]) begin
       for (int l = 0; l < PriorLanes; l++) begin
         lane_slot_bad_q[l] <= (slot_bad[l] != '0);
       end
@@ -539,8 +557,8 @@ module lbv_prior_gen
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_bad_q <= 1'b0;
-    end else if (stage_valid_q[2] || slot_bad_q) begin
-      slot_bad_q <= stage_valid_q[2] && (lane_slot_bad_q != '0);
+    end else if (stage_valid_q[3] || slot_bad_q) begin
+      slot_bad_q <= stage_valid_q[3] && (lane_slot_bad_q != '0);
     end
   end
 
@@ -557,13 +575,13 @@ module lbv_prior_gen
   assign pg_regs_parity_table = parity_valid_q ? TblMech : sched_parity_table;
   assign pg_regs_parity_entry = parity_valid_q ? parity_entry_q : sched_parity_entry;
 
-  // MERGE LANES (stages 3 to 6)
+  // MERGE LANES (stages 4 to 7)
   llr_t [PriorLanes-1:0] prior;
 
   for (genvar l = 0; l < PriorLanes; l++) begin : g_lane
     lbv_prior_gen_lane u_lane (
         .clk       (clk),
-        .stage_en  (stage_valid_q[5:2]),
+        .stage_en  (stage_valid_q[6:3]),
         .mech_valid(mech_valid_q[l]),
         .mech_sign (mech_sign_q[l]),
         .mech_mag  (mech_mag_q[l]),

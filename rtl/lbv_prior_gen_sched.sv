@@ -29,7 +29,8 @@ module lbv_prior_gen_sched
     output logic fill_busy,
     output logic fill_done,
 
-    // slot reads, one per mechanism
+    // slot reads, one per mechanism, values a cycle later
+    input  logic                                              rd_en,
     input  logic                                              rd_half,
     input  logic [PriorLanes-1:0][MechPerCol-1:0][SchedW-1:0] rd_slot,
     output logic [PriorLanes-1:0][MechPerCol-1:0]             rd_idle_sign,
@@ -649,19 +650,26 @@ module lbv_prior_gen_sched
   end : g_no_heat_scratch
 
   // SLOT READS
+  // The selected values are registered here, so that the select ends in flops beside the scratch
+  // rather than in the prior generator's decode.
   for (genvar l = 0; l < PriorLanes; l++) begin : g_read_lane
     for (genvar m = 0; m < MechPerCol; m++) begin : g_read_mech
-      slot_llr_t idle;
-      slot_llr_t heat;
+      slot_llr_t idle_q;
+      slot_llr_t heat_q;
 
-      assign idle = idle_view[rd_slot[l][m]];
-      assign heat = heat_view[rd_slot[l][m]];
-      assign rd_idle_sign[l][m] = idle.sign;
-      assign rd_idle_mag[l][m] = idle.mag;
-      assign rd_idle_bad[l][m] = idle.bad;
-      assign rd_transport_sign[l][m] = heat.sign;
-      assign rd_transport_mag[l][m] = heat.mag;
-      assign rd_transport_bad[l][m] = heat.bad;
+      always_ff @(posedge clk) begin
+        if (rd_en) begin
+          idle_q <= idle_view[rd_slot[l][m]];
+          heat_q <= heat_view[rd_slot[l][m]];
+        end
+      end
+
+      assign rd_idle_sign[l][m] = idle_q.sign;
+      assign rd_idle_mag[l][m] = idle_q.mag;
+      assign rd_idle_bad[l][m] = idle_q.bad;
+      assign rd_transport_sign[l][m] = heat_q.sign;
+      assign rd_transport_mag[l][m] = heat_q.mag;
+      assign rd_transport_bad[l][m] = heat_q.bad;
     end : g_read_mech
   end : g_read_lane
 

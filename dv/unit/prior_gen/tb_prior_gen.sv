@@ -1175,6 +1175,42 @@ module tb_prior_gen;
     for (int e = 0; e < MechEntries; e++) random_sched_entry(e, 0);
   endtask
 
+  // A bad slot read only by the last group of a window's only word still flags the window's
+  // done, though the gather of bad slots runs at the end of the merge pipeline.
+  task automatic test_last_group_bad_slot();
+    int kinds [4];
+    int args  [4];
+    int id;
+    int slot;
+    int entry;
+    id = 0;
+    for (int c = 0; c < NumCtx; c++) cfg[c].pos_map = {NumPositions{4'd0}};
+    for (int b = 0; b < NumBanks - 1; b++) begin
+      kinds = '{1, 0, 0, 0};
+      args  = '{random_arg(), 0, 0, 0};
+      write_mech(tmpl[0].col_base + b, kinds, args, 0);
+    end
+    for (int kind = 2; kind <= 3; kind++) begin
+      job_t job;
+      slot = $urandom_range(0, dir_count[id] - 1);
+      entry = (dir_first[id] + slot) % SchedEntries;
+      kinds = '{0, 0, 0, 0};
+      args = '{0, 0, 0, 0};
+      kinds[3] = kind;
+      args[3] = slot;
+      write_mech(tmpl[0].col_base + NumBanks - 1, kinds, args, 0);
+      write_sched(entry, sched_ticks[entry], sched_transports[entry], 1);
+      job = random_job(1);
+      job.rounds = 1;
+      job.sched[0] = 8'(id);
+      job_and_check(job, 1'(kind % 2), 1);
+      check("window flagged by a slot of its last group", expect_parity[0], 1);
+      check("last group flag without the heating term", expect_parity[1], kind == 2);
+      write_sched(entry, sched_ticks[entry], sched_transports[entry], 0);
+    end
+    random_pos_maps(9);
+  endtask
+
   initial begin
     foreach (expected[d, h, w, b]) expected[d][h][w][b] = -1000;
     repeat (3) @(posedge clk);
@@ -1270,6 +1306,7 @@ module tb_prior_gen;
       job_and_check(job, 1'(k % 2), 1);
     end
     set_templates();
+    test_last_group_bad_slot();
 
     // Reset in the middle of a job, then a job in the first cycles after it.
     fork
