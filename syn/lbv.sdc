@@ -30,18 +30,11 @@ if {[llength $register_inputs] > 0} {
 # The schedule path of the prior generator alone sees its slot numbers
 # straight from the mechanism RAM's read data, so they get the macro's
 # clock-to-output of 218 ps and some wire instead of a third of the cycle.
+# The slot values it selects with them are registered inside the unit, so
+# its slot value outputs keep the default budget.
 set ram_inputs [get_ports -quiet -filter {direction == input} {rd_slot[*]}]
 if {[llength $ram_inputs] > 0} {
   set_input_delay -clock clk -max 250 $ram_inputs
-}
-
-# Its slot values go out through the mechanism kind select into the stage 2
-# registers of the prior generator, so those outputs keep the time of that
-# select and a register's setup rather than a third of the cycle.
-set stage_outputs [get_ports -quiet -filter {direction == output} \
-  {rd_idle_sign[*] rd_idle_mag[*] rd_idle_bad[*] rd_transport_sign[*] rd_transport_mag[*] rd_transport_bad[*]}]
-if {[llength $stage_outputs] > 0} {
-  set_output_delay -clock clk -max 200 $stage_outputs
 }
 
 # The graph store alone sees the template directory straight from the register block's
