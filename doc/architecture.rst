@@ -770,38 +770,40 @@ is one flop array of both banks, and the heating table is two flop arrays of
 2,304 bits. A job latches ``job_t.tbl_bank`` at its start and reads that bank
 until its priors are done.
 
-Slot values registered in the schedule path (proposed)
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+Slot values registered in the schedule path
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-Today the merge pipeline runs from the mechanism RAM's read data (stage 1)
-through the slot scratch select in ``lbv_prior_gen_sched`` and the kind select
-into the decoded mechanisms of stage 2, in one cycle. Laid out alone, the
-schedule path receives ``rd_slot`` and drives ``rd_idle_*`` and
-``rd_transport_*`` on pins at opposite die edges, and that path misses the
-clock. We propose to register the slot values inside the schedule path:
+The merge pipeline reads one group of 16 mechanism words a cycle. After the
+address (stage 0) it has seven stages:
 
-- Stage 1 is unchanged. The mechanism word leaves the RAM, its slot numbers
-  go to the schedule path with the scratch half of the group
-  (``stage_meta_q[1].half``), and the mechanism parity is checked and reported
-  as today.
-- The schedule path selects each slot from the named half and registers
-  sign, magnitude and bad bit of the idle and transport values (new stage 2,
-  enabled by the stage 1 valid). The mechanism word is registered beside them
-  in the prior generator.
-- The kind select and static decode move to stage 2 to 3. The merge lanes
-  run in stages 4 to 7, and a word is written to the prior buffer with its
-  group 7 at stage 7. The bad-slot gather moves a stage later (per lane at
-  stage 3, for the word at stage 4).
-- The scratch is still read in stage 1, so the order of scratch reads
-  against fill writes, the swap of halves at a round boundary and the fill
-  skip are unchanged.
-- Every job's priors are done one cycle later, so ``FIRST_PRIOR`` and a
-  window's prior generation grow by one cycle. A bad slot is still marked in
-  the job's done. Reports of the mechanism table keep their cycle, and the
-  schedule, PWL and heating reports come from the fill, not from the read.
-- The input and output budgets for the schedule path's slot ports in the
-  constraints are no longer needed, because both ends of that path are now
-  registers inside the unit.
+- Stage 1 has the words from the lane RAMs. Their parity is checked, and the
+  first bad word of a job is reported from here. Their slot numbers go to the
+  schedule path with the scratch half of the group (``stage_meta_q[1].half``).
+- Stage 2 has the slot values and the mechanism words. The schedule path
+  selects each slot from the named half and registers the sign, magnitude and
+  bad bit of its idle and transport values, enabled by the stage 1 valid. The
+  mechanism words are registered beside them in the prior generator.
+- Stage 3 has the decoded mechanisms, after the kind select and the static
+  decode.
+- Stages 4 to 7 are the merge lanes. A word is written to the prior buffer
+  with its group 7 at stage 7.
+
+Bad slots are gathered per lane at stage 3 and for the word at stage 4, and
+only mark the job's done. The scratch is read in stage 1, so the checker's
+rule that the half being filled is never read covers the read, and the swap
+of halves at a round boundary and the fill skip do not depend on the later
+stages. The schedule, PWL and heating reports come from the fill, not from
+the read.
+
+We register the slot values inside the schedule path because the path from
+the mechanism RAM through the 256:1 scratch select and the kind select did
+not fit in one cycle once the schedule path was laid out alone, with
+``rd_slot`` and the slot value outputs on pins at opposite edges. The extra
+stage makes every job's priors done one cycle later, and ``FIRST_PRIOR`` one
+cycle longer. The slot numbers still come straight from the mechanism RAM
+outside the unit, so the constraints keep the input budget of ``rd_slot`` at
+the RAM's clock to output plus wire. The slot value outputs leave flops and
+keep the default budget.
 
 Each table read counts once per cycle however many of its words are bad: the
 mechanism read, the directory, the schedule read, the PWL and the heating

@@ -385,3 +385,46 @@ built after the review (commit 4fca166).
        notes on the ingest and the scheduler describe the new stamp. The
        table bank is still latched when the sequence number is assigned.
      - specification (Scheduling) and the architecture note (``lbv_ingest``, ``lbv_sched``)
+
+Slot values registered in the schedule path
+-------------------------------------------
+
+The change registers the slot values inside the prior generator's schedule
+path, which adds a stage to the merge pipeline (see the architecture note,
+``lbv_prior_gen``). The review worked the cases below before any RTL was
+written. Six cases showed no fault and have no row: a fill that meets a table
+bus write, a bank swap at a window boundary, a bad schedule, PWL or heating
+word, an abort or a reset during a fill or the drain, schedule changes with
+the fill skip, and the half selects, done and counters. The scratch is still
+read in stage 1, every report keeps its cycle, and a bad slot in a job's last
+group still reaches ``parity_seen_q`` four cycles before the done.
+``tb_prior_gen`` now also reads a bad slot only in a window's last group. The
+change was built after the review (commit 8b52e1c).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - The proposal dropped the input budget of ``rd_slot`` with that of the
+       slot value outputs, as if both ends of the slot path were registers.
+       The slot numbers still come straight from the mechanism RAM (218 ps
+       clock to output), through the scratch select into the new registers
+       in the same cycle. At the default third of the cycle the path would
+       lose 483 ps, three times the layout's miss, and at the 150 ps of a
+       register input it would be timed too early. The mechanism RAM is in
+       no layout, so the schedule path alone is the only layout that times
+       this path.
+     - medium
+     - The constraints keep ``rd_slot`` at 250 ps and drop only the 200 ps
+       budget of ``rd_idle_*`` and ``rd_transport_*``, which now leave
+       flops. The architecture note says that the path still starts at the
+       mechanism RAM.
+     - none yet: the schedule path's layout (``make pnr-prior_gen_sched``)
+       with ``rd_slot`` at 250 ps, and the path from the mechanism RAM into
+       the new registers in ``make synth`` at full size, are still to be run
