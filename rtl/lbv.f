@@ -32,6 +32,8 @@ rtl/lbv_vnu_sweep.sv
 rtl/lbv_vnu.sv
 rtl/lbv_relay.sv
 rtl/lbv_bp_engine_ctl.sv
+rtl/lbv_bp_engine_pipe.sv
+rtl/lbv_bp_engine_report.sv
 rtl/lbv_bp_engine.sv
 rtl/lbv_sol_store.sv
 rtl/lbv_commit_walk.sv

@@ -61,14 +61,6 @@ module lbv_bp_engine
     output events_t                      eng_regs_events
 );
 
-  localparam int unsigned ReadTap = LatPostRd + LatMemTerm;  // read network input, t+3
-  localparam int unsigned LaneTap = ReadTap + LatBenes + LatCnp;  // CNP outputs, t+14
-  localparam int unsigned ConvTap = LaneTap + LatVnuLane;  // convergence, t+15
-  localparam int unsigned BankTap = LatPipe;  // bank write, t+19
-  localparam int unsigned BenesDepth = 16;
-  localparam int unsigned BankDepth = 32;
-  localparam int unsigned PointerW = $clog2(BankDepth);
-
   // CONTROL
   logic                                   ctl_leg_start;
   logic        [ AlphaW-1:0]              ctl_cnp_alpha;
@@ -93,7 +85,7 @@ module lbv_bp_engine
   logic                                   gs_eng_graph_error;
   logic                                   gs_eng_parity_error;
   logic                                   conv_eng_converged;
-  logic                                   pipe_ctl_iteration;
+  logic                                   pipe_eng_iteration;
   logic                                   vnu_eng_parity_event;
   logic        [       15:0]              vnu_eng_parity_entry;
   logic                                   eng_vnu_sweep_start;
@@ -160,7 +152,7 @@ module lbv_bp_engine
       .gs_eng_graph_error      (gs_eng_graph_error),
       .gs_eng_parity_error     (gs_eng_parity_error),
       .conv_eng_converged      (conv_eng_converged),
-      .pipe_ctl_iteration      (pipe_ctl_iteration),
+      .pipe_ctl_iteration      (pipe_eng_iteration),
       .vnu_eng_parity_event    (vnu_eng_parity_event),
       .eng_vnu_sweep_start     (eng_vnu_sweep_start),
       .eng_vnu_sweep_leg_end   (eng_vnu_sweep_leg_end),
@@ -185,12 +177,12 @@ module lbv_bp_engine
 
   // GRAPH STORE AND ISSUE
   issue_rec_t                gs_eng_issue;
-  logic                      eng_gs_wb_valid;
-  bank_addr_t [NumBanks-1:0] eng_gs_wb_addr;
-  logic                      eng_gs_wb_valid_t18;
-  bank_addr_t [NumBanks-1:0] eng_gs_wb_addr_t18;
-  logic                      eng_gs_wb_valid_t17;
-  bank_addr_t [NumBanks-1:0] eng_gs_wb_addr_t17;
+  logic                      pipe_eng_wb_valid;
+  bank_addr_t [NumBanks-1:0] pipe_eng_wb_addr;
+  logic                      pipe_gs_wb_valid_t18;
+  bank_addr_t [NumBanks-1:0] pipe_gs_wb_addr_t18;
+  logic                      pipe_gs_wb_valid_t17;
+  bank_addr_t [NumBanks-1:0] pipe_gs_wb_addr_t17;
   logic                      conv_gs_stop;
   logic                      gs_eng_stall;
   logic                      gs_eng_record;
@@ -242,12 +234,12 @@ module lbv_bp_engine
       .gs_eng_parity_error(gs_eng_parity_error),
       .gs_eng_issue_valid (gs_eng_issue_valid),
       .gs_eng_issue       (gs_eng_issue),
-      .eng_gs_wb_valid    (eng_gs_wb_valid),
-      .eng_gs_wb_addr     (eng_gs_wb_addr),
-      .eng_gs_wb_valid_t18(eng_gs_wb_valid_t18),
-      .eng_gs_wb_addr_t18 (eng_gs_wb_addr_t18),
-      .eng_gs_wb_valid_t17(eng_gs_wb_valid_t17),
-      .eng_gs_wb_addr_t17 (eng_gs_wb_addr_t17),
+      .eng_gs_wb_valid    (pipe_eng_wb_valid),
+      .eng_gs_wb_addr     (pipe_eng_wb_addr),
+      .eng_gs_wb_valid_t18(pipe_gs_wb_valid_t18),
+      .eng_gs_wb_addr_t18 (pipe_gs_wb_addr_t18),
+      .eng_gs_wb_valid_t17(pipe_gs_wb_valid_t17),
+      .eng_gs_wb_addr_t17 (pipe_gs_wb_addr_t17),
       .conv_gs_stop       (conv_gs_stop),
       .gs_eng_stall       (gs_eng_stall),
       .gs_eng_record      (gs_eng_record),
@@ -257,110 +249,63 @@ module lbv_bp_engine
   );
 
   // DELAY LINE
-  // Narrow record fields travel in flops. The bank addresses and the Benes
-  // control go through two small RAMs written at issue and read at their tap,
-  // so the graph RAM is read once per record.
-  typedef struct packed {
-    logic              iter_parity;
-    logic              group_last;
-    logic [NumCnp-1:0] pair;
-  } pipe_flags_t;
+  logic                             pipe_rdn_valid_t3;
+  logic        [BenesBits-1:0]      pipe_rdn_ctl_t3;
+  logic                             pipe_vnu_valid_t14;
+  logic                             pipe_eng_valid_t15;
+  logic        [BenesBits-1:0]      pipe_wnb_ctl_t15;
+  seg_result_t [   NumCnp-1:0][1:0] pipe_conv_seg_t15;
+  logic        [   NumCnp-1:0]      pipe_conv_pair_t15;
+  logic                             pipe_conv_group_last_t15;
+  logic                             pipe_vnu_wr_kill;
+  logic                             pipe_vnu_wr_tag;
+  post_t       [ NumBanks-1:0]      pipe_vnu_wr_post;
+  logic        [   NumCnp-1:0]      gs_pipe_pair;
+  post_t       [ NumBanks-1:0]      wnb_pipe_post;
+  seg_result_t [   NumCnp-1:0][1:0] cnp_conv_seg;
+  lane_wr_t    [ NumBanks-1:0]      wnb_bank;
+  logic                             conv_eng_kill;
 
-  logic        [        BankTap:0]                pipe_valid;
-  pipe_flags_t [        ConvTap:0]                pipe_flags;
-  logic        [BankTap:ConvTap+1]                pipe_parity;
-  logic        [BankTap:ConvTap+1]                pipe_kill;
-  logic        [        ReadTap:1][BenesBits-1:0] pipe_benes;
-  logic        [     PointerW-1:0]                pipe_pointer;
-  logic                                           conv_eng_kill;
-
-  assign pipe_valid[0] = gs_eng_issue_valid;
-
-  always_comb begin
-    pipe_flags[0].iter_parity = gs_eng_issue.flags.iter_parity;
-    pipe_flags[0].group_last  = gs_eng_issue.flags.group_last;
-    for (int unsigned k = 0; k < NumCnp; k++) pipe_flags[0].pair[k] = gs_eng_issue.cnp[k].pair;
+  for (genvar k = 0; k < NumCnp; k++) begin : g_issue_pair
+    assign gs_pipe_pair[k] = gs_eng_issue.cnp[k].pair;
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pipe_valid[BankTap:1] <= '0;
-      pipe_pointer          <= '0;
-    end else begin
-      pipe_valid[BankTap:1] <= pipe_valid[BankTap-1:0];
-      pipe_pointer          <= pipe_pointer + 1'b1;
-    end
+  for (genvar b = 0; b < NumBanks; b++) begin : g_write_post
+    assign wnb_pipe_post[b] = wnb_bank[b].post;
   end
 
-  for (genvar s = 1; s <= ConvTap; s++) begin : g_flags
-    always_ff @(posedge clk) begin
-      if (pipe_valid[s-1]) pipe_flags[s] <= pipe_flags[s-1];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (pipe_valid[ConvTap]) begin
-      pipe_parity[ConvTap+1] <= pipe_flags[ConvTap].iter_parity;
-      pipe_kill[ConvTap+1]   <= conv_eng_kill;
-    end
-  end
-
-  for (genvar s = ConvTap + 2; s <= BankTap; s++) begin : g_write_flags
-    always_ff @(posedge clk) begin
-      if (pipe_valid[s-1]) begin
-        pipe_parity[s] <= pipe_parity[s-1];
-        pipe_kill[s]   <= pipe_kill[s-1];
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (pipe_valid[0]) pipe_benes[1] <= gs_eng_issue.benes;
-  end
-
-  for (genvar s = 2; s <= ReadTap; s++) begin : g_benes_read
-    always_ff @(posedge clk) begin
-      if (pipe_valid[s-1]) pipe_benes[s] <= pipe_benes[s-1];
-    end
-  end
-
-  logic [BenesBits-1:0] benes_wr_ctl;
-  bank_addr_t [NumBanks-1:0] bank_wb;
-
-  lbv_ram_1r1w #(
-      .Depth(BenesDepth),
-      .Width(BenesBits)
-  ) u_benes_delay (
-      .clk    (clk),
-      .wr_en  (gs_eng_issue_valid),
-      .wr_addr(pipe_pointer[$clog2(BenesDepth)-1:0]),
-      .wr_data(gs_eng_issue.benes),
-      .rd_en  (pipe_valid[ConvTap-1]),
-      .rd_addr(pipe_pointer[$clog2(BenesDepth)-1:0] - $clog2(BenesDepth)'(ConvTap - 1)),
-      .rd_data(benes_wr_ctl)
+  lbv_bp_engine_pipe u_pipe (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .gs_pipe_issue_valid     (gs_eng_issue_valid),
+      .gs_pipe_iter_parity     (gs_eng_issue.flags.iter_parity),
+      .gs_pipe_group_last      (gs_eng_issue.flags.group_last),
+      .gs_pipe_pair            (gs_pipe_pair),
+      .gs_pipe_benes           (gs_eng_issue.benes),
+      .gs_pipe_bank            (gs_eng_issue.bank),
+      .ctl_pipe_leg_start      (ctl_leg_start),
+      .pipe_rdn_valid_t3       (pipe_rdn_valid_t3),
+      .pipe_rdn_ctl_t3         (pipe_rdn_ctl_t3),
+      .pipe_vnu_valid_t14      (pipe_vnu_valid_t14),
+      .cnp_pipe_seg            (cnp_conv_seg),
+      .pipe_eng_valid_t15      (pipe_eng_valid_t15),
+      .pipe_wnb_ctl_t15        (pipe_wnb_ctl_t15),
+      .pipe_conv_seg_t15       (pipe_conv_seg_t15),
+      .pipe_conv_pair_t15      (pipe_conv_pair_t15),
+      .pipe_conv_group_last_t15(pipe_conv_group_last_t15),
+      .conv_pipe_kill          (conv_eng_kill),
+      .pipe_eng_iteration      (pipe_eng_iteration),
+      .pipe_gs_wb_valid_t17    (pipe_gs_wb_valid_t17),
+      .pipe_gs_wb_addr_t17     (pipe_gs_wb_addr_t17),
+      .pipe_gs_wb_valid_t18    (pipe_gs_wb_valid_t18),
+      .pipe_gs_wb_addr_t18     (pipe_gs_wb_addr_t18),
+      .wnb_pipe_post           (wnb_pipe_post),
+      .pipe_eng_wb_valid       (pipe_eng_wb_valid),
+      .pipe_eng_wb_addr        (pipe_eng_wb_addr),
+      .pipe_vnu_wr_kill        (pipe_vnu_wr_kill),
+      .pipe_vnu_wr_tag         (pipe_vnu_wr_tag),
+      .pipe_vnu_wr_post        (pipe_vnu_wr_post)
   );
-
-  lbv_ram_1r1w #(
-      .Depth(BankDepth),
-      .Width($bits(bank_addr_t) * NumBanks)
-  ) u_bank_delay (
-      .clk    (clk),
-      .wr_en  (gs_eng_issue_valid),
-      .wr_addr(pipe_pointer),
-      .wr_data(gs_eng_issue.bank),
-      .rd_en  (pipe_valid[BankTap-3]),
-      .rd_addr(pipe_pointer - PointerW'(BankTap - 3)),
-      .rd_data(eng_gs_wb_addr_t17)
-  );
-
-  // The scoreboard looks two writes ahead, so the addresses leave the buffer at t+17.
-  always_ff @(posedge clk) begin
-    if (pipe_valid[BankTap-2]) eng_gs_wb_addr_t18 <= eng_gs_wb_addr_t17;
-    if (pipe_valid[BankTap-1]) bank_wb <= eng_gs_wb_addr_t18;
-  end
-
-  assign eng_gs_wb_valid_t17 = pipe_valid[BankTap-2];
-  assign eng_gs_wb_valid_t18 = pipe_valid[BankTap-1];
 
   // BANK SIDE AND READ NETWORK
   lane_rd_t [NumBanks-1:0] vnu_rdn_bank;
@@ -372,19 +317,18 @@ module lbv_bp_engine
   ) u_read_benes (
       .clk            (clk),
       .rst_n          (rst_n),
-      .src_benes_valid(pipe_valid[ReadTap]),
-      .src_benes_ctl  (pipe_benes[ReadTap]),
+      .src_benes_valid(pipe_rdn_valid_t3),
+      .src_benes_ctl  (pipe_rdn_ctl_t3),
       .src_benes_data (vnu_rdn_bank),
       .benes_dst_data (rdn_cnp_lane)
   );
 
   // CHECK-NODE PROCESSORS
-  logic        [  NumCnp-1:0]      cnp_vnu_valid;
-  post_t       [NumLanes-1:0]      cnp_vnu_q;
-  llr_t        [NumLanes-1:0]      cnp_vnu_r;
-  logic        [NumLanes-1:0]      cnp_vnu_lane_valid;
-  logic        [NumLanes-1:0]      cnp_vnu_sign;
-  seg_result_t [  NumCnp-1:0][1:0] cnp_conv_seg;
+  logic  [  NumCnp-1:0] cnp_vnu_valid;
+  post_t [NumLanes-1:0] cnp_vnu_q;
+  llr_t  [NumLanes-1:0] cnp_vnu_r;
+  logic  [NumLanes-1:0] cnp_vnu_lane_valid;
+  logic  [NumLanes-1:0] cnp_vnu_sign;
 
   for (genvar k = 0; k < NumCnp; k++) begin : g_cnp
     lbv_cnp #(
@@ -410,8 +354,6 @@ module lbv_bp_engine
   // VARIABLE-NODE UPDATE AND BANKS
   lane_wr_t   [NumLanes-1:0]            vnu_wnb_lane;
   logic       [NumLanes-1:0]            vnu_conv_flip;
-  lane_wr_t   [NumBanks-1:0]            wnb_bank;
-  post_t      [NumBanks-1:0]            post_wb;
   logic       [NumBanks-1:0]            vnu_pm_rd_en;
   logic       [NumBanks-1:0][WordW-1:0] vnu_pm_rd_word;
   post_word_t [NumBanks-1:0]            pm_vnu_rd_data;
@@ -438,18 +380,18 @@ module lbv_bp_engine
       .eng_vnu_first_iter   (gs_eng_issue.flags.first_iter),
       .eng_vnu_iter_parity  (gs_eng_issue.flags.iter_parity),
       .vnu_rdn_bank         (vnu_rdn_bank),
-      .cnp_vnu_valid        (pipe_valid[LaneTap]),
+      .cnp_vnu_valid        (pipe_vnu_valid_t14),
       .cnp_vnu_q            (cnp_vnu_q),
       .cnp_vnu_r            (cnp_vnu_r),
       .cnp_vnu_lane_valid   (cnp_vnu_lane_valid),
       .cnp_vnu_sign         (cnp_vnu_sign),
       .vnu_wnb_lane         (vnu_wnb_lane),
       .vnu_conv_flip        (vnu_conv_flip),
-      .eng_vnu_wr_valid     (pipe_valid[BankTap]),
-      .eng_vnu_wr_kill      (pipe_kill[BankTap]),
-      .eng_vnu_wr_tag       (pipe_parity[BankTap]),
-      .eng_vnu_wr_bank      (bank_wb),
-      .eng_vnu_wr_post      (post_wb),
+      .eng_vnu_wr_valid     (pipe_eng_wb_valid),
+      .eng_vnu_wr_kill      (pipe_vnu_wr_kill),
+      .eng_vnu_wr_tag       (pipe_vnu_wr_tag),
+      .eng_vnu_wr_bank      (pipe_eng_wb_addr),
+      .eng_vnu_wr_post      (pipe_vnu_wr_post),
       .eng_vnu_sweep_start  (eng_vnu_sweep_start),
       .eng_vnu_sweep_leg_end(eng_vnu_sweep_leg_end),
       .eng_vnu_sweep_restart(eng_vnu_sweep_restart),
@@ -491,151 +433,58 @@ module lbv_bp_engine
       .vnu_pm_wr_data(vnu_pm_wr_data)
   );
 
-  // WRITE NETWORK AND WRITE REGISTER
+  // WRITE NETWORK
   lbv_benes #(
       .Width  ($bits(lane_wr_t)),
       .Reverse(1'b1)
   ) u_write_benes (
       .clk            (clk),
       .rst_n          (rst_n),
-      .src_benes_valid(pipe_valid[ConvTap]),
-      .src_benes_ctl  (benes_wr_ctl),
+      .src_benes_valid(pipe_eng_valid_t15),
+      .src_benes_ctl  (pipe_wnb_ctl_t15),
       .src_benes_data (vnu_wnb_lane),
       .benes_dst_data (wnb_bank)
   );
 
-  always_ff @(posedge clk) begin
-    if (pipe_valid[BankTap-1]) begin
-      for (int unsigned b = 0; b < NumBanks; b++) post_wb[b] <= wnb_bank[b].post;
-    end
-  end
-
-  assign eng_gs_wb_valid = pipe_valid[BankTap];
-  assign eng_gs_wb_addr  = bank_wb;
-
   // CONVERGENCE
-  seg_result_t [NumCnp-1:0][1:0] conv_seg;
-
-  always_ff @(posedge clk) begin
-    if (pipe_valid[LaneTap]) conv_seg <= cnp_conv_seg;
-  end
-
   lbv_conv u_conv (
       .clk                (clk),
       .rst_n              (rst_n),
       .eng_conv_leg_start (ctl_leg_start),
       .eng_conv_rows      (eng_conv_rows),
-      .eng_conv_valid     (pipe_valid[ConvTap]),
+      .eng_conv_valid     (pipe_eng_valid_t15),
       .vnu_conv_flip      (vnu_conv_flip),
-      .eng_conv_seg       (conv_seg),
-      .eng_conv_pair      (pipe_flags[ConvTap].pair),
-      .eng_conv_group_last(pipe_flags[ConvTap].group_last),
+      .eng_conv_seg       (pipe_conv_seg_t15),
+      .eng_conv_pair      (pipe_conv_pair_t15),
+      .eng_conv_group_last(pipe_conv_group_last_t15),
       .conv_eng_kill      (conv_eng_kill),
       .conv_gs_stop       (conv_gs_stop),
       .conv_eng_converged (conv_eng_converged)
   );
 
-  // ITERATIONS KEPT
-  // Counted on the records whose write-back is kept, so that iterations that
-  // issue past a converging group are not reported. Kept records form an
-  // unbroken run from the leg start, and the parity changes with every
-  // iteration.
-  logic pipe_kept;
-  logic kept_seen;
-  logic kept_parity;
-
-  assign pipe_kept = pipe_valid[ConvTap] && !conv_eng_kill;
-  assign pipe_ctl_iteration = pipe_kept &&
-      (!kept_seen || (pipe_flags[ConvTap].iter_parity != kept_parity));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      kept_seen   <= 1'b0;
-      kept_parity <= 1'b0;
-    end else if (ctl_leg_start) begin
-      kept_seen <= 1'b0;
-    end else if (pipe_kept) begin
-      kept_seen   <= 1'b1;
-      kept_parity <= pipe_flags[ConvTap].iter_parity;
-    end
-  end
-
-  // PARITY REPORTS
-  // Each table is reported once per window, over all of its legs. The window's
-  // reads have all ended before the next window is accepted.
-  logic graph_parity_reported;
-  logic leg_parity_reported;
-  logic graph_parity_report;
-  logic leg_parity_report;
-  logic window_accept;
-
-  assign window_accept = sch_eng_start_valid && sch_eng_start_ready;
-  assign graph_parity_report = gs_eng_parity_event && !graph_parity_reported;
-  assign leg_parity_report = vnu_eng_parity_event && !leg_parity_reported;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      graph_parity_reported <= 1'b0;
-      leg_parity_reported   <= 1'b0;
-    end else if (window_accept || graph_parity_report || leg_parity_report) begin
-      graph_parity_reported <= !window_accept && (graph_parity_reported || graph_parity_report);
-      leg_parity_reported   <= !window_accept && (leg_parity_reported || leg_parity_report);
-    end
-  end
-
-  // EVENTS
-  // A parity error of the leg table waits one cycle when it meets one of the
-  // graph pool, so that both reach the registers.
-  logic leg_parity_pending;
-  logic [15:0] leg_parity_entry;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      leg_parity_pending <= 1'b0;
-      leg_parity_entry   <= '0;
-    end else if (leg_parity_report && graph_parity_report) begin
-      leg_parity_pending <= 1'b1;
-      leg_parity_entry   <= vnu_eng_parity_entry;
-    end else if (!graph_parity_report) begin
-      leg_parity_pending <= 1'b0;
-    end
-  end
-
-  events_t events;
-
-  always_comb begin
-    events              = '0;
-    events.decode_cycle = ctl_busy && !ctl_det_wait;
-    events.record       = gs_eng_record;
-    events.edges        = gs_eng_edges;
-    events.stall        = gs_eng_stall;
-    events.window       = ctl_window_done;
-    events.legs         = ctl_window_legs;
-    events.unconverged  = ctl_window_unconverged;
-    events.iteration    = pipe_ctl_iteration;
-    events.graph_error  = ctl_graph_error_done;
-    // A started window that waits for its detectors leaves the engine idle.
-    events.idle_carry   = ctl_det_wait && gs_eng_load_owed;
-    events.idle_ingest  = ctl_det_wait && !gs_eng_load_owed;
-    events.parity_table = TblGraph;
-    if (graph_parity_report) begin
-      events.parity_error = 1'b1;
-      events.parity_entry = gs_eng_parity_entry;
-    end else if (leg_parity_pending) begin
-      events.parity_error = 1'b1;
-      events.parity_table = TblLeg;
-      events.parity_entry = leg_parity_entry;
-    end else if (leg_parity_report) begin
-      events.parity_error = 1'b1;
-      events.parity_table = TblLeg;
-      events.parity_entry = vnu_eng_parity_entry;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) eng_regs_events <= '0;
-    else eng_regs_events <= events;
-  end
+  // PARITY REPORTS AND EVENTS
+  lbv_bp_engine_report u_report (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .sch_rpt_start_valid       (sch_eng_start_valid),
+      .ctl_rpt_start_ready       (sch_eng_start_ready),
+      .gs_rpt_parity_event       (gs_eng_parity_event),
+      .gs_rpt_parity_entry       (gs_eng_parity_entry),
+      .vnu_rpt_parity_event      (vnu_eng_parity_event),
+      .vnu_rpt_parity_entry      (vnu_eng_parity_entry),
+      .ctl_rpt_busy              (ctl_busy),
+      .ctl_rpt_det_wait          (ctl_det_wait),
+      .ctl_rpt_window_done       (ctl_window_done),
+      .ctl_rpt_window_legs       (ctl_window_legs),
+      .ctl_rpt_window_unconverged(ctl_window_unconverged),
+      .ctl_rpt_graph_error_done  (ctl_graph_error_done),
+      .gs_rpt_record             (gs_eng_record),
+      .gs_rpt_edges              (gs_eng_edges),
+      .gs_rpt_stall              (gs_eng_stall),
+      .gs_rpt_load_owed          (gs_eng_load_owed),
+      .pipe_rpt_iteration        (pipe_eng_iteration),
+      .rpt_regs_events           (eng_regs_events)
+  );
 
   // The issue flags' leg number, the processors' own valid outputs and the
   // issue's iteration count are covered by the checker.

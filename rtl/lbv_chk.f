@@ -1,5 +1,6 @@
 rtl/checkers/lbv_benes_chk.sv
 rtl/checkers/lbv_bp_engine_chk.sv
+rtl/checkers/lbv_bp_engine_pipe_chk.sv
 rtl/checkers/lbv_cnp_chk.sv
 rtl/checkers/lbv_commit_chk.sv
 rtl/checkers/lbv_conv_chk.sv

@@ -14,37 +14,37 @@ module lbv_bp_engine_chk
     input logic       [         1:0] gs_eng_layout_error,
     input logic       [         1:0] gs_eng_filled,
     input logic                      gs_eng_issue_valid,
-    input logic                      ctl_leg_start,
     input logic                      eng_vnu_sweep_start,
     input logic                      eng_vnu_sweep_leg_end,
     input logic                      eng_vnu_sweep_restart,
     input logic       [     WordW:0] eng_vnu_load_words,
     input logic                      vnu_eng_sweep_done,
-    input logic       [   LatPipe:0] pipe_valid,
+    input logic                      pipe_vnu_valid_t14,
     input logic       [  NumCnp-1:0] cnp_vnu_valid,
-    input logic                      conv_eng_kill,
     input lane_wr_t   [NumBanks-1:0] wnb_bank,
-    input bank_addr_t [NumBanks-1:0] bank_wb,
+    input logic                      pipe_eng_wb_valid,
+    input bank_addr_t [NumBanks-1:0] pipe_eng_wb_addr,
     input events_t                   eng_regs_events
 );
 
-  localparam int unsigned LaneTap = LatPostRd + LatMemTerm + LatBenes + LatCnp;
-  localparam int unsigned ConvTap = LaneTap + LatVnuLane;
-
   // Windows started and not yet reported.
   logic [1:0] outstanding;
-  logic       killed;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       outstanding <= '0;
-      killed      <= 1'b0;
     end else begin
       outstanding <= outstanding + 2'(sch_eng_start_valid && sch_eng_start_ready) -
           2'(eng_sch_done_valid);
-      if (ctl_leg_start) killed <= 1'b0;
-      else if (pipe_valid[ConvTap] && conv_eng_kill) killed <= 1'b1;
     end
+  end
+
+  // Records issued in the last LatPipe-2 cycles, the first stages of the delay line.
+  logic [LatPipe-2:1] issued;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) issued <= '0;
+    else issued <= {issued[LatPipe-3:1], gs_eng_issue_valid};
   end
 
   // Leg gap, from the last issue of a leg to the first issue of the leg that
@@ -165,21 +165,18 @@ module lbv_bp_engine_chk
   // with the last bank write.
   a_sweep_after_drain :
   assert property (@(posedge clk) disable iff (!rst_n) eng_vnu_sweep_start |->
-      pipe_valid[LatPipe-2:0] == '0);
-
-  a_leg_on_empty_pipeline :
-  assert property (@(posedge clk) disable iff (!rst_n) ctl_leg_start |-> pipe_valid == '0);
+      !gs_eng_issue_valid && (issued == '0));
 
   // PIPELINE ALIGNMENT
   a_processors_aligned :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cnp_vnu_valid == {NumCnp{pipe_valid[LaneTap]}});
+      cnp_vnu_valid == {NumCnp{pipe_vnu_valid_t14}});
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank
     a_write_lane_matches_bank :
-    assert property (@(posedge clk) disable iff (!rst_n) pipe_valid[LatPipe] |-> $past(
+    assert property (@(posedge clk) disable iff (!rst_n) pipe_eng_wb_valid |-> $past(
         wnb_bank[b].valid
-    ) == bank_wb[b].valid);
+    ) == pipe_eng_wb_addr[b].valid);
   end
 
   // LEG GAP
@@ -207,11 +204,6 @@ module lbv_bp_engine_chk
   a_decode_only_on_windows :
   assert property (@(posedge clk) disable iff (!rst_n)
       eng_regs_events.decode_cycle |-> decode_expected);
-
-  // CONVERGENCE KILL
-  a_kill_holds :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      killed && pipe_valid[ConvTap] |-> conv_eng_kill);
 
 endmodule
 

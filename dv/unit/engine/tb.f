@@ -16,10 +16,13 @@ rtl/lbv_vnu_sweep.sv
 rtl/lbv_vnu.sv
 rtl/lbv_relay.sv
 rtl/lbv_bp_engine_ctl.sv
+rtl/lbv_bp_engine_pipe.sv
+rtl/lbv_bp_engine_report.sv
 rtl/lbv_bp_engine.sv
 rtl/checkers/lbv_benes_chk.sv
 rtl/checkers/lbv_post_mem_chk.sv
 rtl/checkers/lbv_relay_chk.sv
 rtl/checkers/lbv_vnu_chk.sv
 rtl/checkers/lbv_bp_engine_chk.sv
+rtl/checkers/lbv_bp_engine_pipe_chk.sv
 dv/unit/engine/tb_engine.sv

@@ -885,7 +885,7 @@ module tb_engine;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (u_dut.pipe_valid[15] && u_dut.conv_eng_kill) killed_records++;
+      if (u_dut.pipe_eng_valid_t15 && u_dut.conv_eng_kill) killed_records++;
       if (start_valid && start_ready && u_dut.u_ctl.state == 3'd0) idle_starts++;
       if (u_dut.gs_eng_leg_done && u_dut.gs_eng_iterations != windows[done_count].iterations)
         late_iterations++;

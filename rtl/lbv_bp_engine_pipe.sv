@@ -1,0 +1,197 @@
+// Engine record delay line from issue to bank write, with the write and convergence registers.
+module lbv_bp_engine_pipe
+  import lbv_pkg::*;
+(
+    input  logic                             clk,
+    input  logic                             rst_n,
+    // issue at t
+    input  logic                             gs_pipe_issue_valid,
+    input  logic                             gs_pipe_iter_parity,
+    input  logic                             gs_pipe_group_last,
+    input  logic        [   NumCnp-1:0]      gs_pipe_pair,
+    input  logic        [BenesBits-1:0]      gs_pipe_benes,
+    input  bank_addr_t  [ NumBanks-1:0]      gs_pipe_bank,
+    input  logic                             ctl_pipe_leg_start,
+    // read network at t+3
+    output logic                             pipe_rdn_valid_t3,
+    output logic        [BenesBits-1:0]      pipe_rdn_ctl_t3,
+    // lanes and convergence at t+14 and t+15
+    output logic                             pipe_vnu_valid_t14,
+    input  seg_result_t [   NumCnp-1:0][1:0] cnp_pipe_seg,
+    output logic                             pipe_eng_valid_t15,
+    output logic        [BenesBits-1:0]      pipe_wnb_ctl_t15,
+    output seg_result_t [   NumCnp-1:0][1:0] pipe_conv_seg_t15,
+    output logic        [   NumCnp-1:0]      pipe_conv_pair_t15,
+    output logic                             pipe_conv_group_last_t15,
+    input  logic                             conv_pipe_kill,
+    output logic                             pipe_eng_iteration,
+    // scoreboard look-ahead at t+17 and t+18
+    output logic                             pipe_gs_wb_valid_t17,
+    output bank_addr_t  [ NumBanks-1:0]      pipe_gs_wb_addr_t17,
+    output logic                             pipe_gs_wb_valid_t18,
+    output bank_addr_t  [ NumBanks-1:0]      pipe_gs_wb_addr_t18,
+    // bank write at t+19
+    input  post_t       [ NumBanks-1:0]      wnb_pipe_post,
+    output logic                             pipe_eng_wb_valid,
+    output bank_addr_t  [ NumBanks-1:0]      pipe_eng_wb_addr,
+    output logic                             pipe_vnu_wr_kill,
+    output logic                             pipe_vnu_wr_tag,
+    output post_t       [ NumBanks-1:0]      pipe_vnu_wr_post
+);
+
+  localparam int unsigned ReadTap = LatPostRd + LatMemTerm;  // read network input, t+3
+  localparam int unsigned LaneTap = ReadTap + LatBenes + LatCnp;  // CNP outputs, t+14
+  localparam int unsigned ConvTap = LaneTap + LatVnuLane;  // convergence, t+15
+  localparam int unsigned BankTap = LatPipe;  // bank write, t+19
+  localparam int unsigned BenesDepth = 16;
+  localparam int unsigned BankDepth = 32;
+  localparam int unsigned PointerW = $clog2(BankDepth);
+
+  // DELAY LINE
+  // Narrow record fields travel in flops. The bank addresses and the Benes
+  // control go through two small RAMs written at issue and read at their tap,
+  // so the graph RAM is read once per record.
+  typedef struct packed {
+    logic              iter_parity;
+    logic              group_last;
+    logic [NumCnp-1:0] pair;
+  } pipe_flags_t;
+
+  logic        [        BankTap:0]                pipe_valid;
+  pipe_flags_t [        ConvTap:0]                pipe_flags;
+  logic        [BankTap:ConvTap+1]                pipe_parity;
+  logic        [BankTap:ConvTap+1]                pipe_kill;
+  logic        [        ReadTap:1][BenesBits-1:0] pipe_benes;
+  logic        [     PointerW-1:0]                pipe_pointer;
+
+  assign pipe_valid[0] = gs_pipe_issue_valid;
+
+  always_comb begin
+    pipe_flags[0].iter_parity = gs_pipe_iter_parity;
+    pipe_flags[0].group_last  = gs_pipe_group_last;
+    pipe_flags[0].pair        = gs_pipe_pair;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pipe_valid[BankTap:1] <= '0;
+      pipe_pointer          <= '0;
+    end else begin
+      pipe_valid[BankTap:1] <= pipe_valid[BankTap-1:0];
+      pipe_pointer          <= pipe_pointer + 1'b1;
+    end
+  end
+
+  for (genvar s = 1; s <= ConvTap; s++) begin : g_flags
+    always_ff @(posedge clk) begin
+      if (pipe_valid[s-1]) pipe_flags[s] <= pipe_flags[s-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pipe_valid[ConvTap]) begin
+      pipe_parity[ConvTap+1] <= pipe_flags[ConvTap].iter_parity;
+      pipe_kill[ConvTap+1]   <= conv_pipe_kill;
+    end
+  end
+
+  for (genvar s = ConvTap + 2; s <= BankTap; s++) begin : g_write_flags
+    always_ff @(posedge clk) begin
+      if (pipe_valid[s-1]) begin
+        pipe_parity[s] <= pipe_parity[s-1];
+        pipe_kill[s]   <= pipe_kill[s-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pipe_valid[0]) pipe_benes[1] <= gs_pipe_benes;
+  end
+
+  for (genvar s = 2; s <= ReadTap; s++) begin : g_benes_read
+    always_ff @(posedge clk) begin
+      if (pipe_valid[s-1]) pipe_benes[s] <= pipe_benes[s-1];
+    end
+  end
+
+  lbv_ram_1r1w #(
+      .Depth(BenesDepth),
+      .Width(BenesBits)
+  ) u_benes_delay (
+      .clk    (clk),
+      .wr_en  (gs_pipe_issue_valid),
+      .wr_addr(pipe_pointer[$clog2(BenesDepth)-1:0]),
+      .wr_data(gs_pipe_benes),
+      .rd_en  (pipe_valid[ConvTap-1]),
+      .rd_addr(pipe_pointer[$clog2(BenesDepth)-1:0] - $clog2(BenesDepth)'(ConvTap - 1)),
+      .rd_data(pipe_wnb_ctl_t15)
+  );
+
+  lbv_ram_1r1w #(
+      .Depth(BankDepth),
+      .Width($bits(bank_addr_t) * NumBanks)
+  ) u_bank_delay (
+      .clk    (clk),
+      .wr_en  (gs_pipe_issue_valid),
+      .wr_addr(pipe_pointer),
+      .wr_data(gs_pipe_bank),
+      .rd_en  (pipe_valid[BankTap-3]),
+      .rd_addr(pipe_pointer - PointerW'(BankTap - 3)),
+      .rd_data(pipe_gs_wb_addr_t17)
+  );
+
+  // The scoreboard looks two writes ahead, so the addresses leave the buffer at t+17.
+  always_ff @(posedge clk) begin
+    if (pipe_valid[BankTap-2]) pipe_gs_wb_addr_t18 <= pipe_gs_wb_addr_t17;
+    if (pipe_valid[BankTap-1]) pipe_eng_wb_addr <= pipe_gs_wb_addr_t18;
+  end
+
+  // TAPS
+  assign pipe_rdn_valid_t3        = pipe_valid[ReadTap];
+  assign pipe_rdn_ctl_t3          = pipe_benes[ReadTap];
+  assign pipe_vnu_valid_t14       = pipe_valid[LaneTap];
+  assign pipe_eng_valid_t15       = pipe_valid[ConvTap];
+  assign pipe_conv_pair_t15       = pipe_flags[ConvTap].pair;
+  assign pipe_conv_group_last_t15 = pipe_flags[ConvTap].group_last;
+  assign pipe_gs_wb_valid_t17     = pipe_valid[BankTap-2];
+  assign pipe_gs_wb_valid_t18     = pipe_valid[BankTap-1];
+  assign pipe_eng_wb_valid        = pipe_valid[BankTap];
+  assign pipe_vnu_wr_kill         = pipe_kill[BankTap];
+  assign pipe_vnu_wr_tag          = pipe_parity[BankTap];
+
+  // WRITE REGISTER
+  always_ff @(posedge clk) begin
+    if (pipe_valid[BankTap-1]) pipe_vnu_wr_post <= wnb_pipe_post;
+  end
+
+  // CONVERGENCE REGISTER
+  always_ff @(posedge clk) begin
+    if (pipe_valid[LaneTap]) pipe_conv_seg_t15 <= cnp_pipe_seg;
+  end
+
+  // ITERATIONS KEPT
+  // Counted on the records whose write-back is kept, so that iterations that
+  // issue past a converging group are not reported. Kept records form an
+  // unbroken run from the leg start, and the parity changes with every
+  // iteration.
+  logic pipe_kept;
+  logic kept_seen;
+  logic kept_parity;
+
+  assign pipe_kept = pipe_valid[ConvTap] && !conv_pipe_kill;
+  assign pipe_eng_iteration = pipe_kept &&
+      (!kept_seen || (pipe_flags[ConvTap].iter_parity != kept_parity));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kept_seen   <= 1'b0;
+      kept_parity <= 1'b0;
+    end else if (ctl_pipe_leg_start) begin
+      kept_seen <= 1'b0;
+    end else if (pipe_kept) begin
+      kept_seen   <= 1'b1;
+      kept_parity <= pipe_flags[ConvTap].iter_parity;
+    end
+  end
+
+endmodule
