@@ -27,7 +27,8 @@ Conventions
 - Ports are named ``source_destination_meaning`` with the unit short names
   ``ing``, ``sch``, ``pg``, ``eng``, ``gs``, ``sb``, ``cnp``, ``vnu``, ``conv``,
   ``pm``, ``sol``, ``cmt``, ``regs``, ``dq`` (descriptor queue), ``dma``,
-  ``top``.
+  ``top``, and inside the engine ``ctl``, ``pipe`` (delay line), ``rpt``
+  (reports), ``rdn`` and ``wnb`` (read and write networks).
 - Every unit takes ``clk`` and the synchronized ``rst_n``.
 - Table owners watch ``regs_all_tbl_valid`` with ``regs_all_tbl`` (``tbl_wr_t``)
   and take the writes whose ``table_id`` is theirs. Each stores the parity
@@ -385,7 +386,7 @@ before it issues.
    * - t+17
      - bank addresses out of the engine's delay buffer, seen by the
        scoreboard as the writes of two cycles later
-     - ``lbv_bp_engine``, ``lbv_hazard_sb``
+     - ``lbv_bp_engine_pipe``, ``lbv_hazard_sb``
    * - t+18
      - P_new on the banks; bank addresses seen as the next cycle's writes
      - ``lbv_benes`` (write), ``lbv_hazard_sb``
@@ -403,8 +404,9 @@ issue both move one record per cycle, so the FIFO keeps the depth it had when
 issue began, and a group of two after a single record needs three records in
 the FIFO. A leg's first check therefore waits until the FIFO holds three
 records or fetch has ended. The bank addresses, the kill bit and the iteration
-tag of each record travel in the engine's delay line to the write stage, so
-the graph RAM is read once per record.
+tag of each record travel in the engine's delay line
+(``lbv_bp_engine_pipe``) to the write stage, so the graph RAM is read once per
+record.
 
 Units and their ports
 ---------------------
@@ -865,14 +867,141 @@ Inside the engine:
   (``HasRelay = 0``) the controller runs one leg and commits it as it ends.
 - ``lbv_conv`` takes the flips, the row results and the delayed row controls
   at t+15, credits rows, raises ``conv_gs_stop`` at a converging group end and
-  kills the write-back of every later record of the leg. The engine counts
+  kills the write-back of every later record of the leg. The delay line counts
   iterations at t+15 on kept records, because up to 15 records can issue after
   the converging group.
 - The memory value M is written at t+2, when it is formed. The scoreboard
   keeps the next read of the slot at t+19 or later, so this is exact.
-- Engine events are registered. ``decode_cycle`` is high from the cycle after
-  a start is taken until the engine is idle again, and ``window`` counts
-  decoded windows only.
+- ``lbv_bp_engine_ctl`` holds the window and leg control and the relay.
+- ``lbv_bp_engine_pipe`` carries each record from issue to the bank write and
+  holds the write and convergence registers (see below).
+- ``lbv_bp_engine_report`` reports parity errors and registers the engine
+  events. ``decode_cycle`` is high from the cycle after a start is taken until
+  the engine is idle again, and ``window`` counts decoded windows only.
+- ``lbv_bp_engine`` itself holds only these instances and the wiring between
+  them, so every gate of the engine is in one of its units.
+
+lbv_bp_engine_pipe
+~~~~~~~~~~~~~~~~~~
+
+The delay line takes each record's flags, Benes control and bank addresses at
+issue (t) and gives them back at the taps where the other units need them. The
+flags travel in flops. The Benes control for the write network and the bank
+addresses go through two small RAMs (``u_benes_delay``, 16 words, and
+``u_bank_delay``, 32 words) that are written at issue and read one cycle
+before their tap. The bank addresses leave the RAM at t+17 and pass two
+registers to the bank write at t+19, so the scoreboard sees the writes of the
+next two cycles. The kill and the iteration tag join the line at t+16.
+
+The unit also holds the write register, which takes the write network's
+posteriors at t+18, and the convergence register, which takes the CNPs' row
+results at t+14 for ``lbv_conv`` at t+15. It marks an iteration at t+15 on the
+first kept record after a leg start and on each kept record whose iteration
+parity differs from the kept record before it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``gs_pipe_issue_valid``, ``gs_pipe_iter_parity``, ``gs_pipe_group_last``, ``gs_pipe_pair``
+     - in
+     - 1, 1, 1, ``NumCnp``
+     - record at issue (t) and its flags
+   * - ``gs_pipe_benes``, ``gs_pipe_bank``
+     - in
+     - ``BenesBits``, ``bank_addr_t`` x 128
+     - Benes control and bank addresses at issue
+   * - ``ctl_pipe_leg_start``
+     - in
+     - pulse
+     - leg start, clears the iteration count
+   * - ``pipe_rdn_valid_t3``, ``pipe_rdn_ctl_t3``
+     - out
+     - 1, ``BenesBits``
+     - read network at t+3
+   * - ``pipe_vnu_valid_t14``
+     - out
+     - 1
+     - CNP outputs valid at t+14
+   * - ``cnp_pipe_seg``, ``pipe_conv_seg_t15``
+     - in/out
+     - ``seg_result_t`` x 16
+     - row results at t+14, registered for the convergence check
+   * - ``pipe_eng_valid_t15``, ``pipe_wnb_ctl_t15``, ``pipe_conv_pair_t15``, ``pipe_conv_group_last_t15``
+     - out
+     - 1, ``BenesBits``, ``NumCnp``, 1
+     - write network and convergence at t+15
+   * - ``conv_pipe_kill``
+     - in
+     - 1
+     - write-back of the record at t+15 killed
+   * - ``pipe_eng_iteration``
+     - out
+     - pulse
+     - an iteration kept, at t+15
+   * - ``pipe_gs_wb_valid_t17``, ``pipe_gs_wb_addr_t17``, ``pipe_gs_wb_valid_t18``, ``pipe_gs_wb_addr_t18``
+     - out
+     - 1, ``bank_addr_t`` x 128
+     - scoreboard look-ahead at t+17 and t+18
+   * - ``wnb_pipe_post``
+     - in
+     - ``post_t`` x 128
+     - posteriors from the write network at t+18
+   * - ``pipe_eng_wb_valid``, ``pipe_eng_wb_addr``
+     - out
+     - 1, ``bank_addr_t`` x 128
+     - bank write at t+19
+   * - ``pipe_vnu_wr_kill``, ``pipe_vnu_wr_tag``, ``pipe_vnu_wr_post``
+     - out
+     - 1, 1, ``post_t`` x 128
+     - kill, iteration tag and posteriors of the bank write
+
+lbv_bp_engine_report
+~~~~~~~~~~~~~~~~~~~~
+
+Each table's parity error is reported once per window, over all of its legs,
+and the window's reads have ended before the next window is accepted. A leg
+table error that meets one of the graph pool waits one cycle, so that both
+reach the registers. The events leave the unit from its own register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``sch_rpt_start_valid``, ``ctl_rpt_start_ready``
+     - in
+     - 1, 1
+     - decode start taken, which clears the parity reports
+   * - ``gs_rpt_parity_event``, ``gs_rpt_parity_entry``
+     - in
+     - pulse, 16
+     - graph pool parity error and its entry
+   * - ``vnu_rpt_parity_event``, ``vnu_rpt_parity_entry``
+     - in
+     - pulse, 16
+     - leg table parity error and its entry
+   * - ``ctl_rpt_busy``, ``ctl_rpt_det_wait``, ``ctl_rpt_window_done``, ``ctl_rpt_window_legs``, ``ctl_rpt_window_unconverged``, ``ctl_rpt_graph_error_done``
+     - in
+     - 1, 1, pulse, ``LegW``, 1, pulse
+     - engine control activity and window results
+   * - ``gs_rpt_record``, ``gs_rpt_edges``, ``gs_rpt_stall``, ``gs_rpt_load_owed``
+     - in
+     - pulse, 8, 1, 1
+     - issue activity, and a detector load held for its carry
+   * - ``pipe_rpt_iteration``
+     - in
+     - pulse
+     - an iteration kept
+   * - ``rpt_regs_events``
+     - out
+     - ``events_t``
+     - the engine's events (``eng_regs_events``)
 
 lbv_relay
 ~~~~~~~~~
