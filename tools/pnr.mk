@@ -11,7 +11,7 @@ PNR_CORES ?= 4
 # past that at reduced sizes, through their own sub-units. The README of
 # tools/ gives the reasons.
 PNR_UNITS := reset_sync regs dma ingest sched sol_store commit bp_engine_ctl \
-  hazard_sb post_mem benes cnp vnu conv relay \
+  bp_engine_pipe bp_engine_report hazard_sb post_mem benes cnp vnu conv relay \
   graph_store_pool graph_store_load graph_store_issue \
   prior_gen_sched prior_gen_lane
 PNR_PARAMS_post_mem := SlotWords=24
