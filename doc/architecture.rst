@@ -649,8 +649,12 @@ The scheduler raises ``sch_regs_win_done_valid`` in the cycle of
 included. Every formed window therefore gives one formation event and one
 release, and the registers can count the windows that hold each bank. The
 commit unit raises ``cmt_sch_done`` in the cycle after the last beat of the
-result, and the registers leave a window released in that cycle out of the
-bank's use at once, so the bank is free from the cycle after that beat.
+result, so the bank is free from the cycle after that beat. A load checked in
+the release cycle already leaves the window out. A ``TBL_DATA`` write is
+decided in the cycle after its handshake, so a write whose handshake came with
+the last beat is decided in the release cycle and must still see the window.
+The registers therefore judge a write by the count as it stands and a load by
+the count less the release.
 
 The checker ``lbv_sched_chk`` asserts in simulation that each context's jobs
 arrive, start decode and commit in sequence, that no start or commit happens
@@ -1135,9 +1139,11 @@ unit in the cycle after both its address and data are taken, and a read of
 ``TBL_WORD``), the table bus register, the template directory, the bank each
 context selects, the count of windows that hold each bank, the refusal rules
 and ``TBL_ERR``. A bank is in use while an enabled context selects it or its
-count is not zero. The structural request is ``CTRL.struct_update`` or a
-running structural load, and writes see the grant only while the request is
-up, so clearing the bit ends the grant in the next cycle. While a load runs
+count is not zero. A load is checked with a release in the same cycle already
+taken off the count, and a window write, decided a cycle after its handshake,
+without it (see lbv_sched). The structural request is ``CTRL.struct_update``
+or a running structural load, and writes see the grant only while the request
+is up, so clearing the bit ends the grant in the next cycle. While a load runs
 the bus takes only DMA words (``dma_tbl_ready`` is high for the whole load).
 A refused word also drops the later words of its entry until word 0 is
 written again or ``TBL_SEL`` or ``TBL_ENTRY`` is written, so a half-written

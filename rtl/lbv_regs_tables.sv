@@ -95,6 +95,7 @@ module lbv_regs_tables
   logic [NumCtx-1:0]            bank_sel_q;
   logic [       1:0][HoldW-1:0] hold_q;
   logic [       1:0]            bank_selected;
+  logic [       1:0]            write_bank_in_use;
 
   for (genvar c = 0; c < NumCtx; c++) begin : g_ctx_bank
     always_ff @(posedge clk or negedge rst_n) begin
@@ -122,8 +123,11 @@ module lbv_regs_tables
       end
     end
 
-    // A window released in this cycle no longer holds the bank.
+    // A load is checked in the cycle it starts, so a window released in that cycle no longer
+    // holds the bank. A window write is decided a cycle after its handshake, and a last beat
+    // taken with that handshake is released in the decision's cycle, so its window still counts.
     assign tbl_dq_bank_in_use[b] = bank_selected[b] || (hold_q[b] != HoldW'(done));
+    assign write_bank_in_use[b]  = bank_selected[b] || (hold_q[b] != '0);
   end : g_hold
 
   assign regs_ing_tbl_bank = bank_sel_q;
@@ -167,7 +171,7 @@ module lbv_regs_tables
   // A refused word also drops the later words of its entry, which would store it half written.
   always_comb begin
     refuse = dq_tbl_load_active;
-    if (banked && tbl_dq_bank_in_use[sel_bank_q]) begin
+    if (banked && write_bank_in_use[sel_bank_q]) begin
       refuse = 1'b1;
     end
     if (!banked && !struct_grant) begin

@@ -7,6 +7,8 @@ module lbv_regs_tables_chk
     input logic                     clk,
     input logic                     rst_n,
     input logic                     take,
+    input logic                     banked,
+    input logic                     sel_bank_q,
     input logic                     dma_take,
     input logic                     dma_tbl_valid,
     input tbl_wr_t                  dma_tbl,
@@ -48,6 +50,11 @@ module lbv_regs_tables_chk
   ) |-> regs_all_tbl.valid == TblLanes'(1))
   else $error("window write on a lane other than lane 0");
 
+  // A write is decided a cycle after its handshake, so a window released in the decision's
+  // cycle still holds the bank against it.
+  assert property (@(posedge clk) disable iff (!rst_n) take && banked |-> hold_q[sel_bank_q] == '0)
+  else $error("window write into a bank that a window holds");
+
   // BANK COUNTS
   for (genvar b = 0; b < 2; b++) begin : g_bank
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -74,6 +81,8 @@ bind lbv_regs_tables lbv_regs_tables_chk #(
     .clk(clk),
     .rst_n(rst_n),
     .take(take),
+    .banked(banked),
+    .sel_bank_q(sel_bank_q),
     .dma_take(dma_take),
     .dma_tbl_valid(dma_tbl_valid),
     .dma_tbl(dma_tbl),

@@ -1048,6 +1048,43 @@ module tb_regs;
     axi_read(16'h010, d);
     check("table_refused raised", d[3], 1);
     axi_write(16'h010, 32'hFF);
+
+    // The release comes in the cycle after the last beat. A write whose handshake comes with
+    // that beat is decided in the release cycle and refused, and a write whose handshake comes
+    // in the release cycle is stored.
+    window_event(1, 0, 0, 0);
+    axi_write(16'h020, 32'h009);
+    fork
+      table_data($urandom);
+      begin
+        repeat (2) @(negedge clk);
+        done_valid = 1;
+        done_bank  = 0;
+        @(negedge clk);
+        done_valid = 0;
+      end
+    join
+    hold_m[0]--;
+    read_check(16'h010);
+    check("write with the last beat refused", irq_status_m[3], 1);
+    axi_write(16'h010, 32'hFF);
+
+    window_event(1, 0, 0, 0);
+    fork
+      table_data($urandom);
+      begin
+        @(negedge clk);
+        done_valid = 1;
+        done_bank  = 0;
+        @(negedge clk);
+        done_valid = 0;
+        hold_m[0]--;
+      end
+    join
+    read_check(16'h010);
+    check("write after the last beat stored", irq_status_m[3], 0);
+    check("bank counts back to zero", hold_m[0] + hold_m[1], 0);
+
     repeat (2) @(posedge clk);
     check_outputs();
   endtask
