@@ -214,7 +214,7 @@ the routed netlist keeps some margin at BC, and the setup repair at 0 ps.
    every other unit, 45%, the default of the configuration
    ``reset_sync``, "fixed die of 30 x 30 um", the power grid needs a core of some 20 um across
    ``sol_store``, 18%, "macros in pairs with a channel between them, placed by our script"
-   "``ingest``, ``commit``", 30%, "macros in pairs with a channel between them, placed by our script"
+   "``ingest``, ``commit``, ``cnp``, ``bp_engine_pipe``", 30%, "macros in pairs with a channel between them, placed by our script"
    ``graph_store_load``, 30%, its ports need a longer die edge
    ``bp_engine_ctl``, 25%, "it has more ports than the die edge holds at 45%"
 
@@ -225,8 +225,8 @@ Every RAM and register file of the platform has its signal pins on its left
 edge, on M4, and its own M4 supply straps start 24 nm inside that edge. Where
 the router drops a via onto such a pin or just inside it, the via's M4 end
 comes too close to the strap or to the macro's M4 obstruction. The macros of
-``sol_store``, ``ingest`` and ``commit`` are therefore placed by our own
-script (``syn/pnr/macro_place.tcl``), which the macro placer then finds fixed:
+``sol_store``, ``ingest``, ``commit``, ``cnp`` and ``bp_engine_pipe`` are
+therefore placed by our own script (``syn/pnr/macro_place.tcl``), which the macro placer then finds fixed:
 
 - Macros stand in pairs of columns whose pin edges face a 20 um channel, with
   the back edges of neighbouring pairs 1 um apart, and the arrangement is
