@@ -61,10 +61,10 @@ export CORE_MARGIN = 2
 endif
 
 # PORTS
-# These units have 10,000 to 20,000 ports, and every second track of M4 and
+# These units have 9,800 to 20,000 ports, and every second track of M4 and
 # M5 around their dies holds about 9,000 pins. Their pins take every track of
 # M4 to M7.
-ifneq ($(filter $(LBV_UNIT),vnu graph_store_load graph_store_issue),)
+ifneq ($(filter $(LBV_UNIT),vnu graph_store_load graph_store_issue bp_engine_pipe),)
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
