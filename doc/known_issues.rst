@@ -12,21 +12,7 @@ None of the planned features is missing.
 Failing tests
 -------------
 
-- ``top_bank_release`` (known-fail) takes a ``TBL_DATA`` write into PWL
-  bank 0 at the same edge as the last beat of the last result of a window on
-  bank 0, with every context swapped to bank 1. The specification keeps the
-  bank in use in that cycle, so the write must be refused, and the model
-  refuses it. The block stores it and leaves ``IRQ_STATUS.table_refused``
-  clear (placement 6 of seeds 125 and 6, on the block of commit c68f9f5).
-  The writes one edge before the beat (refused) and one and two edges after
-  it (taken) and the two loads pass. The writes at the beat's edge come
-  last, because the test stops at its first failure. The block thus frees
-  the bank one cycle earlier than the specification says. The word lands in
-  a bank that no window holds any more, and a window reads its bank's tables
-  only in prior generation and decode, both over before its commit starts,
-  so by the architecture no result can change. The RTL was not traced for
-  this case, and the block or the specification still has to change so that
-  they agree.
+None.
 
 Missed targets
 --------------
@@ -246,16 +232,17 @@ Weaknesses
 - A window's bank is free from the cycle after the last beat of its result.
   ``top_bank_release`` takes a ``TBL_DATA`` write into such a bank one edge
   before that beat, at the same edge and one or two edges after it, and the
-  write must be refused up to the beat's edge and stored after it (the test
-  fails, see Failing tests). A descriptor load cannot be placed in that
-  cycle. The ports show neither the cycle in which a load starts nor a bound
-  on it after the completion or the ``DESC_DONE`` read that lets it start,
-  and the model reports a load whose refusal may change while it may run
-  unseen as a violation. The test therefore lets a waiting load start either
-  before the beat, settled while the beat is still held (refused), or
-  through a ``DESC_DONE`` read one edge after the beat, so that it starts in
-  the cycle after the beat at the earliest (taken). Both pass. Whether the
-  second load starts in exactly that cycle is not known.
+  write must be refused up to the beat's edge and stored after it, which
+  the block does on seeds 125 to 128. A
+  descriptor load cannot be placed in that cycle. The ports show neither the
+  cycle in which a load starts nor a bound on it after the completion or the
+  ``DESC_DONE`` read that lets it start, and the model reports a load whose
+  refusal may change while it may run unseen as a violation. The test
+  therefore lets a waiting load start either before the beat, settled while
+  the beat is still held (refused), or through a ``DESC_DONE`` read one edge
+  after the beat, so that it starts in the cycle after the beat at the
+  earliest (taken). Both pass. Whether the second load starts in exactly that
+  cycle is not known.
 - A context enabled while a DMA load into its selected bank runs holds prior
   generation of every context until the load ends, because the schedule
   table's single-port RAMs cannot be read in a cycle of the load's writes

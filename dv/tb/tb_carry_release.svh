@@ -371,8 +371,9 @@
     without_quiesce(stream, rounds);
     if (pwl_entries.size() == 0) $fatal(1, "bank_release: the case has no PWL entry");
 
-    // The writes at the beat's own edge come last, because the block takes
-    // them (see the known issues) and the test stops at its first failure.
+    // The writes at the beat's own edge come last, so that a failure there
+    // still leaves the other placements run, as the test stops at its first
+    // failure.
     placements = '{
         '{ReleaseWrite, -1},
         '{ReleaseWrite, 1},
