@@ -7,9 +7,10 @@ taken into the plan and specification, and the test or run that covers it.
 A test named here is one that exists in the repository and passes, unless the
 known-issues list says otherwise. Rows M1 to M4 come from the review of the
 mapping of the large arrays onto the RAM macros, rows S1 to S9 from the
-review of the decode start ahead of the detector load, and rows C1 to C5
+review of the decode start ahead of the detector load, rows C1 to C5
 from the review of the proposed commit start with the export sweep, which
-is not built.
+is not built, and row P1 from the review of the slot values registered in
+the prior generator's schedule path.
 
 .. list-table::
    :header-rows: 1
@@ -425,6 +426,8 @@ change was built after the review (commit 8b52e1c).
        budget of ``rd_idle_*`` and ``rd_transport_*``, which now leave
        flops. The architecture note says that the path still starts at the
        mechanism RAM.
-     - none yet: the schedule path's layout (``make pnr-prior_gen_sched``)
-       with ``rd_slot`` at 250 ps, and the path from the mechanism RAM into
-       the new registers in ``make synth`` at full size, are still to be run
+     - ``make synth`` at full size (commit c830c22, no failing endpoint, so
+       the path from the mechanism RAM into the new registers meets), and
+       ``make pnr-prior_gen_sched`` with ``rd_slot`` at 250 ps (commit
+       c830c22), which misses WC setup by -69.1 ps on that path (see the
+       known issues)

@@ -17,46 +17,66 @@ None.
 Missed targets
 --------------
 
-- Layout of the prior generator's schedule path, after two attempts:
-  ``make pnr-prior_gen_sched`` (334,983 cells at reduced sizes) routes every
+- Layout of the prior generator's schedule path, after three attempts:
+  ``make pnr-prior_gen_sched`` (334,469 cells at reduced sizes) routes every
   net with no router fault and meets hold at both corners and setup at BC,
-  but misses setup at WC by -158.5 ps (commit cda908e), its best figure,
-  against -296.8 ps in the first attempt (commit c68f9f5). The failing paths
-  run from the input ``rd_slot`` through the slot scratch select to the
-  outputs ``rd_transport_mag`` and ``rd_idle_mag``. Inside the prior
-  generator they run from the mechanism RAM's read data through the kind
-  select into the stage 2 registers. The first attempt took ``rd_slot`` at the
-  RAM's clock to output and the second also gave the outputs the budget of
-  their receivers (see the synthesis note, Constraints), which left a path
-  of about 1,870 ps between two ports that the floorplan puts on different
-  edges of the die. Registering the slot values
-  inside the schedule path would end the miss, but adds a stage to the prior
-  generator's pipeline, which is an architecture change that was not made.
-  Its route needed 17.1 GB of memory. The routed netlist of the second
-  attempt is proved equal to its RTL. The prior generator's mechanism table,
-  decode and prior buffer are in no layout.
-- Layout of the other units: ``make pnr`` passes for the other 19 units.
-  ``ingest`` passed on commit 0e477c0 (the release sources), ``sched``,
-  ``conv``, ``regs``, ``bp_engine_ctl`` and the graph store's loader and
-  issue on commit 38ef5ce, ``commit`` and ``vnu`` on commit ed04f8e, the
-  graph store's pool and the prior generator's lane on commit b6f8f2f,
-  ``sol_store`` on commit 840513b, ``post_mem`` on commit 2f9eb81, and
-  ``reset_sync``, ``dma``, ``cnp``, ``benes``, ``relay`` and ``hazard_sb``
-  on commit eea3eb1. Every unit's RTL is that of the release but for the
-  last six, whose RAM wrappers since gained a guard that keeps the row
-  select inside the array (commits 7be7d8c and db698cc). The layouts before
+  but misses setup at WC by -69.1 ps (commit c830c22), its best figure,
+  against -296.8 ps (commit c68f9f5) and -158.5 ps (commit cda908e) before
+  the slot values were registered inside the unit (commit 8b52e1c). The
+  failing paths now run from the input ``rd_slot`` through the slot scratch
+  select into the new slot value registers. About 1,650 ps of that path are
+  wire buffers and the select, and about 260 ps are hold buffers that the
+  hold repair put at its end, because ``rd_slot`` takes the usual input
+  minimum of 40 ps although it comes straight from the mechanism RAM, whose
+  read data cannot change before the macro's clock to output (218 ps in the
+  platform's model). A minimum input delay for ``rd_slot`` from that clock to
+  output is the next step and was not run. The route needed 18.2 GB of
+  memory. The routed netlist of commit cda908e is proved equal to its RTL,
+  and the proof of the new one is given in the synthesis note.
+- Clock of the test build: ``make synth-test`` at commit c830c22 (the
+  release RTL) fails its netlist timing by -293.5 ps at 7 endpoints, on the
+  path from the head of the ingest's event queue through the ring's commit
+  select to its used count (``u_ingest.u_ring.used_q``, 29 cells), while its
+  layout estimate meets the clock with 8 ps. The ingest did not change since
+  commit 0e477c0, whose test build met the clock with +43.8 ps after the
+  three sums of that count were formed beside the select, so this is another
+  draw of the cells on a path at the edge. The full-size block meets with
+  +10.7 ps on the same path. A further register on that path was not made.
+- Every gate in a layout: the prior generator's own logic (round lookahead,
+  address walk, fill control, mechanism table and decode, merge control and
+  prior buffer) stays in ``lbv_prior_gen`` and is in no layout, because the
+  prior generator is laid out only through its schedule path and its lane.
+  The engine is laid out through its units, its delay line and its reports
+  included (``bp_engine_pipe`` and ``bp_engine_report``), and holds only
+  their instances.
+- Layout of the other units: every other unit passes ``make pnr``. The
+  synthesis note gives the commit of each run. ``reset_sync``, ``dma``,
+  ``benes``, ``relay`` and ``hazard_sb`` were laid out again on the release
+  sources (commit ee019fa) and ``cnp`` on commit d747195, with its register
+  files placed by our macro script after the macro placer's halo left 241
+  spacing faults beside their supply straps. ``ingest`` passed on commit
+  0e477c0, ``sched``, ``conv``, ``bp_engine_ctl`` and the graph store's
+  loader and issue on commit 38ef5ce, ``commit`` and ``vnu`` on commit
+  ed04f8e, the graph store's pool and the prior generator's lane on commit
+  b6f8f2f, ``sol_store`` on commit 840513b and ``post_mem`` on commit
+  2f9eb81, and the RTL of each is that of the release. The layouts before
   commit ed04f8e took their input minimums from the ideal clock edge, which
   pads more for hold than the virtual clock at the unit's tree does, and
-  were not run again with it. The engine is laid out as its control unit
-  (``bp_engine_ctl``), not whole.
-- Equivalence: ``make eqcheck`` proves the routed netlists of the 20 laid-out
+  were not run again with it.
+- Equivalence: ``make eqcheck`` proves the routed netlists of the laid-out
   units (the synthesis note gives the commit of each proof) and the
   synthesized netlists of ``make synth-post_mem``, ``make synth-vnu``,
   ``make synth-ingest``, ``make synth-sched`` and the units of commit
-  eea3eb1. The full-size netlist of ``make synth-graph_store`` (synthesized
-  on commit c68f9f5, whose graph store is that of the release) is not
-  proved: its proof was stopped undecided twice, after 12 and 16 minutes of
-  its hour, for machine time.
+  eea3eb1. The full-size netlist of ``make synth-graph_store`` is not proved.
+  Alone on the machine, with 8 threads, its proof on commit ee019fa ended
+  undecided at its budget of 2,100 s (8.2 GB), with 6 compare points open,
+  bits 1 to 6 of the issue's edge count register (``u_issue.p_edges_q``), a
+  population count of some 20,000 gates. Before that it was stopped twice,
+  after 12 and 16 minutes, for machine time. ``make synth-<unit>`` now keeps
+  the stages of its synthesis and the proof takes them as hints, as the
+  routed netlists' proofs do, but that run was not made.
+- Relay legs at full size: ``make perf-relay`` was last run at commit
+  ea34662 and not on the release sources.
 - Engine idle with one context, after two attempts: ``make perf-one``
   (``cols2048_one``) counts ``IDLE_PRIOR`` 0 and ``IDLE_INGEST`` 0, against a
   target of zero, and ``IDLE_CARRY`` 549 at commit ae98cfb, its best figure
@@ -80,29 +100,22 @@ Missed targets
   compiler output before the decode start change (commit ea34662).
   ``make perf-full`` has not been run since. The graph store's loader now
   sizes a load a cycle after its accept (commit 02050e4), so the first ring
-  read of every load comes a cycle later. ``make perf-one`` on commit c68f9f5,
-  after that change, still counts ``IDLE_PRIOR`` 0, ``IDLE_INGEST`` 0 and
-  ``IDLE_CARRY`` 555.
+  read of every load comes a cycle later. ``make perf-one`` on commit 490d734,
+  after that change and the added prior generator stage, still counts
+  ``IDLE_PRIOR`` 0, ``IDLE_INGEST`` 0 and ``IDLE_CARRY`` 555.
 
 Weaknesses
 ----------
 
-- Clock margin: the test build meets the clock with a small margin. ``make
-  synth-test`` on the release sources (commit 0e477c0) has +43.8 ps in the
-  netlist timing and +4 ps in the layout estimate, with its worst path in
-  the graph store's issue sequencer. On commit 51cc45e it failed by -29.9 ps
-  at one endpoint in the ingest ring, which commit 0e477c0 fixed, and at
-  commit 7a9407c it had +13.5 ps. Before that it failed by -104.7 ps at 10
-  endpoints (commit b6f8f2f) and by -194.0 ps at 2,809 endpoints (commit
-  bff04e7), 2,752 of them in the prior generator's schedule stage, which had
-  no failing endpoint in the runs before and after. Runs thus move paths by
-  more than the margin, and a later run can fail. The full-size block meets
-  the clock with +131.0 ps, and +26 ps in the layout estimate (``make
-  synth``, commit 0e477c0). Alone, ``make synth-vnu``,
-  ``make synth-graph_store`` (commit c68f9f5) and ``make synth-ingest``
-  (commit 0e477c0) meet the clock, the graph store with 6 ps and the ingest
-  with 2 ps to spare in the layout estimate. ``doc/synthesis.rst`` has the
-  figures.
+- Clock margin: the ingest ring's used count is the block's latest path.
+  ``make synth`` at commit c830c22 meets the clock with +10.7 ps on it (from
+  ``u_ingest.u_parse.evt_head_q`` to ``u_ingest.u_ring.used_q``), and +21 ps
+  in the layout estimate, where commit 0e477c0 had +131.0 ps. ``make
+  synth-graph_store`` (commit ee019fa) keeps 6 ps in its layout estimate and
+  ``make synth-ingest`` (commit 0e477c0) 2 ps. Runs move paths by tens to
+  hundreds of picoseconds without a change of their logic, so a later run
+  can fail (see the test build under Missed targets). The synthesis note has
+  the figures.
 - The fix of design-review row C3 (the commit of a window stopped by a graph
   error waits while the loader still holds its job) is checked by
   ``tb_sched`` and the scheduler's checker. ``top_abort_fill`` places aborts
@@ -114,11 +127,11 @@ Weaknesses
   carry had always ended by the first read after the abort, and the
   specification bounds neither the fill nor the detector reads after the
   carry.
-- The gate-level run (``make gatesim``) has no delays. It passed on the
-  netlist of the test build at commit 0e477c0 (the release sources), which
-  meets the clock. Its testbench leaves out the
-  relay leg gap and the parity flips, which reach inside the RTL, so no
-  parity test and no relay gap measurement runs on a netlist.
+- The gate-level run (``make gatesim``) has no delays, and its netlist (the
+  test build of commit c830c22) misses the clock in its netlist timing, so it
+  checks the logic that synthesis built and not its timing. Its testbench
+  leaves out the relay leg gap and the parity flips, which reach inside the
+  RTL, so no parity test and no relay gap measurement runs on a netlist.
 - The platform's macro models give every macro the same 218 ps clock to
   output and 50 ps setup, at a typical corner only, so the macro paths of
   ``make synth`` are not slow-corner figures.

@@ -26,7 +26,7 @@ Flow
 - Equivalence (``make eqcheck``) proves each routed netlist (the flow's
   ``6_final.v``) and each netlist of ``make synth-<unit>`` equal to the RTL of
   its unit at the same sizes.
-- Gate-level simulation (``make gatesim``) runs one top-level test on the
+- Gate-level simulation (``make gatesim``) runs three top-level tests on the
   whole netlist of ``make synth-test``, and ``make gatesim-units`` runs the
   RTL test build with some units taken from their netlists.
 
@@ -56,9 +56,13 @@ number of words, contexts, records or table entries:
   (``lbv_prior_gen_lane``, laid out once for its 16 instances). The schedule
   path stays far over the limit, because its slot scratch of 256 slots is read
   by 64 mechanisms at once and does not scale with the tables. The mechanism
-  table, its decode and the prior buffer are in no layout.
-- The engine is laid out as its units and its control (``bp_engine_ctl``),
-  not whole.
+  table, its decode, the prior buffer and the prior generator's control are
+  in no layout.
+- The engine is laid out through its units: its control
+  (``bp_engine_ctl``), its delay line with the write and convergence
+  registers (``bp_engine_pipe``), its parity reports and events
+  (``bp_engine_report``) and the engine units above. The engine itself holds
+  only their instances.
 
 The parameters and cell counts of each reduced unit are in Tools, section
 Layout. Timing is signed off at the WC corner (slow libraries) and the BC
@@ -189,14 +193,11 @@ which is pessimistic where another unit drives it from a register. The job
 port of the graph store (``sch_eng_load_job``) keeps it, because the scheduler
 drives it from its job RAM through the wrapper's hold select.
 
-The schedule path of the prior generator alone has two further exceptions.
+The schedule path of the prior generator alone has one further exception.
 Its slot numbers (``rd_slot``) get a maximum input delay of 250 ps, because
 they come straight from the mechanism RAM's read data (the macro's 218 ps
-clock-to-output and some wire). Its slot value outputs (``rd_idle_sign``,
-``rd_idle_mag``, ``rd_idle_bad``, ``rd_transport_sign``, ``rd_transport_mag``
-and ``rd_transport_bad``) get a maximum output delay of 200 ps, because inside
-the prior generator they pass only the mechanism kind select before the stage
-2 registers.
+clock-to-output and some wire). The slot values that it selects with them
+are registered inside the unit, so its outputs keep the default budget.
 
 Layout settings
 ~~~~~~~~~~~~~~~
@@ -258,13 +259,19 @@ Synthesis
    :header-rows: 1
 
    Target, Commit, Cells, Registers, Macros, Area, Macro area, Netlist slack, Layout estimate, Failing endpoints, Peak memory
-   ``make synth``, 0e477c0, "2,794,481", "623,851", 316, "948,388", "547,727", +131.0, +26, 0, 8.7 GB
-   ``make synth-test``, 0e477c0, "1,485,962", not recorded, not recorded, not recorded, not recorded, +43.8, +4, 0, 4.8 GB
+   ``make synth``, c830c22, "2,797,079", "625,655", 316, "949,003", "547,727", +10.7, +21, 0, 8.9 GB
+   ``make synth-test``, c830c22, "1,484,488", "296,659", 165, "534,620", "321,347", -293.5, +8, 7, 4.9 GB
 
-``make synth`` at commit 0e477c0 ran in 3 minutes 43 seconds, alone on the
-machine. The worst path of ``make synth-test`` at that commit is in the graph
-store's issue sequencer (``p_det_addr_q`` to ``fifo_q``, +43.8 ps), and its
-layout estimate keeps 4 ps.
+Both runs are of the release RTL (commit c830c22 differs from commit 490d734
+only in documents and layout settings). ``make synth`` ran in 3 minutes 49
+seconds, alone on the machine, and meets the clock. Its worst path runs from
+the head of the ingest's event queue to the ring's used count
+(``u_ingest.u_parse.evt_head_q`` to ``u_ingest.u_ring.used_q``, 22 cells,
++10.7 ps). ``make synth-test`` fails the netlist timing on the same path, by
+-293.5 ps at 7 endpoints (29 cells), while its layout estimate keeps 8 ps. The
+ingest did not change since the run of commit 0e477c0, whose test build met the
+clock with +43.8 ps, so the miss comes from another draw of the cells on that
+path (see Known issues, Missed targets).
 
 The units alone, at their default sizes. Area counts the macros, which only
 the check-node processor (its check state) and the graph store (its record
@@ -298,11 +305,11 @@ utilization that the run reported.
 
    Target, Commit, Cells, Area, Util., WC setup, WC hold, BC setup, BC hold, DRC, Run time, Peak memory
    ``make pnr-reset_sync``, ee019fa, 5, 8, 1%, "+1,270.5", +23.6, "+1,356.2", +11.5, 0, 43, 0.4 GB
-   ``make pnr-regs``, 38ef5ce, not recorded, "3,800", 52%, +334.8, +31.8, +541.0, +15.1, 0, 64, not recorded
+   ``make pnr-regs``, a120762, "21,431", "3,794", 52%, +271.8, +30.0, +507.1, +14.6, 0, 124, 0.6 GB
    ``make pnr-dma``, ee019fa, "2,633", 444, 55%, +559.3, +20.9, +630.7, +19.0, 0, 39, 0.4 GB
    ``make pnr-ingest``, 0e477c0, not recorded, "12,008", 32%, +330.9, +31.5, +511.8, +4.1, 0, 93, not recorded
    ``make pnr-sched``, 38ef5ce, not recorded, "3,400", 51%, +347.9, +25.4, +533.0, +13.1, 0, 57, not recorded
-   ``make pnr-prior_gen_sched``, cda908e, not recorded, "243,834", 49%, -158.5, +31.8, +499.8, +13.0, 0, "1,403", not recorded
+   ``make pnr-prior_gen_sched``, c830c22, "334,469", "238,550", 48%, -69.1, +26.3, +632.7, +12.4, 0, "1,312", 18.2 GB
    ``make pnr-prior_gen_lane``, b6f8f2f, 470, 70, 54%, +266.4, +15.5, +863.0, +11.5, 0, 39, not recorded
    ``make pnr-graph_store_pool``, b6f8f2f, "27,482", "36,448", 47%, +121.8, +72.7, +405.1, +14.4, 0, 198, not recorded
    ``make pnr-graph_store_load``, 38ef5ce, not recorded, "6,710", 37%, +546.2, +20.7, +625.9, +21.4, 0, 87, not recorded
@@ -320,10 +327,9 @@ utilization that the run reported.
 
 Every unit but the prior generator's schedule path passes, with every net
 routed and no router fault. The schedule path routes every net with no fault
-and meets hold at both corners and setup at BC, but misses setup at WC. Its
-peak of 17.1 GB in detailed routing, the most of any layout, was recorded for
-``make pnr-prior_gen_sched`` without saying which of its two runs (commits
-c68f9f5 and cda908e) it belongs to, so the table leaves it out.
+and meets hold at both corners and setup at BC, but misses setup at WC by
+-69.1 ps on paths from ``rd_slot`` through the scratch select into the slot
+value registers, about 260 ps of them hold buffers (see Known issues).
 
 Layouts of a unit alone take the default port budgets around logic that sits
 between two registers inside the block, so a slack at a port is a bound and
@@ -337,7 +343,7 @@ Equivalence
 
    Target, Commit, Netlist, Proof time, Result
    ``make eqcheck-pnr-reset_sync``, ee019fa, routed, 0, proved
-   ``make eqcheck-pnr-regs``, 38ef5ce, routed, 11, "proved, unknowns not recorded"
+   ``make eqcheck-pnr-regs``, a120762, routed, 16, "proved, unknowns free"
    ``make eqcheck-pnr-dma``, ee019fa, routed, 1, proved
    ``make eqcheck-pnr-ingest``, 0e477c0, routed, 18, proved
    ``make eqcheck-pnr-sched``, 38ef5ce, routed, 10, "proved, unknowns not recorded"
