@@ -64,17 +64,15 @@ Missed targets
   pads more for hold than the virtual clock at the unit's tree does, and
   were not run again with it.
 - Equivalence: ``make eqcheck`` proves the routed netlists of the laid-out
-  units (the synthesis note gives the commit of each proof) and the
-  synthesized netlists of ``make synth-post_mem``, ``make synth-vnu``,
-  ``make synth-ingest``, ``make synth-sched`` and the units of commit
-  eea3eb1. The full-size netlist of ``make synth-graph_store`` is not proved.
-  Alone on the machine, with 8 threads, its proof on commit ee019fa ended
-  undecided at its budget of 2,100 s (8.2 GB), with 6 compare points open,
-  bits 1 to 6 of the issue's edge count register (``u_issue.p_edges_q``), a
-  population count of some 20,000 gates. Before that it was stopped twice,
-  after 12 and 16 minutes, for machine time. ``make synth-<unit>`` now keeps
-  the stages of its synthesis and the proof takes them as hints, as the
-  routed netlists' proofs do, but that run was not made.
+  units and the synthesized netlists of ``make synth-graph_store``, ``make
+  synth-post_mem``, ``make synth-vnu``, ``make synth-ingest``, ``make
+  synth-sched`` and the units of commit eea3eb1 (the synthesis note gives
+  the commit of each proof). The proofs of ``synth-vnu``, ``synth-post_mem``,
+  ``synth-ingest`` and ``synth-sched`` cover units that did not change
+  since. The synthesized netlists of ``cnp``, ``benes``, ``hazard_sb`` and
+  ``dma`` were proved on commit eea3eb1, before their RAM wrappers gained
+  the row-select guard, and not again. Their routed netlists on the release
+  sources are proved.
 - Relay legs at full size: ``make perf-relay`` was last run at commit
   ea34662 and not on the release sources.
 - Engine idle with one context, after two attempts: ``make perf-one``

@@ -286,7 +286,7 @@ pool) hold when synthesized alone.
    ``make synth-hazard_sb``, b7fa8bf, "124,605", "20,482", "18,602", +258, +262, 0, not recorded
    ``make synth-post_mem``, ae2b7ff, "850,082", "229,504", "123,724", +310.3, +594, 0, not recorded
    ``make synth-vnu``, c68f9f5, "920,326", not recorded, not recorded, +117.6, +21, 0, 2.8 GB
-   ``make synth-graph_store``, ee019fa, "346,093", "61,698", "140,907", +50.7, +6, 0, 1.6 GB
+   ``make synth-graph_store``, a78a05c, "346,093", "61,698", "140,907", +50.7, +6, 0, 1.6 GB
    ``make synth-dma``, b7fa8bf, "15,993", "4,488", "2,383", +110, +21, 0, not recorded
    ``make synth-sched``, 0e477c0, "15,517", not recorded, not recorded, +150.9, +154, 0, 0.1 GB
    ``make synth-ingest``, 0e477c0, "42,037", not recorded, not recorded, +38.0, +2, 0, 0.3 GB
@@ -322,6 +322,8 @@ utilization that the run reported.
    ``make pnr-conv``, 38ef5ce, not recorded, 64, 63%, +87.4, +26.8, +652.7, +28.3, 0, 38, not recorded
    ``make pnr-relay``, ee019fa, 196, 40, 60%, +278.6, +26.7, +497.8, +16.1, 0, 30, 0.4 GB
    ``make pnr-bp_engine_ctl``, 38ef5ce, not recorded, 674, 32%, +429.1, +16.4, +566.4, +21.1, 0, 44, not recorded
+   ``make pnr-bp_engine_pipe``, a120762, "25,010", "11,045", 40%, +564.3, +32.0, +631.8, +11.7, 0, 168, 1.1 GB
+   ``make pnr-bp_engine_report``, a120762, 173, 41, 62%, "+1,170.4", +12.7, "+1,307.2", +20.5, 0, 37, 0.4 GB
    ``make pnr-commit``, ed04f8e, "15,073", "85,035", 31%, +371.6, +43.6, +543.2, +12.7, 0, 88, not recorded
    ``make pnr-sol_store``, 840513b, not recorded, "6,579", 20%, +333.8, +34.3, +902.8, +31.6, 0, 76, not recorded
 
@@ -347,7 +349,7 @@ Equivalence
    ``make eqcheck-pnr-dma``, ee019fa, routed, 1, proved
    ``make eqcheck-pnr-ingest``, 0e477c0, routed, 18, proved
    ``make eqcheck-pnr-sched``, 38ef5ce, routed, 10, "proved, unknowns not recorded"
-   ``make eqcheck-pnr-prior_gen_sched``, cda908e, routed, 332, "proved, unknowns free"
+   ``make eqcheck-pnr-prior_gen_sched``, c830c22, routed, 356, proved
    ``make eqcheck-pnr-prior_gen_lane``, b6f8f2f, routed, 1, proved
    ``make eqcheck-pnr-graph_store_pool``, b6f8f2f, routed, 10, proved
    ``make eqcheck-pnr-graph_store_load``, 38ef5ce, routed, 11, "proved, unknowns not recorded"
@@ -360,6 +362,8 @@ Equivalence
    ``make eqcheck-pnr-conv``, 38ef5ce, routed, 1, "proved, unknowns not recorded"
    ``make eqcheck-pnr-relay``, ee019fa, routed, 0, proved
    ``make eqcheck-pnr-bp_engine_ctl``, 38ef5ce, routed, 3, "proved, unknowns not recorded"
+   ``make eqcheck-pnr-bp_engine_pipe``, a120762, routed, 7, proved
+   ``make eqcheck-pnr-bp_engine_report``, a120762, routed, 0, "proved, unknowns free"
    ``make eqcheck-pnr-commit``, ed04f8e, routed, 8, "proved, unknowns free"
    ``make eqcheck-pnr-sol_store``, 840513b, routed, not recorded, proved
    ``make eqcheck-synth-cnp``, eea3eb1, synthesized, 37, proved
@@ -370,13 +374,17 @@ Equivalence
    ``make eqcheck-synth-vnu``, c68f9f5, synthesized, 856, proved
    ``make eqcheck-synth-ingest``, 0e477c0, synthesized, 18, proved
    ``make eqcheck-synth-sched``, 0e477c0, synthesized, 4, proved
-   ``make eqcheck-synth-graph_store``, ee019fa, synthesized, "2,087 (budget 2,100), 8 threads, 8.2 GB", "not proved, undecided"
+   ``make eqcheck-synth-graph_store``, a78a05c, synthesized, 219, "proved, unknowns free"
 
 Every routed netlist in the layout table is proved equal to its RTL, the
 schedule path's included, whose layout misses the clock. The proofs of
 commit 38ef5ce were recorded without saying whether the reference held
-unknown values. The proof of the full-size graph store was stopped undecided
-twice, to leave the machine to other runs, and counts as a failure.
+unknown values. A unit's synthesis keeps its stages, and its proof takes
+them as hints. Without them the proof of the full-size graph store ended
+undecided after its budget of 2,100 s on commit ee019fa, with bits 1 to 6 of
+the issue's edge count (``u_issue.p_edges_q``) open. With them a new run of
+the same sources (346,093 cells and the same slack) was proved in 219 s
+(9.9 GB with four threads).
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
