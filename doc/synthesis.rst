@@ -393,20 +393,25 @@ Gate-level simulation
    :header-rows: 1
 
    Target, Commit, Test, Netlist, Run time, Result
-   ``make gatesim``, 0e477c0, ``top_registers``, "whole netlist of ``make synth-test``, 1,485,962 cells", 235 with its build, pass
+   ``make gatesim``, c830c22, ``top_registers``, "whole netlist of ``make synth-test``, 1,484,488 cells", 207 with its build, pass
+   ``make gatesim``, c830c22, ``top_smoke``, "whole netlist of ``make synth-test``, 1,484,488 cells", 86 with its build, pass
+   ``make gatesim``, c830c22, ``dir_relay_all_fail``, "whole netlist of ``make synth-test``, 1,484,488 cells", 168 with its build, pass
    ``make gatesim-units GATE_TEST=top_smoke``, not recorded, ``top_smoke``, "eight unit netlists in the RTL test build", 179, pass
    ``make gatesim-units GATE_TEST=top_reset``, not recorded, ``top_reset``, "eight unit netlists in the RTL test build", 469, pass
 
 ``top_registers`` walks the registers four times, resets the block again,
-writes the 4,536 table words of ``hp_small`` and decodes its 8 windows. In
-the run of commit 0e477c0 the windows matched the reference model (5
-converged), the control outputs read ``1011010000`` (from
+writes the 4,536 table words of ``hp_small`` and decodes its 8 windows.
+``top_smoke`` decodes 14 windows in 37 iterations, and
+``dir_relay_all_fail`` decodes 6 windows of the bivariate-bicycle code with
+every relay leg running and failing (24 iterations). Every result matched
+the reference model, the control outputs read ``1011010000`` (from
 ``s_axis_syn_tready`` to ``irq``) in the first cycle out of reset, and no
-assertion of ``tb_xcheck`` failed. The netlist of that run meets the clock.
-``top_reset`` resets the block again in the middle of its traffic. Both runs
-of ``make gatesim-units`` found every handshake output and ``irq`` known from
-the first cycle out of reset and every AXI channel field known while its
-valid was high.
+assertion of ``tb_xcheck`` failed. Each run peaked at 3.2 GB. The netlist of
+these runs fails its netlist timing (see Synthesis), which a run without
+delays does not see. ``top_reset`` resets the block again in the middle of
+its traffic. Both runs of ``make gatesim-units`` found every handshake
+output and ``irq`` known from the first cycle out of reset and every AXI
+channel field known while its valid was high.
 
 Open items
 ----------
