@@ -254,6 +254,12 @@ Weaknesses
   after the beat, so that it starts in the cycle after the beat at the
   earliest (taken). Both pass. Whether the second load starts in exactly that
   cycle is not known.
+- ``top_swap_fill`` lands swaps inside the prior generation of a batch's
+  first window, and ends each batch with that window. A context's second
+  window takes its sequence number only after the carry of the first has
+  ended, and admission held by the structural update holds that carry back,
+  so a swap cannot be placed against a second window formed while admission
+  is held.
 - A context enabled while a DMA load into its selected bank runs holds prior
   generation of every context until the load ends, because the schedule
   table's single-port RAMs cannot be read in a cycle of the load's writes
