@@ -935,6 +935,7 @@ module tb_top #(
   `include "tb_parity.svh"
   `include "tb_decode_count.svh"
   `include "tb_carry_release.svh"
+  `include "tb_prior_tests.svh"
 
   // MAIN
   initial begin : main
@@ -983,7 +984,7 @@ module tb_top #(
       "relay", "relay_reset", "relay_abort": ;
       default:
       if (!host_test(test_name) && !parity_test(test_name) && !decode_count_test(test_name) &&
-          !carry_release_test(test_name))
+          !carry_release_test(test_name) && !prior_test(test_name))
         $fatal(1, "unknown test %s", test_name);
     endcase
 
@@ -1034,6 +1035,11 @@ module tb_top #(
 
     if (carry_release_test(test_name)) begin
       run_carry_release_test(test_case, stream);
+      finish_test();
+    end
+
+    if (prior_test(test_name)) begin
+      run_prior_test(test_case, stream);
       finish_test();
     end
 
