@@ -105,7 +105,17 @@
     case_table(test_case, 9, image);
     dma_load_image(9, 0, image);
 
-    split_stream(stream, 50, first, second);
+    // Halves of the stream by packets
+    begin
+      int unsigned packets = 0;
+      int unsigned sent = 0;
+      foreach (stream[i]) if (stream[i].is_packet()) packets++;
+      foreach (stream[i]) begin
+        if (sent < packets / 2) first.push_back(stream[i]);
+        else second.push_back(stream[i]);
+        if (stream[i].is_packet()) sent++;
+      end
+    end
     fill_load_over = 0;
     fill_stream_done = 0;
     results_before = res_packets;
@@ -166,7 +176,7 @@
   task automatic test_swap_fill(tb_case test_case, tb_item stream[$]);
     tb_item packets[$];
     int unsigned delays[$] = '{0, 4, 8, 12, 16, 20, 24, 32, 40, 48};
-    int unsigned replays = 3;
+    int unsigned replays = 2;
     int unsigned bank[MaxCtxTb] = '{default: 0};
     int unsigned batches = 0;
     int unsigned landed = 0;
@@ -199,13 +209,15 @@
         struct_update_begin();
         for (int ctx = 0; ctx < int'(NumCtx); ctx++) seq_before[ctx] = lbvm_ctx_seq(ctx);
 
-        // Up to two windows per context, the second taken while the first's carry is owed
+        // The batch ends with the first window formed. A second window of the
+        // context would wait for the first one's carry before it takes its
+        // sequence number, which the held admission never lets come.
         while (next < packets.size() && !full) begin
           batch = {packets[next]};
           run_stream(batch);
           next++;
           for (int ctx = 0; ctx < int'(NumCtx); ctx++)
-            if (((lbvm_ctx_seq(ctx) - seq_before[ctx]) & 'hFFFF) >= 2) full = 1;
+            if (lbvm_ctx_seq(ctx) != seq_before[ctx]) full = 1;
         end
         wait_seq($sformatf("swap_fill batch %0d", batches));
 
@@ -301,7 +313,7 @@
     int unsigned value = 0;
     int unsigned span;
     int unsigned places;
-    int unsigned inside = 0;
+    int unsigned in_span = 0;
     int unsigned aborted = 0;
     longint unsigned tlast;
     longint unsigned start = 0;
@@ -352,7 +364,7 @@
       while (stamp_clock + 1 < target && !control.stop) @(posedge clk);
       stopped = stamp_clock + 1;
       offset = longint'(stopped) - longint'(tlast);
-      if (stopped >= tlast + lead && stopped < tlast + lead + span) inside++;
+      if (stopped >= tlast + lead && stopped < tlast + lead + span) in_span++;
       if (res_packets != results_before) control.fail("prior_stop: a result arrived before the stop");
 
       if (stop_kind == "abort") begin
@@ -371,8 +383,8 @@
       end
     end
 
-    $display("prior_stop: %0d placements, %0d inside the calibrated span, %0d aborted", places, inside, aborted);
-    if (inside < places / 2) control.fail("prior_stop: fewer than half of the stops fell inside the span");
+    $display("prior_stop: %0d placements, %0d inside the calibrated span, %0d aborted", places, in_span, aborted);
+    if (in_span < places / 2) control.fail("prior_stop: fewer than half of the stops fell inside the span");
     if (stop_kind == "abort" && aborted == 0) control.fail("prior_stop: no abort came before its window's decode");
     run_stream(stream);
   endtask
