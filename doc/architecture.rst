@@ -27,7 +27,8 @@ Conventions
 - Ports are named ``source_destination_meaning`` with the unit short names
   ``ing``, ``sch``, ``pg``, ``eng``, ``gs``, ``sb``, ``cnp``, ``vnu``, ``conv``,
   ``pm``, ``sol``, ``cmt``, ``regs``, ``dq`` (descriptor queue), ``dma``,
-  ``top``.
+  ``top``, and inside the engine ``ctl``, ``pipe`` (delay line), ``rpt``
+  (reports), ``rdn`` and ``wnb`` (read and write networks).
 - Every unit takes ``clk`` and the synchronized ``rst_n``.
 - Table owners watch ``regs_all_tbl_valid`` with ``regs_all_tbl`` (``tbl_wr_t``)
   and take the writes whose ``table_id`` is theirs. Each stores the parity
@@ -385,7 +386,7 @@ before it issues.
    * - t+17
      - bank addresses out of the engine's delay buffer, seen by the
        scoreboard as the writes of two cycles later
-     - ``lbv_bp_engine``, ``lbv_hazard_sb``
+     - ``lbv_bp_engine_pipe``, ``lbv_hazard_sb``
    * - t+18
      - P_new on the banks; bank addresses seen as the next cycle's writes
      - ``lbv_benes`` (write), ``lbv_hazard_sb``
@@ -403,8 +404,9 @@ issue both move one record per cycle, so the FIFO keeps the depth it had when
 issue began, and a group of two after a single record needs three records in
 the FIFO. A leg's first check therefore waits until the FIFO holds three
 records or fetch has ended. The bank addresses, the kill bit and the iteration
-tag of each record travel in the engine's delay line to the write stage, so
-the graph RAM is read once per record.
+tag of each record travel in the engine's delay line
+(``lbv_bp_engine_pipe``) to the write stage, so the graph RAM is read once per
+record.
 
 Units and their ports
 ---------------------
@@ -649,8 +651,12 @@ The scheduler raises ``sch_regs_win_done_valid`` in the cycle of
 included. Every formed window therefore gives one formation event and one
 release, and the registers can count the windows that hold each bank. The
 commit unit raises ``cmt_sch_done`` in the cycle after the last beat of the
-result, and the registers leave a window released in that cycle out of the
-bank's use at once, so the bank is free from the cycle after that beat.
+result, so the bank is free from the cycle after that beat. A load checked in
+the release cycle already leaves the window out. A ``TBL_DATA`` write is
+decided in the cycle after its handshake, so a write whose handshake came with
+the last beat is decided in the release cycle and must still see the window.
+The registers therefore judge a write by the count as it stands and a load by
+the count less the release.
 
 The checker ``lbv_sched_chk`` asserts in simulation that each context's jobs
 arrive, start decode and commit in sequence, that no start or commit happens
@@ -770,6 +776,41 @@ is one flop array of both banks, and the heating table is two flop arrays of
 2,304 bits. A job latches ``job_t.tbl_bank`` at its start and reads that bank
 until its priors are done.
 
+Slot values registered in the schedule path
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The merge pipeline reads one group of 16 mechanism words a cycle. After the
+address (stage 0) it has seven stages:
+
+- Stage 1 has the words from the lane RAMs. Their parity is checked, and the
+  first bad word of a job is reported from here. Their slot numbers go to the
+  schedule path with the scratch half of the group (``stage_meta_q[1].half``).
+- Stage 2 has the slot values and the mechanism words. The schedule path
+  selects each slot from the named half and registers the sign, magnitude and
+  bad bit of its idle and transport values, enabled by the stage 1 valid. The
+  mechanism words are registered beside them in the prior generator.
+- Stage 3 has the decoded mechanisms, after the kind select and the static
+  decode.
+- Stages 4 to 7 are the merge lanes. A word is written to the prior buffer
+  with its group 7 at stage 7.
+
+Bad slots are gathered per lane at stage 3 and for the word at stage 4, and
+only mark the job's done. The scratch is read in stage 1, so the checker's
+rule that the half being filled is never read covers the read, and the swap
+of halves at a round boundary and the fill skip do not depend on the later
+stages. The schedule, PWL and heating reports come from the fill, not from
+the read.
+
+We register the slot values inside the schedule path because the path from
+the mechanism RAM through the 256:1 scratch select and the kind select did
+not fit in one cycle once the schedule path was laid out alone, with
+``rd_slot`` and the slot value outputs on pins at opposite edges. The extra
+stage makes every job's priors done one cycle later, and ``FIRST_PRIOR`` one
+cycle longer. The slot numbers still come straight from the mechanism RAM
+outside the unit, so the constraints keep the input budget of ``rd_slot`` at
+the RAM's clock to output plus wire. The slot value outputs leave flops and
+keep the default budget.
+
 Each table read counts once per cycle however many of its words are bad: the
 mechanism read, the directory, the schedule read, the PWL and the heating
 lookups. So up to four reports meet in one cycle, and ``pg_regs_parity_count``
@@ -865,14 +906,141 @@ Inside the engine:
   (``HasRelay = 0``) the controller runs one leg and commits it as it ends.
 - ``lbv_conv`` takes the flips, the row results and the delayed row controls
   at t+15, credits rows, raises ``conv_gs_stop`` at a converging group end and
-  kills the write-back of every later record of the leg. The engine counts
+  kills the write-back of every later record of the leg. The delay line counts
   iterations at t+15 on kept records, because up to 15 records can issue after
   the converging group.
 - The memory value M is written at t+2, when it is formed. The scoreboard
   keeps the next read of the slot at t+19 or later, so this is exact.
-- Engine events are registered. ``decode_cycle`` is high from the cycle after
-  a start is taken until the engine is idle again, and ``window`` counts
-  decoded windows only.
+- ``lbv_bp_engine_ctl`` holds the window and leg control and the relay.
+- ``lbv_bp_engine_pipe`` carries each record from issue to the bank write and
+  holds the write and convergence registers (see below).
+- ``lbv_bp_engine_report`` reports parity errors and registers the engine
+  events. ``decode_cycle`` is high from the cycle after a start is taken until
+  the engine is idle again, and ``window`` counts decoded windows only.
+- ``lbv_bp_engine`` itself holds only these instances and the wiring between
+  them, so every gate of the engine is in one of its units.
+
+lbv_bp_engine_pipe
+~~~~~~~~~~~~~~~~~~
+
+The delay line takes each record's flags, Benes control and bank addresses at
+issue (t) and gives them back at the taps where the other units need them. The
+flags travel in flops. The Benes control for the write network and the bank
+addresses go through two small RAMs (``u_benes_delay``, 16 words, and
+``u_bank_delay``, 32 words) that are written at issue and read one cycle
+before their tap. The bank addresses leave the RAM at t+17 and pass two
+registers to the bank write at t+19, so the scoreboard sees the writes of the
+next two cycles. The kill and the iteration tag join the line at t+16.
+
+The unit also holds the write register, which takes the write network's
+posteriors at t+18, and the convergence register, which takes the CNPs' row
+results at t+14 for ``lbv_conv`` at t+15. It marks an iteration at t+15 on the
+first kept record after a leg start and on each kept record whose iteration
+parity differs from the kept record before it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``gs_pipe_issue_valid``, ``gs_pipe_iter_parity``, ``gs_pipe_group_last``, ``gs_pipe_pair``
+     - in
+     - 1, 1, 1, ``NumCnp``
+     - record at issue (t) and its flags
+   * - ``gs_pipe_benes``, ``gs_pipe_bank``
+     - in
+     - ``BenesBits``, ``bank_addr_t`` x 128
+     - Benes control and bank addresses at issue
+   * - ``ctl_pipe_leg_start``
+     - in
+     - pulse
+     - leg start, clears the iteration count
+   * - ``pipe_rdn_valid_t3``, ``pipe_rdn_ctl_t3``
+     - out
+     - 1, ``BenesBits``
+     - read network at t+3
+   * - ``pipe_vnu_valid_t14``
+     - out
+     - 1
+     - CNP outputs valid at t+14
+   * - ``cnp_pipe_seg``, ``pipe_conv_seg_t15``
+     - in/out
+     - ``seg_result_t`` x 16
+     - row results at t+14, registered for the convergence check
+   * - ``pipe_eng_valid_t15``, ``pipe_wnb_ctl_t15``, ``pipe_conv_pair_t15``, ``pipe_conv_group_last_t15``
+     - out
+     - 1, ``BenesBits``, ``NumCnp``, 1
+     - write network and convergence at t+15
+   * - ``conv_pipe_kill``
+     - in
+     - 1
+     - write-back of the record at t+15 killed
+   * - ``pipe_eng_iteration``
+     - out
+     - pulse
+     - an iteration kept, at t+15
+   * - ``pipe_gs_wb_valid_t17``, ``pipe_gs_wb_addr_t17``, ``pipe_gs_wb_valid_t18``, ``pipe_gs_wb_addr_t18``
+     - out
+     - 1, ``bank_addr_t`` x 128
+     - scoreboard look-ahead at t+17 and t+18
+   * - ``wnb_pipe_post``
+     - in
+     - ``post_t`` x 128
+     - posteriors from the write network at t+18
+   * - ``pipe_eng_wb_valid``, ``pipe_eng_wb_addr``
+     - out
+     - 1, ``bank_addr_t`` x 128
+     - bank write at t+19
+   * - ``pipe_vnu_wr_kill``, ``pipe_vnu_wr_tag``, ``pipe_vnu_wr_post``
+     - out
+     - 1, 1, ``post_t`` x 128
+     - kill, iteration tag and posteriors of the bank write
+
+lbv_bp_engine_report
+~~~~~~~~~~~~~~~~~~~~
+
+Each table's parity error is reported once per window, over all of its legs,
+and the window's reads have ended before the next window is accepted. A leg
+table error that meets one of the graph pool waits one cycle, so that both
+reach the registers. The events leave the unit from its own register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``sch_rpt_start_valid``, ``ctl_rpt_start_ready``
+     - in
+     - 1, 1
+     - decode start taken, which clears the parity reports
+   * - ``gs_rpt_parity_event``, ``gs_rpt_parity_entry``
+     - in
+     - pulse, 16
+     - graph pool parity error and its entry
+   * - ``vnu_rpt_parity_event``, ``vnu_rpt_parity_entry``
+     - in
+     - pulse, 16
+     - leg table parity error and its entry
+   * - ``ctl_rpt_busy``, ``ctl_rpt_det_wait``, ``ctl_rpt_window_done``, ``ctl_rpt_window_legs``, ``ctl_rpt_window_unconverged``, ``ctl_rpt_graph_error_done``
+     - in
+     - 1, 1, pulse, ``LegW``, 1, pulse
+     - engine control activity and window results
+   * - ``gs_rpt_record``, ``gs_rpt_edges``, ``gs_rpt_stall``, ``gs_rpt_load_owed``
+     - in
+     - pulse, 8, 1, 1
+     - issue activity, and a detector load held for its carry
+   * - ``pipe_rpt_iteration``
+     - in
+     - pulse
+     - an iteration kept
+   * - ``rpt_regs_events``
+     - out
+     - ``events_t``
+     - the engine's events (``eng_regs_events``)
 
 lbv_relay
 ~~~~~~~~~
@@ -1135,9 +1303,11 @@ unit in the cycle after both its address and data are taken, and a read of
 ``TBL_WORD``), the table bus register, the template directory, the bank each
 context selects, the count of windows that hold each bank, the refusal rules
 and ``TBL_ERR``. A bank is in use while an enabled context selects it or its
-count is not zero. The structural request is ``CTRL.struct_update`` or a
-running structural load, and writes see the grant only while the request is
-up, so clearing the bit ends the grant in the next cycle. While a load runs
+count is not zero. A load is checked with a release in the same cycle already
+taken off the count, and a window write, decided a cycle after its handshake,
+without it (see lbv_sched). The structural request is ``CTRL.struct_update``
+or a running structural load, and writes see the grant only while the request
+is up, so clearing the bit ends the grant in the next cycle. While a load runs
 the bus takes only DMA words (``dma_tbl_ready`` is high for the whole load).
 A refused word also drops the later words of its entry until word 0 is
 written again or ``TBL_SEL`` or ``TBL_ENTRY`` is written, so a half-written

@@ -35,7 +35,7 @@ export PLACE_DENSITY ?= 0.60
 ifneq ($(filter $(LBV_UNIT),reset_sync),)
 export DIE_AREA = 0 0 30 30
 export CORE_AREA = 2 2 28 28
-else ifneq ($(filter $(LBV_UNIT),sol_store ingest commit),)
+else ifneq ($(filter $(LBV_UNIT),sol_store ingest commit cnp bp_engine_pipe),)
 # The macros of these units are placed by our own script, in pairs whose pin
 # edges face a 20 um channel, with every pin on an M4 track, and with M5
 # blocked over the pin edges so that the router reaches the pins on M4. Rows
@@ -61,10 +61,10 @@ export CORE_MARGIN = 2
 endif
 
 # PORTS
-# These units have 10,000 to 20,000 ports, and every second track of M4 and
+# These units have 9,800 to 20,000 ports, and every second track of M4 and
 # M5 around their dies holds about 9,000 pins. Their pins take every track of
 # M4 to M7.
-ifneq ($(filter $(LBV_UNIT),vnu graph_store_load graph_store_issue),)
+ifneq ($(filter $(LBV_UNIT),vnu graph_store_load graph_store_issue bp_engine_pipe),)
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
