@@ -143,11 +143,14 @@ module lbv_graph_store
   );
 
   // ISSUE
-  logic [1:0] leg_phases;
+  logic [NumCtx-1:0][1:0] regs_gs_phases;
 
-  assign leg_phases = (int'(eng_gs_job.ctx) < NumCtx) ? regs_gs_cfg[eng_gs_job.ctx].phases : 2'd0;
+  for (genvar c = 0; c < NumCtx; c++) begin : g_phases
+    assign regs_gs_phases[c] = regs_gs_cfg[c].phases;
+  end
 
   lbv_graph_store_issue #(
+      .NumCtx   (NumCtx),
       .SlotWords(SlotWords),
       .CsWords  (CsWords)
   ) u_issue (
@@ -155,7 +158,8 @@ module lbv_graph_store
       .rst_n              (rst_n),
       .eng_gs_leg_start   (eng_gs_leg_start),
       .eng_gs_buf         (eng_gs_buf),
-      .leg_phases         (leg_phases),
+      .regs_gs_phases     (regs_gs_phases),
+      .leg_ctx            (eng_gs_job.ctx),
       .leg_rounds         (eng_gs_job.rounds),
       .eng_gs_leg         (eng_gs_leg),
       .eng_gs_max_iter    (eng_gs_max_iter),
