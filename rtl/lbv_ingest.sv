@@ -64,6 +64,7 @@ module lbv_ingest
   logic                                            parse_ring_evt_trunc;
   logic                                            parse_ring_evt_abort;
   logic       [             CtxW-1:0]              parse_ring_evt_ctx;
+  logic       [           NumCtx-1:0]              parse_ring_evt_ctx_hot;
   logic                                            parse_ring_evt_first;
   logic                                            parse_ring_evt_final;
   logic       [           RoundW-1:0]              parse_ring_evt_round;
@@ -71,6 +72,9 @@ module lbv_ingest
   logic       [        DeadlineW-1:0]              parse_ring_evt_stamp;
   logic       [          ExpTagW-1:0]              parse_ring_evt_tag;
   logic       [             BprW-1:0]              parse_ring_evt_bpr;
+  logic       [          RingAddrW:0]              parse_ring_evt_used_max;
+  logic       [             BprW-1:0]              parse_ring_evt_beat_last;
+  logic                                            parse_ring_evt_one_beat;
   logic       [        RoundCntW-1:0]              parse_ring_evt_rounds;
   logic       [        RoundCntW-1:0]              parse_ring_evt_commit;
   logic                                            parse_ring_evt_buf;
@@ -150,6 +154,7 @@ module lbv_ingest
       .parse_ring_evt_trunc    (parse_ring_evt_trunc),
       .parse_ring_evt_abort    (parse_ring_evt_abort),
       .parse_ring_evt_ctx      (parse_ring_evt_ctx),
+      .parse_ring_evt_ctx_hot  (parse_ring_evt_ctx_hot),
       .parse_ring_evt_first    (parse_ring_evt_first),
       .parse_ring_evt_final    (parse_ring_evt_final),
       .parse_ring_evt_round    (parse_ring_evt_round),
@@ -157,6 +162,9 @@ module lbv_ingest
       .parse_ring_evt_stamp    (parse_ring_evt_stamp),
       .parse_ring_evt_tag      (parse_ring_evt_tag),
       .parse_ring_evt_bpr      (parse_ring_evt_bpr),
+      .parse_ring_evt_used_max (parse_ring_evt_used_max),
+      .parse_ring_evt_beat_last(parse_ring_evt_beat_last),
+      .parse_ring_evt_one_beat (parse_ring_evt_one_beat),
       .parse_ring_evt_rounds   (parse_ring_evt_rounds),
       .parse_ring_evt_commit   (parse_ring_evt_commit),
       .parse_ring_evt_buf      (parse_ring_evt_buf),
@@ -180,6 +188,7 @@ module lbv_ingest
       .parse_ring_evt_trunc     (parse_ring_evt_trunc),
       .parse_ring_evt_abort     (parse_ring_evt_abort),
       .parse_ring_evt_ctx       (parse_ring_evt_ctx),
+      .parse_ring_evt_ctx_hot   (parse_ring_evt_ctx_hot),
       .parse_ring_evt_first     (parse_ring_evt_first),
       .parse_ring_evt_final     (parse_ring_evt_final),
       .parse_ring_evt_round     (parse_ring_evt_round),
@@ -187,6 +196,9 @@ module lbv_ingest
       .parse_ring_evt_stamp     (parse_ring_evt_stamp),
       .parse_ring_evt_tag       (parse_ring_evt_tag),
       .parse_ring_evt_bpr       (parse_ring_evt_bpr),
+      .parse_ring_evt_used_max  (parse_ring_evt_used_max),
+      .parse_ring_evt_beat_last (parse_ring_evt_beat_last),
+      .parse_ring_evt_one_beat  (parse_ring_evt_one_beat),
       .parse_ring_evt_rounds    (parse_ring_evt_rounds),
       .parse_ring_evt_commit    (parse_ring_evt_commit),
       .parse_ring_evt_buf       (parse_ring_evt_buf),

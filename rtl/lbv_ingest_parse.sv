@@ -25,13 +25,17 @@ module lbv_ingest_parse
     output logic                 parse_ring_evt_trunc,
     output logic                 parse_ring_evt_abort,
     output logic [     CtxW-1:0] parse_ring_evt_ctx,
+    output logic [   NumCtx-1:0] parse_ring_evt_ctx_hot,
     output logic                 parse_ring_evt_first,
     output logic                 parse_ring_evt_final,
     output logic [   RoundW-1:0] parse_ring_evt_round,
     output logic [   SchedW-1:0] parse_ring_evt_sched,
-    output logic [DeadlineW-1:0] parse_ring_evt_stamp,   // cycle of the round's tlast
+    output logic [DeadlineW-1:0] parse_ring_evt_stamp,      // cycle of the round's tlast
     output logic [  ExpTagW-1:0] parse_ring_evt_tag,
     output logic [     BprW-1:0] parse_ring_evt_bpr,
+    output logic [  RingAddrW:0] parse_ring_evt_used_max,   // ring capacity less bpr
+    output logic [     BprW-1:0] parse_ring_evt_beat_last,
+    output logic                 parse_ring_evt_one_beat,
     output logic [RoundCntW-1:0] parse_ring_evt_rounds,
     output logic [RoundCntW-1:0] parse_ring_evt_commit,
     output logic                 parse_ring_evt_buf,
@@ -68,6 +72,10 @@ module lbv_ingest_parse
     logic [DeadlineW-1:0] stamp;
     logic [ExpTagW-1:0]   tag;
     logic [BprW-1:0]      bpr;
+    logic [NumCtx-1:0]    ctx_hot;
+    logic [RingAddrW:0]   used_max;
+    logic [BprW-1:0]      beat_last;
+    logic                 one_beat;
     logic [RoundCntW-1:0] rounds;
     logic [RoundCntW-1:0] commit;
     logic                 buffer;
@@ -264,6 +272,15 @@ module lbv_ingest_parse
         push_evt.ctx = hdr.ctx;
       end
     end
+
+    // These fields are decoded on the way into the queue, because the ring's room
+    // check and commit select have no time left to decode them from the head.
+    for (int c = 0; c < NumCtx; c++) begin
+      push_evt.ctx_hot[c] = (push_evt.ctx[CtxIdxW-1:0] == CtxIdxW'(c));
+    end
+    push_evt.used_max  = (RingAddrW + 1)'(1 << RingAddrW) - (RingAddrW + 1)'(pkt_bpr_q);
+    push_evt.beat_last = pkt_bpr_q - 1'b1;
+    push_evt.one_beat  = (push_evt.beat_last == '0);
   end
 
   // PARSER STATE
@@ -506,6 +523,7 @@ module lbv_ingest_parse
   assign parse_ring_evt_trunc = head.trunc;
   assign parse_ring_evt_abort = head.aborted;
   assign parse_ring_evt_ctx = head.ctx;
+  assign parse_ring_evt_ctx_hot = head.ctx_hot;
   assign parse_ring_evt_first = head.first;
   assign parse_ring_evt_final = head.final_round;
   assign parse_ring_evt_round = head.round;
@@ -513,6 +531,9 @@ module lbv_ingest_parse
   assign parse_ring_evt_stamp = head.stamp;
   assign parse_ring_evt_tag = head.tag;
   assign parse_ring_evt_bpr = head.bpr;
+  assign parse_ring_evt_used_max = head.used_max;
+  assign parse_ring_evt_beat_last = head.beat_last;
+  assign parse_ring_evt_one_beat = head.one_beat;
   assign parse_ring_evt_rounds = head.rounds;
   assign parse_ring_evt_commit = head.commit;
   assign parse_ring_evt_buf = head.buffer;

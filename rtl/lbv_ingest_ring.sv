@@ -15,6 +15,7 @@ module lbv_ingest_ring
     input  logic                 parse_ring_evt_trunc,
     input  logic                 parse_ring_evt_abort,
     input  logic [     CtxW-1:0] parse_ring_evt_ctx,
+    input  logic [   NumCtx-1:0] parse_ring_evt_ctx_hot,
     input  logic                 parse_ring_evt_first,
     input  logic                 parse_ring_evt_final,
     input  logic [   RoundW-1:0] parse_ring_evt_round,
@@ -22,6 +23,9 @@ module lbv_ingest_ring
     input  logic [DeadlineW-1:0] parse_ring_evt_stamp,
     input  logic [  ExpTagW-1:0] parse_ring_evt_tag,
     input  logic [     BprW-1:0] parse_ring_evt_bpr,
+    input  logic [  RingAddrW:0] parse_ring_evt_used_max,
+    input  logic [     BprW-1:0] parse_ring_evt_beat_last,
+    input  logic                 parse_ring_evt_one_beat,
     input  logic [RoundCntW-1:0] parse_ring_evt_rounds,
     input  logic [RoundCntW-1:0] parse_ring_evt_commit,
     input  logic                 parse_ring_evt_buf,
@@ -105,7 +109,7 @@ module lbv_ingest_ring
 
   // OPERATION SELECT
   logic [CtxIdxW-1:0] evt_idx;
-  logic [RingAddrW:0] evt_used;
+  logic [NumCtx-1:0] ctx_room;
   logic evt_room;
   logic [BprW-1:0] beat_q;  // next beat of the round being committed
   logic commit_busy;
@@ -116,11 +120,17 @@ module lbv_ingest_ring
   logic commit_last;
 
   assign evt_idx = parse_ring_evt_ctx[CtxIdxW-1:0];
-  assign evt_used = used_q[evt_idx];
-  // The room left is formed from the head's beats per round beside the context
-  // select, so the select meets only a compare.
-  assign evt_room = (RingAddrW + 2)'(evt_used) <=
-                    (RingAddrW + 2)'(RingCap) - (RingAddrW + 2)'(parse_ring_evt_bpr);
+
+  // Each context's count is compared with the head's limit in parallel, and the
+  // head's one-hot context picks the result. A count select ahead of the compare
+  // does not fit the cycle.
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      ctx_room[c] = (used_q[c] <= parse_ring_evt_used_max);
+    end
+  end
+
+  assign evt_room = |(ctx_room & parse_ring_evt_ctx_hot);
   assign commit_busy = (beat_q != '0);
 
   // The loader owns the ring read port, so a carry waits while it reads. A
@@ -149,7 +159,10 @@ module lbv_ingest_ring
     end
   end
 
-  assign commit_last = sel_commit && (beat_q == parse_ring_evt_bpr - 1'b1);
+  // A commit starts at beat 0, where the first beat is also the last only for a
+  // one-beat round. This keeps the beat compare off the select.
+  assign commit_last = sel_commit && (commit_busy ? (beat_q == parse_ring_evt_beat_last) :
+                                                    parse_ring_evt_one_beat);
   assign ring_parse_evt_pop = commit_last || sel_trunc || sel_abort;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -479,7 +492,7 @@ module lbv_ingest_ring
         logic [RingAddrW:0] used_plus;
         logic [RingAddrW:0] used_minus;
         logic [RingAddrW:0] used_both;
-        evt_here    = (evt_idx == CtxIdxW'(c));
+        evt_here    = parse_ring_evt_ctx_hot[c];
         free_here   = free_ok && (free_idx_q == CtxIdxW'(c));
         commit_here = commit_last && evt_here;
 
