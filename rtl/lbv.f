@@ -16,6 +16,8 @@ rtl/lbv_sched.sv
 rtl/lbv_boxplus.sv
 rtl/lbv_prior_gen_lane.sv
 rtl/lbv_prior_gen_sched.sv
+rtl/lbv_prior_gen_mech.sv
+rtl/lbv_prior_gen_buffer.sv
 rtl/lbv_prior_gen.sv
 rtl/lbv_hazard_sb.sv
 rtl/lbv_graph_store_seq.sv

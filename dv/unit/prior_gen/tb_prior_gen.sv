@@ -600,7 +600,7 @@ module tb_prior_gen;
         guard = 0;
         while (!done_seen) begin
           @(posedge clk);
-          if (g_dut[0].dut.fill_start) fills++;
+          if (g_dut[0].dut.mech_sched_fill_start) fills++;
           for (int d = 0; d < NumDut; d++) begin
             if (parity_valid[d]) begin
               parity_pulses[d]++;
