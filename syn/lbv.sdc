@@ -69,5 +69,16 @@ if {[current_design] eq "lbv_top"} {
   create_clock -name clk_neighbour -period $clock_period
   set input_min_clock clk_neighbour
 }
-set_input_delay -clock $input_min_clock -min 40 -add_delay [all_inputs -no_clocks]
+set_input_delay -clock $input_min_clock -min 40 -add_delay \
+  [delete_from_list [all_inputs -no_clocks] $ram_inputs]
+
+# The slot numbers of the schedule path cannot change before the mechanism
+# RAM's clock to output, 218 ps in the platform's only macro corner, so their
+# minimum is taken just under it. With the usual 40 ps the hold repair put
+# some 260 ps of buffers at the end of the unit's longest setup path. They
+# are left out of the line above, because two minimums of one clock merge to
+# the smaller.
+if {[llength $ram_inputs] > 0} {
+  set_input_delay -clock $input_min_clock -min 200 -add_delay $ram_inputs
+}
 set_output_delay -clock clk -min 10 -add_delay [all_outputs]
