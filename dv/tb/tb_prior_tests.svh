@@ -4,7 +4,7 @@
   localparam int unsigned FillLoadEntries = 16384;
 
   function automatic bit prior_test(string name);
-    return name inside {"fill_load", "swap_fill", "prior_stop"};
+    return name inside {"fill_load", "swap_fill", "prior_stop", "mech_ends", "prior_mix"};
   endfunction
 
   task automatic run_prior_test(tb_case test_case, tb_item stream[$]);
@@ -12,6 +12,8 @@
       "fill_load": test_fill_load(test_case, stream);
       "swap_fill": test_swap_fill(test_case, stream);
       "prior_stop": test_prior_stop(test_case, stream);
+      "mech_ends": test_mech_ends(test_case, stream);
+      "prior_mix": test_prior_mix(test_case, stream);
       default: $fatal(1, "unknown test %s", test_name);
     endcase
   endtask
@@ -387,4 +389,272 @@
     if (in_span < places / 2) control.fail("prior_stop: fewer than half of the stops fell inside the span");
     if (stop_kind == "abort" && aborted == 0) control.fail("prior_stop: no abort came before its window's decode");
     run_stream(stream);
+  endtask
+
+  // MECHANISM LISTS AT BOTH ENDS OF THE TABLE
+  // The template of interior even rounds moves to the last 256 entries and
+  // the one of odd rounds that end an experiment to the last 128, so entry 0
+  // is read only by a window's first group and the table's last entry only
+  // by the last group of a window that ends its experiment. Two passes load
+  // new lists, each with its mechanisms spread over all four places, so the
+  // one that straddles the two words is used. The first pass writes entry 0
+  // through the window and loads from entry 1 and from the end block by DMA,
+  // the second loads from entry 0 and from one entry below the end block, so
+  // every beat stores two entries, on even and on odd entry pairs. Flips of
+  // +flip<n> are armed for the first pass and of +later_flip<n> for the second.
+  localparam int unsigned EndBlock = 256;
+
+  function automatic int unsigned posmap_template(tb_case test_case, int unsigned position);
+    int unsigned map = case_cfg(test_case, ctx_reg(0, CtxPosMap0 + 4 * (position / 8)));
+    return (map >> (4 * (position % 8))) & 'hF;
+  endfunction
+
+  // The given list with its mechanisms in random places, an unused slot
+  // sometimes given a static LLR and a used one sometimes a third mechanism
+  function automatic entry_words_t spread_mechanisms(entry_words_t words);
+    logic [39:0] bits = {words[1][7:0], words[0]};
+    logic [39:0] placed = '0;
+    logic [9:0] used[$];
+    int unsigned places[$] = '{0, 1, 2, 3};
+    entry_words_t result;
+    for (int i = 0; i < 4; i++) if (bits[10*i+8+:2] != 2'd0) used.push_back(bits[10*i+:10]);
+    if (used.size() == 0) begin
+      if (test_random.chance(50)) used.push_back({2'd1, 8'(test_random.next())});
+    end else if (used.size() < 4 && test_random.chance(30)) begin
+      used.push_back({2'd1, 8'(test_random.range(96, 127))});
+    end
+    foreach (used[k]) begin
+      int unsigned pick = test_random.range(0, places.size() - 1);
+      placed[10*places[pick]+:10] = used[k];
+      places.delete(pick);
+    end
+    result.push_back(placed[31:0]);
+    result.push_back(32'(placed[39:32]));
+    return result;
+  endfunction
+
+  function automatic void mech_image(table_image_t lists, int unsigned moved[int unsigned],
+                                     table_image_t directory, ref table_image_t image);
+    entry_words_t empty;
+    empty.push_back(0);
+    empty.push_back(0);
+    image.delete();
+    foreach (lists[entry]) image[entry] = spread_mechanisms(lists[entry]);
+    foreach (moved[template_id]) begin
+      int unsigned old_base = directory[template_id][1] >> 17;
+      for (int unsigned slot = 0; slot < 128; slot++)
+        image[moved[template_id] + slot] = spread_mechanisms(lists[old_base + slot]);
+    end
+    image[MechEntries - EndBlock - 1] = spread_mechanisms(empty);
+  endfunction
+
+  // Entries first to last of the image by DMA
+  task automatic dma_load_range(int unsigned table_id, table_image_t image, int unsigned first, int unsigned last);
+    int unsigned words[$];
+    longint unsigned addr;
+    for (int unsigned entry = first; entry <= last; entry++) begin
+      if (!image.exists(entry)) $fatal(1, "%s: table %0d entry %0d not in the image", test_name, table_id, entry);
+      words = {words, image[entry]};
+    end
+    dma_load(table_id, 0, first, words, addr);
+  endtask
+
+  task automatic test_mech_ends(tb_case test_case, tb_item stream[$]);
+    table_image_t lists;
+    table_image_t commits;
+    table_image_t directory;
+    table_image_t image;
+    int unsigned moved[int unsigned];
+    int unsigned low_end = 0;
+    int unsigned end_base = MechEntries - EndBlock;
+    parity_flip_t flips[$];
+    parity_flip_t later[$];
+    int counts[2] = '{-1, -1};
+
+    parity_plusargs("flip", flips);
+    parity_plusargs("later_flip", later);
+    void'($value$plusargs("parity_count=%d", counts[0]));
+    void'($value$plusargs("later_count=%d", counts[1]));
+    host.delay_percent = 0;
+    load_tables(test_case);
+    host.write(RegIrqEnable, IrqParityError);
+
+    case_table(test_case, 1, directory);
+    case_table(test_case, 2, lists);
+    case_table(test_case, 3, commits);
+    foreach (lists[entry]) low_end = entry + 1;
+    moved[posmap_template(test_case, 0)] = end_base;
+    moved[posmap_template(test_case, 11)] = end_base + 128;
+    foreach (moved[template_id])
+      if (((directory[template_id][0] >> 20) & 'hFF) != 1)
+        $fatal(1, "mech_ends: template_id %0d is not one word wide", template_id);
+
+    for (int pass = 0; pass < 2 && !control.stop; pass++) begin
+      string when = $sformatf("mech_ends pass %0d", pass);
+      parity_flip_t armed[$];
+      if (pass == 0) armed = flips;
+      else armed = later;
+
+      mech_image(lists, moved, directory, image);
+      struct_update_begin();
+
+      // Directory and commit entries of the moved templates
+      if (pass == 0) begin
+        table_image_t moved_dir;
+        table_image_t moved_commits;
+        foreach (moved[template_id]) begin
+          int unsigned old_base = directory[template_id][1] >> 17;
+          moved_dir[template_id] = directory[template_id];
+          moved_dir[template_id][1] = (directory[template_id][1] & 'h1_FFFF) | (moved[template_id] << 17);
+          for (int unsigned slot = 0; slot < 128; slot++)
+            moved_commits[moved[template_id] + slot] = commits[old_base + slot];
+        end
+        window_write(1, 0, 0, moved_dir);
+        dma_load_range(3, moved_commits, end_base, MechEntries - 1);
+      end
+
+      foreach (armed[i]) parity_arm(armed[i]);
+      if (pass == 0) begin
+        table_image_t first_entry;
+        first_entry[0] = image[0];
+        window_write(2, 0, 0, first_entry);
+        dma_load_range(2, image, 1, low_end - 1);
+        dma_load_range(2, image, end_base, MechEntries - 1);
+      end else begin
+        dma_load_range(2, image, 0, low_end - 1);
+        dma_load_range(2, image, end_base - 1, MechEntries - 1);
+      end
+      desc_drain(when);
+      struct_update_end();
+      parity_flips_taken(when);
+
+      if (pass == 0) apply_config(test_case);
+      run_stream(stream);
+      parity_check(when, armed.size() > 0 ? "flagged" : "none", armed.size() > 0 ? counts[pass] : 0);
+      parity_clear_err();
+    end
+  endtask
+
+  // SCHEDULES AND BANKS ACROSS FOUR CONTEXTS
+  // Contexts 2 and 3 copy the configuration of contexts 0 and 1, and every
+  // packet is sent once for each, so windows of four contexts follow one
+  // another through prior generation. Bank 1 holds other ticks and
+  // transports (some past PWL entry 63 and at 255 transports) and other PWL
+  // and heating LLRs. Each pass waits for every result before it changes a
+  // bank or PWL_SHIFT, because the model samples both when a window forms.
+  localparam int unsigned MixPasses = 4;
+
+  function automatic int unsigned drawn_ticks();
+    case (test_random.range(0, 9))
+      0: return 0;
+      1: return 'hFFFF;
+      2: return (63 << 6) + test_random.range(0, 63);
+      3: return (64 << 6) + test_random.range(0, 127);
+      4: return test_random.range(0, 63);
+      default: return test_random.range(0, 4095);
+    endcase
+  endfunction
+
+  function automatic int unsigned drawn_transports();
+    case (test_random.range(0, 5))
+      0: return 255;
+      1: return 254;
+      2: return 0;
+      default: return test_random.range(0, 255);
+    endcase
+  endfunction
+
+  function automatic void mixed_bank_image(tb_case test_case, int unsigned table_id, ref table_image_t image);
+    case_table(test_case, table_id, image);
+    case (table_id)
+      7: foreach (image[entry]) image[entry][0] = (drawn_transports() << 16) | drawn_ticks();
+      9: begin
+        image.delete();
+        for (int unsigned entry = 0; entry < 64; entry++) begin
+          entry_words_t word;
+          word.push_back(32'(test_random.next()) & 'hFFFF);
+          image[entry] = word;
+        end
+        image[0][0] = (image[0][0] & 'hFF00) | 'h80;
+        image[63][0] = test_random.chance(50) ? 'h7F7F : 'h8080;
+      end
+      10: begin
+        image.delete();
+        for (int unsigned entry = 0; entry < 256; entry++) begin
+          entry_words_t word;
+          word.push_back(32'(test_random.next()) & 'hFF);
+          image[entry] = word;
+        end
+        image[254][0] = 'h7F;
+        image[255][0] = 'h80;
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function automatic int unsigned mix_schedule(int unsigned pass, int unsigned ctx, int unsigned round);
+    case (pass)
+      0: return (round + ctx) % 4;
+      1, 2: return 1;
+      default: return test_random.range(0, 3);
+    endcase
+  endfunction
+
+  function automatic tb_item mix_packet(tb_item packet, int unsigned ctx, int unsigned schedule);
+    tb_item result = packet.copy();
+    result.data[0][2:0] = 3'(ctx);
+    result.data[0][15:8] = 8'(schedule);
+    return result;
+  endfunction
+
+  task automatic test_prior_mix(tb_case test_case, tb_item stream[$]);
+    table_image_t image;
+    tb_item packets[$];
+    int unsigned shift[MixPasses] = '{0, 0, 2, 15};
+
+    if (NumCtx < 4) $fatal(1, "prior_mix: four contexts wanted");
+    foreach (test_case.cfg_addr[i])
+      if (test_case.cfg_addr[i] >= ctx_reg(2, 0) && test_case.cfg_addr[i] < ctx_reg(CtxLimit, 0))
+        $fatal(1, "prior_mix: the case configures context 2 or above");
+    host.delay_percent = 0;
+    load_tables(test_case);
+    for (int unsigned table_id = 6; table_id < NumTables; table_id++) begin
+      mixed_bank_image(test_case, table_id, image);
+      dma_load_image(table_id, 1, image);
+    end
+    desc_drain("bank 1 loads");
+
+    foreach (test_case.cfg_addr[i]) begin
+      host.write(test_case.cfg_addr[i], test_case.cfg_data[i]);
+      if (test_case.cfg_addr[i] >= CtxBase && test_case.cfg_addr[i] < ctx_reg(2, 0))
+        host.write(test_case.cfg_addr[i] + 2 * CtxStride, test_case.cfg_data[i]);
+    end
+    packets_only(stream, packets);
+
+    for (int unsigned pass = 0; pass < MixPasses && !control.stop; pass++) begin
+      tb_item mixed[$];
+      case (pass)
+        1: desc_push(DescSwap, 0, 1, 'b1100);
+        2: begin
+          desc_push(DescSwap, 0, 1, 'b0001);
+          desc_push(DescSwap, 0, 0, 'b1000);
+        end
+        default: ;
+      endcase
+      desc_drain($sformatf("prior_mix pass %0d swaps", pass));
+      if (shift[pass] != 0) host.write(RegPwlShift, shift[pass]);
+
+      foreach (packets[i]) begin
+        int unsigned ctx = packets[i].ctx();
+        int unsigned round = packets[i].round();
+        mixed.push_back(mix_packet(packets[i], ctx, mix_schedule(pass, ctx, round)));
+        mixed.push_back(mix_packet(packets[i], ctx + 2, mix_schedule(pass, ctx + 2, round)));
+      end
+      run_stream(mixed);
+      wait_results($sformatf("prior_mix pass %0d", pass));
+      wait_seq($sformatf("prior_mix pass %0d", pass));
+      $display("[%0d] prior_mix pass %0d: %0d packets, PWL_SHIFT %0d", control.cycle, pass, mixed.size(),
+               shift[pass]);
+    end
+    check_registers("after the schedule mix");
   endtask

@@ -936,6 +936,7 @@ module tb_top #(
   `include "tb_decode_count.svh"
   `include "tb_carry_release.svh"
   `include "tb_prior_tests.svh"
+  `include "tb_ring_tests.svh"
 
   // MAIN
   initial begin : main
@@ -984,7 +985,7 @@ module tb_top #(
       "relay", "relay_reset", "relay_abort": ;
       default:
       if (!host_test(test_name) && !parity_test(test_name) && !decode_count_test(test_name) &&
-          !carry_release_test(test_name) && !prior_test(test_name))
+          !carry_release_test(test_name) && !prior_test(test_name) && !ring_test(test_name))
         $fatal(1, "unknown test %s", test_name);
     endcase
 
@@ -1040,6 +1041,11 @@ module tb_top #(
 
     if (prior_test(test_name)) begin
       run_prior_test(test_case, stream);
+      finish_test();
+    end
+
+    if (ring_test(test_name)) begin
+      run_ring_test(test_case, stream);
       finish_test();
     end
 
