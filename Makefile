@@ -44,6 +44,15 @@ top_cov = +verilator+coverage+file+$(BUILD)/top/$(1).dat
 endif
 CFLAGS_MODEL := -std=c99 -O2 -Wall -Wextra
 
+# C++ optimization of the Verilator models (OPT_FAST and OPT_GLOBAL of its make)
+# The testbenches are built at -O1 rather than Verilator's -Os. Their runs are short,
+# and -Os took three times the CPU time to build tb_prior_gen with coverage and 1.7 times
+# that of tb_top, whose runs take up to a quarter longer at -O1. At -O0 tb_sched runs seven
+# times longer, which costs its mutant rows more than their builds save.
+TOP_OPT ?= -O1
+UNIT_OPT ?= -O1
+cxx_opt = -MAKEFLAGS OPT_FAST=$(1) -MAKEFLAGS OPT_GLOBAL=$(1)
+
 UNIT_TESTS := $(sort $(notdir $(patsubst %/tb.f,%,$(wildcard dv/unit/*/tb.f))))
 TOP_TESTS := $(shell test -f dv/tests/top_tests.txt && grep -v '^\#' dv/tests/top_tests.txt | grep -v '^ *$$' | grep -v '^known-fail ' | tr ' ' '%')
 # Failing tests listed in doc/known_issues.rst: run and reported, without failing the target
@@ -54,7 +63,9 @@ KNOWN_FAIL_TESTS := $(shell test -f dv/tests/top_tests.txt && grep '^known-fail 
 all: lint test elab
 
 # What CI runs: see the README
-ci: lint test sim elab formal mutants coverage
+# The model library goes first. Make passes over a testbench whose library is still being
+# built and comes back to it only after it has started every later target, mutant rows included.
+ci: $(BUILD)/model/liblbvm.a lint test sim elab formal mutants coverage
 
 help:
 	@echo "lint test elab: the CI targets; cases: regenerate test cases; model: Murphi models"
@@ -123,7 +134,7 @@ unit: $(addprefix $(BUILD)/unit/pass.,$(UNIT_TESTS) $(filter-out $(UNIT_KNOWN_FA
 
 $(BUILD)/unit/pass.%: FORCE
 	@mkdir -p $(BUILD)/unit/$*
-	$(VERILATOR) $(VFLAGS_SIM) -f dv/unit/$*/tb.f --top-module tb_$* -Mdir $(BUILD)/unit/$* > $(BUILD)/unit/$*/build.log 2>&1 \
+	$(VERILATOR) $(VFLAGS_SIM) $(call cxx_opt,$(UNIT_OPT)) -f dv/unit/$*/tb.f --top-module tb_$* -Mdir $(BUILD)/unit/$* > $(BUILD)/unit/$*/build.log 2>&1 \
 	  || { tail -30 $(BUILD)/unit/$*/build.log; exit 1; }
 	$(BUILD)/unit/$*/Vtb_$* +verilator+seed+$(SEED) $(call unit_cov,$*) > $(BUILD)/unit/$*/run.log 2>&1 || { tail -30 $(BUILD)/unit/$*/run.log; exit 1; }
 	@grep -q "^PASS tb_$*" $(BUILD)/unit/$*/run.log || { echo "no PASS line in tb_$*"; tail -30 $(BUILD)/unit/$*/run.log; exit 1; }
@@ -184,7 +195,7 @@ top: $(foreach t,$(TOP_TESTS),$(BUILD)/top/pass.$(word 1,$(subst %, ,$(t)))) \
 
 $(BUILD)/tb/%/Vtb_top: $(MODEL_LIB) FORCE
 	@mkdir -p $(BUILD)/tb/$*
-	$(VERILATOR) $(VFLAGS_SIM) $(call opt_gparams,$*) -f dv/tb/tb.f $(CURDIR)/$(MODEL_LIB) \
+	$(VERILATOR) $(VFLAGS_SIM) $(call cxx_opt,$(TOP_OPT)) $(call opt_gparams,$*) -f dv/tb/tb.f $(CURDIR)/$(MODEL_LIB) \
 	  --top-module tb_top -Mdir $(BUILD)/tb/$* > $(BUILD)/tb/$*/build.log 2>&1 \
 	  || { tail -30 $(BUILD)/tb/$*/build.log; exit 1; }
 

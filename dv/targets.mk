@@ -15,7 +15,11 @@ MUTANT_IDS := $(foreach r,$(MUTANT_ROWS),$(word 1,$(subst :, ,$(r))))
 MUTANTS_BASE := $(MUTANTS_DIR)/base
 mutant_baseline = $(if $(filter top,$(1)),top,$(if $(filter eqy,$(1)),,$(MUTANTS_BASE)/unit/pass.$(1)))
 
-mutants: $(MUTANT_IDS:%=$(MUTANTS_DIR)/%.result)
+MUTANT_BASES := $(sort $(filter $(MUTANTS_BASE)/%,$(foreach r,$(MUTANT_ROWS),$(call mutant_baseline,$(word 2,$(subst :, ,$(r)))))))
+
+# Make starts prerequisites in the order listed. The unmutated builds go ahead of the rows,
+# because a build listed with its rows started only once every earlier row had a job slot.
+mutants: $(MUTANT_BASES) $(MUTANT_IDS:%=$(MUTANTS_DIR)/%.result)
 	@MUTANTS_DIR=$(MUTANTS_DIR) MUTANTS_TABLE=$(MUTANTS_TABLE) dv/mutants/check.sh $(MUTANT_IDS)
 
 $(MUTANTS_DIR)/%.result: FORCE
