@@ -27,8 +27,10 @@ Conventions
 - Ports are named ``source_destination_meaning`` with the unit short names
   ``ing``, ``sch``, ``pg``, ``eng``, ``gs``, ``sb``, ``cnp``, ``vnu``, ``conv``,
   ``pm``, ``sol``, ``cmt``, ``regs``, ``dq`` (descriptor queue), ``dma``,
-  ``top``, and inside the engine ``ctl``, ``pipe`` (delay line), ``rpt``
-  (reports), ``rdn`` and ``wnb`` (read and write networks).
+  ``top``, inside the engine ``ctl``, ``pipe`` (delay line), ``rpt``
+  (reports), ``rdn`` and ``wnb`` (read and write networks), and inside the
+  prior generator ``mech`` (mechanism path), ``sched`` (schedule path),
+  ``lane`` and ``buffer`` (prior buffer).
 - Every unit takes ``clk`` and the synchronized ``rst_n``.
 - Table owners watch ``regs_all_tbl_valid`` with ``regs_all_tbl`` (``tbl_wr_t``)
   and take the writes whose ``table_id`` is theirs. Each stores the parity
@@ -163,7 +165,7 @@ sources never count in the same cycle.
 
 With one context every wait after the export sweep has the load owing a
 carry, so ``IDLE_PRIOR`` and ``IDLE_INGEST`` read zero in ``make perf-one``,
-while ``IDLE_CARRY`` now also counts the head fill after the carry.
+while ``IDLE_CARRY`` also counts the head fill after the carry.
 
 Hazards
 ~~~~~~~
@@ -776,6 +778,42 @@ is one flop array of both banks, and the heating table is two flop arrays of
 2,304 bits. A job latches ``job_t.tbl_bank`` at its start and reads that bank
 until its priors are done.
 
+Units of the prior generator
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The prior generator is built from four units, and ``lbv_prior_gen`` itself
+holds only their instances and the wiring between them:
+
+- ``lbv_prior_gen_mech``, the mechanism path, holds the job, the round
+  lookahead, the address walk, the slot fill control, the mechanism lists with
+  their table writes, the merge pipeline's valids and the stages up to the
+  decode (stages 0 to 3). It also gathers the parity reports and raises the
+  done.
+- ``lbv_prior_gen_sched``, the schedule path, holds the schedule tables, the
+  directory, the PWL and heating tables and the slot scratch.
+- ``lbv_prior_gen_lane`` merges the mechanisms of one lane (stages 4 to 7),
+  and is instantiated 16 times.
+- ``lbv_prior_gen_buffer`` holds the two halves, the flops that stage groups
+  0 to 6 of a word, and the engine's read.
+
+We kept the done with the job state. The busy flag gates the start, the
+lookahead, the issue and the fill start, and the done waits for the walk, all
+seven stages and the fill, so a done in the buffer would have taken the busy
+flag and each of those conditions across ports. The buffer takes only the
+valid, word and group of stage 7, the job's prior half and the lanes'
+priors.
+
+Four paths cross the mechanism path without a register, each a few gates
+deep:
+
+- The schedule path's parity reports merge into ``pg_regs_parity_*``.
+- ``sched_mech_fill_busy`` gates ``mech_sched_fill_start``.
+- ``sch_pg_start_valid`` forms ``mech_sched_job_start``, which enables the
+  schedule path's bank and PWL shift registers.
+- ``sched_mech_fill_done`` lets the lookahead take the next round, which
+  drives ``mech_sched_dir_rd_en``, the enable of the directory RAM. This path
+  leaves the schedule path from a register and returns to it.
+
 Slot values registered in the schedule path
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
@@ -784,7 +822,7 @@ address (stage 0) it has seven stages:
 
 - Stage 1 has the words from the lane RAMs. Their parity is checked, and the
   first bad word of a job is reported from here. Their slot numbers go to the
-  schedule path with the scratch half of the group (``stage_meta_q[1].half``).
+  schedule path with the scratch half of the group (``mech_sched_rd_half``).
 - Stage 2 has the slot values and the mechanism words. The schedule path
   selects each slot from the named half and registers the sign, magnitude and
   bad bit of its idle and transport values, enabled by the stage 1 valid. The
@@ -1496,7 +1534,7 @@ Macro mapping
 ~~~~~~~~~~~~~
 
 The tiling above puts every array in register files or RAMs by its size alone,
-which gave 1,873 macros at full size, most of them part empty. We now map each
+which gave 1,873 macros at full size, most of them part empty. We map each
 array over 4,096 bits by the way it is accessed:
 
 - A table that is never read while it is written sits in single-port RAMs. The

@@ -1,9 +1,9 @@
 Design review
 =============
 
-Reviewers who had no part in the plan worked concrete cases through it and
+Reviewers who had no part in the design worked concrete cases through it and
 reported the faults they could show. The table keeps each finding, the fix
-taken into the plan and specification, and the test or run that covers it.
+taken into the design and specification, and the test or run that covers it.
 A test named here is one that exists in the repository and passes, unless the
 known-issues list says otherwise. Rows M1 to M4 come from the review of the
 mapping of the large arrays onto the RAM macros, rows S1 to S9 from the
@@ -62,7 +62,7 @@ the prior generator's schedule path.
        a half-written template whose words all pass parity.
      - high
      - A host-requested structural update stops admission, drains the windows
-       in flight, then accepts the writes; other structural writes are
+       in flight, then accepts the writes. Other structural writes are
        refused whole.
      - ``top_struct_update`` (structural writes without the grant refused, an
        update requested while windows run), ``top_reset_update``,
@@ -82,7 +82,7 @@ the prior generator's schedule path.
      - critical
      - Rounds are interleaved group by group within P phases, and the graph
        compiler keeps a reuse distance of L and reports the stalls left.
-     - the graph compiler's reuse and stall report (``make cases``, and the README of each throughput case); ``make perf-full`` on compiler output at full size (1,015.9 cycles per iteration on ``full_size`` and 973.0 on ``full_size_tiles``, at commit 725d01a)
+     - the graph compiler's reuse and stall report (``make cases``, and the README of each throughput case); ``make perf-full`` on compiler output at full size (1,016 cycles per iteration on ``full_size`` and 973 on ``full_size_tiles``, at commit 10c45f7)
    * - DR8
      - Rows of 8 edges take a whole 16-lane processor cycle, and utilization
        falls to about 25%.
@@ -97,18 +97,18 @@ the prior generator's schedule path.
      - Slot fill 32 per cycle, double-buffered and overlapped with the merge,
        skipped when the schedule repeats. Idle counting starts at the first
        decode.
-     - slot fill built and tested in ``tb_prior_gen``; ``make perf`` measures zero idle cycles over 32 windows of the 2,048-column case ``cols2048``, also with every window converging in one iteration (commit c68f9f5); ``top_cols2048``
+     - slot fill built and tested in ``tb_prior_gen``; ``make perf`` measures zero idle cycles over 32 windows of the 2,048-column case ``cols2048``, also with every window converging in one iteration (commit 10c45f7); ``top_cols2048``
    * - DR10
      - At M = 1,024 five templates need 1,280 records against a pool of 512.
      - high
      - M is capped at 512 and the pool holds 768 records.
-     - ``tb_regs`` (M above 512 refused); ``make perf-full`` (commit 725d01a) loads five templates of 128 records at M = 512 as the graph compiler packs them (640 records) and decodes windows that use all five against the model. A full-degree code without translate structure still takes 1,072 records (known issues)
+     - ``tb_regs`` (M above 512 refused); ``make perf-full`` (commit 10c45f7) loads five templates of 128 records at M = 512 as the graph compiler packs them (640 records) and decodes windows that use all five against the model. A full-degree code without translate structure still takes 1,072 records (known issues)
    * - DR11
      - 24 rounds of 680 columns fit 16,384 columns but need 18,432 aligned
        slots.
      - medium
      - 160 words per bank (20,480 slots).
-     - ``top_bb144`` (216 columns per round); ``top_long_rounds`` (680-column rounds filling the test build's 24 words); ``make perf-relay`` (``long_window_full``, 160 words at full size, against the model, commit ea34662)
+     - ``top_bb144`` (216 columns per round); ``top_long_rounds`` (680-column rounds filling the test build's 24 words); ``make perf-relay`` (``long_window_full``, 160 words at full size, against the model, commit 10c45f7)
    * - DR12
      - 256 schedules of 256 slots need 65,536 entries per bank.
      - medium
@@ -357,7 +357,7 @@ built after the review (commit 4fca166).
      - high
      - The checks change with the RTL and become exact. Each window's stamp
        comes from the testbench's own monitor of the syndrome port handshake,
-       and ``dv/tb/README.rst`` is updated.
+       and the top-level testbench note is updated.
      - ``tb_ingest``, ``top_deadline``, ``top_deadline_order``, ``top_deadline_order_2``
    * - D11
      - No test builds equal deadlines in two contexts.
@@ -399,7 +399,7 @@ word, an abort or a reset during a fill or the drain, schedule changes with
 the fill skip, and the half selects, done and counters. The scratch is still
 read in stage 1, every report keeps its cycle, and a bad slot in a job's last
 group still reaches ``parity_seen_q`` four cycles before the done.
-``tb_prior_gen`` now also reads a bad slot only in a window's last group. The
+``tb_prior_gen`` also reads a bad slot only in a window's last group. The
 change was built after the review (commit 8b52e1c).
 
 .. list-table::
@@ -423,11 +423,11 @@ change was built after the review (commit 8b52e1c).
        this path.
      - medium
      - The constraints keep ``rd_slot`` at 250 ps and drop only the 200 ps
-       budget of ``rd_idle_*`` and ``rd_transport_*``, which now leave
+       budget of ``rd_idle_*`` and ``rd_transport_*``, which leave
        flops. The architecture note says that the path still starts at the
        mechanism RAM.
      - ``make synth`` at full size (commit c830c22, no failing endpoint, so
        the path from the mechanism RAM into the new registers meets), and
-       ``make pnr-prior_gen_sched`` with ``rd_slot`` at 250 ps (commit
-       c830c22), which misses WC setup by -69.1 ps on that path (see the
-       known issues)
+       ``make pnr-prior_gen_sched`` with ``rd_slot`` at 250 ps and a minimum
+       of 200 ps (commit 10c45f7), which meets WC setup with +27.2 ps on
+       that path.

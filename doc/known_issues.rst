@@ -1,119 +1,82 @@
 Known issues
 ============
 
-Each line is a failing test, a missed target, a weakness found by review or a
-feature not yet built, with its reason.
+These are the gaps of release 1.0 that we know of, each with its reason.
 
 Features not yet built
 ----------------------
 
-None of the planned features is missing.
+Every feature of release 1.0 is built. The later work planned for the block
+(an ordered-statistics post-processor for windows that BP leaves
+unconverged, soft readout confidence, ion-loss erasures, correlated X and Z
+decoding and online estimation of idle dephasing) is not, and the first of
+these is the next to be built.
 
 Failing tests
 -------------
 
-None.
+None. ``.ci/run`` on a clean clone of commit 10c45f7 passed every step,
+with all 144 top-level tests and every enabled mutant row killed or proved
+equivalent.
 
 Missed targets
 --------------
 
-- Layout of the prior generator's schedule path, after three attempts:
-  ``make pnr-prior_gen_sched`` (334,469 cells at reduced sizes) routes every
-  net with no router fault and meets hold at both corners and setup at BC,
-  but misses setup at WC by -69.1 ps (commit c830c22), its best figure,
-  against -296.8 ps (commit c68f9f5) and -158.5 ps (commit cda908e) before
-  the slot values were registered inside the unit (commit 8b52e1c). The
-  failing paths now run from the input ``rd_slot`` through the slot scratch
-  select into the new slot value registers. About 1,650 ps of that path are
-  wire buffers and the select, and about 260 ps are hold buffers that the
-  hold repair put at its end, because ``rd_slot`` takes the usual input
-  minimum of 40 ps although it comes straight from the mechanism RAM, whose
-  read data cannot change before the macro's clock to output (218 ps in the
-  platform's model). A minimum input delay for ``rd_slot`` from that clock to
-  output is the next step and was not run. The route needed 18.2 GB of
-  memory. The routed netlist of commit cda908e is proved equal to its RTL,
-  and the proof of the new one is given in the synthesis note.
-- Clock of the test build: ``make synth-test`` at commit c830c22 (the
-  release RTL) fails its netlist timing by -293.5 ps at 7 endpoints, on the
-  path from the head of the ingest's event queue through the ring's commit
-  select to its used count (``u_ingest.u_ring.used_q``, 29 cells), while its
-  layout estimate meets the clock with 8 ps. The ingest did not change since
-  commit 0e477c0, whose test build met the clock with +43.8 ps after the
-  three sums of that count were formed beside the select, so this is another
-  draw of the cells on a path at the edge. The full-size block meets with
-  +10.7 ps on the same path. A further register on that path was not made.
-- Every gate in a layout: the prior generator's own logic (round lookahead,
-  address walk, fill control, mechanism table and decode, merge control and
-  prior buffer) stays in ``lbv_prior_gen`` and is in no layout, because the
-  prior generator is laid out only through its schedule path and its lane.
-  The engine is laid out through its units, its delay line and its reports
-  included (``bp_engine_pipe`` and ``bp_engine_report``), and holds only
-  their instances.
-- Layout of the other units: every other unit passes ``make pnr``. The
-  synthesis note gives the commit of each run. ``reset_sync``, ``dma``,
-  ``benes``, ``relay`` and ``hazard_sb`` were laid out again on the release
-  sources (commit ee019fa) and ``cnp`` on commit d747195, with its register
-  files placed by our macro script after the macro placer's halo left 241
-  spacing faults beside their supply straps. ``ingest`` passed on commit
-  0e477c0, ``sched``, ``conv``, ``bp_engine_ctl`` and the graph store's
-  loader and issue on commit 38ef5ce, ``commit`` and ``vnu`` on commit
-  ed04f8e, the graph store's pool and the prior generator's lane on commit
-  b6f8f2f, ``sol_store`` on commit 840513b and ``post_mem`` on commit
-  2f9eb81, and the RTL of each is that of the release. The layouts before
-  commit ed04f8e took their input minimums from the ideal clock edge, which
-  pads more for hold than the virtual clock at the unit's tree does, and
-  were not run again with it.
-- Equivalence: ``make eqcheck`` proves the routed netlists of the laid-out
-  units and the synthesized netlists of ``make synth-graph_store``, ``make
-  synth-post_mem``, ``make synth-vnu``, ``make synth-ingest``, ``make
-  synth-sched`` and the units of commit eea3eb1 (the synthesis note gives
-  the commit of each proof). The proofs of ``synth-vnu``, ``synth-post_mem``,
-  ``synth-ingest`` and ``synth-sched`` cover units that did not change
-  since. The synthesized netlists of ``cnp``, ``benes``, ``hazard_sb`` and
-  ``dma`` were proved on commit eea3eb1, before their RAM wrappers gained
-  the row-select guard, and not again. Their routed netlists on the release
-  sources are proved.
-- Relay legs at full size: ``make perf-relay`` was last run at commit
-  ea34662 and not on the release sources.
-- Engine idle with one context, after two attempts: ``make perf-one``
-  (``cols2048_one``) counts ``IDLE_PRIOR`` 0 and ``IDLE_INGEST`` 0, against a
-  target of zero, and ``IDLE_CARRY`` 549 at commit ae98cfb, its best figure
-  (555 on the merged sources at commit 5ae938b),
-  where it should fall below the 463 counted before the decode start ran
-  ahead of the detector load. It read 598 at commit 81a2dd9 and 589 with the
-  commit unit's registered outputs (commit ba2e8e8). A traced switch without
-  carry bits waits 31 cycles: 1 to the commit start, 17 in the column walk,
-  2 to the carry's beat, 3 in the ingest and 8 to read the head. The commit
-  is started by the decode done at the end of the export sweep, 10 cycles
-  after the last word it reads is written. The second attempt sends the
-  carry's done on its last beat, lets the ingest take a beat every cycle,
-  forms the first beat as the walk ends and saves a cycle per committed round
-  in the walk. The ingest's second carry input register was taken out again
-  (commit 743d55b), because mutant m11 then survived ``tb_ingest``. Without
-  it ``IDLE_CARRY`` reads 555 (commit 5ae938b). Starting the commit with the
-  export sweep, for about 300 cycles more, is proposed in the architecture
-  note (Commit start with the export sweep) and not built. On ``full_size_tiles`` (``make perf-full``,
-  commit 725d01a) ``IDLE_PRIOR`` and ``IDLE_INGEST`` are 0 and
-  ``IDLE_CARRY`` is 1,856 over 10 windows, against 536 and 1,640 on the same
-  compiler output before the decode start change (commit ea34662).
-  ``make perf-full`` has not been run since. The graph store's loader now
-  sizes a load a cycle after its accept (commit 02050e4), so the first ring
-  read of every load comes a cycle later. ``make perf-one`` on commit 490d734,
-  after that change and the added prior generator stage, still counts
-  ``IDLE_PRIOR`` 0, ``IDLE_INGEST`` 0 and ``IDLE_CARRY`` 555.
+- Clock of the full-size block, after two attempts: ``make synth`` at
+  commit 10c45f7 (the release RTL) misses the clock in its netlist timing by
+  -145.3 ps at 32 endpoints and meets it in its layout estimate with 7 ps.
+  The path runs inside the ingest's window unit from the experiment cursor
+  (``u_ingest.u_window.cur_idx_q``, 49 loads, unbuffered in the netlist
+  timing) through the select of the current experiment, the subtract of the
+  rounds present and the full-window compare to an experiment's valid bit.
+  The second attempt formed the subtract and compare for
+  both experiment entries ahead of the select, which cleared that path, but
+  both builds then missed on the graph store's sequencer, from its round
+  register through the pick of the next round to the current record
+  (``u_bp_engine.u_graph_store.u_issue.u_seq``): ``make synth`` by -235.0 ps
+  and ``make synth-test`` by -129.5 ps. That change was taken back
+  before the release, so the best figure of the release RTL is the first. A one-hot
+  copy of the sequencer's round register, kept beside it, would take the
+  decode and its fanout off that path, and was not built. ``make
+  synth-test`` at commit 10c45f7 meets with +119.1 ps.
+- ``make synth-graph_store`` at commit 10c45f7 misses its netlist timing at
+  90 endpoints (worst -279.9 ps) and meets its layout estimate with 25 ps.
+  The worst path starts at the input ``eng_gs_leg_start``, which a unit
+  alone takes a third of the cycle after the edge although the engine
+  control forms it from its state register, and the worst path between
+  registers (-31.9 ps) is the sequencer's path above. The netlist of that
+  run is proved equal to its RTL.
+- Carry wait with one context, after two attempts: ``make perf-one``
+  (``cols2048_one``) on commit 10c45f7 counts ``IDLE_PRIOR`` 0 and
+  ``IDLE_INGEST`` 0, as targeted, and ``IDLE_CARRY`` 555. The decode start
+  ahead of the detector load was expected to bring ``IDLE_CARRY`` below the
+  463 counted before it, and it did not. A traced switch without carry bits
+  waits 31 cycles: 1 to the commit start, 17 in the column walk, 2 to the
+  carry's beat, 3 in the ingest and 8 to read the head. The commit is started
+  by the decode done at the end of the export sweep, 10 cycles after the last
+  word it reads is written. The second attempt sends the carry's done on its
+  last beat, lets the ingest take a beat every cycle, forms the first beat as
+  the walk ends and saves a cycle per committed round in the walk. A second
+  carry input register in the ingest brought the count to 549 (commit
+  ae98cfb) and was taken out again (commit 743d55b), because mutant m11 then
+  survived ``tb_ingest``. Starting the commit with the export sweep, for
+  about 300 cycles more, is proposed in the architecture note (Commit start
+  with the export sweep) and not built. At full size, on
+  ``full_size_tiles`` (``make perf-full``, commit 10c45f7), ``IDLE_PRIOR``
+  and ``IDLE_INGEST`` are 0 and ``IDLE_CARRY`` is 1,772 over 10 windows.
 
 Weaknesses
 ----------
 
-- Clock margin: the ingest ring's used count is the block's latest path.
-  ``make synth`` at commit c830c22 meets the clock with +10.7 ps on it (from
-  ``u_ingest.u_parse.evt_head_q`` to ``u_ingest.u_ring.used_q``), and +21 ps
-  in the layout estimate, where commit 0e477c0 had +131.0 ps. ``make
-  synth-graph_store`` (commit ee019fa) keeps 6 ps in its layout estimate and
-  ``make synth-ingest`` (commit 0e477c0) 2 ps. Runs move paths by tens to
-  hundreds of picoseconds without a change of their logic, so a later run
-  can fail (see the test build under Missed targets). The synthesis note has
-  the figures.
+- Clock margin: the layout estimates of ``make synth`` and ``make
+  synth-test`` at commit 10c45f7 meet the clock with only 7 ps and 8 ps, and
+  that of ``make synth-ingest`` with 22 ps. Runs move paths by tens to
+  hundreds of picoseconds without a change of their logic (the test build
+  missed by -293.5 ps at commit c830c22 and meets by +119.1 ps at commit
+  10c45f7, on paths that did not change), so any later run can fail. The
+  ring's used count, the latest path of commit c830c22, now starts from
+  decoded head fields and no longer shows among the worst paths. The
+  synthesis note has the figures.
 - The fix of design-review row C3 (the commit of a window stopped by a graph
   error waits while the loader still holds its job) is checked by
   ``tb_sched`` and the scheduler's checker. ``top_abort_fill`` places aborts
@@ -125,9 +88,9 @@ Weaknesses
   carry had always ended by the first read after the abort, and the
   specification bounds neither the fill nor the detector reads after the
   carry.
-- The gate-level run (``make gatesim``) has no delays, and its netlist (the
-  test build of commit c830c22) misses the clock in its netlist timing, so it
-  checks the logic that synthesis built and not its timing. Its testbench
+- The gate-level run (``make gatesim``) has no delays, so it checks the
+  logic that synthesis built (the test build of commit 10c45f7) and not its
+  timing. Its testbench
   leaves out the relay leg gap and the parity flips, which reach inside the
   RTL, so no parity test and no relay gap measurement runs on a netlist.
 - The platform's macro models give every macro the same 218 ps clock to
@@ -187,7 +150,7 @@ Weaknesses
 - Parity at the top level: where the specification does not fix the order of
   first errors (the prior generator's slots, the prior generator against the
   engine, and windows in flight together), the capture in ``TBL_ERR`` is
-  checked only to be one of the model's candidates. Every parity test so far
+  checked only to be one of the model's candidates. Every parity test
   has a single candidate, so a capture between candidates is not exercised.
   ``top_parity_pwl_heat`` stores bad words in a PWL entry and a heating
   entry that the same slots use, and checks that both tables count in every
@@ -227,17 +190,18 @@ Weaknesses
   ``RECORDS`` to grow by 36 (about three iterations of their cases, a figure
   of the model) and then up to 200 cycles. ``LEGS`` and ``ITERATIONS`` grow
   only at a window's result, so they cannot place the event.
-- The relay windows decoded at full size (``make perf-relay``) converge in
-  leg 1 (``relay_full``, 128 words) or in no leg (``long_window_full``, 160
-  words, every window runs five legs), so the leg gap of 179 cycles at 160
-  words is measured on windows that commit unconverged. ``long_rounds``
+- The relay windows decoded at full size (``make perf-relay``, commit
+  10c45f7) converge in leg 1 (``relay_full``, 128 words) or in no leg
+  (``long_window_full``, 160 words, every window runs five legs), so the leg
+  gap of 179 cycles at 160 words is measured on windows that commit
+  unconverged. ``long_rounds``
   (680-column rounds at the test build) converges in no window either.
 - The graph compiler fills every group of a full-degree template at M = 512
   (five templates in 640 records) only when it finds the rows to be
   translates on a lift that it can tile onto the banks, as for the team's
   bivariate-bicycle code. With its general placement the same graph takes
   1,072 records, so a full-degree code without that structure does not fit
-  the pool of 768. Two placements were tried; the general one gives rows
+  the pool of 768. Two placements were tried. The general one gives rows
   about 32 distinct banks, and too few rows share no column for greedy
   grouping.
 - A window's bank is free from the cycle after the last beat of its result.
@@ -290,11 +254,52 @@ Weaknesses
   further needs a read-modify-write for loads that start or end inside a
   word.
 - The full-size build simulates at about 300 cycles per second, so ``make
-  perf-full`` and ``make perf-relay`` take about 20 and 25 minutes with
-  ``-j2`` and stay outside CI.
+  perf-full`` and ``make perf-relay`` take about 17 and 5 minutes with
+  ``-j4`` after a build of some 10 minutes, and stay outside CI.
 - The specification does not say whether a bad heating word of a slot that
   only idle mechanisms use flags the windows that read it, or whether a bad
   word in an ion slot that no mechanism uses raises
   ``IRQ_STATUS.parity_error``. The model flags a window only where a
   mechanism's LLR depends on the word and raises the interrupt for every
   word read, and the block agrees in the tests that reach these words.
+- The ring tests (``top_ring_fill``, ``top_ring_mix`` and ``top_ring_stop``)
+  count each context's rounds from the ports and check the ring's 128 beats
+  exactly only while admission is held, when nothing is freed. The ports do
+  not show when a free happens, so a free meeting round commits in one cycle
+  rests on the volume of ``top_ring_mix``. The three run in build 111 only.
+  After an abort of a context with a full ring the stream stays held until
+  admission resumes, because the abort reaches the ring behind the round
+  taken ahead of it, and the test only logs that wait, which the
+  specification does not bound.
+- ``PWL_SHIFT`` is sampled at the start of a window's prior generation, which
+  the ports do not show, while the model takes it when the window is formed.
+  The tests therefore change it only with no window in flight
+  (``top_prior_mix``), and a write that meets a formed window is not checked.
+- A round whose template has no words starts no slot fill, so a bad word of
+  its schedule is never read or reported, while the specification says that
+  every ion slot of each round's schedule is read. The unit test's model
+  agrees with the RTL. Found in review, and neither the specification nor
+  the RTL was changed.
+- Once a window's blocks pass the prior buffer's words, the prior generator
+  ends the job and the rounds not yet looked ahead get no directory read and
+  no fill, so a bad word in their schedules is not reported. The window is
+  not decoded and its result is unaffected. The specification does not name
+  this limit on reads. Found in review and not changed.
+- The graph store reads a context's phase count from the live register at
+  each relay leg start. A host that clears ``enable``, rewrites ``CFG0.P``
+  and leaves a window of that context decoding could give its later legs the
+  new count. This was found by reading the graph store only. Whether the
+  register block lets the write through while that window decodes was not
+  traced, and no test places it.
+- The maximum input delays of 150 ps and 250 ps that stand for a
+  neighbouring unit's register or the mechanism RAM are set against the
+  clock edge at the port, while the unit's own registers see the clock some
+  300 to 400 ps later after the clock tree is built. Inside the block the
+  launching register sits under the same tree, so these inputs of a unit
+  alone are timed optimistically by about the tree's insertion delay. The
+  +27.2 ps of the schedule path on ``rd_slot`` is therefore not a bound.
+  Found in review, and the constraints were not changed.
+- ``rd_slot`` reaches the schedule path through the RAM wrapper's read
+  select and hold register, not straight from the macro, and the mechanism
+  path's ``rd_slot`` outputs keep the default output budget, so the two
+  layouts do not bound that path between them. Found in review.

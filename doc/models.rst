@@ -65,7 +65,7 @@ Decisions
 ---------
 
 Writing the models settled these points, which the interface specification
-and the architecture note now state:
+and the architecture note state:
 
 - The scoreboard checks both records of a group before the first issues.
 - Convergence is decided only at the end of a group, and every record issued

@@ -50,14 +50,18 @@ number of words, contexts, records or table entries:
   scale with the words.
 - The graph store stays far over the limit at reduced sizes and is laid out
   as its record pool, its loader and its issue, which holds the sequencer and
-  the scoreboard at 24 words. Only its phase select is left outside these.
+  the scoreboard at 24 words. The graph store itself holds only their
+  instances.
 - The prior generator is laid out as its schedule path
   (``lbv_prior_gen_sched``, at 8,192 schedule entries) and its lane
-  (``lbv_prior_gen_lane``, laid out once for its 16 instances). The schedule
-  path stays far over the limit, because its slot scratch of 256 slots is read
-  by 64 mechanisms at once and does not scale with the tables. The mechanism
-  table, its decode, the prior buffer and the prior generator's control are
-  in no layout.
+  (``lbv_prior_gen_lane``, laid out once for its 16 instances), its
+  mechanism path (``lbv_prior_gen_mech``: the job, the round lookahead and
+  walk, the mechanism lists and their decode) and its prior buffer
+  (``lbv_prior_gen_buffer``), the last two at their default sizes because
+  their large arrays are RAM macros. The schedule path stays far over the
+  limit, because its slot scratch of 256 slots is read by 64 mechanisms at
+  once and does not scale with the tables. The prior generator itself holds
+  only their instances.
 - The engine is laid out through its units: its control
   (``bp_engine_ctl``), its delay line with the write and convergence
   registers (``bp_engine_pipe``), its parity reports and events
@@ -128,7 +132,7 @@ The macros of the full-size block:
 
 The counts follow from the tiling of the wrappers, which gives 316 macros (120
 RAMs of 2,048 x 39, 41 RAMs of 256 x 256, 102 register files of 128 x 64 and
-53 of 32 x 46). ``make synth`` at commit 0e477c0 measured 316 macros of
+53 of 32 x 46). ``make synth`` at commit 10c45f7 measured 316 macros of
 547,727 square micrometres.
 
 Where an index of n bits names an array of fewer than 2^n entries, the RTL
@@ -153,7 +157,9 @@ laid out alone.
   outside the block. Inputs are driven by a ``BUFx2_ASAP7_75t_R`` cell and
   outputs drive 2 fF.
 - Inputs have a minimum delay of 40 ps and outputs one of 10 ps. The input
-  minimums of ``lbv_top`` count from the clock edge at its ports.
+  minimums of ``lbv_top`` count from the clock edge at its ports. The one
+  exception is ``rd_slot`` of the prior generator's schedule path, given
+  below.
 - ``rst_n`` gets the same maximum delay but is a false path, and so are the
   asynchronous clear pins, because the reset net is not buffered before
   placement. Paths from the synchronized reset into data logic (the port
@@ -194,10 +200,14 @@ port of the graph store (``sch_eng_load_job``) keeps it, because the scheduler
 drives it from its job RAM through the wrapper's hold select.
 
 The schedule path of the prior generator alone has one further exception.
-Its slot numbers (``rd_slot``) get a maximum input delay of 250 ps, because
-they come straight from the mechanism RAM's read data (the macro's 218 ps
-clock-to-output and some wire). The slot values that it selects with them
-are registered inside the unit, so its outputs keep the default budget.
+Its slot numbers (``rd_slot``) come straight from the mechanism RAM's read
+data, so they get a maximum input delay of 250 ps (the macro's 218 ps
+clock-to-output and some wire) and a minimum of 200 ps, just under that
+clock-to-output. With the usual minimum of 40 ps the hold repair put about
+260 ps of buffers at the end of the unit's longest setup path, which then
+missed WC setup by -69.1 ps (commit c830c22). The slot values that it
+selects with them are registered inside the unit, so its outputs keep the
+default budget.
 
 Layout settings
 ~~~~~~~~~~~~~~~
@@ -215,19 +225,20 @@ the routed netlist keeps some margin at BC, and the setup repair at 0 ps.
    every other unit, 45%, the default of the configuration
    ``reset_sync``, "fixed die of 30 x 30 um", the power grid needs a core of some 20 um across
    ``sol_store``, 18%, "macros in pairs with a channel between them, placed by our script"
-   "``ingest``, ``commit``, ``cnp``, ``bp_engine_pipe``", 30%, "macros in pairs with a channel between them, placed by our script"
+   "``ingest``, ``commit``, ``cnp``, ``bp_engine_pipe``, ``prior_gen_mech``, ``prior_gen_buffer``", 30%, "macros in pairs with a channel between them, placed by our script"
    ``graph_store_load``, 30%, its ports need a longer die edge
    ``bp_engine_ctl``, 25%, "it has more ports than the die edge holds at 45%"
 
-The ports of ``vnu``, ``graph_store_load`` and ``graph_store_issue`` do not
-fit on every second track of M4 and M5, so they take every track of M4 to M7.
+The ports of ``vnu``, ``graph_store_load``, ``graph_store_issue`` and
+``bp_engine_pipe`` do not fit on every second track of M4 and M5, so they
+take every track of M4 to M7.
 
 Every RAM and register file of the platform has its signal pins on its left
 edge, on M4, and its own M4 supply straps start 24 nm inside that edge. Where
 the router drops a via onto such a pin or just inside it, the via's M4 end
 comes too close to the strap or to the macro's M4 obstruction. The macros of
-``sol_store``, ``ingest``, ``commit``, ``cnp`` and ``bp_engine_pipe`` are
-therefore placed by our own script (``syn/pnr/macro_place.tcl``), which the macro placer then finds fixed:
+``sol_store``, ``ingest``, ``commit``, ``cnp``, ``bp_engine_pipe``,
+``prior_gen_mech`` and ``prior_gen_buffer`` are therefore placed by our own script (``syn/pnr/macro_place.tcl``), which the macro placer then finds fixed:
 
 - Macros stand in pairs of columns whose pin edges face a 20 um channel, with
   the back edges of neighbouring pairs 1 um apart, and the arrangement is
@@ -259,19 +270,31 @@ Synthesis
    :header-rows: 1
 
    Target, Commit, Cells, Registers, Macros, Area, Macro area, Netlist slack, Layout estimate, Failing endpoints, Peak memory
-   ``make synth``, c830c22, "2,797,079", "625,655", 316, "949,003", "547,727", +10.7, +21, 0, 8.9 GB
-   ``make synth-test``, c830c22, "1,484,488", "296,659", 165, "534,620", "321,347", -293.5, +8, 7, 4.9 GB
+   ``make synth``, 10c45f7, "2,829,781", "625,728", 316, "950,600", "547,727", -145.3, +7, 32, 8.1 GB
+   ``make synth-test``, 10c45f7, "1,487,910", "296,712", 165, "534,382", "321,347", +119.1, +8, 0, 4.7 GB
 
-Both runs are of the release RTL (commit c830c22 differs from commit 490d734
-only in documents and layout settings). ``make synth`` ran in 3 minutes 49
-seconds, alone on the machine, and meets the clock. Its worst path runs from
-the head of the ingest's event queue to the ring's used count
-(``u_ingest.u_parse.evt_head_q`` to ``u_ingest.u_ring.used_q``, 22 cells,
-+10.7 ps). ``make synth-test`` fails the netlist timing on the same path, by
--293.5 ps at 7 endpoints (29 cells), while its layout estimate keeps 8 ps. The
-ingest did not change since the run of commit 0e477c0, whose test build met the
-clock with +43.8 ps, so the miss comes from another draw of the cells on that
-path (see Known issues, Missed targets).
+Both runs are of the release RTL. ``make synth`` took 4 minutes and ``make
+synth-test`` 2, side by side. The test build meets the clock. The full-size
+block meets it in the layout estimate but misses in the netlist timing by
+-145.3 ps at 32 endpoints, on a path inside the ingest's window unit from the
+experiment cursor (``u_ingest.u_window.cur_idx_q``) through the select of
+the current experiment, the subtract of the rounds present and the
+full-window compare to the enable of an experiment's valid bit
+(``u_ingest.u_window.exp_q``, 29 cells). Its cursor drives 49 loads unbuffered
+in the netlist timing, which takes 680 ps of the path. At commit c830c22 the
+same block met with +10.7 ps, its latest path then in the ring's used count,
+which the ring now forms from decoded head fields.
+
+A second attempt formed the rounds present and the
+full-window test for both experiment entries ahead of the cursor select.
+``make synth-ingest`` then met with +233.7 ps and +106 ps in the layout
+estimate, but both builds of the block missed in the netlist timing on the
+graph store's sequencer instead, from its round register
+(``u_bp_engine.u_graph_store.u_issue.u_seq.round_q``) through the pick of
+the next round to the current record: ``make synth`` by -235.0 ps at 11
+endpoints and ``make synth-test`` by -129.5 ps at 8 endpoints, with +9 ps and
++19 ps in the layout estimates. That change was taken back before
+the release. Known issues lists the miss.
 
 The units alone, at their default sizes. Area counts the macros, which only
 the check-node processor (its check state) and the graph store (its record
@@ -281,18 +304,24 @@ pool) hold when synthesized alone.
    :header-rows: 1
 
    Target, Commit, Cells, Registers, Area, Netlist slack, Layout estimate, Failing endpoints, Peak memory
-   ``make synth-cnp``, b7fa8bf, "11,300", "2,653", "3,775", +57, +88, 0, not recorded
-   ``make synth-benes``, b7fa8bf, "32,431", "5,378", "4,489", +628, +307, 0, not recorded
-   ``make synth-hazard_sb``, b7fa8bf, "124,605", "20,482", "18,602", +258, +262, 0, not recorded
+   ``make synth-cnp``, 10c45f7, "11,300", "2,653", "3,775", +56.8, +88, 0, 0.1 GB
+   ``make synth-benes``, 10c45f7, "32,431", "5,378", "4,489", +627.8, +307, 0, 0.2 GB
+   ``make synth-hazard_sb``, 10c45f7, "124,605", "20,482", "18,602", +257.9, +262, 0, 0.8 GB
    ``make synth-post_mem``, ae2b7ff, "850,082", "229,504", "123,724", +310.3, +594, 0, not recorded
    ``make synth-vnu``, c68f9f5, "920,326", not recorded, not recorded, +117.6, +21, 0, 2.8 GB
-   ``make synth-graph_store``, a78a05c, "346,093", "61,698", "140,907", +50.7, +6, 0, 1.6 GB
-   ``make synth-dma``, b7fa8bf, "15,993", "4,488", "2,383", +110, +21, 0, not recorded
+   ``make synth-graph_store``, 10c45f7, "346,651", "61,698", "140,954", -279.9, +25, 90, 2.1 GB
+   ``make synth-dma``, 10c45f7, "2,633", 614, 372, +562.2, +619, 0, 0.1 GB
    ``make synth-sched``, 0e477c0, "15,517", not recorded, not recorded, +150.9, +154, 0, 0.1 GB
-   ``make synth-ingest``, 0e477c0, "42,037", not recorded, not recorded, +38.0, +2, 0, 0.3 GB
+   ``make synth-ingest``, 10c45f7, "41,747", "9,629", "11,222", +232.8, +22, 0, 0.3 GB
 
-The latest path of the layout estimate of ``make synth-ingest`` at commit
-0e477c0 is in the window unit, with 2 ps to spare.
+``make synth-graph_store`` misses in its netlist timing at 90 endpoints and
+meets in its layout estimate with 25 ps. Its worst path (-279.9 ps) runs from
+the input ``eng_gs_leg_start``, which takes the default third of the cycle
+although the engine control forms it from its state register, to the enables
+of the record pool's RAMs. Its worst path between registers (-31.9 ps) is
+the sequencer's path from ``round_q`` to the current record, the one that
+the second attempt above made the block's latest. At commit a78a05c it met
+with +50.7 ps.
 
 Layout
 ~~~~~~
@@ -307,31 +336,39 @@ utilization that the run reported.
    ``make pnr-reset_sync``, ee019fa, 5, 8, 1%, "+1,270.5", +23.6, "+1,356.2", +11.5, 0, 43, 0.4 GB
    ``make pnr-regs``, a120762, "21,431", "3,794", 52%, +271.8, +30.0, +507.1, +14.6, 0, 124, 0.6 GB
    ``make pnr-dma``, ee019fa, "2,633", 444, 55%, +559.3, +20.9, +630.7, +19.0, 0, 39, 0.4 GB
-   ``make pnr-ingest``, 0e477c0, not recorded, "12,008", 32%, +330.9, +31.5, +511.8, +4.1, 0, 93, not recorded
+   ``make pnr-ingest``, 10c45f7, "41,747", "12,124", 32%, +219.4, +29.8, +480.9, +6.4, 0, 100, 1.1 GB
    ``make pnr-sched``, 38ef5ce, not recorded, "3,400", 51%, +347.9, +25.4, +533.0, +13.1, 0, 57, not recorded
-   ``make pnr-prior_gen_sched``, c830c22, "334,469", "238,550", 48%, -69.1, +26.3, +632.7, +12.4, 0, "1,312", 18.2 GB
-   ``make pnr-prior_gen_lane``, b6f8f2f, 470, 70, 54%, +266.4, +15.5, +863.0, +11.5, 0, 39, not recorded
-   ``make pnr-graph_store_pool``, b6f8f2f, "27,482", "36,448", 47%, +121.8, +72.7, +405.1, +14.4, 0, 198, not recorded
+   ``make pnr-prior_gen_mech``, 10c45f7, "13,078", "113,244", 31%, +172.6, +24.0, +454.2, +15.6, 0, 120, 2.1 GB
+   ``make pnr-prior_gen_sched``, 10c45f7, "334,469", "238,048", 48%, +27.2, +35.4, +714.7, +12.4, 0, 885, 17.7 GB
+   ``make pnr-prior_gen_lane``, 10c45f7, 470, 68, 52%, +297.5, +11.7, +882.7, +21.2, 0, 28, 0.4 GB
+   ``make pnr-prior_gen_buffer``, 10c45f7, "9,949", "24,408", 31%, +554.1, +24.9, +954.9, +16.5, 0, 63, 0.8 GB
+   ``make pnr-graph_store_pool``, 10c45f7, "27,482", "36,332", 47%, +168.7, +34.2, +443.1, +9.9, 0, 94, 1.3 GB
    ``make pnr-graph_store_load``, 38ef5ce, not recorded, "6,710", 37%, +546.2, +20.7, +625.9, +21.4, 0, 87, not recorded
-   ``make pnr-graph_store_issue``, 38ef5ce, not recorded, "30,102", 53%, +339.1, +31.0, +543.3, +14.7, 0, 259, not recorded
+   ``make pnr-graph_store_issue``, 10c45f7, "191,011", "30,139", 53%, +257.4, +25.2, +476.6, +14.6, 0, 443, 3.9 GB
    ``make pnr-hazard_sb``, ee019fa, "124,605", "20,962", 51%, +573.4, +26.1, +635.0, +19.4, 0, 208, 2.5 GB
-   ``make pnr-post_mem``, 2f9eb81, "146,163", "28,017", 60%, +103.7, +60.9, +840.9, +16.9, 0, 235, not recorded
+   ``make pnr-post_mem``, 10c45f7, "146,163", "25,275", 54%, +895.0, +10.5, "+1,145.2", +21.4, 0, 152, 2.3 GB
    ``make pnr-benes``, ee019fa, "32,431", "5,059", 51%, "+1,080.8", +19.0, "+1,241.7", +17.5, 0, 76, 0.9 GB
    ``make pnr-cnp``, d747195, "11,300", "4,098", 32%, +669.8, +33.0, "+1,068.9", +13.6, 0, 49, 0.6 GB
-   ``make pnr-vnu``, ed04f8e, "140,715", "24,561", 53%, +209.9, +28.3, +467.7, +10.9, 0, 213, not recorded
+   ``make pnr-vnu``, 10c45f7, "140,715", "24,561", 53%, +209.9, +28.3, +467.7, +10.9, 0, 164, 2.6 GB
    ``make pnr-conv``, 38ef5ce, not recorded, 64, 63%, +87.4, +26.8, +652.7, +28.3, 0, 38, not recorded
    ``make pnr-relay``, ee019fa, 196, 40, 60%, +278.6, +26.7, +497.8, +16.1, 0, 30, 0.4 GB
    ``make pnr-bp_engine_ctl``, 38ef5ce, not recorded, 674, 32%, +429.1, +16.4, +566.4, +21.1, 0, 44, not recorded
    ``make pnr-bp_engine_pipe``, a120762, "25,010", "11,045", 40%, +564.3, +32.0, +631.8, +11.7, 0, 168, 1.1 GB
    ``make pnr-bp_engine_report``, a120762, 173, 41, 62%, "+1,170.4", +12.7, "+1,307.2", +20.5, 0, 37, 0.4 GB
-   ``make pnr-commit``, ed04f8e, "15,073", "85,035", 31%, +371.6, +43.6, +543.2, +12.7, 0, 88, not recorded
-   ``make pnr-sol_store``, 840513b, not recorded, "6,579", 20%, +333.8, +34.3, +902.8, +31.6, 0, 76, not recorded
+   ``make pnr-commit``, 10c45f7, "15,073", "85,035", 31%, +371.6, +43.6, +543.2, +12.7, 0, 112, 1.7 GB
+   ``make pnr-sol_store``, 10c45f7, "2,409", "6,395", 19%, +589.2, +27.2, +923.2, +23.3, 0, 54, 0.6 GB
 
-Every unit but the prior generator's schedule path passes, with every net
-routed and no router fault. The schedule path routes every net with no fault
-and meets hold at both corners and setup at BC, but misses setup at WC by
--69.1 ps on paths from ``rd_slot`` through the scratch select into the slot
-value registers, about 260 ps of them hold buffers (see Known issues).
+Every unit passes, with every net routed and no router fault. The schedule
+path meets WC setup by +27.2 ps on its paths from ``rd_slot`` through the
+scratch select into the slot value registers, with the minimum of 200 ps on
+``rd_slot``. The RTL and constraints of every unit in the table are those of
+the release: no file that a unit reads changed after the commit of its run,
+except that later commits of ``syn/lbv.sdc`` changed only the budgets of the
+schedule path's own ports (``rd_slot`` and its slot value outputs), which no
+other unit has, and later commits of ``syn/pnr/config.mk`` and the unit list
+added or changed settings of other units only. Every run was of commit
+10c45f7, and they shared the machine (the schedule path with 6 cores, the
+others two or three at a time with 2 or 3 cores each).
 
 Layouts of a unit alone take the default port budgets around logic that sits
 between two registers inside the block, so a slack at a port is a bound and
@@ -347,44 +384,47 @@ Equivalence
    ``make eqcheck-pnr-reset_sync``, ee019fa, routed, 0, proved
    ``make eqcheck-pnr-regs``, a120762, routed, 16, "proved, unknowns free"
    ``make eqcheck-pnr-dma``, ee019fa, routed, 1, proved
-   ``make eqcheck-pnr-ingest``, 0e477c0, routed, 18, proved
+   ``make eqcheck-pnr-ingest``, 10c45f7, routed, 12, "proved, unknowns free"
    ``make eqcheck-pnr-sched``, 38ef5ce, routed, 10, "proved, unknowns not recorded"
-   ``make eqcheck-pnr-prior_gen_sched``, c830c22, routed, 356, proved
-   ``make eqcheck-pnr-prior_gen_lane``, b6f8f2f, routed, 1, proved
-   ``make eqcheck-pnr-graph_store_pool``, b6f8f2f, routed, 10, proved
+   ``make eqcheck-pnr-prior_gen_mech``, 10c45f7, routed, 5, "proved, unknowns free"
+   ``make eqcheck-pnr-prior_gen_sched``, 10c45f7, routed, 156, proved
+   ``make eqcheck-pnr-prior_gen_lane``, 10c45f7, routed, 1, proved
+   ``make eqcheck-pnr-prior_gen_buffer``, 10c45f7, routed, 1, proved
+   ``make eqcheck-pnr-graph_store_pool``, 10c45f7, routed, 7, proved
    ``make eqcheck-pnr-graph_store_load``, 38ef5ce, routed, 11, "proved, unknowns not recorded"
-   ``make eqcheck-pnr-graph_store_issue``, 38ef5ce, routed, 151, "proved, unknowns not recorded"
+   ``make eqcheck-pnr-graph_store_issue``, 10c45f7, routed, 110, "proved, unknowns free"
    ``make eqcheck-pnr-hazard_sb``, ee019fa, routed, 73, "proved, unknowns free"
-   ``make eqcheck-pnr-post_mem``, 2f9eb81, routed, 37, "proved, unknowns free"
+   ``make eqcheck-pnr-post_mem``, 10c45f7, routed, 19, "proved, unknowns free"
    ``make eqcheck-pnr-benes``, ee019fa, routed, 4, proved
    ``make eqcheck-pnr-cnp``, d747195, routed, 3, proved
-   ``make eqcheck-pnr-vnu``, ed04f8e, routed, 66, proved
+   ``make eqcheck-pnr-vnu``, 10c45f7, routed, 34, proved
    ``make eqcheck-pnr-conv``, 38ef5ce, routed, 1, "proved, unknowns not recorded"
    ``make eqcheck-pnr-relay``, ee019fa, routed, 0, proved
    ``make eqcheck-pnr-bp_engine_ctl``, 38ef5ce, routed, 3, "proved, unknowns not recorded"
    ``make eqcheck-pnr-bp_engine_pipe``, a120762, routed, 7, proved
    ``make eqcheck-pnr-bp_engine_report``, a120762, routed, 0, "proved, unknowns free"
-   ``make eqcheck-pnr-commit``, ed04f8e, routed, 8, "proved, unknowns free"
-   ``make eqcheck-pnr-sol_store``, 840513b, routed, not recorded, proved
-   ``make eqcheck-synth-cnp``, eea3eb1, synthesized, 37, proved
-   ``make eqcheck-synth-benes``, eea3eb1, synthesized, 43, proved
-   ``make eqcheck-synth-hazard_sb``, eea3eb1, synthesized, 344, "proved, unknowns free"
-   ``make eqcheck-synth-dma``, eea3eb1, synthesized, 11, proved
+   ``make eqcheck-pnr-commit``, 10c45f7, routed, 9, "proved, unknowns free"
+   ``make eqcheck-pnr-sol_store``, 10c45f7, routed, 1, proved
+   ``make eqcheck-synth-cnp``, 10c45f7, synthesized, 4, proved
+   ``make eqcheck-synth-benes``, 10c45f7, synthesized, 6, proved
+   ``make eqcheck-synth-hazard_sb``, 10c45f7, synthesized, 75, "proved, unknowns free"
+   ``make eqcheck-synth-dma``, 10c45f7, synthesized, 2, proved
    ``make eqcheck-synth-post_mem``, 2f9eb81, synthesized, 249, "proved, unknowns free"
    ``make eqcheck-synth-vnu``, c68f9f5, synthesized, 856, proved
-   ``make eqcheck-synth-ingest``, 0e477c0, synthesized, 18, proved
+   ``make eqcheck-synth-ingest``, 10c45f7, synthesized, 17, "proved, unknowns free"
    ``make eqcheck-synth-sched``, 0e477c0, synthesized, 4, proved
-   ``make eqcheck-synth-graph_store``, a78a05c, synthesized, 219, "proved, unknowns free"
+   ``make eqcheck-synth-graph_store``, 10c45f7, synthesized, 288, "proved, unknowns free"
 
-Every routed netlist in the layout table is proved equal to its RTL, the
-schedule path's included, whose layout misses the clock. The proofs of
-commit 38ef5ce were recorded without saying whether the reference held
-unknown values. A unit's synthesis keeps its stages, and its proof takes
-them as hints. Without them the proof of the full-size graph store ended
-undecided after its budget of 2,100 s on commit ee019fa, with bits 1 to 6 of
-the issue's edge count (``u_issue.p_edges_q``) open. With them a new run of
-the same sources (346,093 cells and the same slack) was proved in 219 s
-(9.9 GB with four threads).
+Every routed netlist in the layout table is proved equal to its RTL. The
+proofs of commit 38ef5ce were recorded without saying whether the reference
+held unknown values. The units of the synthesized proofs of commits 2f9eb81,
+c68f9f5 and 0e477c0 (``post_mem``, ``vnu`` and ``sched``) did not change
+since. A unit's synthesis keeps its stages, and its proof takes them as
+hints. The full-size graph store needs them, because without them its proof
+ended undecided after 2,100 s (commit ee019fa), with bits 1 to 6 of the
+issue's edge count (``u_issue.p_edges_q``) open. The proof of commit 10c45f7
+ran on a netlist whose synthesis failed its netlist timing (see Synthesis),
+which does not change what it proves.
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
@@ -393,9 +433,9 @@ Gate-level simulation
    :header-rows: 1
 
    Target, Commit, Test, Netlist, Run time, Result
-   ``make gatesim``, c830c22, ``top_registers``, "whole netlist of ``make synth-test``, 1,484,488 cells", 207 with its build, pass
-   ``make gatesim``, c830c22, ``top_smoke``, "whole netlist of ``make synth-test``, 1,484,488 cells", 86 with its build, pass
-   ``make gatesim``, c830c22, ``dir_relay_all_fail``, "whole netlist of ``make synth-test``, 1,484,488 cells", 168 with its build, pass
+   ``make gatesim``, 10c45f7, ``top_registers``, "whole netlist of ``make synth-test``, 1,487,910 cells", 142 with its build, pass
+   ``make gatesim``, 10c45f7, ``top_smoke``, "whole netlist of ``make synth-test``, 1,487,910 cells", 38 with its build, pass
+   ``make gatesim``, 10c45f7, ``dir_relay_all_fail``, "whole netlist of ``make synth-test``, 1,487,910 cells", 75 with its build, pass
    ``make gatesim-units GATE_TEST=top_smoke``, not recorded, ``top_smoke``, "eight unit netlists in the RTL test build", 179, pass
    ``make gatesim-units GATE_TEST=top_reset``, not recorded, ``top_reset``, "eight unit netlists in the RTL test build", 469, pass
 
@@ -406,9 +446,10 @@ writes the 4,536 table words of ``hp_small`` and decodes its 8 windows.
 every relay leg running and failing (24 iterations). Every result matched
 the reference model, the control outputs read ``1011010000`` (from
 ``s_axis_syn_tready`` to ``irq``) in the first cycle out of reset, and no
-assertion of ``tb_xcheck`` failed. Each run peaked at 3.2 GB. The netlist of
-these runs fails its netlist timing (see Synthesis), which a run without
-delays does not see. ``top_reset`` resets the block again in the middle of
+assertion of ``tb_xcheck`` failed. Each run peaked at 3.1 GB, one at a time
+beside unit layouts. Their
+netlist meets its netlist timing (see Synthesis), which a run without delays
+does not check. ``top_reset`` resets the block again in the middle of
 its traffic. Both runs of ``make gatesim-units`` found every handshake
 output and ``irq`` known from the first cycle out of reset and every AXI
 channel field known while its valid was high.
@@ -416,9 +457,10 @@ channel field known while its valid was high.
 Open items
 ----------
 
-The layout of the prior generator's schedule path misses WC setup, the
-full-size graph store's netlist is not proved, the test build and some units
-meet the clock with only a few picoseconds in the layout estimate, the macro
-paths rest on typical-corner models, and the gate-level run has no delays.
-Known issues lists these with their reasons, under Missed targets and
-Weaknesses, together with the commits at which each unit was last laid out.
+The full-size block misses the clock in its netlist timing, on the ingest
+window's cursor path at the release RTL and on the graph store's sequencer
+once that path was moved, and ``make synth-graph_store`` misses on its leg
+start input and the same sequencer path. Every layout estimate meets, some
+by only a few picoseconds. The macro paths rest on typical-corner models,
+and the gate-level run has no delays. Known issues lists these with their
+reasons.
