@@ -958,6 +958,172 @@ Inside the engine:
 - ``lbv_bp_engine`` itself holds only these instances and the wiring between
   them, so every gate of the engine is in one of its units.
 
+Post-processor in the engine
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The interface specification (Post-processor) fixes what it computes. Inside
+the engine it is a sequence of the engine control, passes issued by the graph
+store, marks written by the VNU's lane side, walks and flip writes by the sweep
+engine, rows formed beside the CNPs, and the solve in ``lbv_osd``. The unit
+short names add ``osd`` (``lbv_osd``) and ``rows`` (``lbv_osd_rows``).
+
+.. list-table:: Steps of the engine control
+   :header-rows: 1
+
+   * - Step
+     - Unit that works
+     - Ends with
+   * - mark pass
+     - graph store issues one iteration with ``pass = PassMark``; the VNU's
+       lane side writes the marked words
+     - the pass drained; the control saw whether any row had residual 1 (row
+       results at t+15, ``satisfied`` clear on a row's last segment)
+   * - index walk 0 and 1
+     - sweep engine reads the window's words, numbers marked slots of the
+       generation one per cycle, writes the index into each, and sends each
+       column to ``lbv_osd``
+     - ``vnu_eng_walk_done``, with ``vnu_eng_walk_overflow``
+   * - gather 0 and 1
+     - graph store issues one iteration with ``pass = PassGather``;
+       ``lbv_osd_rows`` sends rows to ``lbv_osd``
+     - the pass drained and the last row written; ``osd_row_overflow``
+   * - solve
+     - ``lbv_osd``
+     - ``osd_ctl_solve_done`` with ``osd_ctl_consistent``
+   * - grow pass
+     - as the mark pass, ``pass = PassGrow``
+     - the pass drained
+   * - flip write
+     - ``lbv_osd`` streams the solution's columns, the sweep engine writes them
+     - ``osd_ctl_flip_done``
+
+Passes are legs of one iteration that the graph store issues with
+``first_iter`` set, the issue flag ``pass`` and the iteration parity held at
+the *mark parity*, the parity that the next BP iteration of the window would
+have used. Every word of the window's rows then compares as unmarked
+(tag differs from it), and a word marked by a pass is written with the tag
+equal to it. Convergence does not stop or kill a pass, and the record, edge,
+stall and iteration events are not raised for it. The scoreboard is active as
+in any iteration, and every issued slot is cleared at its write slot whether
+its lane writes or not.
+
+On the bank side, the VNU reads a pass's words with no memory term and no
+memory-value write, and puts the mark (tag equal to the record's parity) in
+the lane's ``sign_stored`` field. The CNP computes the residual from the sign
+of ``post`` in a pass. At t+14 each CNP gives, beside its lane outputs, a flag
+per lane (``cnp_vnu_row_flag``): in a mark pass the residual of the lane's row,
+in a grow pass whether the row reads a column marked with generation 0.
+The VNU's lane side then writes a lane (its ``lane_wr_t.valid``) only when the
+pass marks it: an unmarked lane whose flag is set, with ``osd_word_t`` of
+generation 0 (mark) or 1 (grow) and the tag of the record. In a gather pass no
+lane writes. The pipe gives the write network's per-bank valid at the bank
+write (``pipe_vnu_wr_keep``) and the pass kind (``pipe_vnu_wr_pass``): in a
+pass a bank writes only where both its address and its lane are valid.
+
+``lbv_osd_rows`` takes the CNPs' lane outputs at t+14 in a gather pass. For
+each row (a half of a paired processor, a processor's row, or a row of two
+records accumulated over the group's two records) it forms the set of the
+indices of its marked lanes and its residual, and sends the rows that read at
+least one indexed column to ``lbv_osd`` in credit order, up to 16 in a cycle.
+
+``lbv_osd`` holds the column table (128 ``osd_col_t``), the matrix (256 rows
+of 128 columns and the residual, interleaved by row slot mod 16 behind a
+16-way compaction so that the 16 rows of a cycle are written at once), the
+elimination and the flip list.
+
+.. list-table:: lbv_osd ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``ctl_osd_clear``
+     - in
+     - pulse
+     - post-processing of a window starts: column table and matrix empty
+   * - ``vnu_osd_col_valid``, ``vnu_osd_col``
+     - in
+     - 1, ``osd_col_t``
+     - column appended at index ``osd_col_count`` by an index walk (never
+       sent past index 127)
+   * - ``osd_vnu_col_count``
+     - out
+     - ``OsdColW + 1``
+     - columns in the table (0 to 128), from which walk 1 numbers
+   * - ``ctl_osd_gather``
+     - in
+     - pulse
+     - a gather pass starts: matrix emptied, row count 0, overflow clear
+   * - ``rows_osd_valid``, ``rows_osd_row``
+     - in
+     - 16, ``osd_row_t`` x 16
+     - gathered rows; valid rows in credit order, lowest port first, any
+       pattern of valid ports
+   * - ``osd_ctl_row_overflow``
+     - out
+     - 1
+     - more than 256 rows since the gather pulse
+   * - ``ctl_osd_solve``
+     - in
+     - pulse
+     - solve the matrix over columns 0 to ``osd_col_count - 1``
+   * - ``osd_ctl_solve_done``, ``osd_ctl_consistent``
+     - out
+     - pulse, 1
+     - solve ended, and its outcome
+   * - ``ctl_osd_flip``
+     - in
+     - pulse
+     - stream the columns of the solution (after a consistent solve)
+   * - ``osd_vnu_flip_valid``, ``osd_vnu_flip``
+     - out
+     - 1, ``osd_col_t``
+     - one flipped column per cycle, in ascending index; ``sign`` is the
+       decision before the flip
+   * - ``osd_ctl_flip_done``
+     - out
+     - pulse
+     - after the last flipped column, or alone when the solution is empty
+
+.. list-table:: Engine ports that the post-processor adds
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``regs_eng_osd_enable``, ``regs_eng_osd_grow``
+     - in (engine)
+     - ``OSD`` fields, sampled at decode start
+   * - ``eng_gs_pass``, ``eng_gs_pass_parity``
+     - ctl to graph store
+     - pass kind of the leg started by ``eng_gs_leg_start``, and its parity
+   * - ``issue_flags_t.pass``
+     - graph store to pipe, CNPs, VNU
+     - pass kind of the issued record
+   * - ``pipe_vnu_pass_t14``
+     - pipe to VNU and ``lbv_osd_rows``
+     - pass kind of the record at the CNP outputs
+   * - ``cnp_vnu_row_flag``
+     - CNP to VNU
+     - per lane at t+14: row residual (mark pass) or row reads a
+       generation-0 column (grow pass)
+   * - ``pipe_vnu_wr_pass``, ``pipe_vnu_wr_keep``
+     - pipe to VNU
+     - pass kind and per-bank lane valid at the bank write
+   * - ``eng_vnu_walk_start``, ``eng_vnu_walk_gen``, ``eng_vnu_mark_parity``
+     - ctl to VNU
+     - index walk of one generation over ``eng_vnu_export_words`` words
+   * - ``vnu_eng_walk_done``, ``vnu_eng_walk_overflow``
+     - VNU to ctl
+     - walk ended; a slot found past index 127
+   * - ``eng_vnu_flip_start``
+     - ctl to VNU
+     - flip write: the VNU writes each ``osd_vnu_flip`` as it comes
+   * - ``events_t.osd_*``
+     - report to registers
+     - window outcome with the window event, and ``osd_cycle``
+
 lbv_bp_engine_pipe
 ~~~~~~~~~~~~~~~~~~
 

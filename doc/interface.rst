@@ -244,7 +244,16 @@ free.
    * - 25:20
      - ``commit``
      - rounds committed
-   * - 31:26
+   * - 26
+     - ``osd``
+     - the post-processor solved the window (``converged`` is set too)
+   * - 27
+     - ``osd_overflow``
+     - the post-processor gave up past its column or row limit
+   * - 28
+     - ``osd_failed``
+     - the post-processor found no solution
+   * - 31:29
      - reserved
      - zero
    * - 47:32
@@ -428,6 +437,97 @@ field holds the count over all legs modulo 256.
 With the relay controller built in, every leg reads all 32 gamma words of its
 leg table entry, and legs 1 and above also read word 32. A bad word flags the window with
 ``parity_error`` and the decode goes on.
+
+Post-processor
+~~~~~~~~~~~~~~
+
+The post-processor solves the unsatisfied rows that BP leaves, by ordered
+statistics of order zero (OSD-0): the columns around the unsatisfied rows are
+ordered by reliability, the least reliable linearly independent ones form the
+pivot set, and only pivot columns may change. Every other column keeps its BP
+hard decision. It is built in every build and enabled by ``OSD.enable``;
+``OSD`` is sampled at the start of each window's decode, like ``RELAY``.
+
+*When it runs.* With ``OSD.enable`` set, a window runs the post-processor when
+its last leg has ended, no leg converged (with the relay controller: no
+converged solution is held), no graph error stopped it and it was decoded (not
+aborted or undecoded). It runs between the last leg and the export, on the
+hard decisions that the last leg left, which are the ones committed without
+it. ``iterations`` and ``legs`` are not changed by it.
+
+*Passes.* A pass takes every group of the window once, in the issue order of
+one iteration, as the first iteration of a leg: no memory term, and each row's
+syndrome bit from the window's detector vector. A pass changes no posterior
+value and no check state that a later step reads. Each row gets its *residual*:
+the parity of its syndrome bit and the hard decisions of its columns as they
+stand. Every slot of the window starts the post-processor *unmarked*. A pass
+reads each slot as it stands after every earlier row of the pass (as a BP
+iteration does), so a mark made by a row is seen by later rows of the same pass.
+
+*Sequence.*
+
+#. Mark pass: every row whose residual is 1 marks each of its unmarked columns
+   with generation 0 and the reliability ``min(|P|, 255)`` of its posterior P.
+   If no row has residual 1, the window is reported converged with ``osd`` and
+   no column changes (step 2 onward does not run).
+#. Index walk 0: the window's column slots are taken in slot order (word by
+   word, bank 0 to 127 within a word), and each slot marked with generation 0
+   gets the next index, from 0. A 129th slot ends the post-processor with
+   ``osd_overflow``.
+#. Gather 0: the *system* is made of every row that reads at least one indexed
+   column, in the order rows are credited (see Convergence: records in issue
+   order, processors 0 to 7, half 0 before half 1, a row of two records with
+   its second record). The system's row i holds the set of indexed columns that
+   row reads and its residual. A 257th row ends the post-processor with
+   ``osd_overflow``.
+#. Solve (below). A consistent system goes to the flip.
+#. An inconsistent system ends the post-processor with ``osd_failed`` unless
+   ``OSD.grow`` is set. With it set: a grow pass, in which every row that reads
+   a column marked with generation 0 marks each of its unmarked columns with
+   generation 1 (a column marked with generation 1 earlier in this pass does
+   not count as generation 0); index walk 1, as walk 0 for the slots marked
+   with generation 1, with indices from the number of generation-0 columns on
+   (past index 127: ``osd_overflow``); gather 1, which makes the system anew
+   from all indexed columns as gather 0 does (past 256 rows: ``osd_overflow``);
+   and the solve of that system. If it is inconsistent the post-processor
+   ends with ``osd_failed``.
+
+*Solve.* The system's columns are taken in order of ascending reliability,
+ties by ascending index. Gauss-Jordan elimination over GF(2), with the
+residuals as right-hand side, takes one column per step: the column's pivot is
+the lowest-numbered row not yet a pivot that has a 1 in the column, and every
+other row (pivots included) with a 1 in the column is replaced by its sum with
+the pivot row, residual included. A column with no such row has no pivot. The
+system is consistent when every row that is not a pivot ends with residual 0.
+The solution flips each column whose pivot row ends with residual 1; no other
+column changes.
+
+*Result.* A solved window flips the hard decisions of its solution's columns
+and is reported converged with ``osd`` set. Every row of the window then holds
+``H e = s``: rows of the system by the solve, other rows because they read no
+changed column. A window that ends with ``osd_overflow`` or ``osd_failed`` is
+committed with the last leg's hard decisions, unchanged, and ``converged``
+clear. Exactly one of ``osd``, ``osd_overflow`` and ``osd_failed`` is set on a
+window that ran the post-processor, and none on any other window.
+
+*Counters.* ``OSD_WINDOWS`` counts windows that ran the post-processor,
+``OSD_SOLVED``, ``OSD_OVERFLOW`` and ``OSD_FAILED`` its three outcomes, all
+counted when the window's decode ends (with ``WINDOWS``). ``OSD_CYCLES`` counts
+the engine's cycles from the end of the last leg to the start of the export.
+Passes count in no other counter: not in ``RECORDS``, ``EDGES``, ``STALLS``,
+``ITERATIONS``, ``DECODE_CYCLES`` or the idle counters, and the engine is not
+idle while the post-processor runs.
+
+*Errors and requests while it runs.* A parity error in a graph record read by
+a pass flags the window with ``parity_error``, and the post-processor goes on
+with the record as read. A host abort does not stop it: the window was offered
+to the engine before, so it yields its normal result (see Host abort). A
+structural update request waits for the window, as for any started window.
+Reset ends it with everything else. A row of no edges whose syndrome bit is 1
+breaks a compiler rule and has no defined post-processor result.
+
+*Limits.* 128 indexed columns and 256 system rows per window, over both
+generations.
 
 Priors
 ------
@@ -798,7 +898,7 @@ registers of contexts the build does not have read as zero and ignore writes.
      - ``BUILD``
      - RO
      - build
-     - 0 relay, 1 heating, 2 correction vector, 7:4 contexts - 1, 23:8 column slot words
+     - 0 relay, 1 heating, 2 correction vector, 3 post-processor (always 1), 7:4 contexts - 1, 23:8 column slot words
    * - 0x008
      - ``CTRL``
      - RW
@@ -862,8 +962,13 @@ registers of contexts the build does not have read as zero and ignore writes.
    * - 0x038
      - ``VERSION``
      - RO
-     - 0x00010000
-     - 7:0 patch, 15:8 minor, 23:16 major (release 1.0.0)
+     - 0x00010100
+     - 7:0 patch, 15:8 minor, 23:16 major (release 1.1.0)
+   * - 0x03C
+     - ``OSD``
+     - RW
+     - 0
+     - 0 enable, 1 grow (see Post-processor)
    * - 0x040
      - ``RESULTS``
      - RO
@@ -968,6 +1073,31 @@ registers of contexts the build does not have read as zero and ignore writes.
      - RO
      - 0
      - oldest completion, removed by the read: 31 valid, 29:28 status (1 done, 2 error, 3 refused), 15:0 descriptor number
+   * - 0x0A0
+     - ``OSD_WINDOWS``
+     - RO
+     - 0
+     - decoded windows that ran the post-processor
+   * - 0x0A4
+     - ``OSD_SOLVED``
+     - RO
+     - 0
+     - of those, windows solved (header ``osd``)
+   * - 0x0A8
+     - ``OSD_OVERFLOW``
+     - RO
+     - 0
+     - of those, windows past a limit (header ``osd_overflow``)
+   * - 0x0AC
+     - ``OSD_FAILED``
+     - RO
+     - 0
+     - of those, windows without a solution (header ``osd_failed``)
+   * - 0x0B0
+     - ``OSD_CYCLES``
+     - RO
+     - 0
+     - engine cycles spent in the post-processor
 
 Counters wrap at 2^32 and are cleared by reset only.
 
@@ -1036,8 +1166,8 @@ position maps are ignored while the context is enabled. Setting the enable bit
 is refused (the bit stays clear, ``STATUS.config_error`` and
 ``IRQ_STATUS.config_refused`` are set) unless 1 <= W <= 32, 1 <= C <= W,
 1 <= M <= 512, ``W * ceil(M/64) <= 64``, P is 2 or 3 and the iteration limit is
-at least 1. Clearing enable closes the context as an abort does. ``ALPHA_BETA``
-and ``RELAY`` are sampled at the start of each window's decode, and
+at least 1. Clearing enable closes the context as an abort does. ``ALPHA_BETA``,
+``RELAY`` and ``OSD`` are sampled at the start of each window's decode, and
 ``PWL_SHIFT`` at the start of its prior generation.
 
 Descriptor queue
@@ -1130,7 +1260,10 @@ Concurrent requests
    * - a bad packet and a window in decode on the same context
      - the window finishes; the truncated window follows it
    * - a register write and a window start
-     - ``ALPHA_BETA`` and ``RELAY`` apply from the next decode start
+     - ``ALPHA_BETA``, ``RELAY`` and ``OSD`` apply from the next decode start
+   * - an abort, a parity error or a structural update request and a window
+       in the post-processor
+     - the window finishes normally; a parity error flags it
    * - a write of 1 to an ``IRQ_STATUS`` bit and an event of that bit
      - the bit stays set
    * - a write to ``TBL_ERR`` and a parity error

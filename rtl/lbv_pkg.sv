@@ -152,7 +152,16 @@ package lbv_pkg;
     seg_ctl_t [1:0] seg;
   } cnp_ctl_t;
 
+  // POST-PROCESSOR PASSES (see the interface specification, Post-processor)
+  typedef enum logic [1:0] {
+    PassNone   = 2'd0,  // a BP iteration
+    PassMark   = 2'd1,  // rows of residual 1 mark their unmarked columns, generation 0
+    PassGather = 2'd2,  // rows that read an indexed column form their matrix rows
+    PassGrow   = 2'd3   // rows that read a generation-0 column mark the rest, generation 1
+  } osd_pass_e;
+
   typedef struct packed {
+    osd_pass_e         pass;
     logic              first_iter;  // R_old is zero, syndrome from the detector vector
     logic              iter_parity;
     logic              group_last;
@@ -189,6 +198,37 @@ package lbv_pkg;
     logic  last;  // the row ends in this record
   } seg_result_t;
 
+  // POST-PROCESSOR FORMATS
+  localparam int unsigned OsdCols = 128;  // indexed columns per window
+  localparam int unsigned OsdColW = 7;
+  localparam int unsigned OsdRows = 256;  // system rows per window
+  localparam int unsigned OsdRowW = 8;
+  localparam int unsigned OsdRelW = 8;  // reliability min(|P|, 255)
+  localparam int unsigned OsdRowPorts = 2 * NumCnp;  // rows gathered per cycle
+
+  // A marked posterior word: the iteration tag equals the mark parity and the
+  // posterior bits hold these fields. The hard decision stays in the sign bit.
+  typedef struct packed {
+    logic              sign;  // hard decision
+    logic              gen;  // generation of the mark
+    logic [OsdRelW-1:0] rel_idx;  // reliability; after the column's index walk, its index
+  } osd_word_t;
+
+  // Column table entry, written by an index walk in index order
+  typedef struct packed {
+    logic [WordW-1:0]  word;
+    logic [BankW-1:0]  bank;
+    logic              sign;  // hard decision when indexed
+    logic              gen;
+    logic [OsdRelW-1:0] rel;
+  } osd_col_t;
+
+  // A gathered row: the indexed columns it reads and its residual
+  typedef struct packed {
+    logic [OsdCols-1:0] cols;
+    logic               resid;
+  } osd_row_t;
+
   // JOBS
   typedef struct packed {
     logic aborted;
@@ -215,6 +255,9 @@ package lbv_pkg;
   // DECODE SUMMARY (engine to commit, through the scheduler)
   typedef struct packed {
     logic                      converged;
+    logic                      osd;  // solved by the post-processor
+    logic                      osd_overflow;
+    logic                      osd_failed;
     logic                      graph_error;
     logic                      parity_error;
     logic [IterW-1:0]          iterations;
@@ -252,7 +295,10 @@ package lbv_pkg;
   typedef struct packed {
     logic [SeqW-1:0]      win_seq;
     logic [RoundW-1:0]    first_round;
-    logic [5:0]           reserved;
+    logic [2:0]           reserved;
+    logic                 osd_failed;
+    logic                 osd_overflow;
+    logic                 osd;
     logic [RoundCntW-1:0] commit;
     logic                 exp_last;
     logic [LegW-1:0]      legs;
@@ -371,6 +417,11 @@ package lbv_pkg;
     logic       iteration;
     logic [LegW-1:0] legs;  // legs run by a window, with its window event
     logic       unconverged;  // with the window event
+    logic       osd_window;  // with the window event: the window ran the post-processor
+    logic       osd_solved;
+    logic       osd_overflow;
+    logic       osd_failed;
+    logic       osd_cycle;  // one cycle of the post-processor
     logic       dma_beat;
     logic       graph_error;
     logic       parity_error;
