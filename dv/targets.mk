@@ -3,17 +3,19 @@
 # MUTANTS
 # Rows run when their test column is listed in the enabled list. Each enabled test must
 # pass unmutated first, so a failing test never counts as a kill. A row whose test is
-# eqy always runs, as an equivalence proof against the unmutated design.
+# eqy always runs, as an equivalence proof against the unmutated design. A row whose test
+# is top.NAME runs the top-level test NAME alone, when top is enabled.
 MUTANTS_DIR := $(BUILD)/mutants
 MUTANTS_TABLE := dv/mutants/mutants.tsv
 MUTANTS_ENABLED ?= dv/mutants/enabled.txt
 
 mutant_rows = $(shell awk -F'\t' 'FILENAME == ARGV[1] { if ($$1 ~ /^[a-z0-9_]+$$/) on[$$1] = 1; next } \
-                FNR > 1 && ($$7 in on || $$7 == "eqy") { print $$1 ":" $$7 }' $(MUTANTS_ENABLED) $(MUTANTS_TABLE))
+                FNR > 1 && ($$7 in on || $$7 == "eqy" || ($$7 ~ /^top[.]/ && "top" in on)) { print $$1 ":" $$7 }' \
+                $(MUTANTS_ENABLED) $(MUTANTS_TABLE))
 MUTANT_ROWS := $(mutant_rows)
 MUTANT_IDS := $(foreach r,$(MUTANT_ROWS),$(word 1,$(subst :, ,$(r))))
 MUTANTS_BASE := $(MUTANTS_DIR)/base
-mutant_baseline = $(if $(filter top,$(1)),top,$(if $(filter eqy,$(1)),,$(MUTANTS_BASE)/unit/pass.$(1)))
+mutant_baseline = $(if $(filter top,$(1)),top,$(if $(filter top.%,$(1)),$(BUILD)/top/pass.$(patsubst top.%,%,$(1)),$(if $(filter eqy,$(1)),,$(MUTANTS_BASE)/unit/pass.$(1))))
 
 MUTANT_BASES := $(sort $(filter $(MUTANTS_BASE)/%,$(foreach r,$(MUTANT_ROWS),$(call mutant_baseline,$(word 2,$(subst :, ,$(r)))))))
 

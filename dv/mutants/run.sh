@@ -85,6 +85,10 @@ built_with_error() {
   grep -q "%Error.*$file" "$1" 2>/dev/null
 }
 
+case $test in
+  top.*) TOP_TEST=${test#top.}; test=top ;;
+esac
+
 if [ "$test" = top ]; then
   list=$copy/dv/tests/top_tests.txt
   [ -f "$copy/dv/tb/tb.f" ] || verdict ERROR "no top-level testbench (dv/tb/tb.f)"
