@@ -1,0 +1,411 @@
+// Post-processor solver: the column table, the gathered rows and their elimination over GF(2).
+module lbv_osd
+  import lbv_pkg::*;
+(
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic                             ctl_osd_clear,
+    // index walks
+    input  logic                             vnu_osd_col_valid,
+    input  osd_col_t                         vnu_osd_col,
+    output logic     [          OsdColW:0]   osd_vnu_col_count,
+    // gather
+    input  logic                             ctl_osd_gather,
+    input  logic     [    OsdRowPorts-1:0]   rows_osd_valid,
+    input  osd_row_t [    OsdRowPorts-1:0]   rows_osd_row,
+    output logic                             osd_ctl_row_overflow,
+    // solve
+    input  logic                             ctl_osd_solve,
+    output logic                             osd_ctl_solve_done,
+    output logic                             osd_ctl_consistent,
+    // flip list
+    input  logic                             ctl_osd_flip,
+    output logic                             osd_vnu_flip_valid,
+    output osd_col_t                         osd_vnu_flip,
+    output logic                             osd_ctl_flip_done
+);
+
+  localparam int unsigned Banks = OsdRowPorts;  // row slot mod 16
+  localparam int unsigned SlotBankW = $clog2(Banks);
+  localparam int unsigned PortCountW = $clog2(OsdRowPorts + 1);
+  localparam int unsigned RowCountW = OsdRowW + 1;
+
+  typedef enum logic [2:0] {
+    SolveIdle,
+    SolveOrder,
+    SolveSelect,
+    SolveFetch,
+    SolveEliminate,
+    SolveCheck,
+    FlipScan,
+    FlipStream
+  } solve_state_e;
+
+  function automatic logic [OsdRows-1:0] lowest_row(input logic [OsdRows-1:0] rows);
+    logic [OsdRows-1:0] seen;
+    seen = rows;
+    for (int s = 1; s < int'(OsdRows); s *= 2) begin
+      seen |= seen << s;
+    end
+    return rows & ~(seen << 1);
+  endfunction
+
+  function automatic logic [OsdCols-1:0] lowest_col(input logic [OsdCols-1:0] cols);
+    logic [OsdCols-1:0] seen;
+    seen = cols;
+    for (int s = 1; s < int'(OsdCols); s *= 2) begin
+      seen |= seen << s;
+    end
+    return cols & ~(seen << 1);
+  endfunction
+
+  solve_state_e state_q;
+
+  // COLUMN TABLE
+  // An appended column is registered first and written with its rank a cycle later. The count
+  // moves at once, so a solve pulse right after the last column still sees it.
+  logic [OsdColW:0] col_count_q;
+  logic append_q;
+  logic [OsdColW-1:0] append_index_q;
+  osd_col_t append_col_q;
+  osd_col_t [OsdCols-1:0] table_q;
+  logic [OsdCols-1:0][OsdColW-1:0] rank_q;  // place in ascending (rel, index)
+  logic col_accept;
+
+  assign col_accept = vnu_osd_col_valid && !col_count_q[OsdColW];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      col_count_q <= '0;
+      append_q    <= 1'b0;
+    end else if (ctl_osd_clear) begin
+      col_count_q <= '0;
+      append_q    <= 1'b0;
+    end else begin
+      append_q <= col_accept;
+      if (col_accept) begin
+        col_count_q <= col_count_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (col_accept) begin
+      append_index_q <= col_count_q[OsdColW-1:0];
+      append_col_q   <= vnu_osd_col;
+    end
+  end
+
+  // RANK OF THE APPENDED COLUMN
+  // The new column has the highest index, so it loses every tie and moves only the older
+  // columns of a higher reliability up by one.
+  logic [OsdCols-1:0] col_older;
+  logic [OsdCols-1:0] col_above;
+  logic [OsdColW-1:0] append_rank;
+
+  always_comb begin
+    append_rank = '0;
+    for (int j = 0; j < OsdCols; j++) begin
+      col_older[j] = OsdColW'(j) < append_index_q;
+      col_above[j] = col_older[j] && (table_q[j].rel > append_col_q.rel);
+      append_rank += OsdColW'(col_older[j] && !col_above[j]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (append_q) begin
+      for (int j = 0; j < OsdCols; j++) begin
+        if (OsdColW'(j) == append_index_q) begin
+          table_q[j] <= append_col_q;
+          rank_q[j]  <= append_rank;
+        end else if (col_above[j]) begin
+          rank_q[j] <= rank_q[j] + 1'b1;
+        end
+      end
+    end
+  end
+
+  logic [OsdCols-1:0] col_live;
+
+  always_comb begin
+    for (int j = 0; j < OsdCols; j++) begin
+      col_live[j] = (OsdColW + 1)'(j) < col_count_q;
+    end
+  end
+
+  // ROW COMPACTION
+  // Valid port i goes to slot count + (valid ports below i). The 16 slots of a cycle fall in
+  // 16 different banks (slot mod 16), so every bank takes at most one port.
+  logic [RowCountW-1:0] row_count_q;
+  logic row_overflow_q;
+  logic [RowCountW-1:0] row_base;
+  logic [OsdRowPorts-1:0][SlotBankW-1:0] port_offset;
+  logic [PortCountW-1:0] rows_in;
+  logic [Banks-1:0][OsdRowPorts-1:0] bank_port;
+  osd_row_t [Banks-1:0] bank_row;
+  logic [Banks-1:0][SlotBankW-1:0] bank_offset;
+  logic [Banks-1:0][RowCountW-1:0] bank_slot;
+  logic [Banks-1:0] bank_write;
+  logic [RowCountW:0] row_total;
+
+  assign row_base = ctl_osd_gather ? '0 : row_count_q;
+
+  always_comb begin
+    rows_in = '0;
+    for (int i = 0; i < OsdRowPorts; i++) begin
+      port_offset[i] = rows_in[SlotBankW-1:0];
+      rows_in += PortCountW'(rows_osd_valid[i]);
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < Banks; b++) begin
+      bank_row[b] = '0;
+      for (int i = 0; i < OsdRowPorts; i++) begin
+        bank_port[b][i] = rows_osd_valid[i]
+                          && (SlotBankW'(row_base[SlotBankW-1:0] + port_offset[i]) == SlotBankW'(b));
+        bank_row[b] |= bank_port[b][i] ? rows_osd_row[i] : '0;
+      end
+      bank_offset[b] = SlotBankW'(SlotBankW'(b) - row_base[SlotBankW-1:0]);
+      bank_slot[b]   = row_base + RowCountW'(bank_offset[b]);
+      bank_write[b]  = (PortCountW'(bank_offset[b]) < rows_in) && !bank_slot[b][OsdRowW];
+    end
+  end
+
+  assign row_total = (RowCountW + 1)'(row_base) + (RowCountW + 1)'(rows_in);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_count_q    <= '0;
+      row_overflow_q <= 1'b0;
+    end else if (ctl_osd_clear) begin
+      row_count_q    <= '0;
+      row_overflow_q <= 1'b0;
+    end else if (ctl_osd_gather || (|rows_osd_valid)) begin
+      if (row_total > (RowCountW + 1)'(OsdRows)) begin
+        row_count_q    <= RowCountW'(OsdRows);
+        row_overflow_q <= 1'b1;
+      end else begin
+        row_count_q    <= RowCountW'(row_total);
+        row_overflow_q <= row_overflow_q && !ctl_osd_gather;
+      end
+    end
+  end
+
+  logic [OsdRows-1:0] row_live;
+  logic [OsdRows-1:0] row_write;
+
+  always_comb begin
+    for (int r = 0; r < OsdRows; r++) begin
+      row_live[r]  = RowCountW'(r) < row_count_q;
+      row_write[r] = bank_write[r%Banks]
+                     && (bank_slot[r%Banks][OsdRowW-1:SlotBankW] == (OsdRowW - SlotBankW)'(r / Banks));
+    end
+  end
+
+  // ELIMINATION STEP
+  // Three cycles a column: select the pivot (lowest candidate row), fetch the pivot row, and
+  // XOR it into the other rows. The fetch cycle also reads the next column from the matrix as
+  // it stands before this step's XOR, and the XOR cycle corrects those bits with the pivot row,
+  // so the next select starts at once.
+  osd_row_t [OsdRows-1:0] matrix_q;
+  logic [OsdColW:0] look_q;  // rank of the column selected next
+  logic [OsdColW:0] steps_left_q;
+  logic [OsdCols-1:0] look_match;
+  logic [OsdCols-1:0] next_col_q;  // one-hot
+  logic [OsdCols-1:0] step_col_q;  // one-hot
+  logic [OsdRows-1:0] col_bit_q;  // rows with a 1 in the step's column
+  logic [OsdRows-1:0] fetch_q;  // next column before this step's XOR
+  logic [OsdRows-1:0] pivot_q;  // one-hot
+  logic pivot_found_q;
+  osd_row_t pivot_row_q;
+  logic [OsdRows-1:0] row_pivot_q;
+  logic [OsdCols-1:0] col_pivot_q;
+  logic [OsdRows-1:0] row_xor;
+  logic [OsdRows-1:0] candidates;
+  logic [OsdRows-1:0] fetch_bits;
+  osd_row_t pivot_row;
+  logic pivot_next_bit;
+
+  always_comb begin
+    for (int j = 0; j < OsdCols; j++) begin
+      look_match[j] = col_live[j] && ((OsdColW + 1)'(rank_q[j]) == look_q);
+    end
+  end
+
+  always_comb begin
+    for (int r = 0; r < OsdRows; r++) begin
+      fetch_bits[r] = row_live[r] && (|(matrix_q[r].cols & next_col_q));
+    end
+  end
+
+  assign candidates = col_bit_q & ~row_pivot_q;
+
+  always_comb begin
+    pivot_row = '0;
+    for (int r = 0; r < OsdRows; r++) begin
+      pivot_row |= pivot_q[r] ? matrix_q[r] : '0;
+    end
+  end
+
+  assign pivot_next_bit = |(pivot_row_q.cols & next_col_q);
+  assign row_xor = (state_q == SolveEliminate && pivot_found_q) ? (col_bit_q & ~pivot_q) : '0;
+
+  always_ff @(posedge clk) begin
+    for (int r = 0; r < OsdRows; r++) begin
+      if (row_write[r]) begin
+        matrix_q[r] <= bank_row[r%Banks];
+      end else if (row_xor[r]) begin
+        matrix_q[r] <= matrix_q[r] ^ pivot_row_q;
+      end
+    end
+  end
+
+  // FLIP LIST
+  // A pivot column is left with a single 1, in its pivot row, so its flip is the OR of its
+  // column with the residuals. The scan reads one column a cycle through the fetch path.
+  logic [OsdCols-1:0] scan_col_q;
+  logic [OsdCols-1:0] flip_vec_q;
+  logic [OsdCols-1:0] flip_pending;
+  logic [OsdCols-1:0] flip_next;
+  logic [OsdRows-1:0] row_resid;
+  osd_col_t flip_col;
+  logic scan_hit;
+
+  always_comb begin
+    for (int r = 0; r < OsdRows; r++) begin
+      row_resid[r] = matrix_q[r].resid;
+    end
+  end
+
+  assign scan_hit = |(fetch_q & row_resid);
+  assign flip_pending = flip_vec_q & col_pivot_q;
+  assign flip_next = lowest_col(flip_pending);
+
+  always_comb begin
+    flip_col = '0;
+    for (int j = 0; j < OsdCols; j++) begin
+      flip_col |= flip_next[j] ? table_q[j] : '0;
+    end
+  end
+
+  // SEQUENCE
+  logic solve_done_q;
+  logic consistent_q;
+  logic flip_valid_q;
+  osd_col_t flip_col_q;
+  logic flip_done_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q      <= SolveIdle;
+      solve_done_q <= 1'b0;
+      consistent_q <= 1'b0;
+      flip_valid_q <= 1'b0;
+      flip_done_q  <= 1'b0;
+    end else begin
+      solve_done_q <= 1'b0;
+      flip_valid_q <= 1'b0;
+      flip_done_q  <= 1'b0;
+      if (ctl_osd_clear) begin
+        state_q      <= SolveIdle;
+        consistent_q <= 1'b0;
+      end else begin
+        case (state_q)
+          SolveIdle: begin
+            if (ctl_osd_solve) begin
+              state_q <= SolveOrder;
+            end else if (ctl_osd_flip) begin
+              state_q <= FlipScan;
+            end
+          end
+          SolveOrder:  state_q <= SolveFetch;
+          SolveSelect: state_q <= SolveFetch;
+          SolveFetch:  state_q <= SolveEliminate;
+          SolveEliminate: begin
+            state_q <= (steps_left_q == '0) ? SolveCheck : SolveSelect;
+          end
+          SolveCheck: begin
+            state_q      <= SolveIdle;
+            solve_done_q <= 1'b1;
+            consistent_q <= !(|(row_live & ~row_pivot_q & row_resid));
+          end
+          FlipScan: begin
+            if (steps_left_q == '0) begin
+              state_q <= FlipStream;
+            end
+          end
+          FlipStream: begin
+            if (|flip_pending) begin
+              flip_valid_q <= 1'b1;
+            end else begin
+              state_q     <= SolveIdle;
+              flip_done_q <= 1'b1;
+            end
+          end
+          default: state_q <= SolveIdle;
+        endcase
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    case (state_q)
+      SolveIdle: begin
+        look_q       <= '0;
+        steps_left_q <= col_count_q;
+        next_col_q   <= OsdCols'(1);
+        scan_col_q   <= '0;
+        flip_vec_q   <= '0;
+      end
+      SolveOrder: begin
+        next_col_q    <= look_match;
+        look_q        <= look_q + 1'b1;
+        pivot_q       <= '0;
+        pivot_found_q <= 1'b0;
+        row_pivot_q   <= '0;
+        col_pivot_q   <= '0;
+      end
+      SolveSelect: begin
+        pivot_q       <= lowest_row(candidates);
+        pivot_found_q <= |candidates;
+      end
+      SolveFetch: begin
+        pivot_row_q <= pivot_row;
+        fetch_q     <= fetch_bits;
+        row_pivot_q <= row_pivot_q | pivot_q;
+        if (pivot_found_q) begin
+          col_pivot_q <= col_pivot_q | step_col_q;
+        end
+      end
+      SolveEliminate: begin
+        col_bit_q    <= fetch_q ^ (row_xor & {OsdRows{pivot_next_bit}});
+        step_col_q   <= next_col_q;
+        next_col_q   <= look_match;
+        look_q       <= look_q + 1'b1;
+        steps_left_q <= steps_left_q - 1'b1;
+      end
+      FlipScan: begin
+        fetch_q      <= fetch_bits;
+        scan_col_q   <= next_col_q;
+        next_col_q   <= next_col_q << 1;
+        flip_vec_q   <= flip_vec_q | (scan_hit ? scan_col_q : '0);
+        steps_left_q <= steps_left_q - 1'b1;
+      end
+      FlipStream: begin
+        flip_vec_q <= flip_vec_q & ~flip_next;
+        flip_col_q <= flip_col;
+      end
+      default: ;
+    endcase
+  end
+
+  assign osd_vnu_col_count    = col_count_q;
+  assign osd_ctl_row_overflow = row_overflow_q;
+  assign osd_ctl_solve_done   = solve_done_q;
+  assign osd_ctl_consistent   = consistent_q;
+  assign osd_vnu_flip_valid   = flip_valid_q;
+  assign osd_vnu_flip         = flip_col_q;
+  assign osd_ctl_flip_done    = flip_done_q;
+
+endmodule
