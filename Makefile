@@ -247,18 +247,29 @@ $(BUILD)/model/bp_double: dv/model/bp_double.c $(MODEL_LIB)
 	gcc $(CFLAGS_MODEL) -DLBVM_MAIN -o $@ $< $(MODEL_LIB) -lm
 
 # Logical failures of the fixed-point model against double-precision BP,
-# 10,000 windows of the bivariate-bicycle code; the target is 15% relative.
+# 10,000 windows of the bivariate-bicycle code, with the post-processor off,
+# on (OSD 1) and on with growth (OSD 3). The target is 15% relative in each.
+LER_RUNS := off:-1 osd:1 grow:3
+
 ler: $(BUILD)/model/lbvm_run $(BUILD)/model/bp_double | $(GEN_ENV)
 	@mkdir -p $(BUILD)/ler
 	test -f $(BUILD)/ler/bb72_logical/stream.txt || $(GEN_PYTHON) dv/gen/make_cases.py --large --out $(BUILD)/ler
-	$(BUILD)/model/lbvm_run -q -t $(BUILD)/ler/bb72_logical | tee $(BUILD)/ler/fixed.txt
-	$(BUILD)/model/bp_double -q -t $(BUILD)/ler/bb72_logical | tee $(BUILD)/ler/double.txt
-	@fixed=$$(sed -n 's/.*logical_failures \([0-9]*\).*/\1/p' $(BUILD)/ler/fixed.txt); \
-	 double=$$(sed -n 's/.*logical_failures \([0-9]*\).*/\1/p' $(BUILD)/ler/double.txt); \
-	 test -n "$$fixed" -a -n "$$double" -a "$$double" -gt 0 || { echo "ler: no failure counts"; exit 1; }; \
-	 echo "logical failures: fixed point $$fixed, double $$double"; \
-	 awk -v f=$$fixed -v d=$$double 'BEGIN { r = (f - d) / d; if (r < 0) r = -r; \
-	   printf "relative difference %.1f%% (target at most 15%%)\n", 100 * r; exit (r > 0.15) }'
+	@for run in $(LER_RUNS); do \
+	  name=$${run%%:*}; osd=$${run#*:}; opt=; test $$osd -ge 0 && opt="-d $$osd"; \
+	  $(BUILD)/model/lbvm_run -q -t $$opt $(BUILD)/ler/bb72_logical > $(BUILD)/ler/fixed_$$name.txt || exit 1; \
+	  $(BUILD)/model/bp_double -q -t $$opt $(BUILD)/ler/bb72_logical > $(BUILD)/ler/double_$$name.txt || exit 1; \
+	done
+	@status=0; for run in $(LER_RUNS); do \
+	  name=$${run%%:*}; \
+	  fixed=$$(sed -n 's/.*logical_failures \([0-9]*\).*/\1/p' $(BUILD)/ler/fixed_$$name.txt); \
+	  double=$$(sed -n 's/.*logical_failures \([0-9]*\).*/\1/p' $(BUILD)/ler/double_$$name.txt); \
+	  test -n "$$fixed" -a -n "$$double" -a "$$double" -gt 0 || { echo "ler $$name: no failure counts"; exit 1; }; \
+	  echo "ler $$name: logical failures fixed point $$fixed, double $$double"; \
+	  sed -n 's/^# osd /  fixed point post-processor: /p' $(BUILD)/ler/fixed_$$name.txt; \
+	  sed -n 's/^# osd /  double post-processor: /p' $(BUILD)/ler/double_$$name.txt; \
+	  awk -v f=$$fixed -v d=$$double 'BEGIN { r = (f - d) / d; if (r < 0) r = -r; \
+	    printf "  relative difference %.1f%% (target at most 15%%)\n", 100 * r; exit (r > 0.15) }' || status=1; \
+	done; exit $$status
 
 # Murphi models, outside CI (Debian package rumur)
 MURPHI_MODELS := pipeline window

@@ -17,6 +17,7 @@ struct runner {
   FILE *out;
   int windows;
   int converged;
+  int osd[4];
   int aborted_alternatives;
   int mismatches;
   unsigned long exp_serial[MAX_CTX];
@@ -46,6 +47,10 @@ static void print_legs(FILE *out, const struct lbvm_window *window)
       fprintf(out, " converged weight %.0f%s", dec->leg_weight[leg], dec->leg_differs[leg] ? " differs" : "");
     fprintf(out, "%s\n", dec->committed_leg == leg ? " committed" : "");
   }
+  if (dec->osd != OSD_NONE) {
+    static const char *const outcome[] = {"", "solved", "overflow", "failed"};
+    fprintf(out, "# osd %x %04x %s flips %d\n", window->ctx, window->seq, outcome[dec->osd], dec->osd_flips);
+  }
 }
 
 /* Every window is taken with its normal result, as if no abort had caught it
@@ -69,6 +74,10 @@ static void drain_one(struct runner *run, struct lbvm_window *window)
   }
   run->windows++;
   run->converged += window->dec.converged;
+  if (window->dec.osd != OSD_NONE) {
+    run->osd[0]++;
+    run->osd[window->dec.osd]++;
+  }
   run->aborted_alternatives += window->abort_epoch != 0;
 
   if (window->exp_serial != run->exp_serial[window->ctx] && frames->count < MAX_EXPERIMENTS) {
@@ -242,11 +251,12 @@ static int compare_truth(struct runner *run, const char *dir)
 static void usage(const char *program)
 {
   fprintf(stderr,
-          "usage: %s [-b contexts,slot_words,cs_words,records] [-o relay,heat,corr] [-c] [-l] [-q] [-t]\n"
-          "          [-p table,bank,entry,word]... casedir\n"
+          "usage: %s [-b contexts,slot_words,cs_words,records] [-o relay,heat,corr] [-c] [-d osd] [-l] [-q]\n"
+          "          [-t] [-p table,bank,entry,word]... casedir\n"
           "  -b  build sizes (default 4,24,64,128)\n"
           "  -o  build options (default 1,1,1)\n"
           "  -c  turn CTRL.corr_out on after the case's configuration\n"
+          "  -d  write OSD after the case's configuration (1 enable, 3 enable and grow)\n"
           "  -l  print each window's legs\n"
           "  -q  print the summary only\n"
           "  -t  count logical failures against truth.txt\n"
@@ -274,6 +284,7 @@ int lbvm_case_main(int argc, char **argv, int use_double)
   options.relay = 1;
   options.heat = 1;
   options.corr = 1;
+  options.osd = -1;
   for (index = 1; index < argc; index++) {
     if (!strcmp(argv[index], "-b") && index + 1 < argc) {
       if (sscanf(argv[++index], "%d,%d,%d,%d", &options.num_ctx, &options.slot_words, &options.cs_words,
@@ -288,6 +299,11 @@ int lbvm_case_main(int argc, char **argv, int use_double)
       }
     } else if (!strcmp(argv[index], "-c")) {
       options.force_corr = 1;
+    } else if (!strcmp(argv[index], "-d") && index + 1 < argc) {
+      if (sscanf(argv[++index], "%i", &options.osd) != 1 || options.osd < 0) {
+        usage(argv[0]);
+        return 2;
+      }
     } else if (!strcmp(argv[index], "-l")) {
       options.leg_report = 1;
     } else if (!strcmp(argv[index], "-q")) {
@@ -324,11 +340,14 @@ int lbvm_case_main(int argc, char **argv, int use_double)
     lbvm_parity_arm(flips[index][0], flips[index][1], (unsigned)flips[index][2], (unsigned)flips[index][3]);
   if (load_tables(dir) || load_config(dir)) status = 2;
   if (!status && options.force_corr) lbvm_reg_write(REG_CTRL, lbvm.ctrl | 1u);
+  if (!status && options.osd >= 0) lbvm_reg_write(REG_OSD, (unsigned)options.osd);
   if (!status && run_stream(&run, dir)) status = 2;
 
   if (!status) {
     fprintf(run.out, "# windows %d converged %d abortable %d\n", run.windows, run.converged,
             run.aborted_alternatives);
+    fprintf(run.out, "# osd windows %d solved %d overflow %d failed %d\n", run.osd[0], run.osd[OSD_SOLVED],
+            run.osd[OSD_OVERFLOW], run.osd[OSD_FAILED]);
     if (flip_count) {
       int flagged;
       int count;

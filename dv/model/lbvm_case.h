@@ -17,6 +17,7 @@ struct lbvm_case_options {
   int quiet;
   int truth;
   int leg_report;
+  int osd; /* OSD value written after the configuration, -1 for none */
 };
 
 int lbvm_case_main(int argc, char **argv, int use_double);

@@ -28,6 +28,8 @@ void lbvm_legs_sample(struct lbvm_legs *legs, const struct lbvm_context *context
     legs->limit[leg] = (int)(lbvm_table_read(TBL_LEG, (unsigned)leg, 32, &parity_error) & 0xFFu);
   }
   legs->limit[0] = lbvm_ctx_iter_limit(context);
+  legs->osd_enable = (int)(lbvm.osd & 1u);
+  legs->osd_grow = (int)((lbvm.osd >> 1) & 1u);
 }
 
 /* FIXED-POINT ENGINE */
@@ -359,6 +361,8 @@ void lbvm_decode_window(struct lbvm_window *window, const struct lbvm_legs *legs
     }
   }
   dec->converged = have_best;
+  if (legs->osd_enable && !have_best && !dec->graph_error)
+    lbvm_osd_window(dec, graph, &engine, legs->osd_grow);
 
   free(candidate);
   engine.release(engine.state);

@@ -62,6 +62,7 @@ enum {
 #define REG_TBL_DATA 0x02C
 #define REG_TBL_ERR 0x030
 #define REG_VERSION 0x038
+#define REG_OSD 0x03C
 #define REG_RESULTS 0x040
 #define REG_BAD_PACKETS 0x044
 #define REG_DECODE_CYCLES 0x048
@@ -83,6 +84,11 @@ enum {
 #define REG_DESC2 0x088
 #define REG_DESC_PUSH 0x08C
 #define REG_DESC_DONE 0x090
+#define REG_OSD_WINDOWS 0x0A0
+#define REG_OSD_SOLVED 0x0A4
+#define REG_OSD_OVERFLOW 0x0A8
+#define REG_OSD_FAILED 0x0AC
+#define REG_OSD_CYCLES 0x0B0
 #define REG_CTX_BASE 0x100
 #define REG_CTX_STRIDE 0x40
 #define CTX_CFG0 0x00
@@ -97,7 +103,7 @@ enum {
 #define CTX_TBLBANK 0x24
 
 #define ID_VALUE 0x4C425044u
-#define VERSION_VALUE 0x00010000u /* release 1.0.0 */
+#define VERSION_VALUE 0x00010100u /* release 1.1.0 */
 
 /* IRQ BITS */
 #define IRQ_INGEST_ERROR 0x01u
@@ -201,7 +207,14 @@ struct lbvm_legs {
   int gamma[MAX_LEGS][NUM_BANKS];
   int alpha;
   int beta;
+  int osd_enable;
+  int osd_grow;
 };
+
+/* POST-PROCESSOR OUTCOME */
+enum { OSD_NONE, OSD_SOLVED, OSD_OVERFLOW, OSD_FAILED };
+#define OSD_COLUMNS 128
+#define OSD_ROWS 256
 
 struct lbvm_decode {
   int decoded;
@@ -211,6 +224,8 @@ struct lbvm_decode {
   int iterations;
   int legs;
   double weight;
+  int osd;       /* OSD_NONE when the post-processor did not run */
+  int osd_flips;
   uint8_t *decision; /* one byte per column slot of the window */
   /* per leg, for the case runner's leg report */
   int leg_iterations[MAX_LEGS];
@@ -407,6 +422,8 @@ struct lbvm_state {
   uint32_t iterations;
   uint32_t legs;
   uint32_t unconverged;
+  uint32_t osd;
+  uint32_t osd_count[4]; /* windows that ran the post-processor, then by outcome */
   int read_bank;  /* bank of the banked tables for reads */
   int write_bank; /* bank of the banked tables for writes */
 
@@ -520,6 +537,12 @@ void lbvm_engine_fixed(struct lbvm_engine *engine, const struct lbvm_window *win
 void lbvm_engine_double(struct lbvm_engine *engine, const struct lbvm_window *window, const struct lbvm_legs *legs);
 void lbvm_legs_sample(struct lbvm_legs *legs, const struct lbvm_context *context);
 void lbvm_decode_window(struct lbvm_window *window, const struct lbvm_legs *legs);
+
+/* POST-PROCESSOR */
+int lbvm_osd_solve(const struct lbvm_graph *graph, uint8_t *decision, const int *reliability, int grow,
+                   int *flips);
+void lbvm_osd_window(struct lbvm_decode *dec, const struct lbvm_graph *graph, const struct lbvm_engine *engine,
+                     int grow);
 
 /* INGEST AND WINDOWS */
 void lbvm_ingest_reset(void);

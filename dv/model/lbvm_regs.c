@@ -44,6 +44,8 @@ void lbvm_reset(void)
   lbvm.iterations = 0;
   lbvm.legs = 0;
   lbvm.unconverged = 0;
+  lbvm.osd = 0;
+  memset(lbvm.osd_count, 0, sizeof(lbvm.osd_count));
   lbvm.read_bank = 0;
   lbvm.write_bank = 0;
   lbvm_host_reset();
@@ -127,6 +129,7 @@ static void reg_write(unsigned addr, unsigned data)
     case REG_IRQ_ENABLE: lbvm.irq_enable = data & IRQ_ALL; break;
     case REG_RELAY: lbvm.relay = data & 0x177u; break;
     case REG_PWL_SHIFT: lbvm.pwl_shift = data & 0xFu; break;
+    case REG_OSD: lbvm.osd = data & 3u; break;
     case REG_TBL_SEL: lbvm.tbl_sel = data & 0x11Fu; break;
     case REG_TBL_ENTRY: lbvm.tbl_entry = data & 0xFFFFu; break;
     case REG_TBL_WORD: lbvm.tbl_word = data & 0x7Fu; break;
@@ -207,7 +210,7 @@ int lbvm_reg_predict(unsigned addr, unsigned *data)
     case REG_ID: value = ID_VALUE; break;
     case REG_BUILD:
       value = (uint32_t)lbvm.has_relay | ((uint32_t)lbvm.has_heat << 1) | ((uint32_t)lbvm.has_corr << 2) |
-              ((uint32_t)(lbvm.num_ctx - 1) << 4) | (((uint32_t)lbvm.slot_words & 0xFFFFu) << 8);
+              8u | ((uint32_t)(lbvm.num_ctx - 1) << 4) | (((uint32_t)lbvm.slot_words & 0xFFFFu) << 8);
       break;
     case REG_VERSION: value = VERSION_VALUE; break;
     case REG_CTRL: value = lbvm.ctrl; break;
@@ -221,6 +224,7 @@ int lbvm_reg_predict(unsigned addr, unsigned *data)
     case REG_IRQ_ENABLE: value = lbvm.irq_enable; break;
     case REG_RELAY: value = lbvm.relay; break;
     case REG_PWL_SHIFT: value = lbvm.pwl_shift; break;
+    case REG_OSD: value = lbvm.osd; break;
     case REG_TBL_SEL: value = lbvm.tbl_sel; break;
     case REG_TBL_ENTRY: value = lbvm.tbl_entry; break;
     case REG_TBL_WORD: value = lbvm.tbl_word; break;
@@ -241,7 +245,8 @@ int lbvm_reg_predict(unsigned addr, unsigned *data)
     case REG_IDLE_PRIOR:
     case REG_IDLE_INGEST:
     case REG_IDLE_CARRY:
-    case REG_FIRST_PRIOR: known = 0; break;
+    case REG_FIRST_PRIOR:
+    case REG_OSD_CYCLES: known = 0; break;
     case REG_WINDOWS:
       known = outstanding_all() == 0;
       value = lbvm.windows;
@@ -257,6 +262,13 @@ int lbvm_reg_predict(unsigned addr, unsigned *data)
     case REG_UNCONVERGED:
       known = outstanding_all() == 0;
       value = lbvm.unconverged;
+      break;
+    case REG_OSD_WINDOWS:
+    case REG_OSD_SOLVED:
+    case REG_OSD_OVERFLOW:
+    case REG_OSD_FAILED:
+      known = outstanding_all() == 0;
+      value = lbvm.osd_count[(addr - REG_OSD_WINDOWS) / 4];
       break;
     default: value = 0; break;
   }

@@ -22,6 +22,7 @@ int lbvm_result_beats(const struct lbvm_window *window, int aborted, int corr, u
     header |= (uint64_t)dec->parity_error << 7;
     header |= (uint64_t)(dec->iterations & 0xFF) << 8;
     header |= (uint64_t)(dec->legs & 7) << 16;
+    if (dec->osd != OSD_NONE) header |= (uint64_t)1 << (25 + dec->osd); /* osd, osd_overflow, osd_failed */
   }
   header |= (uint64_t)window->truncated << 4;
   header |= (uint64_t)aborted << 5;
@@ -323,6 +324,10 @@ int lbvm_res_check(char *msg_out_256)
     lbvm.iterations += (uint32_t)decoded->dec.iterations;
     lbvm.legs += (uint32_t)decoded->dec.legs;
     if (decoded->dec.decoded && !decoded->dec.converged) lbvm.unconverged++;
+    if (decoded->dec.osd != OSD_NONE) {
+      lbvm.osd_count[0]++;
+      lbvm.osd_count[decoded->dec.osd]++;
+    }
     if (decoded->dec.graph_error && lbvm.graph_irq_known) lbvm.irq_status |= IRQ_GRAPH_ERROR;
     check_received(window, (int)((lbvm.rx[0] >> 3) & 1u),
                    committed_words(window) > 0 && !lbvm.rx_overflow &&

@@ -643,10 +643,10 @@ static void test_registers(void)
   value = predict(REG_ID, &known);
   check(known && value == ID_VALUE, "regs: ID");
   value = predict(REG_BUILD, &known);
-  check(known && value == (1u | 4u | (3u << 4) | (24u << 8)), "regs: BUILD");
+  check(known && value == (1u | 4u | 8u | (3u << 4) | (24u << 8)), "regs: BUILD with the post-processor");
   lbvm_reg_write(REG_VERSION, 0);
   value = predict(REG_VERSION, &known);
-  check(known && value == 0x00010000u, "regs: VERSION reads release 1.0.0 and ignores writes");
+  check(known && value == 0x00010100u, "regs: VERSION reads release 1.1.0 and ignores writes");
   value = predict(REG_ALPHA_BETA, &known);
   check(known && value == 0x0C, "regs: ALPHA_BETA reset");
   value = predict(REG_RELAY, &known);
@@ -1319,6 +1319,397 @@ static void test_abort_unread(void)
   check_value(receive(beats, 2, message), 1, "abort unread: a normal result of window 1 is refused");
 }
 
+/* POST-PROCESSOR ON THE TINY GRAPH
+   With one iteration and detector 0 alone, BP leaves row 0 unsatisfied with
+   posteriors 13, 10 and 17. The solve takes column 1 first (reliability 10),
+   whose pivot row ends with residual 0, and flips column 0. */
+static uint64_t osd_header(int converged, int outcome, int iterations, int legs, unsigned seq)
+{
+  uint64_t value = header(0, converged, 0, 0, iterations, legs, 1, 1, 0, seq);
+  if (outcome) value |= (uint64_t)1 << (25 + outcome);
+  return value;
+}
+
+static void expect_osd_result(uint64_t head, uint64_t flips, uint64_t correction, const char *name)
+{
+  char message[256];
+  uint64_t expected[4];
+  expected[0] = head;
+  expected[1] = flips;
+  expected[2] = correction;
+  expected[3] = 0;
+  check_value(receive(expected, 4, message), 0, name);
+  if (message[0]) printf("  %s\n", message);
+}
+
+static void test_osd_decode(void)
+{
+  struct lbvm_decode *dec;
+  unsigned value;
+  int known;
+
+  lbvm_init(4, 24, 64, 128, 1, 1, 1);
+  load_tiny_graph(0);
+  lbvm_reg_write(REG_CTRL, 1);
+  lbvm_reg_write(REG_RELAY, 0x014);
+  enable_ctx(0, 1, 1, 2, 1);
+  value = predict(REG_OSD, &known);
+  check(known && value == 0, "osd: OSD reset");
+  lbvm_reg_write(REG_OSD, 0xFFFFFFFFu);
+  value = predict(REG_OSD, &known);
+  check(known && value == 3, "osd: OSD holds enable and grow");
+
+  /* disabled */
+  lbvm_reg_write(REG_OSD, 2);
+  send_round(0, 1, 1, 0, 0x1);
+  dec = &lbvm.ctx[0].tail->dec;
+  check(!dec->converged && dec->osd == OSD_NONE, "osd: grow alone does not run it");
+  expect_osd_result(osd_header(0, 0, 1, 1, 0), 0, 0, "osd: disabled, last leg's decisions unconverged");
+
+  /* BP fails, the post-processor solves */
+  lbvm_reg_write(REG_OSD, 1);
+  send_round(0, 1, 1, 0, 0x1);
+  dec = &lbvm.ctx[0].tail->dec;
+  check(dec->osd == OSD_SOLVED && dec->converged && dec->osd_flips == 1, "osd: solved with one flip");
+  check(dec->decision[0] == 1 && dec->decision[1] == 0 && dec->decision[2] == 0, "osd: column 0 flipped");
+  lbvm_reg_write(REG_OSD, 0);
+  expect_osd_result(osd_header(1, OSD_SOLVED, 1, 1, 1), 0, 0x1, "osd: converged with osd");
+
+  /* BP leaves every row satisfied but has not counted them all */
+  lbvm_reg_write(REG_OSD, 1);
+  send_round(0, 1, 1, 0, 0x3);
+  dec = &lbvm.ctx[0].tail->dec;
+  check(dec->osd == OSD_SOLVED && dec->osd_flips == 0, "osd: no residual row, no flip");
+  expect_osd_result(osd_header(1, OSD_SOLVED, 1, 1, 2), (uint64_t)1 << 5, 0x2, "osd: no residual row result");
+
+  /* a converged leg keeps it from running */
+  enable_ctx(0, 1, 1, 2, 1);
+  lbvm_reg_write(ctx_reg(0, CTX_CFG0), 0);
+  enable_ctx(0, 1, 1, 2, 5);
+  send_round(0, 1, 1, 0, 0x3);
+  dec = &lbvm.ctx[0].tail->dec;
+  check(dec->converged && dec->osd == OSD_NONE, "osd: BP converged, not run");
+  expect_osd_result(osd_header(1, 0, 2, 1, 3), (uint64_t)1 << 5, 0x2, "osd: BP converged result");
+
+  value = predict(REG_OSD_WINDOWS, &known);
+  check(known && value == 2, "osd: OSD_WINDOWS");
+  value = predict(REG_OSD_SOLVED, &known);
+  check(known && value == 2, "osd: OSD_SOLVED");
+  value = predict(REG_OSD_FAILED, &known);
+  check(known && value == 0, "osd: OSD_FAILED");
+  value = predict(REG_OSD_CYCLES, &known);
+  check(!known, "osd: OSD_CYCLES not predicted");
+  value = predict(REG_UNCONVERGED, &known);
+  check(known && value == 1, "osd: UNCONVERGED counts the disabled window only");
+  send_round(0, 1, 1, 0, 0x3);
+  predict(REG_OSD_WINDOWS, &known);
+  check(!known, "osd: OSD_WINDOWS open while a window is outstanding");
+  expect_osd_result(osd_header(1, 0, 2, 1, 4), (uint64_t)1 << 5, 0x2, "osd: drained");
+  check_value(lbvm_violations(NULL), 0, "osd: no invariant violation");
+}
+
+/* Relay legs: the last leg's decisions, and a held solution */
+static void test_osd_relay(void)
+{
+  uint32_t words[33];
+  struct lbvm_decode *dec;
+  int word;
+
+  lbvm_init(4, 24, 64, 128, 1, 1, 1);
+  load_tiny_graph(0);
+  for (word = 0; word < 32; word++) words[word] = 0;
+  words[32] = 0;
+  table_entry(TBL_LEG, 1, words, 33);
+  lbvm_reg_write(REG_OSD, 1);
+
+  /* leg 1 runs no iteration and restarts from the priors */
+  lbvm_reg_write(REG_RELAY, 0x111);
+  enable_ctx(0, 1, 1, 2, 1);
+  send_round(0, 1, 1, 0, 0x1);
+  dec = &lbvm.ctx[0].tail->dec;
+  check(dec->legs == 2 && dec->osd == OSD_SOLVED && dec->converged && dec->decision[0] == 1,
+        "osd relay: runs after the last leg");
+
+  /* two solutions wanted, leg 0 converged and leg 1 did not */
+  lbvm_reg_write(ctx_reg(0, CTX_CFG0), 0);
+  enable_ctx(0, 1, 1, 2, 5);
+  lbvm_reg_write(REG_RELAY, 0x121);
+  send_round(0, 1, 1, 0, 0x3);
+  dec = &lbvm.ctx[0].tail->dec;
+  check(dec->legs == 2 && dec->converged && dec->osd == OSD_NONE, "osd relay: a held solution keeps it off");
+
+  /* graph error */
+  lbvm_reg_write(REG_RELAY, 0x014);
+  set_group_last(1, 0);
+  send_round(0, 1, 1, 0, 0x1);
+  dec = &lbvm.ctx[0].tail->dec;
+  check(dec->graph_error && !dec->converged && dec->osd == OSD_NONE, "osd relay: a graph error keeps it off");
+}
+
+/* POST-PROCESSOR ON HAND-MADE SYSTEMS
+   Rows in credit order on one word of 128 slots, or more words for the
+   column limit. Every decision starts at 0. */
+struct osd_case {
+  struct lbvm_graph graph;
+  uint8_t decision[8 * NUM_BANKS];
+  int reliability[8 * NUM_BANKS];
+};
+
+static void osd_case_init(struct osd_case *test, int words)
+{
+  int slot;
+  lbvm_graph_free(&test->graph);
+  memset(&test->graph, 0, sizeof(test->graph));
+  test->graph.total_words = words;
+  test->graph.row = (struct lbvm_row *)calloc(600, sizeof(struct lbvm_row));
+  test->graph.edge_slot = (int *)calloc(600 * MAX_ROW_EDGES, sizeof(int));
+  memset(test->decision, 0, sizeof(test->decision));
+  for (slot = 0; slot < 8 * NUM_BANKS; slot++) test->reliability[slot] = 50;
+}
+
+static void osd_row(struct osd_case *test, int syn, int edges, const int *slots)
+{
+  struct lbvm_graph *graph = &test->graph;
+  struct lbvm_row *row = &graph->row[graph->num_rows++];
+  int e;
+  row->syn = syn;
+  row->edges = edges;
+  row->first_edge = graph->num_edges;
+  for (e = 0; e < edges; e++) graph->edge_slot[graph->num_edges++] = slots[e];
+}
+
+static void osd_row2(struct osd_case *test, int syn, int a, int b)
+{
+  int slots[2];
+  slots[0] = a;
+  slots[1] = b;
+  osd_row(test, syn, b < 0 ? 1 : 2, slots);
+}
+
+static int osd_run(struct osd_case *test, int grow, int *flips)
+{
+  return lbvm_osd_solve(&test->graph, test->decision, test->reliability, grow, flips);
+}
+
+static int rows_hold(const struct osd_case *test)
+{
+  int row;
+  for (row = 0; row < test->graph.num_rows; row++) {
+    const struct lbvm_row *current = &test->graph.row[row];
+    int parity = current->syn;
+    int e;
+    for (e = 0; e < current->edges; e++) parity ^= test->decision[test->graph.edge_slot[current->first_edge + e]];
+    if (parity) return 0;
+  }
+  return 1;
+}
+
+/* Random systems against an exhaustive search over the marked columns */
+static int osd_marks(const struct osd_case *test, uint8_t *gen, int grow)
+{
+  const struct lbvm_graph *graph = &test->graph;
+  int row;
+  int e;
+
+  memset(gen, 0xFF, 16);
+  for (row = 0; row < graph->num_rows; row++) {
+    const struct lbvm_row *current = &graph->row[row];
+    const int *slots = &graph->edge_slot[current->first_edge];
+    int parity = current->syn;
+    for (e = 0; e < current->edges; e++) parity ^= test->decision[slots[e]];
+    if (parity)
+      for (e = 0; e < current->edges; e++) gen[slots[e]] = 0;
+  }
+  if (!grow) return 0;
+  for (row = 0; row < graph->num_rows; row++) {
+    const struct lbvm_row *current = &graph->row[row];
+    const int *slots = &graph->edge_slot[current->first_edge];
+    int touches = 0;
+    for (e = 0; e < current->edges; e++) touches |= gen[slots[e]] == 0;
+    if (touches)
+      for (e = 0; e < current->edges; e++)
+        if (gen[slots[e]] == 0xFF) gen[slots[e]] = 1;
+  }
+  return 1;
+}
+
+static int osd_solvable(const struct osd_case *test, const uint8_t *gen)
+{
+  const struct lbvm_graph *graph = &test->graph;
+  unsigned marked = 0;
+  unsigned pattern;
+  int slot;
+
+  for (slot = 0; slot < 16; slot++)
+    if (gen[slot] != 0xFF) marked |= 1u << slot;
+  for (pattern = 0; pattern < 0x10000u; pattern++) {
+    int row;
+    int holds = 1;
+    if (pattern & ~marked) continue;
+    for (row = 0; row < graph->num_rows && holds; row++) {
+      const struct lbvm_row *current = &graph->row[row];
+      int parity = current->syn;
+      int e;
+      for (e = 0; e < current->edges; e++) {
+        int at = graph->edge_slot[current->first_edge + e];
+        parity ^= test->decision[at] ^ (int)((pattern >> at) & 1u);
+      }
+      holds = !parity;
+    }
+    if (holds) return 1;
+  }
+  return 0;
+}
+
+static void test_osd_random(struct osd_case *test)
+{
+  uint8_t before[16];
+  uint8_t gen[16];
+  int mismatch = 0;
+  int solved = 0;
+  int trial;
+
+  for (trial = 0; trial < 400 && !mismatch; trial++) {
+    int grow = trial & 1;
+    int rows = 3 + random_below(8);
+    int outcome;
+    int expected;
+    int flips;
+    int slot;
+    int row;
+
+    osd_case_init(test, 1);
+    for (slot = 0; slot < 16; slot++) {
+      test->decision[slot] = (uint8_t)random_below(2);
+      test->reliability[slot] = random_below(6);
+    }
+    for (row = 0; row < rows; row++) {
+      int slots[4];
+      int edges = 1 + random_below(4);
+      int e;
+      for (e = 0; e < edges; e++) {
+        int other;
+        do {
+          slots[e] = random_below(16);
+          for (other = 0; other < e && slots[other] != slots[e]; other++) continue;
+        } while (other < e);
+      }
+      osd_row(test, random_below(2), edges, slots);
+    }
+    memcpy(before, test->decision, 16);
+    osd_marks(test, gen, grow);
+    expected = osd_solvable(test, gen) ? OSD_SOLVED : OSD_FAILED;
+    outcome = osd_run(test, grow, &flips);
+    if (outcome != expected) mismatch = 1;
+    if (outcome == OSD_SOLVED) {
+      solved++;
+      if (!rows_hold(test)) mismatch = 1;
+      for (slot = 0; slot < 16; slot++)
+        if (test->decision[slot] != before[slot] && gen[slot] == 0xFF) mismatch = 1;
+    } else if (memcmp(before, test->decision, 16) != 0) {
+      mismatch = 1;
+    }
+  }
+  check(!mismatch, "osd systems: 400 random systems agree with an exhaustive search");
+  check(solved > 50 && solved < 350, "osd systems: random systems both solved and failed");
+}
+
+static void test_osd_systems(void)
+{
+  static struct osd_case test;
+  int slots[MAX_ROW_EDGES];
+  int flips;
+  int row;
+  int e;
+
+  /* solve order by reliability, ties by index */
+  osd_case_init(&test, 1);
+  osd_row2(&test, 1, 9, 5);
+  test.reliability[5] = 30;
+  test.reliability[9] = 10;
+  check(osd_run(&test, 0, &flips) == OSD_SOLVED && flips == 1 && test.decision[9] && !test.decision[5],
+        "osd systems: the least reliable column flips");
+  osd_case_init(&test, 1);
+  osd_row2(&test, 1, 9, 5);
+  check(osd_run(&test, 0, &flips) == OSD_SOLVED && test.decision[5] && !test.decision[9],
+        "osd systems: equal reliability, the lower index flips");
+
+  /* no residual row */
+  osd_case_init(&test, 1);
+  osd_row2(&test, 0, 1, 2);
+  test.decision[1] = 1;
+  test.decision[2] = 1;
+  check(osd_run(&test, 1, &flips) == OSD_SOLVED && flips == 0 && test.decision[1], "osd systems: no residual row");
+
+  /* inconsistent, solved by growth */
+  osd_case_init(&test, 1);
+  osd_row2(&test, 1, 1, -1);
+  osd_row2(&test, 0, 1, 2);
+  check(osd_run(&test, 0, &flips) == OSD_FAILED && !test.decision[1], "osd systems: inconsistent without grow");
+  check(osd_run(&test, 1, &flips) == OSD_SOLVED && flips == 2 && test.decision[1] && test.decision[2] &&
+            rows_hold(&test),
+        "osd systems: grow adds column 2");
+
+  /* a column marked in the grow pass does not count as generation 0 */
+  osd_case_init(&test, 1);
+  osd_row2(&test, 1, 1, -1);
+  osd_row2(&test, 0, 1, 2);
+  osd_row2(&test, 0, 2, 3);
+  check(osd_run(&test, 1, &flips) == OSD_FAILED && !test.decision[1] && !test.decision[2],
+        "osd systems: grow reaches no column through a generation-1 column");
+  osd_case_init(&test, 1);
+  osd_row2(&test, 0, 2, 3);
+  osd_row2(&test, 1, 1, -1);
+  osd_row2(&test, 0, 1, 2);
+  check(osd_run(&test, 1, &flips) == OSD_FAILED, "osd systems: one grow pass, whatever the row order");
+
+  /* column limit: 8 rows of 16 disjoint columns fit, a ninth overflows */
+  osd_case_init(&test, 2);
+  for (row = 0; row < 9; row++) {
+    for (e = 0; e < 16; e++) slots[e] = 16 * row + e;
+    osd_row(&test, 1, 16, slots);
+    test.reliability[16 * row + 15] = 20;
+  }
+  check(osd_run(&test, 0, &flips) == OSD_OVERFLOW && rows_hold(&test) == 0 && test.decision[15] == 0,
+        "osd systems: 144 columns overflow");
+  test.graph.num_rows = 8;
+  test.graph.num_edges = 8 * 16;
+  check(osd_run(&test, 0, &flips) == OSD_SOLVED && flips == 8 && test.decision[15] && test.decision[127] &&
+            rows_hold(&test),
+        "osd systems: 128 columns solve");
+
+  /* row limit: 256 system rows are solved, 257 overflow */
+  osd_case_init(&test, 3);
+  osd_row2(&test, 1, 0, -1);
+  for (row = 0; row < 255; row++) osd_row2(&test, 0, 0, 1 + row);
+  check(osd_run(&test, 0, &flips) == OSD_FAILED, "osd systems: 256 rows reach the solve");
+  osd_row2(&test, 0, 301, 302);
+  check(osd_run(&test, 0, &flips) == OSD_FAILED, "osd systems: a row that reads no indexed column does not count");
+  osd_row2(&test, 0, 0, 300);
+  check(osd_run(&test, 0, &flips) == OSD_OVERFLOW, "osd systems: 257 rows overflow");
+
+  /* limits of the grow step */
+  osd_case_init(&test, 2);
+  osd_row2(&test, 1, 0, -1);
+  for (row = 0; row < 9; row++) {
+    slots[0] = 0;
+    for (e = 1; e < 16; e++) slots[e] = 1 + 15 * row + e;
+    osd_row(&test, 0, 16, slots);
+  }
+  check(osd_run(&test, 0, &flips) == OSD_FAILED, "osd systems: inconsistent first system");
+  check(osd_run(&test, 1, &flips) == OSD_OVERFLOW && !test.decision[0], "osd systems: 136 columns after growth");
+  osd_case_init(&test, 3);
+  osd_row2(&test, 1, 0, -1);
+  osd_row2(&test, 0, 0, 1);
+  for (row = 0; row < 254; row++) osd_row2(&test, 0, 1, 2 + row);
+  check(osd_run(&test, 1, &flips) == OSD_FAILED, "osd systems: 256 rows after growth reach the solve");
+  osd_row2(&test, 0, 1, 300);
+  check(osd_run(&test, 1, &flips) == OSD_OVERFLOW && !test.decision[0], "osd systems: 257 rows after growth overflow");
+
+  test_osd_random(&test);
+  lbvm_graph_free(&test.graph);
+}
+
 int main(void)
 {
   test_numbers();
@@ -1340,6 +1731,9 @@ int main(void)
   test_desc_turn();
   test_swap_reach();
   test_abort_unread();
+  test_osd_decode();
+  test_osd_relay();
+  test_osd_systems();
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
