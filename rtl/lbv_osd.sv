@@ -213,7 +213,7 @@ module lbv_osd
   logic [OsdColW:0] steps_left_q;
   logic [OsdCols-1:0] look_match;
   logic [OsdCols-1:0] next_col_q;  // one-hot
-  logic [OsdCols-1:0] step_col_q;  // one-hot
+  logic [OsdCols-1:0] step_col_q;  // one-hot, also the column of the flip scan
   logic [OsdRows-1:0] col_bit_q;  // rows with a 1 in the step's column
   logic [OsdRows-1:0] fetch_q;  // next column before this step's XOR
   logic [OsdRows-1:0] pivot_q;  // one-hot
@@ -264,7 +264,6 @@ module lbv_osd
   // FLIP LIST
   // A pivot column is left with a single 1, in its pivot row, so its flip is the OR of its
   // column with the residuals. The scan reads one column a cycle through the fetch path.
-  logic [OsdCols-1:0] scan_col_q;
   logic [OsdCols-1:0] flip_vec_q;
   logic [OsdCols-1:0] flip_pending;
   logic [OsdCols-1:0] flip_next;
@@ -355,7 +354,7 @@ module lbv_osd
         look_q       <= '0;
         steps_left_q <= col_count_q;
         next_col_q   <= OsdCols'(1);
-        scan_col_q   <= '0;
+        step_col_q   <= '0;
         flip_vec_q   <= '0;
       end
       SolveOrder: begin
@@ -387,9 +386,9 @@ module lbv_osd
       end
       FlipScan: begin
         fetch_q      <= fetch_bits;
-        scan_col_q   <= next_col_q;
+        step_col_q   <= next_col_q;
         next_col_q   <= next_col_q << 1;
-        flip_vec_q   <= flip_vec_q | (scan_hit ? scan_col_q : '0);
+        flip_vec_q   <= flip_vec_q | (scan_hit ? step_col_q : '0);
         steps_left_q <= steps_left_q - 1'b1;
       end
       FlipStream: begin

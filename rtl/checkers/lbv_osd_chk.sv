@@ -74,8 +74,9 @@ module lbv_osd_chk
       (ctl_osd_gather || ctl_osd_clear) |-> !(|rows_osd_valid))
   else $error("osd: rows in the cycle of a gather or clear pulse");
 
-  assert property (@(posedge clk) disable iff (!rst_n) ctl_osd_clear |-> !vnu_osd_col_valid)
-  else $error("osd: column appended with the clear pulse");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ctl_osd_clear || ctl_osd_solve || ctl_osd_flip) |-> !vnu_osd_col_valid)
+  else $error("osd: column appended with a clear, solve or flip pulse");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       vnu_osd_col_valid |-> (osd_vnu_col_count < (OsdColW + 1)'(OsdCols)))
