@@ -973,6 +973,10 @@ short names add ``osd`` (``lbv_osd``) and ``rows`` (``lbv_osd_rows``).
    * - Step
      - Unit that works
      - Ends with
+   * - tag clear
+     - sweep engine rewrites every slot of the window's words with tag 0,
+       posterior unchanged
+     - ``vnu_eng_clear_done``
    * - mark pass
      - graph store issues one iteration with ``pass = PassMark``; the VNU's
        lane side writes the marked words
@@ -999,10 +1003,11 @@ short names add ``osd`` (``lbv_osd``) and ``rows`` (``lbv_osd_rows``).
 
 Passes are legs of one iteration that the graph store issues with
 ``first_iter`` set, the issue flag ``pass`` and the iteration parity held at
-the *mark parity*, the parity that the next BP iteration of the window would
-have used. Every word of the window's rows then compares as unmarked
-(tag differs from it), and a word marked by a pass is written with the tag
-equal to it. Convergence does not stop or kill a pass, and the record, edge,
+the *mark parity*, 1. The tag clear first writes tag 0 into every slot of the
+window's words, because slots that no record names keep the tag of the last
+sweep while the rows' words carry the last iteration's parity, and the index
+walks read every slot. Every slot then compares as unmarked, and a word marked
+by a pass is written with tag 1. Convergence does not stop or kill a pass, and the record, edge,
 stall and iteration events are not raised for it. The scoreboard is active as
 in any iteration, and every issued slot is cleared at its write slot whether
 its lane writes or not.

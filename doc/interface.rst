@@ -219,7 +219,8 @@ free.
      - context
    * - 3
      - ``converged``
-     - a leg converged and its solution was committed
+     - the committed decisions satisfy every row: a leg converged and its
+       solution was committed, or the post-processor solved the window
    * - 4
      - ``truncated``
      - last window of an experiment cut short by an error
@@ -484,8 +485,9 @@ iteration does), so a mark made by a row is seen by later rows of the same pass.
 #. An inconsistent system ends the post-processor with ``osd_failed`` unless
    ``OSD.grow`` is set. With it set: a grow pass, in which every row that reads
    a column marked with generation 0 marks each of its unmarked columns with
-   generation 1 (a column marked with generation 1 earlier in this pass does
-   not count as generation 0); index walk 1, as walk 0 for the slots marked
+   generation 1 and its reliability (a column marked with generation 1
+   earlier in this pass does not count as generation 0); index walk 1, as
+   walk 0 for the slots marked
    with generation 1, with indices from the number of generation-0 columns on
    (past index 127: ``osd_overflow``); gather 1, which makes the system anew
    from all indexed columns as gather 0 does (past 256 rows: ``osd_overflow``);
@@ -1042,7 +1044,8 @@ registers of contexts the build does not have read as zero and ignore writes.
      - ``UNCONVERGED``
      - RO
      - 0
-     - decoded windows committed without a converged leg
+     - decoded windows committed with ``converged`` clear (a window that
+       the post-processor solved is not counted)
    * - 0x078
      - ``DMA_BEATS``
      - RO
