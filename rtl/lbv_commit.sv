@@ -71,6 +71,9 @@ module lbv_commit
     logic [RoundCntW-1:0] commit;
     job_flags_t           flags;
     logic                 converged;
+    logic                 osd;
+    logic                 osd_overflow;
+    logic                 osd_failed;
     logic                 graph_error;
     logic                 parity_error;
     logic [IterW-1:0]     iterations;
@@ -102,6 +105,9 @@ module lbv_commit
       job_q.commit       <= sch_cmt_start_job.commit;
       job_q.flags        <= sch_cmt_start_job.flags;
       job_q.converged    <= sch_cmt_start_sum.converged;
+      job_q.osd          <= sch_cmt_start_sum.osd;
+      job_q.osd_overflow <= sch_cmt_start_sum.osd_overflow;
+      job_q.osd_failed   <= sch_cmt_start_sum.osd_failed;
       job_q.graph_error  <= sch_cmt_start_sum.graph_error;
       job_q.parity_error <= sch_cmt_start_sum.parity_error;
       job_q.iterations   <= sch_cmt_start_sum.iterations;
@@ -332,6 +338,9 @@ module lbv_commit
     header.win_seq     = job_q.win_seq;
     if (!job_q.flags.aborted) begin
       header.converged    = job_q.converged;
+      header.osd          = job_q.osd;
+      header.osd_overflow = job_q.osd_overflow;
+      header.osd_failed   = job_q.osd_failed;
       header.graph_error  = job_q.graph_error;
       header.parity_error = job_q.parity_error || parity_q;
       header.iterations   = job_q.iterations;

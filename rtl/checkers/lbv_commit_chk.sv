@@ -73,6 +73,14 @@ module lbv_commit_chk
       sch_cmt_start_sum
   ));
 
+  // A window has at most one post-processor outcome, and only a solved one is converged.
+  a_start_osd_outcome :
+  assert property (@(posedge clk) disable iff (!live)
+                   sch_cmt_start_valid |->
+                   $onehot0({sch_cmt_start_sum.osd, sch_cmt_start_sum.osd_overflow,
+                             sch_cmt_start_sum.osd_failed}) &&
+                   (!sch_cmt_start_sum.osd || sch_cmt_start_sum.converged));
+
   a_start_only_idle :
   assert property (@(posedge clk) disable iff (!live) sch_cmt_start_ready |-> idle);
 

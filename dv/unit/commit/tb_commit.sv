@@ -283,6 +283,8 @@ module tb_commit;
   carry_t        carry_beats                          [$];
   int            parity_events = 0;
   int            parity_reports = 0;  // summed counts
+  int            osd_windows = 0;  // results with a post-processor flag
+  int            osd_aborted = 0;  // aborted results whose summary had one
   int            done_pulses = 0;
   int            result_events = 0;
 
@@ -427,12 +429,17 @@ module tb_commit;
       want.win_seq = j.win_seq;
       if (!j.flags.aborted) begin
         want.converged = s.converged;
+        want.osd = s.osd;
+        want.osd_overflow = s.osd_overflow;
+        want.osd_failed = s.osd_failed;
         want.graph_error = s.graph_error;
         want.parity_error = s.parity_error || e.parity_bad;
         want.iterations = s.iterations;
         want.legs = s.legs;
       end
       if (h != want) fail($sformatf("seq %0d: header %h, expected %h", j.win_seq, h, want));
+      if (!j.flags.aborted && (s.osd || s.osd_overflow || s.osd_failed)) osd_windows++;
+      if (j.flags.aborted && (s.osd || s.osd_overflow || s.osd_failed)) osd_aborted++;
       if (res_beats[1] != (j.flags.aborted ? 64'd0 : e.frame))
         fail($sformatf(
              "seq %0d: flips %h, expected %h",
@@ -502,6 +509,22 @@ module tb_commit;
   function automatic dec_sum_t make_sum();
     dec_sum_t s = '0;
     s.converged = 1'($urandom_range(1));
+    // post-processor outcome: none, solved (converged), past a limit or no solution
+    case ($urandom_range(5))
+      0: begin
+        s.osd = 1'b1;
+        s.converged = 1'b1;
+      end
+      1: begin
+        s.osd_overflow = 1'b1;
+        s.converged = 1'b0;
+      end
+      2: begin
+        s.osd_failed = 1'b1;
+        s.converged = 1'b0;
+      end
+      default: ;
+    endcase
     s.graph_error = ($urandom_range(9) == 0);
     s.parity_error = ($urandom_range(9) == 0);
     s.iterations = 8'($urandom());
@@ -736,7 +759,8 @@ module tb_commit;
     $display(
         "windows %0d, carry beats %0d, non-zero flips %0d, correction beats %0d, parity events %0d",
         windows_run, carry_beats_seen, flips_seen, corr_beats_seen, parity_events);
-    if (carry_beats_seen == 0 || flips_seen == 0 || corr_beats_seen == 0 || parity_windows == 0)
+    if (carry_beats_seen == 0 || flips_seen == 0 || corr_beats_seen == 0 || parity_windows == 0 ||
+        osd_windows == 0 || osd_aborted == 0)
       fail("a result part was never exercised");
     if (errors != 0) $fatal(1, "FAIL tb_commit: %0d errors", errors);
     $display("PASS tb_commit");
