@@ -54,6 +54,8 @@ module lbv_regs
     output logic                         regs_eng_relay_enable,
     output logic      [        LegW-1:0] regs_eng_relay_legs,
     output logic      [        LegW-1:0] regs_eng_relay_solutions,
+    output logic                         regs_eng_osd_enable,
+    output logic                         regs_eng_osd_grow,
     output logic      [             3:0] regs_pg_pwl_shift,
     output logic                         regs_all_tbl_valid,
     output tbl_wr_t                      regs_all_tbl,
@@ -109,11 +111,13 @@ module lbv_regs
   localparam logic [13:0] AddrTblErr = 14'h00C;
   localparam logic [13:0] AddrGStatus = 14'h00D;
   localparam logic [13:0] AddrVersion = 14'h00E;
+  localparam logic [13:0] AddrOsd = 14'h00F;
   localparam logic [13:0] AddrCountBase = 14'h010;  // RESULTS, first of the counters
   localparam logic [13:0] AddrDesc0 = 14'h020;
   localparam logic [13:0] AddrDesc1 = 14'h021;
   localparam logic [13:0] AddrDesc2 = 14'h022;
   localparam logic [13:0] AddrDescDone = 14'h024;
+  localparam logic [13:0] AddrOsdCountBase = 14'h028;  // OSD_WINDOWS, first of the post-processor counters
   localparam logic [13:0] AddrCtxBase = 14'h040;  // context registers, 16 words each
 
   localparam logic [3:0] CtxCfg0 = 4'd0;
@@ -129,9 +133,9 @@ module lbv_regs
   localparam int unsigned PosMap2W = NumPositions * TmplW - 64;
 
   localparam logic [31:0] IdValue = 32'h4C42_5044;
-  localparam logic [31:0] VersionValue = 32'h0001_0000;  // release 1.0.0
+  localparam logic [31:0] VersionValue = 32'h0001_0100;  // release 1.1.0
   localparam logic [31:0] BuildValue = {
-    8'd0, 16'(SlotWords), 4'(NumCtx - 1), 1'b0, 1'(HasCorr), 1'(HasHeat), 1'(HasRelay)
+    8'd0, 16'(SlotWords), 4'(NumCtx - 1), 1'b1, 1'(HasCorr), 1'(HasHeat), 1'(HasRelay)
   };
 
   localparam int unsigned IrqW = 8;
@@ -147,24 +151,31 @@ module lbv_regs
 
   localparam int unsigned CtxSelW = (NumCtx > 1) ? $clog2(NumCtx) : 1;
 
-  typedef enum logic [3:0] {
-    CntResults      = 4'd0,
-    CntBadPackets   = 4'd1,
-    CntDecodeCycles = 4'd2,
-    CntRecords      = 4'd3,
-    CntEdges        = 4'd4,
-    CntStalls       = 4'd5,
-    CntIdlePrior    = 4'd6,
-    CntIdleIngest   = 4'd7,
-    CntIdleCarry    = 4'd8,
-    CntFirstPrior   = 4'd9,
-    CntWindows      = 4'd10,
-    CntIterations   = 4'd11,
-    CntLegs         = 4'd12,
-    CntUnconverged  = 4'd13,
-    CntDmaBeats     = 4'd14
+  typedef enum logic [4:0] {
+    CntResults      = 5'd0,
+    CntBadPackets   = 5'd1,
+    CntDecodeCycles = 5'd2,
+    CntRecords      = 5'd3,
+    CntEdges        = 5'd4,
+    CntStalls       = 5'd5,
+    CntIdlePrior    = 5'd6,
+    CntIdleIngest   = 5'd7,
+    CntIdleCarry    = 5'd8,
+    CntFirstPrior   = 5'd9,
+    CntWindows      = 5'd10,
+    CntIterations   = 5'd11,
+    CntLegs         = 5'd12,
+    CntUnconverged  = 5'd13,
+    CntDmaBeats     = 5'd14,
+    CntOsdWindows   = 5'd15,
+    CntOsdSolved    = 5'd16,
+    CntOsdOverflow  = 5'd17,
+    CntOsdFailed    = 5'd18,
+    CntOsdCycles    = 5'd19
   } counter_e;
-  localparam int unsigned NumCounters = 15;
+  localparam int unsigned NumMainCounters = 15;  // RESULTS to DMA_BEATS
+  localparam int unsigned NumOsdCounters = 5;  // OSD_WINDOWS to OSD_CYCLES
+  localparam int unsigned NumCounters = NumMainCounters + NumOsdCounters;
 
   typedef struct packed {
     logic                 enable;
@@ -271,6 +282,8 @@ module lbv_regs
   logic [  LegW-1:0] relay_solutions_q;
   logic              relay_enable_q;
   logic [       3:0] pwl_shift_q;
+  logic              osd_enable_q;
+  logic              osd_grow_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -320,6 +333,16 @@ module lbv_regs
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      osd_enable_q <= 1'b0;
+      osd_grow_q   <= 1'b0;
+    end else if (wr_global && (aw_addr_q == AddrOsd)) begin
+      osd_enable_q <= w_data_q[0];
+      osd_grow_q   <= w_data_q[1];
+    end
+  end
+
   assign regs_cmt_corr_out = corr_out_q;
   assign regs_eng_alpha = alpha_q;
   assign regs_eng_beta = beta_q;
@@ -328,6 +351,8 @@ module lbv_regs
   assign regs_eng_relay_solutions = (relay_solutions_q == '0) ? LegW'(1) : relay_solutions_q;
   assign regs_eng_relay_enable = relay_enable_q;
   assign regs_pg_pwl_shift = pwl_shift_q;
+  assign regs_eng_osd_enable = osd_enable_q;
+  assign regs_eng_osd_grow = osd_grow_q;
 
   // CONTEXT REGISTERS
   ctx_reg_t [NumCtx-1:0] ctx_q;
@@ -563,6 +588,11 @@ module lbv_regs
     logic            iteration;
     logic [LegW-1:0] legs;
     logic            unconverged;
+    logic            osd_window;
+    logic            osd_solved;
+    logic            osd_overflow;
+    logic            osd_failed;
+    logic            osd_cycle;
     logic            graph_error;
   } count_events_t;
 
@@ -584,6 +614,11 @@ module lbv_regs
         iteration: events.iteration,
         legs: events.window ? events.legs : '0,
         unconverged: events.window && events.unconverged,
+        osd_window: events.window && events.osd_window,
+        osd_solved: events.window && events.osd_solved,
+        osd_overflow: events.window && events.osd_overflow,
+        osd_failed: events.window && events.osd_failed,
+        osd_cycle: events.osd_cycle,
         graph_error: events.graph_error
     }
     ;
@@ -623,6 +658,11 @@ module lbv_regs
     count_add[CntLegs] = 32'(events_any.legs);
     count_add[CntUnconverged] = 32'(events_any.unconverged);
     count_add[CntDmaBeats] = 32'(dma_regs_beat);
+    count_add[CntOsdWindows] = 32'(events_any.osd_window);
+    count_add[CntOsdSolved] = 32'(events_any.osd_solved);
+    count_add[CntOsdOverflow] = 32'(events_any.osd_overflow);
+    count_add[CntOsdFailed] = 32'(events_any.osd_failed);
+    count_add[CntOsdCycles] = 32'(events_any.osd_cycle);
   end
 
   for (genvar i = 0; i < NumCounters; i++) begin : g_count
@@ -724,15 +764,17 @@ module lbv_regs
           };
         end
         AddrVersion: rd_value = VersionValue;
+        AddrOsd: rd_value = {30'd0, osd_grow_q, osd_enable_q};
         AddrDesc0: rd_value = desc0_value;
         AddrDesc1: rd_value = desc1_value;
         AddrDesc2: rd_value = desc2_value;
         AddrDescDone: rd_value = desc_done_value;
         default: begin
-          if ((ar_addr_q >= AddrCountBase) && (ar_addr_q < AddrCountBase + 14'(NumCounters))) begin
-            for (int i = 0; i < NumCounters; i++) begin
-              if (ar_addr_q == AddrCountBase + 14'(i)) rd_value = count_q[i];
-            end
+          for (int i = 0; i < NumMainCounters; i++) begin
+            if (ar_addr_q == AddrCountBase + 14'(i)) rd_value = count_q[i];
+          end
+          for (int i = 0; i < NumOsdCounters; i++) begin
+            if (ar_addr_q == AddrOsdCountBase + 14'(i)) rd_value = count_q[NumMainCounters+i];
           end
         end
       endcase

@@ -83,6 +83,8 @@ module lbv_top
   logic                           regs_eng_relay_enable;
   logic        [        LegW-1:0] regs_eng_relay_legs;
   logic        [        LegW-1:0] regs_eng_relay_solutions;
+  logic                           regs_eng_osd_enable;
+  logic                           regs_eng_osd_grow;
   logic        [             3:0] regs_pg_pwl_shift;
   logic                           regs_all_tbl_valid;
   tbl_wr_t                        regs_all_tbl;
@@ -230,6 +232,8 @@ module lbv_top
       .regs_eng_relay_enable   (regs_eng_relay_enable),
       .regs_eng_relay_legs     (regs_eng_relay_legs),
       .regs_eng_relay_solutions(regs_eng_relay_solutions),
+      .regs_eng_osd_enable     (regs_eng_osd_enable),
+      .regs_eng_osd_grow       (regs_eng_osd_grow),
       .regs_pg_pwl_shift       (regs_pg_pwl_shift),
       .regs_all_tbl_valid      (regs_all_tbl_valid),
       .regs_all_tbl            (regs_all_tbl),

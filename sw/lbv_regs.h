@@ -17,6 +17,7 @@
 #define LBV_TBL_ERR         0x030u
 #define LBV_GSTATUS         0x034u
 #define LBV_VERSION         0x038u
+#define LBV_OSD             0x03Cu
 #define LBV_DESC0           0x080u
 #define LBV_DESC1           0x084u
 #define LBV_DESC2           0x088u
@@ -24,7 +25,7 @@
 #define LBV_DESC_DONE       0x090u
 
 #define LBV_ID_VALUE        0x4C425044u
-#define LBV_VERSION_VALUE   0x00010000u
+#define LBV_VERSION_VALUE   0x00010100u
 #define LBV_VERSION_MAJOR(r)    LBV_GET(r, 16, 8)
 #define LBV_VERSION_MINOR(r)    LBV_GET(r, 8, 8)
 #define LBV_VERSION_PATCH(r)    LBV_GET(r, 0, 8)
@@ -45,6 +46,11 @@
 #define LBV_LEGS            0x070u
 #define LBV_UNCONVERGED     0x074u
 #define LBV_DMA_BEATS       0x078u
+#define LBV_OSD_WINDOWS     0x0A0u
+#define LBV_OSD_SOLVED      0x0A4u
+#define LBV_OSD_OVERFLOW    0x0A8u
+#define LBV_OSD_FAILED      0x0ACu
+#define LBV_OSD_CYCLES      0x0B0u
 
 /* CONTEXT REGISTERS */
 #define LBV_CTX_BASE(ctx)   (0x100u + 0x40u * (unsigned)(ctx))
@@ -68,6 +74,7 @@
 #define LBV_BUILD_RELAY         (1u << 0)
 #define LBV_BUILD_HEAT          (1u << 1)
 #define LBV_BUILD_CORR          (1u << 2)
+#define LBV_BUILD_OSD           (1u << 3)
 #define LBV_BUILD_CONTEXTS(r)   (LBV_GET(r, 4, 4) + 1u)
 #define LBV_BUILD_SLOT_WORDS(r) LBV_GET(r, 8, 16)
 
@@ -93,6 +100,10 @@
 #define LBV_RELAY_LEGS(n)       LBV_FIELD(n, 0, 3)
 #define LBV_RELAY_SOLUTIONS(n)  LBV_FIELD(n, 4, 3)
 #define LBV_RELAY_ENABLE        (1u << 8)
+
+/* OSD: sampled at the start of each window's decode */
+#define LBV_OSD_ENABLE          (1u << 0)
+#define LBV_OSD_GROW            (1u << 1)
 
 /* TBL_SEL */
 #define LBV_TBL_SEL_TABLE(id)   LBV_FIELD(id, 0, 5)

@@ -23,6 +23,7 @@ module tb_regs;
   logic [AlphaW-1:0] alpha;
   logic [BetaW-1:0] beta;
   logic corr_out, relay_enable;
+  logic osd_enable, osd_grow;
   logic [LegW-1:0] relay_legs, relay_solutions;
   logic [3:0] pwl_shift;
   logic tbl_valid;
@@ -80,6 +81,8 @@ module tb_regs;
       .regs_eng_relay_enable(relay_enable),
       .regs_eng_relay_legs(relay_legs),
       .regs_eng_relay_solutions(relay_solutions),
+      .regs_eng_osd_enable(osd_enable),
+      .regs_eng_osd_grow(osd_grow),
       .regs_pg_pwl_shift(pwl_shift),
       .regs_all_tbl_valid(tbl_valid),
       .regs_all_tbl(tbl),
@@ -156,6 +159,7 @@ module tb_regs;
   bit [2:0] legs_m, sols_m;
   bit relay_en_m;
   bit [3:0] pwl_m;
+  bit osd_en_m, osd_grow_m;
   bit [4:0] tbl_sel_m;
   bit sel_bank_m;
   bit staged_refused_m;
@@ -173,7 +177,7 @@ module tb_regs;
   bit [4:0] err_table_m;
   bit [7:0] err_count_m;
   bit [15:0] err_entry_m;
-  bit [31:0] counter_m[15];
+  bit [31:0] counter_m[20];  // RESULTS to DMA_BEATS, then OSD_WINDOWS to OSD_CYCLES
   ctx_model_t ctx_m[NumCtx];
   int abort_expected[NumCtx];
   tbl_wr_t tbl_expected[$];
@@ -232,6 +236,8 @@ module tb_regs;
     sols_m = 1;
     relay_en_m = 1;
     pwl_m = 0;
+    osd_en_m = 0;
+    osd_grow_m = 0;
     tbl_sel_m = 0;
     tbl_entry_m = 0;
     tbl_word_m = 0;
@@ -270,7 +276,7 @@ module tb_regs;
     if (addr < 16'h100) begin
       case (addr & 16'hFFFC)
         16'h000: return 32'h4C425044;
-        16'h004: return {8'd0, 16'(SlotWords), 4'(NumCtx - 1), 4'b0111};
+        16'h004: return {8'd0, 16'(SlotWords), 4'(NumCtx - 1), 4'b1111};
         16'h008: return {30'd0, struct_m, corr_m};
         16'h00C: return {20'd0, beta_m, 3'd0, alpha_m};
         16'h010: return {24'd0, irq_status_m};
@@ -282,7 +288,8 @@ module tb_regs;
         16'h028: return {25'd0, tbl_word_m};
         16'h030: return {err_entry_m, err_count_m, 3'd0, err_table_m};
         16'h034: return {11'd0, 5'(comp_m), 3'd0, 5'(waiting_m), 6'd0, running_m, grant_m()};
-        16'h038: return 32'h0001_0000;
+        16'h038: return 32'h0001_0100;
+        16'h03C: return {30'd0, osd_grow_m, osd_en_m};
         16'h080: return desc_m[0] & 32'hFF01_1F03;
         16'h084: return desc_m[1];
         16'h088: return desc_m[2];
@@ -292,6 +299,7 @@ module tb_regs;
         end
         default: begin
           if (addr >= 16'h040 && addr < 16'h07C) return counter_m[(addr-16'h040)/4];
+          if (addr >= 16'h0A0 && addr < 16'h0B4) return counter_m[15+(addr-16'h0A0)/4];
           return 0;
         end
       endcase
@@ -349,6 +357,10 @@ module tb_regs;
           relay_en_m = v[8];
         end
         16'h01C: pwl_m = strobed({28'd0, pwl_m}, data, strb) & 4'hF;
+        16'h03C: begin
+          osd_en_m   = data[0];
+          osd_grow_m = data[1];
+        end
         16'h020: begin
           tbl_sel_m = data[4:0];
           sel_bank_m = data[8];
@@ -580,6 +592,8 @@ module tb_regs;
     check("relay solutions", relay_solutions, sols_m == 0 ? 1 : sols_m);
     check("relay enable", relay_enable, relay_en_m);
     check("pwl shift", pwl_shift, pwl_m);
+    check("osd enable", osd_enable, osd_en_m);
+    check("osd grow", osd_grow, osd_grow_m);
     check("irq", irq, |(irq_status_m & irq_enable_m));
     for (int c = 0; c < NumCtx; c++)
       check($sformatf("aborts %0d", c), abort_seen[c], abort_expected[c]);
@@ -627,6 +641,11 @@ module tb_regs;
       counter_m[12] += eng.window ? eng.legs : 0;
       counter_m[13] += eng.window && eng.unconverged;
       counter_m[14] += beat;
+      counter_m[15] += eng.window && eng.osd_window;
+      counter_m[16] += eng.window && eng.osd_solved;
+      counter_m[17] += eng.window && eng.osd_overflow;
+      counter_m[18] += eng.window && eng.osd_failed;
+      counter_m[19] += eng.osd_cycle;
       if (all.bad_packet | bad) irq_status_m[0] = 1;
       if (all.graph_error) irq_status_m[2] = 1;
       parities = int'(eng.parity_error) + (cmt.parity_error ? cmt_count : 0) +
@@ -835,6 +854,41 @@ module tb_regs;
     axi_write(16'h010, 32'hFF);
   endtask
 
+  task automatic test_osd();
+    events_t e;
+    bit [31:0] patterns[5] = '{32'h1, 32'h2, 32'h3, 32'hFFFF_FFFC, 32'hFFFF_FFFF};
+    read_check(16'h03C);
+    foreach (patterns[i]) begin
+      axi_write(16'h03C, patterns[i], 4'(i), i % 3);
+      read_check(16'h03C);
+      check_outputs();
+    end
+    // Outcomes count with the window event only, cycles on their own.
+    e = '0;
+    e.osd_window = 1;
+    e.osd_solved = 1;
+    pulse_events(e, '0, '0, 0, 0, 0);
+    e.window = 1;
+    pulse_events(e, '0, '0, 0, 0, 0);
+    e = '0;
+    e.window = 1;
+    e.osd_window = 1;
+    e.osd_overflow = 1;
+    pulse_events(e, '0, '0, 0, 0, 0);
+    e.osd_overflow = 0;
+    e.osd_failed = 1;
+    pulse_events(e, '0, '0, 0, 0, 0);
+    e = '0;
+    e.osd_cycle = 1;
+    repeat (3) pulse_events(e, '0, '0, 0, 0, 0);
+    for (int a = 16'h0A0; a < 16'h0B4; a += 4) read_check(16'(a));
+    read_check(16'h068);
+    check("OSD_WINDOWS after the directed events", counter_m[15], 3);
+    check("OSD_CYCLES after the directed events", counter_m[19], 3);
+    axi_write(16'h03C, 32'h0);
+    check_outputs();
+  endtask
+
   task automatic test_status_inputs();
     for (int c = 0; c < NumCtx; c++) begin
       status[c].open = 1'($urandom);
@@ -907,21 +961,25 @@ module tb_regs;
       events_t cmt, sch;
       cmt = random_events();
       sch = random_events();
-      // Legs and the unconverged flag come from the engine alone.
+      // Legs, the unconverged flag and the post-processor events come from the engine alone.
       cmt.legs = 0;
       cmt.unconverged = 0;
       sch.legs = 0;
       sch.unconverged = 0;
+      {cmt.osd_window, cmt.osd_solved, cmt.osd_overflow, cmt.osd_failed, cmt.osd_cycle} = '0;
+      {sch.osd_window, sch.osd_solved, sch.osd_overflow, sch.osd_failed, sch.osd_cycle} = '0;
       pulse_events(random_events(), cmt, sch, 1'($urandom), 1'($urandom), 16'($urandom),
                    $urandom_range(1, 3), $urandom_range(1, 4), 1'($urandom));
       if (k % 50 == 0) begin
         for (int a = 16'h040; a < 16'h07C; a += 4) read_check(16'(a));
+        for (int a = 16'h0A0; a < 16'h0B4; a += 4) read_check(16'(a));
         read_check(16'h030);
         read_check(16'h010);
       end
       if (k == 120) axi_write(16'h030, 0);
     end
     for (int a = 16'h040; a < 16'h07C; a += 4) read_check(16'(a));
+    for (int a = 16'h0A0; a < 16'h0B4; a += 4) read_check(16'(a));
     read_check(16'h030);
     axi_write(16'h030, 32'hFFFF_FFFF);
     read_check(16'h030);
@@ -1450,6 +1508,7 @@ module tb_regs;
     check_all();
     check_outputs();
     test_access_types();
+    test_osd();
     test_status_inputs();
     test_irq();
     test_config();
