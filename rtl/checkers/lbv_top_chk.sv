@@ -90,6 +90,25 @@ module lbv_top_chk
                    beat && first_beat_q |-> int'(header.ctx) < NumCtx)
   else $error("result packet for a context the build does not have");
 
+  // POST-PROCESSOR FLAGS
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+                   beat && first_beat_q |-> $onehot0({header.osd, header.osd_overflow, header.osd_failed}))
+  else $error("result with more than one post-processor outcome");
+
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+                   beat && first_beat_q |-> (!header.osd || header.converged) &&
+                   (!(header.osd_overflow || header.osd_failed) || !header.converged))
+  else $error("post-processor outcome disagrees with converged");
+
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+                   beat && first_beat_q && header.aborted |->
+                   !header.osd && !header.osd_overflow && !header.osd_failed)
+  else $error("aborted result with a post-processor flag");
+
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+                   beat && first_beat_q |-> header.reserved == '0)
+  else $error("result header with a reserved bit set");
+
   for (genvar c = 0; c < NumCtx; c++) begin : g_order
     logic take;
     assign take = beat && first_beat_q && (header.ctx == CtxW'(c));

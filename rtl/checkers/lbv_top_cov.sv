@@ -78,6 +78,11 @@ module lbv_top_cov
                   beat && first_beat_q && !header.converged && (header.legs == LegW'(MaxLegs)));
   cover property (@(posedge clk) disable iff (!rst_n_sync) beat && second_beat_q && !m_axis_res_tlast);
 
+  // POST-PROCESSOR OUTCOMES
+  cover property (@(posedge clk) disable iff (!rst_n_sync) beat && first_beat_q && header.osd);
+  cover property (@(posedge clk) disable iff (!rst_n_sync) beat && first_beat_q && header.osd_overflow);
+  cover property (@(posedge clk) disable iff (!rst_n_sync) beat && first_beat_q && header.osd_failed);
+
   // RELAY LEGS
   // A window that ends after leg k reports k + 1 legs.
   for (genvar k = 1; k < MaxLegs; k++) begin : g_leg
