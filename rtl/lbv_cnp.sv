@@ -13,6 +13,7 @@ module lbv_cnp
     input logic     gs_cnp_valid,
     input cnp_ctl_t gs_cnp_ctl,
     input logic     gs_cnp_first_iter,
+    input osd_pass_e gs_cnp_pass,
 
     input lane_rd_t [CnpLanes-1:0] rdn_cnp_lane,
 
@@ -21,6 +22,7 @@ module lbv_cnp
     output llr_t        [CnpLanes-1:0] cnp_vnu_r,
     output logic        [CnpLanes-1:0] cnp_vnu_lane_valid,
     output logic        [CnpLanes-1:0] cnp_vnu_sign,
+    output logic        [CnpLanes-1:0] cnp_vnu_row_flag,
     output seg_result_t [         1:0] cnp_conv_seg
 );
 
@@ -68,13 +70,14 @@ module lbv_cnp
 
   // PIPELINE TYPES
   typedef struct packed {
-    logic     first_iter;
-    cnp_ctl_t ctl;
+    osd_pass_e pass;
+    logic      first_iter;
+    cnp_ctl_t  ctl;
   } rec_ctl_t;
 
   typedef struct packed {
     logic valid;
-    logic sign_stored;
+    logic sign_stored;  // the mark in a pass
     logic in_row;  // a valid lane of a valid row
     post_t q;
   } lane_q_t;
@@ -89,6 +92,7 @@ module lbv_cnp
     min_node_t node;
     logic      sign_par;
     logic      stored_par;
+    logic      reads_gen0;  // a marked lane of generation 0
   } row_part_t;
 
   typedef struct packed {
@@ -162,7 +166,7 @@ module lbv_cnp
 
   always_ff @(posedge clk) begin
     if (gs_cnp_valid) begin
-      stage_ctl[1] <= '{first_iter: gs_cnp_first_iter, ctl: gs_cnp_ctl};
+      stage_ctl[1] <= '{pass: gs_cnp_pass, first_iter: gs_cnp_first_iter, ctl: gs_cnp_ctl};
     end
     for (int k = 2; k <= StageLast; k++) begin
       if (stage_valid[k-1]) begin
@@ -287,7 +291,12 @@ module lbv_cnp
       lane_t6[lane].valid = rdn_cnp_lane[lane].valid;
       lane_t6[lane].sign_stored = rdn_cnp_lane[lane].sign_stored;
       lane_t6[lane].in_row = edge_lane;
-      lane_t6[lane].q = sat_post(16'(p_eff) - 16'(r_old));
+      // A pass carries marked words through Q, and their bits must survive the saturation.
+      if (stage_ctl[6].pass != PassNone) begin
+        lane_t6[lane].q = p_eff;
+      end else begin
+        lane_t6[lane].q = sat_post(16'(p_eff) - 16'(r_old));
+      end
     end
   end
 
@@ -307,15 +316,25 @@ module lbv_cnp
   mag_t [CnpLanes-1:0] mag_t8;
   logic [         1:0] sign_par_t7;
   logic [         1:0] stored_par_t7;
+  logic [         1:0] gen0_t7;
   logic [         1:0] sign_par_t8;
   logic [         1:0] stored_par_t8;
+  logic [         1:0] gen0_t8;
 
+  // In a pass the row parity comes from the posterior signs, because the stored sign field
+  // holds the mark.
   always_comb begin
     sign_par_t7   = '0;
     stored_par_t7 = '0;
+    gen0_t7       = '0;
     for (int lane = 0; lane < CnpLanes; lane++) begin
       llr_t q_llr;
+      logic stored;
+      logic gen;
       q_llr = sat_llr(16'(lane_pipe[7][lane].q));
+      gen = lane_pipe[7][lane].q[PostW-2];  // osd_word_t.gen of a marked word
+      stored = (stage_ctl[7].pass != PassNone) ? lane_pipe[7][lane].q[PostW-1]
+          : lane_pipe[7][lane].sign_stored;
       if (!lane_pipe[7][lane].in_row) begin
         // Idle lanes enter the tree at the top value, which also gives min2 = 127 for one edge.
         mag_t7[lane] = MagMax;
@@ -325,7 +344,9 @@ module lbv_cnp
         mag_t7[lane] = MagW'(q_llr);
       end
       sign_par_t7[lane/SegLanes] ^= lane_pipe[7][lane].in_row && lane_pipe[7][lane].q[PostW-1];
-      stored_par_t7[lane/SegLanes] ^= lane_pipe[7][lane].in_row && lane_pipe[7][lane].sign_stored;
+      stored_par_t7[lane/SegLanes] ^= lane_pipe[7][lane].in_row && stored;
+      gen0_t7[lane/SegLanes] |= lane_pipe[7][lane].in_row && lane_pipe[7][lane].sign_stored
+          && !gen;
     end
   end
 
@@ -334,6 +355,7 @@ module lbv_cnp
       mag_t8        <= mag_t7;
       sign_par_t8   <= sign_par_t7;
       stored_par_t8 <= stored_par_t7;
+      gen0_t8       <= gen0_t7;
     end
   end
 
@@ -343,6 +365,7 @@ module lbv_cnp
   min_node_t [CnpLanes/4-1:0] quad_node_t9;
   logic      [           1:0] sign_par_t9;
   logic      [           1:0] stored_par_t9;
+  logic      [           1:0] gen0_t9;
 
   always_comb begin
     for (int i = 0; i < CnpLanes / 2; i++) begin
@@ -366,6 +389,7 @@ module lbv_cnp
       quad_node_t9  <= quad_node_t8;
       sign_par_t9   <= sign_par_t8;
       stored_par_t9 <= stored_par_t8;
+      gen0_t9       <= gen0_t8;
     end
   end
 
@@ -383,16 +407,23 @@ module lbv_cnp
     part_t9[1] = '{
         node: half_node_t9[1],
         sign_par: sign_par_t9[1],
-        stored_par: stored_par_t9[1]
+        stored_par: stored_par_t9[1],
+        reads_gen0: gen0_t9[1]
     };
     if (stage_ctl[9].ctl.pair) begin
       part_t9[0] = '{
           node: half_node_t9[0],
           sign_par: sign_par_t9[0],
-          stored_par: stored_par_t9[0]
+          stored_par: stored_par_t9[0],
+          reads_gen0: gen0_t9[0]
       };
     end else begin
-      part_t9[0] = '{node: lanes_node_t9, sign_par: ^sign_par_t9, stored_par: ^stored_par_t9};
+      part_t9[0] = '{
+          node: lanes_node_t9,
+          sign_par: ^sign_par_t9,
+          stored_par: ^stored_par_t9,
+          reads_gen0: |gen0_t9
+      };
     end
   end
 
@@ -414,6 +445,7 @@ module lbv_cnp
       part_t10_merged[0].node = merge_nodes(part_t11[0].node, part_t10[0].node);
       part_t10_merged[0].sign_par = part_t11[0].sign_par ^ part_t10[0].sign_par;
       part_t10_merged[0].stored_par = part_t11[0].stored_par ^ part_t10[0].stored_par;
+      part_t10_merged[0].reads_gen0 = part_t11[0].reads_gen0 | part_t10[0].reads_gen0;
     end
   end
 
@@ -437,6 +469,8 @@ module lbv_cnp
   logic      [1:0]            flip_t13;
   logic      [1:0]            satisfied_t12;
   logic      [1:0]            satisfied_t13;
+  logic      [1:0]            row_flag_t12;
+  logic      [1:0]            row_flag_t13;
   logic      [1:0][EdgeW-1:0] idx_t13;
 
   always_comb begin
@@ -451,6 +485,12 @@ module lbv_cnp
       scaled_t12[h].min2 = scale(row_t12[h].node.min2, regs_cnp_alpha);
       flip_t12[h] = row_syn_t12[h] ^ row_t12[h].sign_par;
       satisfied_t12[h] = !(stage_syn[12][h] ^ part_t12[h].stored_par);
+      // In a pass the flip is the row residual, because Q is the posterior.
+      if (stage_ctl[12].pass == PassGrow) begin
+        row_flag_t12[h] = row_t12[h].reads_gen0;
+      end else begin
+        row_flag_t12[h] = flip_t12[h];
+      end
     end
   end
 
@@ -459,6 +499,7 @@ module lbv_cnp
       scaled_t13    <= scaled_t12;
       flip_t13      <= flip_t12;
       satisfied_t13 <= satisfied_t12;
+      row_flag_t13  <= row_flag_t12;
       idx_t13[0]    <= row_t12[0].node.idx;
       idx_t13[1]    <= row_t12[1].node.idx;
     end
@@ -528,8 +569,9 @@ module lbv_cnp
   always_ff @(posedge clk) begin
     if (stage_valid[StageLast]) begin
       for (int lane = 0; lane < CnpLanes; lane++) begin
-        cnp_vnu_q[lane]    <= lane_pipe[StageLast][lane].q;
-        cnp_vnu_sign[lane] <= lane_pipe[StageLast][lane].sign_stored;
+        cnp_vnu_q[lane]        <= lane_pipe[StageLast][lane].q;
+        cnp_vnu_sign[lane]     <= lane_pipe[StageLast][lane].sign_stored;
+        cnp_vnu_row_flag[lane] <= row_flag_t13[ctl_t13.pair ? lane / SegLanes : 0];
       end
       cnp_vnu_r <= r_new_t13;
       sign_t14  <= sign_t13;

@@ -22,6 +22,7 @@ module lbv_vnu
     input  bank_addr_t  [NumBanks-1:0]            eng_vnu_rd_bank,
     input  logic                                  eng_vnu_first_iter,
     input  logic                                  eng_vnu_iter_parity,
+    input  osd_pass_e                             eng_vnu_pass,
     // memory term result at t+3, bank order
     output lane_rd_t    [NumBanks-1:0]            vnu_rdn_bank,
     // lanes at t+14
@@ -30,6 +31,8 @@ module lbv_vnu
     input  llr_t        [NumLanes-1:0]            cnp_vnu_r,
     input  logic        [NumLanes-1:0]            cnp_vnu_lane_valid,
     input  logic        [NumLanes-1:0]            cnp_vnu_sign,
+    input  logic        [NumLanes-1:0]            cnp_vnu_row_flag,
+    input  osd_pass_e                             pipe_vnu_pass_t14,
     // lane results at t+15
     output lane_wr_t    [NumLanes-1:0]            vnu_wnb_lane,
     output logic        [NumLanes-1:0]            vnu_conv_flip,
@@ -39,6 +42,8 @@ module lbv_vnu
     input  logic                                  eng_vnu_wr_tag,
     input  bank_addr_t  [NumBanks-1:0]            eng_vnu_wr_bank,
     input  post_t       [NumBanks-1:0]            eng_vnu_wr_post,
+    input  osd_pass_e                             pipe_vnu_wr_pass,
+    input  logic        [NumBanks-1:0]            pipe_vnu_wr_keep,
     // sweep
     input  logic                                  eng_vnu_sweep_start,
     input  logic                                  eng_vnu_sweep_leg_end,
@@ -51,6 +56,20 @@ module lbv_vnu
     output logic                                  vnu_eng_sweep_done,
     output logic                                  vnu_eng_weight_valid,
     output logic signed [ WeightW-1:0]            vnu_eng_weight,
+    // post-processor steps
+    input  logic                                  eng_vnu_mark_parity,
+    input  logic                                  eng_vnu_clear_start,
+    output logic                                  vnu_eng_clear_done,
+    input  logic                                  eng_vnu_walk_start,
+    input  logic                                  eng_vnu_walk_gen,
+    input  logic        [   OsdColW:0]            osd_vnu_col_count,
+    output logic                                  vnu_osd_col_valid,
+    output osd_col_t                              vnu_osd_col,
+    output logic                                  vnu_eng_walk_done,
+    output logic                                  vnu_eng_walk_overflow,
+    input  logic                                  eng_vnu_flip_start,
+    input  logic                                  osd_vnu_flip_valid,
+    input  osd_col_t                              osd_vnu_flip,
     // prior reads
     output logic                                  vnu_pg_rd_en,
     output logic                                  vnu_pg_rd_half,
@@ -84,6 +103,12 @@ module lbv_vnu
   post_word_t [NumBanks-1:0] sweep_wr_data;
   post_t      [NumBanks-1:0] sweep_wr_memory;
   gamma_t     [NumBanks-1:0] gamma;
+  logic                      osd_active;
+  logic       [NumBanks-1:0] osd_rd_en;
+  logic       [   WordW-1:0] osd_rd_word;
+  logic       [NumBanks-1:0] osd_wr_en;
+  logic       [   WordW-1:0] osd_wr_word;
+  post_word_t [NumBanks-1:0] osd_wr_data;
 
   lbv_vnu_sweep #(
       .HasRelay(HasRelay)
@@ -118,18 +143,45 @@ module lbv_vnu
       .sweep_wr_en          (sweep_wr_en),
       .sweep_wr_word        (sweep_wr_word),
       .sweep_wr_data        (sweep_wr_data),
-      .sweep_wr_memory      (sweep_wr_memory)
+      .sweep_wr_memory      (sweep_wr_memory),
+      .eng_vnu_mark_parity  (eng_vnu_mark_parity),
+      .eng_vnu_clear_start  (eng_vnu_clear_start),
+      .vnu_eng_clear_done   (vnu_eng_clear_done),
+      .eng_vnu_walk_start   (eng_vnu_walk_start),
+      .eng_vnu_walk_gen     (eng_vnu_walk_gen),
+      .osd_vnu_col_count    (osd_vnu_col_count),
+      .vnu_osd_col_valid    (vnu_osd_col_valid),
+      .vnu_osd_col          (vnu_osd_col),
+      .vnu_eng_walk_done    (vnu_eng_walk_done),
+      .vnu_eng_walk_overflow(vnu_eng_walk_overflow),
+      .eng_vnu_flip_start   (eng_vnu_flip_start),
+      .osd_vnu_flip_valid   (osd_vnu_flip_valid),
+      .osd_vnu_flip         (osd_vnu_flip),
+      .osd_active           (osd_active),
+      .osd_rd_en            (osd_rd_en),
+      .osd_rd_word          (osd_rd_word),
+      .osd_wr_en            (osd_wr_en),
+      .osd_wr_word          (osd_wr_word),
+      .osd_wr_data          (osd_wr_data)
   );
 
   // BANK PORTS
   // A sweep reads from the cycle of the last pipeline write on, and its last
   // write shares a cycle with the next leg's first read, so the ports are
-  // never wanted by both.
+  // never wanted by both. The post-processor steps run with the pipeline empty.
+  // In a pass a bank writes only where the write network carried a marked lane.
+  logic wr_pass;
+
+  assign wr_pass = pipe_vnu_wr_pass != PassNone;
+
   always_comb begin
     for (int unsigned b = 0; b < NumBanks; b++) begin
       if (sweep_active) begin
         vnu_pm_rd_en[b]   = sweep_rd_en;
         vnu_pm_rd_word[b] = sweep_rd_word;
+      end else if (osd_active) begin
+        vnu_pm_rd_en[b]   = osd_rd_en[b];
+        vnu_pm_rd_word[b] = osd_rd_word;
       end else begin
         vnu_pm_rd_en[b]   = eng_vnu_rd_valid && eng_vnu_rd_bank[b].valid;
         vnu_pm_rd_word[b] = eng_vnu_rd_bank[b].word;
@@ -138,8 +190,13 @@ module lbv_vnu
         vnu_pm_wr_en[b]   = 1'b1;
         vnu_pm_wr_word[b] = sweep_wr_word;
         vnu_pm_wr_data[b] = sweep_wr_data[b];
+      end else if (osd_wr_en[b]) begin
+        vnu_pm_wr_en[b]   = 1'b1;
+        vnu_pm_wr_word[b] = osd_wr_word;
+        vnu_pm_wr_data[b] = osd_wr_data[b];
       end else begin
-        vnu_pm_wr_en[b]        = eng_vnu_wr_valid && !eng_vnu_wr_kill && eng_vnu_wr_bank[b].valid;
+        vnu_pm_wr_en[b] = eng_vnu_wr_valid && !eng_vnu_wr_kill && eng_vnu_wr_bank[b].valid
+            && (!wr_pass || pipe_vnu_wr_keep[b]);
         vnu_pm_wr_word[b]      = eng_vnu_wr_bank[b].word;
         vnu_pm_wr_data[b].post = eng_vnu_wr_post[b];
         vnu_pm_wr_data[b].tag  = eng_vnu_wr_tag;
@@ -150,7 +207,9 @@ module lbv_vnu
   // MEMORY TERM, READ STAGE (t)
   logic                           valid_s1;
   logic                           term_on_s1;
+  logic                           pass_s1;
   logic                           parity_s1;
+  logic                           term_read;
   logic [NumBanks-1:0]            bank_valid_s1;
   logic [NumBanks-1:0][WordW-1:0] word_s1;
 
@@ -162,9 +221,12 @@ module lbv_vnu
     end
   end
 
+  assign term_read = !eng_vnu_first_iter && (eng_vnu_pass == PassNone);
+
   always_ff @(posedge clk) begin
     if (eng_vnu_rd_valid) begin
-      term_on_s1 <= !eng_vnu_first_iter;
+      term_on_s1 <= term_read;
+      pass_s1    <= eng_vnu_pass != PassNone;
       parity_s1  <= eng_vnu_iter_parity;
       for (int unsigned b = 0; b < NumBanks; b++) begin
         bank_valid_s1[b] <= eng_vnu_rd_bank[b].valid;
@@ -175,6 +237,8 @@ module lbv_vnu
 
   // MEMORY TERM, MULTIPLY STAGE (t+1)
   logic                 valid_s2;
+  logic                 pass_s2;
+  logic  [NumBanks-1:0] mark_s2;
   logic  [NumBanks-1:0] bank_valid_s2;
   post_t [NumBanks-1:0] post_s2;
   logic  [NumBanks-1:0] apply_s2;
@@ -191,9 +255,11 @@ module lbv_vnu
 
   always_ff @(posedge clk) begin
     if (valid_s1) begin
+      pass_s2 <= pass_s1;
       for (int unsigned b = 0; b < NumBanks; b++) begin
         bank_valid_s2[b] <= bank_valid_s1[b];
         post_s2[b]       <= pm_vnu_rd_data[b].post;
+        mark_s2[b]       <= pm_vnu_rd_data[b].tag == parity_s1;
       end
     end
   end
@@ -259,7 +325,7 @@ module lbv_vnu
           .wr_en  (memory_wr_en),
           .wr_addr(memory_wr_addr),
           .wr_data(memory_wr_data),
-          .rd_en  (eng_vnu_rd_valid && eng_vnu_rd_bank[b].valid && !eng_vnu_first_iter),
+          .rd_en  (eng_vnu_rd_valid && eng_vnu_rd_bank[b].valid && term_read),
           .rd_addr(eng_vnu_rd_bank[b].word[AddrW-1:0]),
           .rd_data(memory_rd_data[b])
       );
@@ -269,8 +335,7 @@ module lbv_vnu
     logic unused_term;
 
     assign unused_term = ^{regs_all_tbl_valid, regs_all_tbl, eng_vnu_leg_load, eng_vnu_leg,
-                           eng_vnu_leg_bank, term_on_s1, parity_s1, word_s1, pm_vnu_rd_data,
-                           sweep_wr_memory};
+                           eng_vnu_leg_bank, term_on_s1, word_s1, sweep_wr_memory};
     assign gamma = '0;
     assign vnu_eng_max_iter = '0;
     assign apply_s2 = '0;
@@ -281,27 +346,51 @@ module lbv_vnu
   end
 
   // MEMORY TERM, SUM STAGE (t+2)
+  // A pass sends the mark (stored tag equal to the pass parity) in the stored sign field.
   always_ff @(posedge clk) begin
     if (valid_s2) begin
       for (int unsigned b = 0; b < NumBanks; b++) begin
         logic signed [SumW-1:0] sum;
         sum = SumW'(post_s2[b]) - SumW'(memory_s2[b]) + SumW'(term_s2[b]);
         vnu_rdn_bank[b].valid       <= bank_valid_s2[b];
-        vnu_rdn_bank[b].sign_stored <= post_s2[b][PostW-1];
+        vnu_rdn_bank[b].sign_stored <= pass_s2 ? mark_s2[b] : post_s2[b][PostW-1];
         vnu_rdn_bank[b].post        <= apply_s2[b] ? sat_post(16'(sum)) : post_s2[b];
       end
     end
   end
 
   // LANE SIDE (t+14)
+  // A mark or grow pass writes only the unmarked lanes of flagged rows, and a
+  // gather pass writes none. The lanes carry Q = P in a pass.
+  logic lane_pass;
+  logic lane_marks;
+  logic lane_gen;
+
+  assign lane_pass  = pipe_vnu_pass_t14 != PassNone;
+  assign lane_marks = (pipe_vnu_pass_t14 == PassMark) || (pipe_vnu_pass_t14 == PassGrow);
+  assign lane_gen   = pipe_vnu_pass_t14 == PassGrow;
+
   always_ff @(posedge clk) begin
     if (cnp_vnu_valid) begin
       for (int unsigned l = 0; l < NumLanes; l++) begin
-        post_t post_new;
+        post_t     post_new;
+        osd_word_t marked;
+        logic [PostW-1:0] magnitude;
         post_new = sat_post(16'(cnp_vnu_q[l]) + 16'(cnp_vnu_r[l]));
-        vnu_wnb_lane[l].valid <= cnp_vnu_lane_valid[l];
-        vnu_wnb_lane[l].post  <= post_new;
-        vnu_conv_flip[l]      <= cnp_vnu_lane_valid[l] && (post_new[PostW-1] != cnp_vnu_sign[l]);
+        magnitude = cnp_vnu_q[l][PostW-1] ? PostW'(-cnp_vnu_q[l]) : PostW'(cnp_vnu_q[l]);
+        marked.sign = cnp_vnu_q[l][PostW-1];
+        marked.gen = lane_gen;
+        marked.rel_idx = (magnitude > PostW'(255)) ? OsdRelW'(255) : OsdRelW'(magnitude);
+        if (lane_pass) begin
+          vnu_wnb_lane[l].valid <= lane_marks && cnp_vnu_lane_valid[l] && !cnp_vnu_sign[l]
+              && cnp_vnu_row_flag[l];
+          vnu_wnb_lane[l].post <= post_t'(marked);
+        end else begin
+          vnu_wnb_lane[l].valid <= cnp_vnu_lane_valid[l];
+          vnu_wnb_lane[l].post  <= post_new;
+        end
+        vnu_conv_flip[l] <= !lane_pass && cnp_vnu_lane_valid[l]
+            && (post_new[PostW-1] != cnp_vnu_sign[l]);
       end
     end
   end

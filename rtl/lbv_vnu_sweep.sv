@@ -1,4 +1,4 @@
-// Window sweep: exports hard decisions, loads priors, and at a leg end weighs the solution and restarts.
+// Window sweep: exports hard decisions, loads priors, weighs and restarts legs, and walks marked columns.
 module lbv_vnu_sweep
   import lbv_pkg::*;
 #(
@@ -37,7 +37,27 @@ module lbv_vnu_sweep
     output logic                       sweep_wr_en,
     output logic        [   WordW-1:0] sweep_wr_word,
     output post_word_t  [NumBanks-1:0] sweep_wr_data,
-    output post_t       [NumBanks-1:0] sweep_wr_memory
+    output post_t       [NumBanks-1:0] sweep_wr_memory,
+    // post-processor steps
+    input  logic                       eng_vnu_mark_parity,
+    input  logic                       eng_vnu_clear_start,
+    output logic                       vnu_eng_clear_done,
+    input  logic                       eng_vnu_walk_start,
+    input  logic                       eng_vnu_walk_gen,
+    input  logic        [   OsdColW:0] osd_vnu_col_count,
+    output logic                       vnu_osd_col_valid,
+    output osd_col_t                   vnu_osd_col,
+    output logic                       vnu_eng_walk_done,
+    output logic                       vnu_eng_walk_overflow,
+    input  logic                       eng_vnu_flip_start,
+    input  logic                       osd_vnu_flip_valid,
+    input  osd_col_t                   osd_vnu_flip,
+    output logic                       osd_active,
+    output logic        [NumBanks-1:0] osd_rd_en,
+    output logic        [   WordW-1:0] osd_rd_word,
+    output logic        [NumBanks-1:0] osd_wr_en,
+    output logic        [   WordW-1:0] osd_wr_word,
+    output post_word_t  [NumBanks-1:0] osd_wr_data
 );
 
   localparam int unsigned ProductW = GammaW + PostW;
@@ -329,6 +349,295 @@ module lbv_vnu_sweep
     assign unused_weigh = weigh_s2;
     assign vnu_eng_weight = '0;
     assign vnu_eng_weight_valid = 1'b0;
+  end
+
+  // POST-PROCESSOR STEPS
+  // The tag clear, the index walks and the flip write own the bank ports while
+  // the pipeline is empty. Each has its own state, and the engine control
+  // starts one at a time.
+  logic             clear_active;
+  logic             walk_active;
+  logic             flip_active;
+  logic [WordW:0]   osd_words;
+  logic             mark_parity;
+  logic             walk_gen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      osd_words   <= '0;
+      mark_parity <= 1'b0;
+      walk_gen    <= 1'b0;
+    end else if (eng_vnu_clear_start || eng_vnu_walk_start) begin
+      osd_words   <= eng_vnu_export_words;
+      mark_parity <= eng_vnu_mark_parity;
+      walk_gen    <= eng_vnu_walk_gen;
+    end
+  end
+
+  // TAG CLEAR
+  // Every slot of the window's words is written back with the tag opposite to
+  // the mark parity, one word a cycle, so that slots that no record names read
+  // as unmarked in the walks.
+  logic [WordW:0]   clear_word;
+  logic             clear_issue;
+  logic             clear_last;
+  logic             clear_wr;
+  logic             clear_wr_last;
+  logic [WordW-1:0] clear_wr_word;
+
+  assign clear_issue = clear_active && (clear_word < osd_words);
+  assign clear_last  = clear_active && (clear_word + 1'b1 >= osd_words);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_active       <= 1'b0;
+      clear_word         <= '0;
+      clear_wr           <= 1'b0;
+      clear_wr_last      <= 1'b0;
+      vnu_eng_clear_done <= 1'b0;
+    end else begin
+      if (eng_vnu_clear_start) begin
+        clear_active <= 1'b1;
+        clear_word   <= '0;
+      end else if (clear_active) begin
+        clear_word <= clear_word + 1'b1;
+        if (clear_last) clear_active <= 1'b0;
+      end
+      clear_wr           <= clear_issue;
+      clear_wr_last      <= clear_last;
+      vnu_eng_clear_done <= clear_wr_last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (clear_issue) clear_wr_word <= clear_word[WordW-1:0];
+  end
+
+  // INDEX WALK, READS
+  // Words are read one a cycle ahead of the scan. A word with matching slots
+  // that arrives while the scan still holds the word before is dropped and
+  // read again, so the read side needs no stall path from the read data.
+  logic [WordW:0]      walk_rd_word;
+  logic                walk_rd_issue;
+  logic                walk_stop;  // a slot past index 127 was found
+  logic                data_valid;
+  logic [WordW-1:0]    data_word;
+  logic [NumBanks-1:0] data_match;
+  logic                data_any;
+  logic                data_take;
+  logic                data_drop;
+  logic [NumBanks-1:0] hold_mask;
+  logic                hold_empty;
+  logic                walk_end;
+
+  assign walk_rd_issue = walk_active && !walk_stop && (walk_rd_word < osd_words);
+
+  always_comb begin
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      data_match[b] = (pm_vnu_rd_data[b].tag == mark_parity)
+          && (pm_vnu_rd_data[b].post[PostW-2] == walk_gen);
+    end
+  end
+
+  assign data_any   = |data_match;
+  assign hold_empty = hold_mask == '0;
+  assign data_take  = data_valid && data_any && hold_empty && !walk_stop;
+  assign data_drop  = data_valid && data_any && !hold_empty && !walk_stop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_rd_word <= '0;
+      data_valid   <= 1'b0;
+    end else if (eng_vnu_walk_start) begin
+      walk_rd_word <= '0;
+      data_valid   <= 1'b0;
+    end else begin
+      if (data_drop) begin
+        walk_rd_word <= {1'b0, data_word};
+      end else if (walk_rd_issue) begin
+        walk_rd_word <= walk_rd_word + 1'b1;
+      end
+      data_valid <= walk_rd_issue && !data_drop && !walk_end;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (walk_rd_issue) data_word <= walk_rd_word[WordW-1:0];
+  end
+
+  // INDEX WALK, SCAN
+  // One matching slot a cycle, lowest bank first. The index goes into the slot
+  // in the next cycle, and the column leaves the cycle after.
+  logic [NumBanks-1:0]             hold_below;  // a lower bank still matches
+  logic [NumBanks-1:0]             hold_first;
+  logic [WordW-1:0]                hold_word;
+  osd_word_t [NumBanks-1:0]        hold_data;
+  logic [OsdColW:0]                walk_count;
+  logic                            scan_valid;
+  logic                            scan_overflow;
+  logic                            index_valid;
+  logic [NumBanks-1:0]             index_bank;
+  logic [WordW-1:0]                index_word;
+  logic [OsdColW-1:0]              index_value;
+
+  always_comb begin
+    hold_below = hold_mask << 1;
+    for (int unsigned step = 1; step < NumBanks; step = step * 2) begin
+      hold_below = hold_below | (hold_below << step);
+    end
+    hold_first = hold_mask & ~hold_below;
+  end
+
+  assign scan_valid    = walk_active && !walk_stop && !hold_empty && (walk_count < (OsdColW + 1)'(OsdCols));
+  assign scan_overflow = walk_active && !walk_stop && !hold_empty && (walk_count >= (OsdColW + 1)'(OsdCols));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_mask   <= '0;
+      walk_count  <= '0;
+      walk_stop   <= 1'b0;
+      index_valid <= 1'b0;
+    end else begin
+      if (eng_vnu_walk_start) begin
+        hold_mask  <= '0;
+        walk_count <= osd_vnu_col_count;
+        walk_stop  <= 1'b0;
+      end else begin
+        if (data_take) begin
+          hold_mask <= data_match;
+        end else if (scan_valid) begin
+          hold_mask <= hold_mask & hold_below;
+        end else if (walk_stop || walk_end) begin
+          hold_mask <= '0;
+        end
+        if (scan_valid) walk_count <= walk_count + 1'b1;
+        if (scan_overflow) walk_stop <= 1'b1;
+      end
+      index_valid <= scan_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (data_take) begin
+      hold_word <= data_word;
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        hold_data[b] <= osd_word_t'(pm_vnu_rd_data[b].post);
+      end
+    end
+    if (scan_valid) begin
+      index_bank  <= hold_first;
+      index_word  <= hold_word;
+      index_value <= walk_count[OsdColW-1:0];
+    end
+  end
+
+  // INDEX WALK, COLUMN OUT
+  // The held word stays until the scan has emptied it, so the index stage can
+  // still read it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) vnu_osd_col_valid <= 1'b0;
+    else vnu_osd_col_valid <= index_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (index_valid) begin
+      osd_col_t column;
+      column = '0;
+      column.word = index_word;
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        if (index_bank[b]) begin
+          column.bank = BankW'(b);
+          column.sign = hold_data[b].sign;
+          column.gen  = hold_data[b].gen;
+          column.rel  = hold_data[b].rel_idx;
+        end
+      end
+      vnu_osd_col <= column;
+    end
+  end
+
+  // INDEX WALK, END
+  assign walk_end = walk_active && !index_valid && (walk_stop ||
+      (!walk_rd_issue && !data_valid && hold_empty));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_active           <= 1'b0;
+      vnu_eng_walk_done     <= 1'b0;
+      vnu_eng_walk_overflow <= 1'b0;
+    end else begin
+      if (eng_vnu_walk_start) walk_active <= 1'b1;
+      else if (walk_end) walk_active <= 1'b0;
+      vnu_eng_walk_done     <= walk_end;
+      vnu_eng_walk_overflow <= walk_end && walk_stop;
+    end
+  end
+
+  // FLIP WRITE
+  // Each column is read in its cycle and written back one cycle later with the
+  // sign inverted. Columns are distinct slots, so a read never meets the write
+  // of an earlier column.
+  logic                flip_take;
+  logic                flip_wr;
+  logic [NumBanks-1:0] flip_wr_bank;
+  logic [WordW-1:0]    flip_wr_word;
+
+  assign flip_take = (flip_active || eng_vnu_flip_start) && osd_vnu_flip_valid;
+
+  // The word is read back, so the column's own fields are not needed.
+  logic unused_flip;
+
+  assign unused_flip = ^{osd_vnu_flip.sign, osd_vnu_flip.gen, osd_vnu_flip.rel};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flip_active <= 1'b0;
+      flip_wr     <= 1'b0;
+    end else begin
+      if (eng_vnu_flip_start) flip_active <= 1'b1;
+      else if (eng_vnu_sweep_start || eng_vnu_clear_start || eng_vnu_walk_start) flip_active <= 1'b0;
+      flip_wr <= flip_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (flip_take) begin
+      flip_wr_word <= osd_vnu_flip.word;
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        flip_wr_bank[b] <= osd_vnu_flip.bank == BankW'(b);
+      end
+    end
+  end
+
+  // BANK PORTS OF THE STEPS
+  assign osd_active = clear_active || walk_active || flip_take;
+
+  always_comb begin
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      osd_rd_en[b] = clear_issue || walk_rd_issue || (flip_take && (osd_vnu_flip.bank == BankW'(b)));
+    end
+    if (flip_take) osd_rd_word = osd_vnu_flip.word;
+    else if (walk_active) osd_rd_word = walk_rd_word[WordW-1:0];
+    else osd_rd_word = clear_word[WordW-1:0];
+  end
+
+  always_comb begin
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      osd_wr_en[b] = clear_wr || (index_valid && index_bank[b]) || (flip_wr && flip_wr_bank[b]);
+      if (clear_wr) begin
+        osd_wr_data[b].post = pm_vnu_rd_data[b].post;
+        osd_wr_data[b].tag  = !mark_parity;
+      end else if (index_valid) begin
+        osd_wr_data[b].post = post_t'({hold_data[b].sign, hold_data[b].gen, 1'b0, index_value});
+        osd_wr_data[b].tag  = mark_parity;
+      end else begin
+        osd_wr_data[b].post = {!pm_vnu_rd_data[b].post[PostW-1], pm_vnu_rd_data[b].post[PostW-2:0]};
+        osd_wr_data[b].tag  = pm_vnu_rd_data[b].tag;
+      end
+    end
+    if (clear_wr) osd_wr_word = clear_wr_word;
+    else if (index_valid) osd_wr_word = index_word;
+    else osd_wr_word = flip_wr_word;
   end
 
 endmodule

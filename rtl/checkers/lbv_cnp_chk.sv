@@ -11,6 +11,7 @@ module lbv_cnp_chk
     input logic     gs_cnp_valid,
     input cnp_ctl_t gs_cnp_ctl,
     input logic     gs_cnp_first_iter,
+    input osd_pass_e gs_cnp_pass,
 
     input logic                       cnp_vnu_valid,
     input post_t       [CnpLanes-1:0] cnp_vnu_q,
@@ -32,6 +33,7 @@ module lbv_cnp_chk
 
   typedef struct packed {
     logic                    valid;
+    logic                    pass;  // a post-processor pass, which sends words unsaturated
     logic [1:0]              ends;   // the row of a half ends here, so its state is written
     logic [1:0][CsAddrW-1:0] addr;
   } issued_t;
@@ -66,6 +68,7 @@ module lbv_cnp_chk
 
   always_comb begin
     issued_t0.valid = gs_cnp_valid;
+    issued_t0.pass = gs_cnp_valid && (gs_cnp_pass != PassNone);
     for (int h = 0; h < 2; h++) begin
       if (gs_cnp_ctl.pair) begin
         issued_t0.ends[h] = gs_cnp_valid && gs_cnp_ctl.seg[h].valid && gs_cnp_ctl.seg[h].last;
@@ -109,6 +112,11 @@ module lbv_cnp_chk
   end
 
   // ROW CONTROL
+  a_pass_first_iter :
+  assert property (@(posedge clk) disable iff (in_reset)
+      gs_cnp_valid && gs_cnp_pass != PassNone |-> gs_cnp_first_iter)
+  else $error("post-processor pass issued outside a first iteration");
+
   a_row_format :
   assert property (@(posedge clk) disable iff (in_reset) gs_cnp_valid |-> format_ok(gs_cnp_ctl))
   else $error("row control with an impossible first/last/pair combination");
@@ -174,7 +182,8 @@ module lbv_cnp_chk
 
     a_q_bound :
     assert property (@(posedge clk) disable iff (in_reset)
-        cnp_vnu_valid && cnp_vnu_lane_valid[lane] |-> cnp_vnu_q[lane] != post_t'(-PostMax - 1))
+        cnp_vnu_valid && cnp_vnu_lane_valid[lane] && !history[LatOut].pass
+        |-> cnp_vnu_q[lane] != post_t'(-PostMax - 1))
     else $error("Q of lane %0d beyond the posterior range", lane);
 
     a_r_old_bound :
@@ -193,6 +202,7 @@ bind lbv_cnp lbv_cnp_chk #(
     .gs_cnp_valid      (gs_cnp_valid),
     .gs_cnp_ctl        (gs_cnp_ctl),
     .gs_cnp_first_iter (gs_cnp_first_iter),
+    .gs_cnp_pass       (gs_cnp_pass),
     .cnp_vnu_valid     (cnp_vnu_valid),
     .cnp_vnu_q         (cnp_vnu_q),
     .cnp_vnu_r         (cnp_vnu_r),

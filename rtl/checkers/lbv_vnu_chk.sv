@@ -7,6 +7,7 @@ module lbv_vnu_chk
     input logic                    eng_vnu_leg_load,
     input logic                    eng_vnu_rd_valid,
     input logic                    eng_vnu_first_iter,
+    input osd_pass_e               eng_vnu_pass,
     input logic                    eng_vnu_wr_valid,
     input logic                    eng_vnu_sweep_start,
     input logic                    vnu_eng_sweep_done,
@@ -16,16 +17,46 @@ module lbv_vnu_chk
     input lane_rd_t [NumBanks-1:0] vnu_rdn_bank,
     input logic                    vnu_pg_rd_en,
     input llr_t     [NumBanks-1:0] pg_vnu_rd_prior,
-    input logic                    vnu_sol_wr_en
+    input logic                    vnu_sol_wr_en,
+    input logic                    osd_active,
+    input logic   [NumBanks-1:0]   osd_wr_en,
+    input logic                    eng_vnu_clear_start,
+    input logic                    vnu_eng_clear_done,
+    input logic                    eng_vnu_walk_start,
+    input logic                    vnu_eng_walk_done,
+    input logic                    vnu_osd_col_valid,
+    input logic                    eng_vnu_flip_start,
+    input logic                    osd_vnu_flip_valid
 );
 
   // Sweeps in flight, counted from start to done.
   logic sweep_busy;
+  logic clear_busy;
+  logic walk_busy;
+  logic flip_open;
+  logic [2:0] pass_line;  // passes among the reads of the last three cycles
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) sweep_busy <= 1'b0;
     else if (eng_vnu_sweep_start) sweep_busy <= 1'b1;
     else if (vnu_eng_sweep_done) sweep_busy <= 1'b0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_busy <= 1'b0;
+      walk_busy  <= 1'b0;
+      flip_open  <= 1'b0;
+      pass_line  <= '0;
+    end else begin
+      if (eng_vnu_clear_start) clear_busy <= 1'b1;
+      else if (vnu_eng_clear_done) clear_busy <= 1'b0;
+      if (eng_vnu_walk_start) walk_busy <= 1'b1;
+      else if (vnu_eng_walk_done) walk_busy <= 1'b0;
+      if (eng_vnu_flip_start) flip_open <= 1'b1;
+      else if (eng_vnu_sweep_start || eng_vnu_clear_start || eng_vnu_walk_start) flip_open <= 1'b0;
+      pass_line <= {pass_line[1:0], eng_vnu_rd_valid && (eng_vnu_pass != PassNone)};
+    end
   end
 
   /* verilator lint_off SYNCASYNCNET */  // the disable condition samples the asynchronous reset
@@ -73,12 +104,37 @@ module lbv_vnu_chk
       pg_vnu_rd_prior
   ));
 
+  // POST-PROCESSOR STEPS
+  // They own the bank ports, so the pipeline must be empty and no sweep may run.
+  a_pass_first_iter :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eng_vnu_rd_valid && eng_vnu_pass != PassNone |-> eng_vnu_first_iter);
+
+  a_steps_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (clear_busy || walk_busy) |-> !eng_vnu_rd_valid && !eng_vnu_wr_valid && !sweep_busy);
+
+  a_steps_one_at_a_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(clear_busy && walk_busy) && !((clear_busy || walk_busy) && osd_vnu_flip_valid));
+
+  a_step_ports_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (osd_active || osd_wr_en != '0) |-> !sweep_active && !sweep_wr_en);
+
+  a_column_inside_walk :
+  assert property (@(posedge clk) disable iff (!rst_n) vnu_osd_col_valid |-> walk_busy);
+
+  a_flip_after_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      osd_vnu_flip_valid |-> flip_open || eng_vnu_flip_start);
+
   // PIPELINE
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank
     a_post_saturated :
     assert property (@(posedge clk) disable iff (!rst_n) $rose(
         vnu_rdn_bank[b].valid
-    ) |-> vnu_rdn_bank[b].post != post_t'(-512));
+    ) && !pass_line[2] |-> vnu_rdn_bank[b].post != post_t'(-512));
 
     a_prior_not_min :
     assert property (@(posedge clk) disable iff (!rst_n) $past(

@@ -32,12 +32,14 @@ module tb_cnp;
   logic                       gs_cnp_valid;
   cnp_ctl_t                   gs_cnp_ctl;
   logic                       gs_cnp_first_iter;
+  osd_pass_e                  gs_cnp_pass;
   lanes_t                     rdn_cnp_lane;
   logic                       cnp_vnu_valid;
   post_t       [CnpLanes-1:0] cnp_vnu_q;
   llr_t        [CnpLanes-1:0] cnp_vnu_r;
   logic        [CnpLanes-1:0] cnp_vnu_lane_valid;
   logic        [CnpLanes-1:0] cnp_vnu_sign;
+  logic        [CnpLanes-1:0] cnp_vnu_row_flag;
   seg_result_t [         1:0] cnp_conv_seg;
 
   lbv_cnp #(
@@ -50,12 +52,14 @@ module tb_cnp;
       .gs_cnp_valid      (gs_cnp_valid),
       .gs_cnp_ctl        (gs_cnp_ctl),
       .gs_cnp_first_iter (gs_cnp_first_iter),
+      .gs_cnp_pass       (gs_cnp_pass),
       .rdn_cnp_lane      (rdn_cnp_lane),
       .cnp_vnu_valid     (cnp_vnu_valid),
       .cnp_vnu_q         (cnp_vnu_q),
       .cnp_vnu_r         (cnp_vnu_r),
       .cnp_vnu_lane_valid(cnp_vnu_lane_valid),
       .cnp_vnu_sign      (cnp_vnu_sign),
+      .cnp_vnu_row_flag  (cnp_vnu_row_flag),
       .cnp_conv_seg      (cnp_conv_seg)
   );
 
@@ -702,7 +706,9 @@ module tb_cnp;
       gs_cnp_valid = 1'b1;
       gs_cnp_ctl = sched_ctl[c];
       gs_cnp_first_iter = sched_first[c];
+      gs_cnp_pass = PassNone;
     end else begin
+      gs_cnp_pass = osd_pass_e'(urange(0, 3));
       gs_cnp_valid = 1'b0;
       gs_cnp_ctl = random_ctl();
       gs_cnp_first_iter = chance(50);

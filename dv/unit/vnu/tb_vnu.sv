@@ -66,6 +66,24 @@ module tb_vnu;
   logic        [NumBanks-1:0]            pm_wr_en;
   logic        [NumBanks-1:0][WordW-1:0] pm_wr_word;
   post_word_t  [NumBanks-1:0]            pm_wr_data;
+  osd_pass_e                             rd_pass;
+  osd_pass_e                             lane_pass;
+  logic        [NumLanes-1:0]            row_flag;
+  osd_pass_e                             wr_pass;
+  logic        [NumBanks-1:0]            wr_keep;
+  logic                                  mark_parity;
+  logic                                  clear_start;
+  logic                                  clear_done;
+  logic                                  walk_start;
+  logic                                  walk_gen;
+  logic        [   OsdColW:0]            col_count;
+  logic                                  col_valid;
+  osd_col_t                              col;
+  logic                                  walk_done;
+  logic                                  walk_overflow;
+  logic                                  flip_start;
+  logic                                  flip_valid;
+  osd_col_t                              flip;
 
   lbv_post_mem #(
       .SlotWords(SlotWords)
@@ -136,7 +154,25 @@ module tb_vnu;
       .pm_vnu_rd_data       (pm_rd_data),
       .vnu_pm_wr_en         (pm_wr_en),
       .vnu_pm_wr_word       (pm_wr_word),
-      .vnu_pm_wr_data       (pm_wr_data)
+      .vnu_pm_wr_data       (pm_wr_data),
+      .eng_vnu_pass         (rd_pass),
+      .cnp_vnu_row_flag     (row_flag),
+      .pipe_vnu_pass_t14    (lane_pass),
+      .pipe_vnu_wr_pass     (wr_pass),
+      .pipe_vnu_wr_keep     (wr_keep),
+      .eng_vnu_mark_parity  (mark_parity),
+      .eng_vnu_clear_start  (clear_start),
+      .vnu_eng_clear_done   (clear_done),
+      .eng_vnu_walk_start   (walk_start),
+      .eng_vnu_walk_gen     (walk_gen),
+      .osd_vnu_col_count    (col_count),
+      .vnu_osd_col_valid    (col_valid),
+      .vnu_osd_col          (col),
+      .vnu_eng_walk_done    (walk_done),
+      .vnu_eng_walk_overflow(walk_overflow),
+      .eng_vnu_flip_start   (flip_start),
+      .osd_vnu_flip_valid   (flip_valid),
+      .osd_vnu_flip         (flip)
   );
 
   // A build without the relay has no memory term and runs on the same stimulus.
@@ -159,6 +195,11 @@ module tb_vnu;
   logic        [NumBanks-1:0][WordW-1:0] raw_pm_wr_word;
   post_word_t  [NumBanks-1:0]            raw_pm_wr_data;
   logic                                  raw_parity_event;
+  logic                                  raw_clear_done;
+  logic                                  raw_col_valid;
+  osd_col_t                              raw_col;
+  logic                                  raw_walk_done;
+  logic                                  raw_walk_overflow;
   logic        [        15:0]            raw_parity_entry;
 
   lbv_post_mem #(
@@ -230,7 +271,25 @@ module tb_vnu;
       .pm_vnu_rd_data       (raw_pm_rd_data),
       .vnu_pm_wr_en         (raw_pm_wr_en),
       .vnu_pm_wr_word       (raw_pm_wr_word),
-      .vnu_pm_wr_data       (raw_pm_wr_data)
+      .vnu_pm_wr_data       (raw_pm_wr_data),
+      .eng_vnu_pass         (rd_pass),
+      .cnp_vnu_row_flag     (row_flag),
+      .pipe_vnu_pass_t14    (lane_pass),
+      .pipe_vnu_wr_pass     (wr_pass),
+      .pipe_vnu_wr_keep     (wr_keep),
+      .eng_vnu_mark_parity  (mark_parity),
+      .eng_vnu_clear_start  (clear_start),
+      .vnu_eng_clear_done   (raw_clear_done),
+      .eng_vnu_walk_start   (walk_start),
+      .eng_vnu_walk_gen     (walk_gen),
+      .osd_vnu_col_count    (col_count),
+      .vnu_osd_col_valid    (raw_col_valid),
+      .vnu_osd_col          (raw_col),
+      .vnu_eng_walk_done    (raw_walk_done),
+      .vnu_eng_walk_overflow(raw_walk_overflow),
+      .eng_vnu_flip_start   (flip_start),
+      .osd_vnu_flip_valid   (flip_valid),
+      .osd_vnu_flip         (flip)
   );
 
   // MODEL STATE
@@ -833,6 +892,19 @@ module tb_vnu;
     load_words = '0;
     load_half = 1'b0;
     prior_request = 1'b0;
+    rd_pass = PassNone;
+    lane_pass = PassNone;
+    row_flag = '0;
+    wr_pass = PassNone;
+    wr_keep = '0;
+    mark_parity = 1'b0;
+    clear_start = 1'b0;
+    walk_start = 1'b0;
+    walk_gen = 1'b0;
+    col_count = '0;
+    flip_start = 1'b0;
+    flip_valid = 1'b0;
+    flip = '0;
     active_words = SlotWords;
     for (int b = 0; b < NumBanks; b++) begin
       for (int w = 0; w < SlotWords; w++) begin
