@@ -103,13 +103,22 @@ module lbv_osd
   logic [OsdCols-1:0] col_above;
   logic [OsdColW-1:0] append_rank;
 
+  localparam int unsigned RankLevels = OsdColW;
+  logic [RankLevels:0][OsdCols-1:0][OsdColW:0] rank_sum;  // adder tree, level by level
+
   always_comb begin
-    append_rank = '0;
+    rank_sum = '0;
     for (int j = 0; j < OsdCols; j++) begin
       col_older[j] = OsdColW'(j) < append_index_q;
       col_above[j] = col_older[j] && (table_q[j].rel > append_col_q.rel);
-      append_rank += OsdColW'(col_older[j] && !col_above[j]);
+      rank_sum[0][j] = (OsdColW + 1)'(col_older[j] && !col_above[j]);
     end
+    for (int level = 0; level < RankLevels; level++) begin
+      for (int j = 0; j < (OsdCols >> (level + 1)); j++) begin
+        rank_sum[level+1][j] = rank_sum[level][2*j] + rank_sum[level][2*j+1];
+      end
+    end
+    append_rank = rank_sum[RankLevels][0][OsdColW-1:0];  // at most 127 older columns
   end
 
   always_ff @(posedge clk) begin
@@ -150,25 +159,57 @@ module lbv_osd
 
   assign row_base = ctl_osd_gather ? '0 : row_count_q;
 
+  // Log-depth prefix counts; the bank side is compared against the port offsets so that no
+  // adder follows them.
+  logic [SlotBankW:0][OsdRowPorts-1:0][PortCountW-1:0] port_count;  // inclusive, by level
+
   always_comb begin
-    rows_in = '0;
+    port_count = '0;
     for (int i = 0; i < OsdRowPorts; i++) begin
-      port_offset[i] = rows_in[SlotBankW-1:0];
-      rows_in += PortCountW'(rows_osd_valid[i]);
+      port_count[0][i] = PortCountW'(rows_osd_valid[i]);
     end
+    for (int level = 0; level < SlotBankW; level++) begin
+      for (int i = 0; i < OsdRowPorts; i++) begin
+        port_count[level+1][i] = port_count[level][i];
+        if (i >= (1 << level)) begin
+          port_count[level+1][i] += port_count[level][i-(1<<level)];
+        end
+      end
+    end
+    for (int i = 0; i < OsdRowPorts; i++) begin
+      port_offset[i] = (i == 0) ? '0 : port_count[SlotBankW][i-1][SlotBankW-1:0];
+    end
+    rows_in = port_count[SlotBankW][OsdRowPorts-1];
   end
 
   always_comb begin
     for (int b = 0; b < Banks; b++) begin
-      bank_row[b] = '0;
-      for (int i = 0; i < OsdRowPorts; i++) begin
-        bank_port[b][i] = rows_osd_valid[i]
-                          && (SlotBankW'(row_base[SlotBankW-1:0] + port_offset[i]) == SlotBankW'(b));
-        bank_row[b] |= bank_port[b][i] ? rows_osd_row[i] : '0;
-      end
       bank_offset[b] = SlotBankW'(SlotBankW'(b) - row_base[SlotBankW-1:0]);
       bank_slot[b]   = row_base + RowCountW'(bank_offset[b]);
       bank_write[b]  = (PortCountW'(bank_offset[b]) < rows_in) && !bank_slot[b][OsdRowW];
+      for (int i = 0; i < OsdRowPorts; i++) begin
+        bank_port[b][i] = rows_osd_valid[i] && (port_offset[i] == bank_offset[b]);
+      end
+    end
+  end
+
+  // bank data, one AND-OR per bit
+  always_comb begin
+    for (int b = 0; b < Banks; b++) begin
+      for (int c = 0; c < OsdCols; c++) begin
+        logic [OsdRowPorts-1:0] port_bits;
+        for (int i = 0; i < OsdRowPorts; i++) begin
+          port_bits[i] = rows_osd_row[i].cols[c];
+        end
+        bank_row[b].cols[c] = |(bank_port[b] & port_bits);
+      end
+      begin
+        logic [OsdRowPorts-1:0] port_resid;
+        for (int i = 0; i < OsdRowPorts; i++) begin
+          port_resid[i] = rows_osd_row[i].resid;
+        end
+        bank_row[b].resid = |(bank_port[b] & port_resid);
+      end
     end
   end
 
@@ -242,10 +283,14 @@ module lbv_osd
   assign candidates = col_bit_q & ~row_pivot_q;
 
   always_comb begin
-    pivot_row = '0;
-    for (int r = 0; r < OsdRows; r++) begin
-      pivot_row |= pivot_q[r] ? matrix_q[r] : '0;
+    for (int c = 0; c < OsdCols; c++) begin
+      logic [OsdRows-1:0] row_bits;
+      for (int r = 0; r < OsdRows; r++) begin
+        row_bits[r] = matrix_q[r].cols[c];
+      end
+      pivot_row.cols[c] = |(pivot_q & row_bits);
     end
+    pivot_row.resid = |(pivot_q & row_resid);
   end
 
   assign pivot_next_bit = |(pivot_row_q.cols & next_col_q);
@@ -282,9 +327,12 @@ module lbv_osd
   assign flip_next = lowest_col(flip_pending);
 
   always_comb begin
-    flip_col = '0;
-    for (int j = 0; j < OsdCols; j++) begin
-      flip_col |= flip_next[j] ? table_q[j] : '0;
+    for (int k = 0; k < $bits(osd_col_t); k++) begin
+      logic [OsdCols-1:0] col_bits;
+      for (int j = 0; j < OsdCols; j++) begin
+        col_bits[j] = table_q[j][k];
+      end
+      flip_col[k] = |(flip_next & col_bits);
     end
   end
 
