@@ -159,8 +159,8 @@ module lbv_osd
 
   assign row_base = ctl_osd_gather ? '0 : row_count_q;
 
-  // Log-depth prefix counts; the bank side is compared against the port offsets so that no
-  // adder follows them.
+  // The prefix counts take four adder levels. Each bank compares them with its own offset,
+  // which comes from the count register, so no adder follows them.
   logic [SlotBankW:0][OsdRowPorts-1:0][PortCountW-1:0] port_count;  // inclusive, by level
 
   always_comb begin
@@ -193,7 +193,7 @@ module lbv_osd
     end
   end
 
-  // bank data, one AND-OR per bit
+  // BANK DATA
   always_comb begin
     for (int b = 0; b < Banks; b++) begin
       for (int c = 0; c < OsdCols; c++) begin
