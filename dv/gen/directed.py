@@ -269,11 +269,12 @@ def abort_line(ctx):
 
 
 def write_case(root, name, about, bench, contexts, stream, relay=(cases.RELAY_LEGS, cases.RELAY_SOLUTIONS, 0),
-               corr=False):
+               corr=False, alpha_beta=cases.ALPHA | (cases.BETA << 8), extra=(), settings_line=""):
     writes = [(REG_CTRL, int(corr)),
-              (REG_ALPHA_BETA, cases.ALPHA | (cases.BETA << 8)),
+              (REG_ALPHA_BETA, alpha_beta),
               (REG_RELAY, relay[0] | (relay[1] << 4) | (relay[2] << 8)),
               (REG_PWL_SHIFT, noise.PWL_SHIFT)]
+    writes += list(extra)
     for context in contexts:
         writes += context.register_writes()
     writes += [(CTX_BASE + CTX_STRIDE * c.ctx, c.cfg0() | 1) for c in contexts]
@@ -334,7 +335,8 @@ def write_case(root, name, about, bench, contexts, stream, relay=(cases.RELAY_LE
     lines = [mark, ""] + paragraphs(about) + ["",
              f"code {bench.code.name}, n = {bench.physical.n}, M = {bench.checks}, W = {bench.width}, "
              f"priors {bench.priors}, correction vector {'on' if corr else 'off'}, "
-             f"RELAY legs {relay[0]}, solutions {relay[1]}, enable {relay[2]}"] + settings
+             f"RELAY legs {relay[0]}, solutions {relay[1]}, enable {relay[2]}"
+             + (f", {settings_line}" if settings_line else "")] + settings
     cases.write_plain(folder / "case.txt", lines)
 
 
@@ -900,7 +902,8 @@ CASES = [graph_error, graph_error_tail, memory_sign, last_row_flip, one_round_wi
 
 
 def generate(root, only=None):
-    for case in CASES:
+    import osd_cases
+    for case in CASES + osd_cases.CASES:
         if only and case.__name__ not in only:
             continue
         case(root)

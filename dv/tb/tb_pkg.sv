@@ -70,6 +70,12 @@ package tb_pkg;
   localparam int unsigned RegGstatus = 'h034;
   localparam int unsigned RegVersion = 'h038;
   localparam int unsigned RegCountersEnd = 'h06C;
+  localparam int unsigned RegOsd = 'h03C;
+  localparam int unsigned RegOsdWindows = 'h0A0;
+  localparam int unsigned RegOsdSolved = 'h0A4;
+  localparam int unsigned RegOsdOverflow = 'h0A8;
+  localparam int unsigned RegOsdFailed = 'h0AC;
+  localparam int unsigned RegOsdCycles = 'h0B0;
   localparam int unsigned CtxBase = 'h100;
   localparam int unsigned CtxStride = 'h40;
   localparam int unsigned CtxCfg0 = 'h00;
@@ -234,6 +240,28 @@ package tb_pkg;
       data.push_back(beat);
       last.push_back(beat_last);
     endfunction
+  endclass
+
+  // WINDOW GRAPHS OF A CASE (graph.txt)
+  // Rows of one window shape as lists of window slots, and the boundary
+  // entries of its slots as a target round inside the window and a detector.
+  class tb_osd_shape;
+    int unsigned row_round[$];
+    int unsigned row_det[$];
+    int unsigned row_start[$];
+    int unsigned row_len[$];
+    int unsigned slots[$];
+    int unsigned bnd_slot[$];
+    int unsigned bnd_round[$];
+    int unsigned bnd_det[$];
+  endclass
+
+  // Detectors of one experiment of a context, from its round packets, and
+  // the carries that the committed decisions of its windows send
+  class tb_osd_experiment;
+    logic [511:0] det[$];
+    logic [511:0] carry[$];
+    bit broken;  // a window without decisions at the ports: carries unknown
   endclass
 
   // CASE FOLDER

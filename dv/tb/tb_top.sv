@@ -584,6 +584,7 @@ module tb_top #(
   task automatic apply_config(tb_case test_case);
     foreach (test_case.cfg_addr[i]) host.write(test_case.cfg_addr[i], test_case.cfg_data[i]);
     if (relay_override) host.write(RegRelay, relay_value);
+    if (osd_override) host.write(RegOsd, osd_value);
   endtask
 
   // STREAM
@@ -738,6 +739,7 @@ module tb_top #(
         "results: %0d converged, %0d truncated, %0d aborted, %0d graph error, %0d parity error",
         res_flags[0], res_flags[1], res_flags[2], res_flags[3], res_flags[4]);
     report_counters();
+    osd_end();
     report_leg_gaps();
     if ($test$plusargs("perf")) report_perf();
     if (control.errors != 0) $fatal(1, "FAIL %s: %0d errors", test_name, control.errors);
@@ -937,6 +939,7 @@ module tb_top #(
   `include "tb_carry_release.svh"
   `include "tb_prior_tests.svh"
   `include "tb_ring_tests.svh"
+  `include "tb_osd.svh"
 
   // MAIN
   initial begin : main
@@ -952,6 +955,7 @@ module tb_top #(
     if ($value$plusargs("stall_cycles=%d", plus_value)) stall_cycles = plus_value;
     control.stall_limit = stall_cycles;
     if ($value$plusargs("relay=%h", relay_value)) relay_override = 1;
+    if ($value$plusargs("osd=%h", osd_value)) osd_override = 1;
     trace_registers = $test$plusargs("trace_registers");
     $display("test %s case %s seed %0d build relay %0d heat %0d corr %0d", test_name, case_dir,
              seed, HasRelay, HasHeat, HasCorr);
@@ -985,7 +989,8 @@ module tb_top #(
       "relay", "relay_reset", "relay_abort": ;
       default:
       if (!host_test(test_name) && !parity_test(test_name) && !decode_count_test(test_name) &&
-          !carry_release_test(test_name) && !prior_test(test_name) && !ring_test(test_name))
+          !carry_release_test(test_name) && !prior_test(test_name) && !ring_test(test_name) &&
+          !osd_test(test_name))
         $fatal(1, "unknown test %s", test_name);
     endcase
 
@@ -1018,6 +1023,7 @@ module tb_top #(
     endcase
 
     if ($test$plusargs("show_stream")) show_stream(stream);
+    osd_graph_setup(case_dir, stream);
 
     if (host_test(test_name)) begin
       run_host_test(test_case, stream);
@@ -1046,6 +1052,11 @@ module tb_top #(
 
     if (ring_test(test_name)) begin
       run_ring_test(test_case, stream);
+      finish_test();
+    end
+
+    if (osd_test(test_name)) begin
+      run_osd_test(test_case, stream);
       finish_test();
     end
 
