@@ -33,6 +33,8 @@ rtl/lbv_vnu_legs.sv
 rtl/lbv_vnu_sweep.sv
 rtl/lbv_vnu.sv
 rtl/lbv_relay.sv
+rtl/lbv_osd_rows.sv
+rtl/lbv_osd.sv
 rtl/lbv_bp_engine_ctl.sv
 rtl/lbv_bp_engine_pipe.sv
 rtl/lbv_bp_engine_report.sv

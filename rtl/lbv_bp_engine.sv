@@ -20,6 +20,8 @@ module lbv_bp_engine
     input  logic                         regs_eng_relay_enable,
     input  logic      [        LegW-1:0] regs_eng_relay_legs,
     input  logic      [        LegW-1:0] regs_eng_relay_solutions,
+    input  logic                         regs_eng_osd_enable,
+    input  logic                         regs_eng_osd_grow,
     // detector load
     input  logic                         sch_eng_load_valid,
     output logic                         sch_eng_load_ready,
@@ -107,6 +109,30 @@ module lbv_bp_engine
   logic        [        1:0]              gs_eng_cancelled;
   logic                                   gs_eng_load_owed;
   logic                                   ctl_det_wait;
+  osd_pass_e                              eng_gs_pass;
+  logic                                   eng_gs_pass_parity;
+  logic                                   pipe_ctl_resid;
+  logic                                   eng_vnu_clear_start;
+  logic                                   vnu_eng_clear_done;
+  logic                                   eng_vnu_walk_start;
+  logic                                   eng_vnu_walk_gen;
+  logic                                   eng_vnu_mark_parity;
+  logic                                   vnu_eng_walk_done;
+  logic                                   vnu_eng_walk_overflow;
+  logic                                   eng_vnu_flip_start;
+  logic                                   ctl_osd_clear;
+  logic                                   ctl_osd_gather;
+  logic                                   osd_ctl_row_overflow;
+  logic                                   ctl_osd_solve;
+  logic                                   osd_ctl_solve_done;
+  logic                                   osd_ctl_consistent;
+  logic                                   ctl_osd_flip;
+  logic                                   osd_ctl_flip_done;
+  logic                                   ctl_osd_busy;
+  logic                                   ctl_window_osd;
+  logic                                   ctl_window_osd_solved;
+  logic                                   ctl_window_osd_overflow;
+  logic                                   ctl_window_osd_failed;
 
   lbv_bp_engine_ctl #(
       .NumCtx   (NumCtx),
@@ -121,6 +147,8 @@ module lbv_bp_engine
       .regs_eng_relay_enable   (regs_eng_relay_enable),
       .regs_eng_relay_legs     (regs_eng_relay_legs),
       .regs_eng_relay_solutions(regs_eng_relay_solutions),
+      .regs_eng_osd_enable     (regs_eng_osd_enable),
+      .regs_eng_osd_grow       (regs_eng_osd_grow),
       .ctl_cnp_alpha           (ctl_cnp_alpha),
       .ctl_cnp_beta            (ctl_cnp_beta),
       .sch_eng_start_valid     (sch_eng_start_valid),
@@ -142,6 +170,8 @@ module lbv_bp_engine
       .eng_gs_buf              (eng_gs_buf),
       .eng_gs_leg              (eng_gs_leg),
       .eng_gs_max_iter         (eng_gs_max_iter),
+      .eng_gs_pass             (eng_gs_pass),
+      .eng_gs_pass_parity      (eng_gs_pass_parity),
       .eng_gs_issue_hold       (eng_gs_issue_hold),
       .eng_vnu_leg_load        (eng_vnu_leg_load),
       .eng_vnu_leg_bank        (eng_vnu_leg_bank),
@@ -153,6 +183,7 @@ module lbv_bp_engine
       .gs_eng_parity_error     (gs_eng_parity_error),
       .conv_eng_converged      (conv_eng_converged),
       .pipe_ctl_iteration      (pipe_eng_iteration),
+      .pipe_ctl_resid          (pipe_ctl_resid),
       .vnu_eng_parity_event    (vnu_eng_parity_event),
       .eng_vnu_sweep_start     (eng_vnu_sweep_start),
       .eng_vnu_sweep_leg_end   (eng_vnu_sweep_leg_end),
@@ -165,6 +196,22 @@ module lbv_bp_engine
       .vnu_eng_sweep_done      (vnu_eng_sweep_done),
       .vnu_eng_weight_valid    (vnu_eng_weight_valid),
       .vnu_eng_weight          (vnu_eng_weight),
+      .eng_vnu_clear_start     (eng_vnu_clear_start),
+      .vnu_eng_clear_done      (vnu_eng_clear_done),
+      .eng_vnu_walk_start      (eng_vnu_walk_start),
+      .eng_vnu_walk_gen        (eng_vnu_walk_gen),
+      .eng_vnu_mark_parity     (eng_vnu_mark_parity),
+      .vnu_eng_walk_done       (vnu_eng_walk_done),
+      .vnu_eng_walk_overflow   (vnu_eng_walk_overflow),
+      .eng_vnu_flip_start      (eng_vnu_flip_start),
+      .ctl_osd_clear           (ctl_osd_clear),
+      .ctl_osd_gather          (ctl_osd_gather),
+      .osd_ctl_row_overflow    (osd_ctl_row_overflow),
+      .ctl_osd_solve           (ctl_osd_solve),
+      .osd_ctl_solve_done      (osd_ctl_solve_done),
+      .osd_ctl_consistent      (osd_ctl_consistent),
+      .ctl_osd_flip            (ctl_osd_flip),
+      .osd_ctl_flip_done       (osd_ctl_flip_done),
       .eng_sol_swap_valid      (eng_sol_swap_valid),
       .eng_sol_swap_buf        (eng_sol_swap_buf),
       .ctl_busy                (ctl_busy),
@@ -172,7 +219,12 @@ module lbv_bp_engine
       .ctl_window_legs         (ctl_window_legs),
       .ctl_window_unconverged  (ctl_window_unconverged),
       .ctl_graph_error_done    (ctl_graph_error_done),
-      .ctl_det_wait            (ctl_det_wait)
+      .ctl_det_wait            (ctl_det_wait),
+      .ctl_osd_busy            (ctl_osd_busy),
+      .ctl_window_osd          (ctl_window_osd),
+      .ctl_window_osd_solved   (ctl_window_osd_solved),
+      .ctl_window_osd_overflow (ctl_window_osd_overflow),
+      .ctl_window_osd_failed   (ctl_window_osd_failed)
   );
 
   // GRAPH STORE AND ISSUE
@@ -227,6 +279,8 @@ module lbv_bp_engine
       .eng_gs_buf         (eng_gs_buf),
       .eng_gs_leg         (eng_gs_leg),
       .eng_gs_max_iter    (eng_gs_max_iter),
+      .eng_gs_pass        (eng_gs_pass),
+      .eng_gs_pass_parity (eng_gs_pass_parity),
       .eng_gs_issue_hold  (eng_gs_issue_hold),
       .gs_eng_leg_done    (gs_eng_leg_done),
       .gs_eng_iterations  (gs_eng_iterations),
@@ -252,6 +306,11 @@ module lbv_bp_engine
   logic                             pipe_rdn_valid_t3;
   logic        [BenesBits-1:0]      pipe_rdn_ctl_t3;
   logic                             pipe_vnu_valid_t14;
+  osd_pass_e                        pipe_vnu_pass_t14;
+  logic                             pipe_conv_valid_t15;
+  osd_pass_e                        pipe_vnu_wr_pass;
+  logic        [ NumBanks-1:0]      pipe_vnu_wr_keep;
+  logic        [ NumBanks-1:0]      wnb_pipe_keep;
   logic                             pipe_eng_valid_t15;
   logic        [BenesBits-1:0]      pipe_wnb_ctl_t15;
   seg_result_t [   NumCnp-1:0][1:0] pipe_conv_seg_t15;
@@ -272,6 +331,7 @@ module lbv_bp_engine
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_write_post
     assign wnb_pipe_post[b] = wnb_bank[b].post;
+    assign wnb_pipe_keep[b] = wnb_bank[b].valid;
   end
 
   lbv_bp_engine_pipe u_pipe (
@@ -280,6 +340,7 @@ module lbv_bp_engine
       .gs_pipe_issue_valid     (gs_eng_issue_valid),
       .gs_pipe_iter_parity     (gs_eng_issue.flags.iter_parity),
       .gs_pipe_group_last      (gs_eng_issue.flags.group_last),
+      .gs_pipe_pass            (gs_eng_issue.flags.pass),
       .gs_pipe_pair            (gs_pipe_pair),
       .gs_pipe_benes           (gs_eng_issue.benes),
       .gs_pipe_bank            (gs_eng_issue.bank),
@@ -287,24 +348,30 @@ module lbv_bp_engine
       .pipe_rdn_valid_t3       (pipe_rdn_valid_t3),
       .pipe_rdn_ctl_t3         (pipe_rdn_ctl_t3),
       .pipe_vnu_valid_t14      (pipe_vnu_valid_t14),
+      .pipe_vnu_pass_t14       (pipe_vnu_pass_t14),
       .cnp_pipe_seg            (cnp_conv_seg),
       .pipe_eng_valid_t15      (pipe_eng_valid_t15),
       .pipe_wnb_ctl_t15        (pipe_wnb_ctl_t15),
       .pipe_conv_seg_t15       (pipe_conv_seg_t15),
       .pipe_conv_pair_t15      (pipe_conv_pair_t15),
       .pipe_conv_group_last_t15(pipe_conv_group_last_t15),
+      .pipe_conv_valid_t15     (pipe_conv_valid_t15),
       .conv_pipe_kill          (conv_eng_kill),
       .pipe_eng_iteration      (pipe_eng_iteration),
+      .pipe_ctl_resid          (pipe_ctl_resid),
       .pipe_gs_wb_valid_t17    (pipe_gs_wb_valid_t17),
       .pipe_gs_wb_addr_t17     (pipe_gs_wb_addr_t17),
       .pipe_gs_wb_valid_t18    (pipe_gs_wb_valid_t18),
       .pipe_gs_wb_addr_t18     (pipe_gs_wb_addr_t18),
       .wnb_pipe_post           (wnb_pipe_post),
+      .wnb_pipe_keep           (wnb_pipe_keep),
       .pipe_eng_wb_valid       (pipe_eng_wb_valid),
       .pipe_eng_wb_addr        (pipe_eng_wb_addr),
       .pipe_vnu_wr_kill        (pipe_vnu_wr_kill),
       .pipe_vnu_wr_tag         (pipe_vnu_wr_tag),
-      .pipe_vnu_wr_post        (pipe_vnu_wr_post)
+      .pipe_vnu_wr_post        (pipe_vnu_wr_post),
+      .pipe_vnu_wr_pass        (pipe_vnu_wr_pass),
+      .pipe_vnu_wr_keep        (pipe_vnu_wr_keep)
   );
 
   // BANK SIDE AND READ NETWORK
@@ -329,6 +396,7 @@ module lbv_bp_engine
   llr_t  [NumLanes-1:0] cnp_vnu_r;
   logic  [NumLanes-1:0] cnp_vnu_lane_valid;
   logic  [NumLanes-1:0] cnp_vnu_sign;
+  logic  [NumLanes-1:0] cnp_vnu_row_flag;
 
   for (genvar k = 0; k < NumCnp; k++) begin : g_cnp
     lbv_cnp #(
@@ -341,12 +409,14 @@ module lbv_bp_engine
         .gs_cnp_valid      (gs_eng_issue_valid),
         .gs_cnp_ctl        (gs_eng_issue.cnp[k]),
         .gs_cnp_first_iter (gs_eng_issue.flags.first_iter),
+        .gs_cnp_pass       (gs_eng_issue.flags.pass),
         .rdn_cnp_lane      (rdn_cnp_lane[k*CnpLanes+:CnpLanes]),
         .cnp_vnu_valid     (cnp_vnu_valid[k]),
         .cnp_vnu_q         (cnp_vnu_q[k*CnpLanes+:CnpLanes]),
         .cnp_vnu_r         (cnp_vnu_r[k*CnpLanes+:CnpLanes]),
         .cnp_vnu_lane_valid(cnp_vnu_lane_valid[k*CnpLanes+:CnpLanes]),
         .cnp_vnu_sign      (cnp_vnu_sign[k*CnpLanes+:CnpLanes]),
+        .cnp_vnu_row_flag  (cnp_vnu_row_flag[k*CnpLanes+:CnpLanes]),
         .cnp_conv_seg      (cnp_conv_seg[k])
     );
   end
@@ -360,6 +430,11 @@ module lbv_bp_engine
   logic       [NumBanks-1:0]            vnu_pm_wr_en;
   logic       [NumBanks-1:0][WordW-1:0] vnu_pm_wr_word;
   post_word_t [NumBanks-1:0]            vnu_pm_wr_data;
+  logic                                 vnu_osd_col_valid;
+  osd_col_t                             vnu_osd_col;
+  logic       [       OsdColW:0]        osd_vnu_col_count;
+  logic                                 osd_vnu_flip_valid;
+  osd_col_t                             osd_vnu_flip;
 
   lbv_vnu #(
       .SlotWords(SlotWords),
@@ -379,12 +454,15 @@ module lbv_bp_engine
       .eng_vnu_rd_bank      (gs_eng_issue.bank),
       .eng_vnu_first_iter   (gs_eng_issue.flags.first_iter),
       .eng_vnu_iter_parity  (gs_eng_issue.flags.iter_parity),
+      .eng_vnu_pass         (gs_eng_issue.flags.pass),
       .vnu_rdn_bank         (vnu_rdn_bank),
       .cnp_vnu_valid        (pipe_vnu_valid_t14),
       .cnp_vnu_q            (cnp_vnu_q),
       .cnp_vnu_r            (cnp_vnu_r),
       .cnp_vnu_lane_valid   (cnp_vnu_lane_valid),
       .cnp_vnu_sign         (cnp_vnu_sign),
+      .cnp_vnu_row_flag     (cnp_vnu_row_flag),
+      .pipe_vnu_pass_t14    (pipe_vnu_pass_t14),
       .vnu_wnb_lane         (vnu_wnb_lane),
       .vnu_conv_flip        (vnu_conv_flip),
       .eng_vnu_wr_valid     (pipe_eng_wb_valid),
@@ -392,6 +470,8 @@ module lbv_bp_engine
       .eng_vnu_wr_tag       (pipe_vnu_wr_tag),
       .eng_vnu_wr_bank      (pipe_eng_wb_addr),
       .eng_vnu_wr_post      (pipe_vnu_wr_post),
+      .pipe_vnu_wr_pass     (pipe_vnu_wr_pass),
+      .pipe_vnu_wr_keep     (pipe_vnu_wr_keep),
       .eng_vnu_sweep_start  (eng_vnu_sweep_start),
       .eng_vnu_sweep_leg_end(eng_vnu_sweep_leg_end),
       .eng_vnu_sweep_restart(eng_vnu_sweep_restart),
@@ -403,6 +483,19 @@ module lbv_bp_engine
       .vnu_eng_sweep_done   (vnu_eng_sweep_done),
       .vnu_eng_weight_valid (vnu_eng_weight_valid),
       .vnu_eng_weight       (vnu_eng_weight),
+      .eng_vnu_mark_parity  (eng_vnu_mark_parity),
+      .eng_vnu_clear_start  (eng_vnu_clear_start),
+      .vnu_eng_clear_done   (vnu_eng_clear_done),
+      .eng_vnu_walk_start   (eng_vnu_walk_start),
+      .eng_vnu_walk_gen     (eng_vnu_walk_gen),
+      .osd_vnu_col_count    (osd_vnu_col_count),
+      .vnu_osd_col_valid    (vnu_osd_col_valid),
+      .vnu_osd_col          (vnu_osd_col),
+      .vnu_eng_walk_done    (vnu_eng_walk_done),
+      .vnu_eng_walk_overflow(vnu_eng_walk_overflow),
+      .eng_vnu_flip_start   (eng_vnu_flip_start),
+      .osd_vnu_flip_valid   (osd_vnu_flip_valid),
+      .osd_vnu_flip         (osd_vnu_flip),
       .vnu_pg_rd_en         (eng_pg_rd_en),
       .vnu_pg_rd_half       (eng_pg_rd_half),
       .vnu_pg_rd_word       (eng_pg_rd_word),
@@ -452,7 +545,7 @@ module lbv_bp_engine
       .rst_n              (rst_n),
       .eng_conv_leg_start (ctl_leg_start),
       .eng_conv_rows      (eng_conv_rows),
-      .eng_conv_valid     (pipe_eng_valid_t15),
+      .eng_conv_valid     (pipe_conv_valid_t15),
       .vnu_conv_flip      (vnu_conv_flip),
       .eng_conv_seg       (pipe_conv_seg_t15),
       .eng_conv_pair      (pipe_conv_pair_t15),
@@ -462,28 +555,70 @@ module lbv_bp_engine
       .conv_eng_converged (conv_eng_converged)
   );
 
+  // POST-PROCESSOR
+  logic     [OsdRowPorts-1:0] rows_osd_valid;
+  osd_row_t [OsdRowPorts-1:0] rows_osd_row;
+
+  lbv_osd_rows u_osd_rows (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .pipe_rows_valid_t14(pipe_vnu_valid_t14),
+      .pipe_rows_pass_t14 (pipe_vnu_pass_t14),
+      .cnp_rows_q         (cnp_vnu_q),
+      .cnp_rows_mark      (cnp_vnu_sign),
+      .cnp_rows_lane_valid(cnp_vnu_lane_valid),
+      .cnp_rows_seg       (cnp_conv_seg),
+      .rows_osd_valid     (rows_osd_valid),
+      .rows_osd_row       (rows_osd_row)
+  );
+
+  lbv_osd u_osd (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .ctl_osd_clear       (ctl_osd_clear),
+      .vnu_osd_col_valid   (vnu_osd_col_valid),
+      .vnu_osd_col         (vnu_osd_col),
+      .osd_vnu_col_count   (osd_vnu_col_count),
+      .ctl_osd_gather      (ctl_osd_gather),
+      .rows_osd_valid      (rows_osd_valid),
+      .rows_osd_row        (rows_osd_row),
+      .osd_ctl_row_overflow(osd_ctl_row_overflow),
+      .ctl_osd_solve       (ctl_osd_solve),
+      .osd_ctl_solve_done  (osd_ctl_solve_done),
+      .osd_ctl_consistent  (osd_ctl_consistent),
+      .ctl_osd_flip        (ctl_osd_flip),
+      .osd_vnu_flip_valid  (osd_vnu_flip_valid),
+      .osd_vnu_flip        (osd_vnu_flip),
+      .osd_ctl_flip_done   (osd_ctl_flip_done)
+  );
+
   // PARITY REPORTS AND EVENTS
   lbv_bp_engine_report u_report (
-      .clk                       (clk),
-      .rst_n                     (rst_n),
-      .sch_rpt_start_valid       (sch_eng_start_valid),
-      .ctl_rpt_start_ready       (sch_eng_start_ready),
-      .gs_rpt_parity_event       (gs_eng_parity_event),
-      .gs_rpt_parity_entry       (gs_eng_parity_entry),
-      .vnu_rpt_parity_event      (vnu_eng_parity_event),
-      .vnu_rpt_parity_entry      (vnu_eng_parity_entry),
-      .ctl_rpt_busy              (ctl_busy),
-      .ctl_rpt_det_wait          (ctl_det_wait),
-      .ctl_rpt_window_done       (ctl_window_done),
-      .ctl_rpt_window_legs       (ctl_window_legs),
-      .ctl_rpt_window_unconverged(ctl_window_unconverged),
-      .ctl_rpt_graph_error_done  (ctl_graph_error_done),
-      .gs_rpt_record             (gs_eng_record),
-      .gs_rpt_edges              (gs_eng_edges),
-      .gs_rpt_stall              (gs_eng_stall),
-      .gs_rpt_load_owed          (gs_eng_load_owed),
-      .pipe_rpt_iteration        (pipe_eng_iteration),
-      .rpt_regs_events           (eng_regs_events)
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .sch_rpt_start_valid        (sch_eng_start_valid),
+      .ctl_rpt_start_ready        (sch_eng_start_ready),
+      .gs_rpt_parity_event        (gs_eng_parity_event),
+      .gs_rpt_parity_entry        (gs_eng_parity_entry),
+      .vnu_rpt_parity_event       (vnu_eng_parity_event),
+      .vnu_rpt_parity_entry       (vnu_eng_parity_entry),
+      .ctl_rpt_busy               (ctl_busy),
+      .ctl_rpt_det_wait           (ctl_det_wait),
+      .ctl_rpt_window_done        (ctl_window_done),
+      .ctl_rpt_window_legs        (ctl_window_legs),
+      .ctl_rpt_window_unconverged (ctl_window_unconverged),
+      .ctl_rpt_graph_error_done   (ctl_graph_error_done),
+      .ctl_rpt_osd_busy           (ctl_osd_busy),
+      .ctl_rpt_window_osd         (ctl_window_osd),
+      .ctl_rpt_window_osd_solved  (ctl_window_osd_solved),
+      .ctl_rpt_window_osd_overflow(ctl_window_osd_overflow),
+      .ctl_rpt_window_osd_failed  (ctl_window_osd_failed),
+      .gs_rpt_record              (gs_eng_record),
+      .gs_rpt_edges               (gs_eng_edges),
+      .gs_rpt_stall               (gs_eng_stall),
+      .gs_rpt_load_owed           (gs_eng_load_owed),
+      .pipe_rpt_iteration         (pipe_eng_iteration),
+      .rpt_regs_events            (eng_regs_events)
   );
 
   // The issue flags' leg number, the processors' own valid outputs and the

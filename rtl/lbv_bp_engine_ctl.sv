@@ -17,6 +17,8 @@ module lbv_bp_engine_ctl
     input  logic                                   regs_eng_relay_enable,
     input  logic        [   LegW-1:0]              regs_eng_relay_legs,
     input  logic        [   LegW-1:0]              regs_eng_relay_solutions,
+    input  logic                                   regs_eng_osd_enable,
+    input  logic                                   regs_eng_osd_grow,
     // decode start and done
     input  logic                                   sch_eng_start_valid,
     output logic                                   sch_eng_start_ready,
@@ -39,6 +41,8 @@ module lbv_bp_engine_ctl
     output logic                                   eng_gs_buf,
     output logic        [   LegW-1:0]              eng_gs_leg,
     output logic        [  IterW-1:0]              eng_gs_max_iter,
+    output osd_pass_e                              eng_gs_pass,
+    output logic                                   eng_gs_pass_parity,
     output logic                                   eng_gs_issue_hold,
     output logic                                   eng_vnu_leg_load,
     output logic                                   eng_vnu_leg_bank,
@@ -50,6 +54,7 @@ module lbv_bp_engine_ctl
     input  logic                                   gs_eng_parity_error,
     input  logic                                   conv_eng_converged,
     input  logic                                   pipe_ctl_iteration,
+    input  logic                                   pipe_ctl_resid,
     input  logic                                   vnu_eng_parity_event,
     // sweep
     output logic                                   eng_vnu_sweep_start,
@@ -63,6 +68,23 @@ module lbv_bp_engine_ctl
     input  logic                                   vnu_eng_sweep_done,
     input  logic                                   vnu_eng_weight_valid,
     input  logic signed [WeightW-1:0]              vnu_eng_weight,
+    // post-processor
+    output logic                                   eng_vnu_clear_start,
+    input  logic                                   vnu_eng_clear_done,
+    output logic                                   eng_vnu_walk_start,
+    output logic                                   eng_vnu_walk_gen,
+    output logic                                   eng_vnu_mark_parity,
+    input  logic                                   vnu_eng_walk_done,
+    input  logic                                   vnu_eng_walk_overflow,
+    output logic                                   eng_vnu_flip_start,
+    output logic                                   ctl_osd_clear,
+    output logic                                   ctl_osd_gather,
+    input  logic                                   osd_ctl_row_overflow,
+    output logic                                   ctl_osd_solve,
+    input  logic                                   osd_ctl_solve_done,
+    input  logic                                   osd_ctl_consistent,
+    output logic                                   ctl_osd_flip,
+    input  logic                                   osd_ctl_flip_done,
     // buffer roles
     output logic                                   eng_sol_swap_valid,
     output logic        [        1:0]              eng_sol_swap_buf,
@@ -72,10 +94,15 @@ module lbv_bp_engine_ctl
     output logic        [   LegW-1:0]              ctl_window_legs,
     output logic                                   ctl_window_unconverged,
     output logic                                   ctl_graph_error_done,
-    output logic                                   ctl_det_wait
+    output logic                                   ctl_det_wait,
+    output logic                                   ctl_osd_busy,
+    output logic                                   ctl_window_osd,
+    output logic                                   ctl_window_osd_solved,
+    output logic                                   ctl_window_osd_overflow,
+    output logic                                   ctl_window_osd_failed
 );
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     StIdle,
     StSweep,
     StDetWait,
@@ -84,7 +111,23 @@ module lbv_bp_engine_ctl
     StDrain,
     StRestart,
     StLegSweep,
-    StExport
+    StExport,
+    // post-processor, from the end of the last leg to the export
+    StClearGap,
+    StClearStart,
+    StClear,
+    StPassStart,
+    StPass,
+    StPassDrain,
+    StWalkGap,
+    StWalkStart,
+    StWalk,
+    StRowWait,
+    StSolveStart,
+    StSolve,
+    StFlipStart,
+    StFlip,
+    StFlipWait
   } state_e;
 
   // Window waiting in the start slot or holding the banks.
@@ -98,12 +141,22 @@ module lbv_bp_engine_ctl
     logic               export_zero;
     logic [WinRowW-1:0] rows;
     logic [IterW-1:0]   max_iter;
+    logic               osd_enable;
+    logic               osd_grow;
     dec_sum_t           summary;
   } window_t;
 
   localparam logic [WordW:0] SlotWordsW = (WordW + 1)'(SlotWords);
   localparam int unsigned DrainW = $clog2(LatPipe + 1);
   localparam int unsigned DrainCycles = LatPipe - 3;  // from the cycle after the last issue
+  localparam int unsigned WaitW = 2;
+  // Cycles spent in the gap after a drained leg or pass, so that a tag clear
+  // or a walk reads the banks only after the last bank write, and in the row
+  // and flip waits. The gathered rows are in the matrix at t+16 and a flipped
+  // column in its bank a cycle after the flip done, so those waits are margin.
+  localparam logic [WaitW-1:0] GapCycles = WaitW'(1);
+  localparam logic [WaitW-1:0] RowWaitCycles = WaitW'(0);
+  localparam logic [WaitW-1:0] FlipWaitCycles = WaitW'(0);
 
   state_e                    state;
   window_t                   current;
@@ -201,6 +254,8 @@ module lbv_bp_engine_ctl
     start_window.decode = !sch_eng_start_job.flags.aborted && !layout_error;
     start_window.rows = gs_eng_rows[sch_eng_start_buf];
     start_window.max_iter = regs_eng_cfg[sch_eng_start_job.ctx].max_iter;
+    start_window.osd_enable = regs_eng_osd_enable;
+    start_window.osd_grow = regs_eng_osd_grow;
     if (sch_eng_start_job.flags.aborted) begin
       start_window.export_words = '0;
     end else if (layout_error) begin
@@ -233,6 +288,9 @@ module lbv_bp_engine_ctl
       eng_vnu_export_words = current.export_words;
       eng_vnu_load_words   = current.export_words;
       eng_vnu_load_half    = current.half;
+    end else if (ctl_osd_busy) begin
+      // the tag clear and the walks cover the window's words
+      eng_vnu_export_words = current.export_words;
     end else begin
       if (export_go && export_now) eng_vnu_export_words = current.export_words;
       if (start_accept && start_window.decode) eng_vnu_load_words = gs_eng_words[sch_eng_start_buf];
@@ -280,6 +338,41 @@ module lbv_bp_engine_ctl
   assign leg_done = (state == StDrain) || ((state == StLeg) && gs_eng_leg_done);
   assign leg_end = leg_done && drained && !sweep_busy && !weight_busy && !relay_ctl_busy;
 
+  // POST-PROCESSOR STEPS
+  // The post-processor follows a last leg that ended without a converged
+  // solution or a graph error. Its passes are legs of one iteration and end
+  // as a leg does, once the pipeline has drained, so a walk or the export
+  // sweep starts where a sweep after a leg would.
+  osd_pass_e        pass_kind_q;
+  logic             osd_gen_q;
+  logic             resid_q;
+  logic [WaitW-1:0] wait_q;
+  logic             osd_go;
+  logic             pass_done;
+  logic             pass_end;
+  logic             wait_over;
+  logic             grow_next;
+  logic             osd_solved;
+  logic             osd_overflow;
+  logic             osd_failed;
+  logic             osd_finish;
+
+  assign osd_go = current.osd_enable && !relay_ctl_restart && !relay_ctl_window_converged &&
+      !gs_eng_graph_error;
+  assign pass_done = (state == StPassDrain) || ((state == StPass) && gs_eng_leg_done);
+  assign pass_end = pass_done && drained;
+  assign wait_over = (wait_q == '0);
+  assign grow_next = current.osd_grow && !osd_gen_q;
+
+  always_comb begin
+    osd_solved = (pass_end && (pass_kind_q == PassMark) && !resid_q) ||
+        ((state == StFlipWait) && wait_over);
+    osd_overflow = ((state == StWalk) && vnu_eng_walk_done && vnu_eng_walk_overflow) ||
+        ((state == StRowWait) && wait_over && osd_ctl_row_overflow);
+    osd_failed = (state == StSolve) && osd_ctl_solve_done && !osd_ctl_consistent && !grow_next;
+    osd_finish = osd_solved || osd_overflow || osd_failed;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state         <= StIdle;
@@ -311,7 +404,9 @@ module lbv_bp_engine_ctl
           if (leg_end) begin
             restart_q <= relay_ctl_restart;
             export_q  <= relay_ctl_export;
-            state     <= relay_ctl_leg_sweep ? StRestart : StExport;
+            if (relay_ctl_leg_sweep) state <= StRestart;
+            else if (osd_go) state <= StClearGap;
+            else state <= StExport;
           end else if (gs_eng_leg_done) begin
             state <= StDrain;
           end
@@ -326,11 +421,109 @@ module lbv_bp_engine_ctl
         StExport: begin
           if (!relay_ctl_busy) state <= StSweep;
         end
+        StClearGap: begin
+          if (wait_over) state <= StClearStart;
+        end
+        StClearStart: begin
+          state <= StClear;
+        end
+        StClear: begin
+          if (vnu_eng_clear_done) state <= StPassStart;
+        end
+        StPassStart: begin
+          state <= StPass;
+        end
+        StPass, StPassDrain: begin
+          if (pass_end) begin
+            case (pass_kind_q)
+              PassGather: state <= StRowWait;
+              PassMark: state <= resid_q ? StWalkGap : StExport;
+              default: state <= StWalkGap;
+            endcase
+          end else if (gs_eng_leg_done) begin
+            state <= StPassDrain;
+          end
+        end
+        StWalkGap: begin
+          if (wait_over) state <= StWalkStart;
+        end
+        StWalkStart: begin
+          state <= StWalk;
+        end
+        StWalk: begin
+          if (vnu_eng_walk_done) state <= vnu_eng_walk_overflow ? StExport : StPassStart;
+        end
+        StRowWait: begin
+          if (wait_over) state <= osd_ctl_row_overflow ? StExport : StSolveStart;
+        end
+        StSolveStart: begin
+          state <= StSolve;
+        end
+        StSolve: begin
+          if (osd_ctl_solve_done) begin
+            if (osd_ctl_consistent) state <= StFlipStart;
+            else if (grow_next) state <= StPassStart;
+            else state <= StExport;
+          end
+        end
+        StFlipStart: begin
+          state <= StFlip;
+        end
+        StFlip: begin
+          if (osd_ctl_flip_done) state <= StFlipWait;
+        end
+        StFlipWait: begin
+          if (wait_over) state <= StExport;
+        end
         default: state <= StIdle;
       endcase
       if (start_accept) waiting_valid <= 1'b1;
     end
   end
+
+  // POST-PROCESSOR STATE
+  // The pass kind stays PassNone outside the post-processor, so every BP leg
+  // starts with it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_kind_q <= PassNone;
+      osd_gen_q   <= 1'b0;
+      resid_q     <= 1'b0;
+      wait_q      <= '0;
+    end else begin
+      if ((state inside {StLeg, StDrain}) && leg_end && !relay_ctl_leg_sweep && osd_go) begin
+        pass_kind_q <= PassMark;
+        osd_gen_q   <= 1'b0;
+      end else if (osd_finish) begin
+        pass_kind_q <= PassNone;
+      end else if ((state == StWalk) && vnu_eng_walk_done) begin
+        pass_kind_q <= PassGather;
+      end else if ((state == StSolve) && osd_ctl_solve_done && !osd_ctl_consistent) begin
+        pass_kind_q <= PassGrow;
+        osd_gen_q   <= 1'b1;
+      end
+      if ((state == StPassStart) && (pass_kind_q == PassMark)) resid_q <= 1'b0;
+      else if (pipe_ctl_resid) resid_q <= 1'b1;
+      if (leg_end) wait_q <= GapCycles;
+      else if (pass_end) wait_q <= (pass_kind_q == PassGather) ? RowWaitCycles : GapCycles;
+      else if ((state == StFlip) && osd_ctl_flip_done) wait_q <= FlipWaitCycles;
+      else if (!wait_over) wait_q <= wait_q - 1'b1;
+    end
+  end
+
+  assign ctl_leg_start = (state == StLegStart) || (state == StPassStart);
+  assign eng_gs_pass = pass_kind_q;
+  assign eng_gs_pass_parity = 1'b1;  // see the graph store's iteration parity
+  assign eng_vnu_mark_parity = 1'b1;
+  assign eng_vnu_clear_start = (state == StClearStart);
+  assign eng_vnu_walk_start = (state == StWalkStart);
+  assign eng_vnu_walk_gen = osd_gen_q;
+  assign eng_vnu_flip_start = (state == StFlipStart);
+  assign ctl_osd_clear = (state == StPassStart) && (pass_kind_q == PassMark);
+  assign ctl_osd_gather = (state == StPassStart) && (pass_kind_q == PassGather);
+  assign ctl_osd_solve = (state == StSolveStart);
+  assign ctl_osd_flip = (state == StFlipStart);
+  assign ctl_osd_busy = (state >= StClearGap);
 
   // WINDOW RECORDS
   always_ff @(posedge clk or negedge rst_n) begin
@@ -348,6 +541,9 @@ module lbv_bp_engine_ctl
           current.summary.graph_error  <= gs_eng_graph_error;
           current.summary.parity_error <= current.summary.parity_error || gs_eng_parity_error;
         end
+        if (state == StPass && gs_eng_leg_done && gs_eng_parity_error) begin
+          current.summary.parity_error <= 1'b1;
+        end
         if ((state != StIdle) && (state != StSweep) && vnu_eng_parity_event) begin
           current.summary.parity_error <= 1'b1;
         end
@@ -359,6 +555,12 @@ module lbv_bp_engine_ctl
           current.summary.converged  <= relay_ctl_window_converged;
           current.summary.legs       <= relay_ctl_legs;
           current.summary.iterations <= iterations;
+        end
+        if (osd_finish) begin
+          current.summary.converged    <= osd_solved;
+          current.summary.osd          <= osd_solved;
+          current.summary.osd_overflow <= osd_overflow;
+          current.summary.osd_failed   <= osd_failed;
         end
         if (state == StExport) begin
           current.summary.weight <= relay_ctl_weight;
@@ -391,12 +593,21 @@ module lbv_bp_engine_ctl
       ctl_window_legs        <= '0;
       ctl_window_unconverged <= 1'b0;
       ctl_graph_error_done   <= 1'b0;
+      ctl_window_osd          <= 1'b0;
+      ctl_window_osd_solved   <= 1'b0;
+      ctl_window_osd_overflow <= 1'b0;
+      ctl_window_osd_failed   <= 1'b0;
     end else begin
       eng_sch_done_valid     <= done_now;
       ctl_window_done        <= done_now && current.decode;
       ctl_window_legs        <= (done_now && current.decode) ? current.summary.legs : '0;
       ctl_window_unconverged <= done_now && current.decode && !current.summary.converged;
       ctl_graph_error_done   <= done_now && current.summary.graph_error;
+      ctl_window_osd_solved   <= done_now && current.summary.osd;
+      ctl_window_osd_overflow <= done_now && current.summary.osd_overflow;
+      ctl_window_osd_failed   <= done_now && current.summary.osd_failed;
+      ctl_window_osd          <= done_now && (current.summary.osd || current.summary.osd_overflow ||
+          current.summary.osd_failed);
     end
   end
 
@@ -420,11 +631,14 @@ module lbv_bp_engine_ctl
   // LEG CONTROL
   // Leg 0 takes the context's limit. A later leg's table entry is loaded as its
   // restart sweep starts, so that its gamma feeds the sweep.
-  assign ctl_leg_start = (state == StLegStart);
   assign eng_gs_job = current.job;
   assign eng_gs_buf = current.buffer;
   assign eng_gs_leg = relay_ctl_leg;
-  assign eng_gs_max_iter = (relay_ctl_leg == '0) ? current.max_iter : vnu_eng_max_iter;
+  always_comb begin
+    if (pass_kind_q != PassNone) eng_gs_max_iter = IterW'(1);
+    else if (relay_ctl_leg == '0) eng_gs_max_iter = current.max_iter;
+    else eng_gs_max_iter = vnu_eng_max_iter;
+  end
   assign eng_conv_rows = current.rows;
   assign eng_vnu_leg_load = HasRelay &&
       (((state == StLegStart) && (relay_ctl_leg == '0)) || ((state == StRestart) && restart_q));

@@ -8,6 +8,7 @@ module lbv_bp_engine_pipe
     input  logic                             gs_pipe_issue_valid,
     input  logic                             gs_pipe_iter_parity,
     input  logic                             gs_pipe_group_last,
+    input  osd_pass_e                        gs_pipe_pass,
     input  logic        [   NumCnp-1:0]      gs_pipe_pair,
     input  logic        [BenesBits-1:0]      gs_pipe_benes,
     input  bank_addr_t  [ NumBanks-1:0]      gs_pipe_bank,
@@ -17,14 +18,17 @@ module lbv_bp_engine_pipe
     output logic        [BenesBits-1:0]      pipe_rdn_ctl_t3,
     // lanes and convergence at t+14 and t+15
     output logic                             pipe_vnu_valid_t14,
+    output osd_pass_e                        pipe_vnu_pass_t14,
     input  seg_result_t [   NumCnp-1:0][1:0] cnp_pipe_seg,
     output logic                             pipe_eng_valid_t15,
     output logic        [BenesBits-1:0]      pipe_wnb_ctl_t15,
     output seg_result_t [   NumCnp-1:0][1:0] pipe_conv_seg_t15,
     output logic        [   NumCnp-1:0]      pipe_conv_pair_t15,
     output logic                             pipe_conv_group_last_t15,
+    output logic                             pipe_conv_valid_t15,
     input  logic                             conv_pipe_kill,
     output logic                             pipe_eng_iteration,
+    output logic                             pipe_ctl_resid,
     // scoreboard look-ahead at t+17 and t+18
     output logic                             pipe_gs_wb_valid_t17,
     output bank_addr_t  [ NumBanks-1:0]      pipe_gs_wb_addr_t17,
@@ -32,11 +36,14 @@ module lbv_bp_engine_pipe
     output bank_addr_t  [ NumBanks-1:0]      pipe_gs_wb_addr_t18,
     // bank write at t+19
     input  post_t       [ NumBanks-1:0]      wnb_pipe_post,
+    input  logic        [ NumBanks-1:0]      wnb_pipe_keep,
     output logic                             pipe_eng_wb_valid,
     output bank_addr_t  [ NumBanks-1:0]      pipe_eng_wb_addr,
     output logic                             pipe_vnu_wr_kill,
     output logic                             pipe_vnu_wr_tag,
-    output post_t       [ NumBanks-1:0]      pipe_vnu_wr_post
+    output post_t       [ NumBanks-1:0]      pipe_vnu_wr_post,
+    output osd_pass_e                        pipe_vnu_wr_pass,
+    output logic        [ NumBanks-1:0]      pipe_vnu_wr_keep
 );
 
   localparam int unsigned ReadTap = LatPostRd + LatMemTerm;  // read network input, t+3
@@ -52,6 +59,7 @@ module lbv_bp_engine_pipe
   // control go through two small RAMs written at issue and read at their tap,
   // so the graph RAM is read once per record.
   typedef struct packed {
+    osd_pass_e         pass;
     logic              iter_parity;
     logic              group_last;
     logic [NumCnp-1:0] pair;
@@ -61,12 +69,14 @@ module lbv_bp_engine_pipe
   pipe_flags_t [        ConvTap:0]                pipe_flags;
   logic        [BankTap:ConvTap+1]                pipe_parity;
   logic        [BankTap:ConvTap+1]                pipe_kill;
+  osd_pass_e   [BankTap:ConvTap+1]                pipe_pass;
   logic        [        ReadTap:1][BenesBits-1:0] pipe_benes;
   logic        [     PointerW-1:0]                pipe_pointer;
 
   assign pipe_valid[0] = gs_pipe_issue_valid;
 
   always_comb begin
+    pipe_flags[0].pass        = gs_pipe_pass;
     pipe_flags[0].iter_parity = gs_pipe_iter_parity;
     pipe_flags[0].group_last  = gs_pipe_group_last;
     pipe_flags[0].pair        = gs_pipe_pair;
@@ -92,6 +102,7 @@ module lbv_bp_engine_pipe
     if (pipe_valid[ConvTap]) begin
       pipe_parity[ConvTap+1] <= pipe_flags[ConvTap].iter_parity;
       pipe_kill[ConvTap+1]   <= conv_pipe_kill;
+      pipe_pass[ConvTap+1]   <= pipe_flags[ConvTap].pass;
     end
   end
 
@@ -100,6 +111,7 @@ module lbv_bp_engine_pipe
       if (pipe_valid[s-1]) begin
         pipe_parity[s] <= pipe_parity[s-1];
         pipe_kill[s]   <= pipe_kill[s-1];
+        pipe_pass[s]   <= pipe_pass[s-1];
       end
     end
   end
@@ -150,18 +162,24 @@ module lbv_bp_engine_pipe
   assign pipe_rdn_valid_t3        = pipe_valid[ReadTap];
   assign pipe_rdn_ctl_t3          = pipe_benes[ReadTap];
   assign pipe_vnu_valid_t14       = pipe_valid[LaneTap];
+  assign pipe_vnu_pass_t14        = pipe_flags[LaneTap].pass;
   assign pipe_eng_valid_t15       = pipe_valid[ConvTap];
   assign pipe_conv_pair_t15       = pipe_flags[ConvTap].pair;
   assign pipe_conv_group_last_t15 = pipe_flags[ConvTap].group_last;
+  assign pipe_conv_valid_t15      = pipe_valid[ConvTap] && (pipe_flags[ConvTap].pass == PassNone);
   assign pipe_gs_wb_valid_t17     = pipe_valid[BankTap-2];
   assign pipe_gs_wb_valid_t18     = pipe_valid[BankTap-1];
   assign pipe_eng_wb_valid        = pipe_valid[BankTap];
   assign pipe_vnu_wr_kill         = pipe_kill[BankTap];
   assign pipe_vnu_wr_tag          = pipe_parity[BankTap];
+  assign pipe_vnu_wr_pass         = pipe_pass[BankTap];
 
   // WRITE REGISTER
   always_ff @(posedge clk) begin
-    if (pipe_valid[BankTap-1]) pipe_vnu_wr_post <= wnb_pipe_post;
+    if (pipe_valid[BankTap-1]) begin
+      pipe_vnu_wr_post <= wnb_pipe_post;
+      pipe_vnu_wr_keep <= wnb_pipe_keep;
+    end
   end
 
   // CONVERGENCE REGISTER
@@ -169,16 +187,36 @@ module lbv_bp_engine_pipe
     if (pipe_valid[LaneTap]) pipe_conv_seg_t15 <= cnp_pipe_seg;
   end
 
+  // RESIDUAL ROWS OF A MARK PASS
+  // A row ends unsatisfied on its last segment. Registered, so the control
+  // sees it at t+16, before the pass has drained.
+  logic resid_any;
+
+  always_comb begin
+    resid_any = 1'b0;
+    for (int k = 0; k < NumCnp; k++) begin
+      for (int h = 0; h < 2; h++) begin
+        resid_any |= pipe_conv_seg_t15[k][h].valid && pipe_conv_seg_t15[k][h].last &&
+            !pipe_conv_seg_t15[k][h].satisfied;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pipe_ctl_resid <= 1'b0;
+    else pipe_ctl_resid <= pipe_valid[ConvTap] && (pipe_flags[ConvTap].pass == PassMark) && resid_any;
+  end
+
   // ITERATIONS KEPT
   // Counted on the records whose write-back is kept, so that iterations that
   // issue past a converging group are not reported. Kept records form an
   // unbroken run from the leg start, and the parity changes with every
-  // iteration.
+  // iteration. Passes are not iterations.
   logic pipe_kept;
   logic kept_seen;
   logic kept_parity;
 
-  assign pipe_kept = pipe_valid[ConvTap] && !conv_pipe_kill;
+  assign pipe_kept = pipe_valid[ConvTap] && !conv_pipe_kill && (pipe_flags[ConvTap].pass == PassNone);
   assign pipe_eng_iteration = pipe_kept &&
       (!kept_seen || (pipe_flags[ConvTap].iter_parity != kept_parity));
 

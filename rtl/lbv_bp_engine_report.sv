@@ -19,6 +19,11 @@ module lbv_bp_engine_report
     input  logic    [LegW-1:0] ctl_rpt_window_legs,
     input  logic               ctl_rpt_window_unconverged,
     input  logic               ctl_rpt_graph_error_done,
+    input  logic               ctl_rpt_osd_busy,
+    input  logic               ctl_rpt_window_osd,
+    input  logic               ctl_rpt_window_osd_solved,
+    input  logic               ctl_rpt_window_osd_overflow,
+    input  logic               ctl_rpt_window_osd_failed,
     input  logic               gs_rpt_record,
     input  logic    [     7:0] gs_rpt_edges,
     input  logic               gs_rpt_stall,
@@ -73,7 +78,9 @@ module lbv_bp_engine_report
 
   always_comb begin
     events              = '0;
-    events.decode_cycle = ctl_rpt_busy && !ctl_rpt_det_wait;
+    // The post-processor's cycles count on their own, not as decode cycles.
+    events.decode_cycle = ctl_rpt_busy && !ctl_rpt_det_wait && !ctl_rpt_osd_busy;
+    events.osd_cycle    = ctl_rpt_osd_busy;
     events.record       = gs_rpt_record;
     events.edges        = gs_rpt_edges;
     events.stall        = gs_rpt_stall;
@@ -82,6 +89,10 @@ module lbv_bp_engine_report
     events.unconverged  = ctl_rpt_window_unconverged;
     events.iteration    = pipe_rpt_iteration;
     events.graph_error  = ctl_rpt_graph_error_done;
+    events.osd_window   = ctl_rpt_window_osd;
+    events.osd_solved   = ctl_rpt_window_osd_solved;
+    events.osd_overflow = ctl_rpt_window_osd_overflow;
+    events.osd_failed   = ctl_rpt_window_osd_failed;
     // A started window that waits for its detectors leaves the engine idle.
     events.idle_carry   = ctl_rpt_det_wait && gs_rpt_load_owed;
     events.idle_ingest  = ctl_rpt_det_wait && !gs_rpt_load_owed;

@@ -18,6 +18,8 @@ module lbv_graph_store_issue
     input  logic       [    RoundCntW-1:0]                              leg_rounds,
     input  logic       [         LegW-1:0]                              eng_gs_leg,
     input  logic       [        IterW-1:0]                              eng_gs_max_iter,
+    input  osd_pass_e                                                   eng_gs_pass,
+    input  logic                                                        eng_gs_pass_parity,
     input  logic                                                        eng_gs_issue_hold,
     output logic                                                        gs_eng_leg_done,
     output logic       [        IterW-1:0]                              gs_eng_iterations,
@@ -77,6 +79,9 @@ module lbv_graph_store_issue
   logic [1:0] phases_q;
   logic [RoundCntW-1:0] rounds_q;
   logic [IterW-1:0] max_iter_q;
+  osd_pass_e pass_q;
+  logic pass_parity_q;
+  logic in_pass;
   logic finish;
   logic flush;
 
@@ -87,19 +92,25 @@ module lbv_graph_store_issue
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      buf_q      <= 1'b0;
-      leg_q      <= '0;
-      phases_q   <= '0;
-      rounds_q   <= '0;
-      max_iter_q <= '0;
+      buf_q         <= 1'b0;
+      leg_q         <= '0;
+      phases_q      <= '0;
+      rounds_q      <= '0;
+      max_iter_q    <= '0;
+      pass_q        <= PassNone;
+      pass_parity_q <= 1'b0;
     end else if (eng_gs_leg_start) begin
-      buf_q      <= eng_gs_buf;
-      leg_q      <= eng_gs_leg;
-      phases_q   <= leg_phases;
-      rounds_q   <= leg_rounds;
-      max_iter_q <= eng_gs_max_iter;
+      buf_q         <= eng_gs_buf;
+      leg_q         <= eng_gs_leg;
+      phases_q      <= leg_phases;
+      rounds_q      <= leg_rounds;
+      max_iter_q    <= eng_gs_max_iter;
+      pass_q        <= eng_gs_pass;
+      pass_parity_q <= eng_gs_pass_parity;
     end
   end
+
+  assign in_pass = (pass_q != PassNone);
 
   assign flush = finish || eng_gs_leg_start;
 
@@ -301,8 +312,9 @@ module lbv_graph_store_issue
     p_entry.error = p_bank_error_q || p_cs_error_q || p_incomplete_q || p_mismatch_q
                     || p_pair_error;
     p_entry.edges = p_edges_q;
+    p_entry.rec.flags.pass = pass_q;
     p_entry.rec.flags.first_iter = (p_iter_q == '0);
-    p_entry.rec.flags.iter_parity = p_iter_q[0];
+    p_entry.rec.flags.iter_parity = in_pass ? pass_parity_q : p_iter_q[0];
     p_entry.rec.flags.group_last = p_group_end_q;
     p_entry.rec.flags.leg = leg_q;
     p_entry.rec.cnp = p_cnp_q;
@@ -580,8 +592,8 @@ module lbv_graph_store_issue
       gs_eng_parity_entry <= '0;
     end else begin
       gs_eng_issue_valid  <= pop && !eng_gs_leg_start;
-      gs_eng_stall        <= check_valid && !sb_clear;
-      gs_eng_edges        <= pop ? head.edges : 8'd0;
+      gs_eng_stall        <= check_valid && !sb_clear && !in_pass;
+      gs_eng_edges        <= (pop && !in_pass) ? head.edges : 8'd0;
       gs_eng_parity_event <= pop && head.parity_bad;
       if (pop && head.parity_bad) begin
         gs_eng_parity_entry <= 16'(head.record);
@@ -595,6 +607,7 @@ module lbv_graph_store_issue
     end
   end
 
-  assign gs_eng_record = gs_eng_issue_valid;
+  // Passes raise no record, edge or stall event.
+  assign gs_eng_record = gs_eng_issue_valid && !in_pass;
 
 endmodule

@@ -14,6 +14,9 @@ module lbv_bp_engine_chk
     input logic       [         1:0] gs_eng_layout_error,
     input logic       [         1:0] gs_eng_filled,
     input logic                      gs_eng_issue_valid,
+    /* verilator lint_off UNUSEDSIGNAL */  // only the flags are checked here
+    input issue_rec_t                gs_eng_issue,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic                      eng_vnu_sweep_start,
     input logic                      eng_vnu_sweep_leg_end,
     input logic                      eng_vnu_sweep_restart,
@@ -24,6 +27,8 @@ module lbv_bp_engine_chk
     input lane_wr_t   [NumBanks-1:0] wnb_bank,
     input logic                      pipe_eng_wb_valid,
     input bank_addr_t [NumBanks-1:0] pipe_eng_wb_addr,
+    input osd_pass_e                 pipe_vnu_wr_pass,
+    input logic                      ctl_osd_busy,
     input events_t                   eng_regs_events
 );
 
@@ -116,8 +121,10 @@ module lbv_bp_engine_chk
   logic detector_buffer;
   logic detector_wait;
   logic decode_expected;
+  logic osd_expected;
 
-  assign engine_busy = (outstanding != '0) && !((outstanding == 2'd1) && eng_sch_done_valid);
+  assign engine_busy = (outstanding != '0) && !((outstanding == 2'd1) && eng_sch_done_valid) &&
+      !ctl_osd_busy;
   assign detector_wait = detector_phase && !gs_eng_filled[detector_buffer];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -128,8 +135,10 @@ module lbv_bp_engine_chk
       detector_phase  <= 1'b0;
       detector_buffer <= 1'b0;
       decode_expected <= 1'b0;
+      osd_expected    <= 1'b0;
     end else begin
       decode_expected <= engine_busy && !detector_wait;
+      osd_expected    <= ctl_osd_busy;
       if (detector_phase && gs_eng_filled[detector_buffer]) detector_phase <= 1'b0;
       if (vnu_eng_sweep_done && load_sweep) begin
         load_sweep      <= 1'b0;
@@ -174,10 +183,37 @@ module lbv_bp_engine_chk
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank
     a_write_lane_matches_bank :
-    assert property (@(posedge clk) disable iff (!rst_n) pipe_eng_wb_valid |-> $past(
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pipe_eng_wb_valid && (pipe_vnu_wr_pass == PassNone) |-> $past(
         wnb_bank[b].valid
     ) == pipe_eng_wb_addr[b].valid);
   end
+
+  // POST-PROCESSOR
+  // Passes issue as a first iteration with the mark parity, and no start is
+  // taken while the post-processor runs.
+  a_pass_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gs_eng_issue_valid && (gs_eng_issue.flags.pass != PassNone) |->
+      gs_eng_issue.flags.first_iter && gs_eng_issue.flags.iter_parity);
+
+  a_no_start_in_osd :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_osd_busy |-> !sch_eng_start_ready);
+
+  a_osd_cycle_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eng_regs_events.osd_cycle == osd_expected);
+
+  a_osd_outcome_with_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eng_regs_events.osd_window |-> eng_regs_events.window &&
+      $onehot({eng_regs_events.osd_solved, eng_regs_events.osd_overflow,
+               eng_regs_events.osd_failed}));
+
+  a_osd_outcome_needs_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (eng_regs_events.osd_solved || eng_regs_events.osd_overflow ||
+       eng_regs_events.osd_failed) |-> eng_regs_events.osd_window);
 
   // LEG GAP
   a_leg_gap :

@@ -15,6 +15,8 @@ rtl/lbv_vnu_legs.sv
 rtl/lbv_vnu_sweep.sv
 rtl/lbv_vnu.sv
 rtl/lbv_relay.sv
+rtl/lbv_osd_rows.sv
+rtl/lbv_osd.sv
 rtl/lbv_bp_engine_ctl.sv
 rtl/lbv_bp_engine_pipe.sv
 rtl/lbv_bp_engine_report.sv
@@ -23,6 +25,7 @@ rtl/checkers/lbv_benes_chk.sv
 rtl/checkers/lbv_post_mem_chk.sv
 rtl/checkers/lbv_relay_chk.sv
 rtl/checkers/lbv_vnu_chk.sv
+rtl/checkers/lbv_osd_chk.sv
 rtl/checkers/lbv_bp_engine_chk.sv
 rtl/checkers/lbv_bp_engine_pipe_chk.sv
 dv/unit/engine/tb_engine.sv

@@ -80,6 +80,8 @@ module tb_engine;
       .regs_eng_relay_enable   (1'b0),
       .regs_eng_relay_legs     ('0),
       .regs_eng_relay_solutions(LegW'(1)),
+      .regs_eng_osd_enable     (1'b0),
+      .regs_eng_osd_grow       (1'b0),
       .sch_eng_load_valid      (load_valid),
       .sch_eng_load_ready      (load_ready),
       .sch_eng_load_job        (load_job),
