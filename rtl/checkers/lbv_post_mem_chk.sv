@@ -29,11 +29,13 @@ module lbv_post_mem_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         vnu_pm_wr_en[b] |-> vnu_pm_wr_word[b] < WordW'(SlotWords));
 
-    // POSTERIOR RANGE
-    a_write_saturated :
+    // WRITE DATA
+    // A marked word of the post-processor may hold the pattern of -512, so the
+    // posterior range is checked in the VNU, which knows the source.
+    a_write_known :
     assert property (@(posedge clk) disable iff (!rst_n) vnu_pm_wr_en[b] |-> !$isunknown(
         vnu_pm_wr_data[b]
-    ) && vnu_pm_wr_data[b].post != post_t'(-512));
+    ));
   end
 
 endmodule

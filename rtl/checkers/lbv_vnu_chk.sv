@@ -19,6 +19,9 @@ module lbv_vnu_chk
     input llr_t     [NumBanks-1:0] pg_vnu_rd_prior,
     input logic                    vnu_sol_wr_en,
     input logic                    osd_active,
+    input osd_pass_e               pipe_vnu_wr_pass,
+    input logic   [NumBanks-1:0]   vnu_pm_wr_en,
+    input post_word_t [NumBanks-1:0] vnu_pm_wr_data,
     input logic   [NumBanks-1:0]   osd_wr_en,
     input logic                    eng_vnu_clear_start,
     input logic                    vnu_eng_clear_done,
@@ -112,7 +115,8 @@ module lbv_vnu_chk
 
   a_steps_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (clear_busy || walk_busy) |-> !eng_vnu_rd_valid && !eng_vnu_wr_valid && !sweep_busy);
+      (clear_busy && !vnu_eng_clear_done || walk_busy && !vnu_eng_walk_done)
+      |-> !eng_vnu_rd_valid && !eng_vnu_wr_valid && !sweep_busy);
 
   a_steps_one_at_a_time :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -135,6 +139,11 @@ module lbv_vnu_chk
     assert property (@(posedge clk) disable iff (!rst_n) $rose(
         vnu_rdn_bank[b].valid
     ) && !pass_line[2] |-> vnu_rdn_bank[b].post != post_t'(-512));
+
+    a_write_saturated :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        vnu_pm_wr_en[b] && !osd_wr_en[b] && (sweep_wr_en || pipe_vnu_wr_pass == PassNone)
+        |-> vnu_pm_wr_data[b].post != post_t'(-512));
 
     a_prior_not_min :
     assert property (@(posedge clk) disable iff (!rst_n) $past(

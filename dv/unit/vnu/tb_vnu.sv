@@ -4,7 +4,7 @@ module tb_vnu;
 
   localparam int unsigned SlotWords = 24;
   localparam int unsigned Lat = LatPipe;
-  localparam int unsigned Watchdog = 20000;
+  localparam int unsigned Watchdog = 40000;
   localparam int unsigned EntryWords = 33;
 
   logic clk = 1'b0;
@@ -858,6 +858,372 @@ module tb_vnu;
     idle(Lat + 2);
   endtask
 
+  // POST-PROCESSOR STEPS
+  // The bank contents are read back with pass reads, which give each slot's
+  // posterior bits unchanged and its mark (tag equal to the read's parity).
+  logic [PostW-1:0] osd_post[NumBanks][SlotWords];
+  bit               osd_tag [NumBanks][SlotWords];
+  osd_col_t         seen_cols[$];
+  int               walk_done_seen;
+  bit               walk_overflow_seen;
+  int               clear_done_seen;
+  int               osd_checked_slots;
+  int               osd_walked_cols;
+  int               last_walk_cols;
+  int               osd_overflows;
+  int               osd_drops;  // words with matches that followed a word with matches
+  int               osd_flips;
+  int               osd_lane_marks;
+  int               osd_kept_writes;
+
+  task automatic osd_idle_inputs();
+    rd_valid = 1'b0;
+    rd_pass = PassNone;
+    first_iter = 1'b0;
+    iter_parity = 1'b0;
+    rd_bank = '0;
+    cnp_valid = 1'b0;
+    lane_pass = PassNone;
+    wr_valid = 1'b0;
+    wr_kill = 1'b0;
+    wr_pass = PassNone;
+    wr_keep = '0;
+    wr_bank = '0;
+    clear_start = 1'b0;
+    walk_start = 1'b0;
+    flip_start = 1'b0;
+    flip_valid = 1'b0;
+    sweep_start = 1'b0;
+    leg_start = 1'b0;
+    lane_pending = 1'b0;
+  endtask
+
+  task automatic osd_tick();
+    @(posedge clk);
+    cycle++;
+    #1;
+    if (col_valid !== raw_col_valid || walk_done !== raw_walk_done ||
+        clear_done !== raw_clear_done || (col_valid && col !== raw_col) ||
+        (walk_done && walk_overflow !== raw_walk_overflow)) begin
+      errors++;
+      $error("cycle %0d: the build without relay differs in a post-processor step", cycle);
+    end
+    if (col_valid) seen_cols.push_back(col);
+    if (walk_done) begin
+      walk_done_seen++;
+      walk_overflow_seen = walk_overflow;
+    end
+    if (clear_done) clear_done_seen++;
+  endtask
+
+  // Slots written through the pipeline port with a given tag
+  task automatic osd_poke(input int w, input logic [NumBanks-1:0] banks, input bit tag);
+    osd_idle_inputs();
+    wr_valid = 1'b1;
+    wr_tag = tag;
+    wr_pass = PassMark;
+    wr_keep = banks;
+    for (int b = 0; b < NumBanks; b++) begin
+      wr_bank[b].valid = banks[b] || ($urandom_range(3, 0) == 0);
+      wr_bank[b].word = WordW'(w);
+      wr_post[b] = post_t'(osd_post[b][w]);
+      if (banks[b]) osd_tag[b][w] = tag;
+    end
+    osd_tick();
+    wr_valid = 1'b0;
+  endtask
+
+  task automatic osd_check_word(input int w, input bit parity);
+    osd_idle_inputs();
+    rd_valid = 1'b1;
+    rd_pass = osd_pass_e'($urandom_range(3, 1));
+    first_iter = 1'b1;
+    iter_parity = parity;
+    for (int b = 0; b < NumBanks; b++) begin
+      rd_bank[b].valid = 1'b1;
+      rd_bank[b].word  = WordW'(w);
+    end
+    osd_tick();
+    osd_idle_inputs();
+    osd_tick();
+    osd_tick();
+    for (int b = 0; b < NumBanks; b++) begin
+      if (rdn_bank[b].valid !== 1'b1 || rdn_bank[b].post !== osd_post[b][w] ||
+          rdn_bank[b].sign_stored !== (osd_tag[b][w] == parity) || raw_rdn_bank[b] !== rdn_bank[b])
+      begin
+        errors++;
+        $error("word %0d bank %0d: read %h mark %b expected %h mark %b", w, b, rdn_bank[b].post,
+               rdn_bank[b].sign_stored, osd_post[b][w], osd_tag[b][w] == parity);
+      end
+      osd_checked_slots++;
+    end
+  endtask
+
+  task automatic osd_check_all(input int words);
+    bit parity;
+    parity = 1'($urandom);
+    for (int w = 0; w < words; w++) osd_check_word(w, parity);
+  endtask
+
+  task automatic osd_fill(input int words);
+    for (int w = 0; w < words; w++) begin
+      logic [NumBanks-1:0] banks;
+      for (int b = 0; b < NumBanks; b++) begin
+        osd_post[b][w] = PostW'($urandom);
+        banks[b] = 1'($urandom);
+      end
+      osd_poke(w, banks, 1'b0);
+      osd_poke(w, ~banks, 1'b1);
+    end
+  endtask
+
+  task automatic osd_clear(input int words, input bit parity);
+    int start_cycle;
+    osd_idle_inputs();
+    clear_start = 1'b1;
+    mark_parity = parity;
+    export_words = (WordW + 1)'(words);
+    clear_done_seen = 0;
+    start_cycle = cycle;
+    osd_tick();
+    clear_start = 1'b0;
+    export_words = '0;
+    while (clear_done_seen == 0) begin
+      osd_tick();
+      if (cycle - start_cycle > words + 6) $fatal(1, "FAIL tb_vnu: tag clear did not finish");
+    end
+    for (int w = 0; w < words; w++) begin
+      for (int b = 0; b < NumBanks; b++) osd_tag[b][w] = !parity;
+    end
+  endtask
+
+  // Marks: generation-0 and generation-1 words with the mark parity in a share
+  // of the slots, dense and empty words among them.
+  task automatic osd_mark(input int words, input bit parity, input bit dense);
+    for (int w = 0; w < words; w++) begin
+      logic [NumBanks-1:0] banks;
+      int share;
+      share = (w % 5 == 0) ? 0 : (dense && w == 3) ? 100 : $urandom_range(6, 0);
+      for (int b = 0; b < NumBanks; b++) begin
+        banks[b] = ($urandom_range(99, 0) < share);
+        if (banks[b]) osd_post[b][w] = PostW'($urandom);
+      end
+      if (banks != '0) osd_poke(w, banks, parity);
+    end
+  endtask
+
+  task automatic osd_walk(input int words, input bit parity, input bit gen, input int first);
+    osd_col_t expected[$];
+    bit       overflow;
+    int       index;
+    int       start_cycle;
+    bit       last_matched;
+    overflow = 1'b0;
+    index = first;
+    last_matched = 1'b0;
+    for (int w = 0; w < words && !overflow; w++) begin
+      bit matched;
+      matched = 1'b0;
+      for (int b = 0; b < NumBanks && !overflow; b++) begin
+        if (osd_tag[b][w] == parity && osd_post[b][w][PostW-2] == gen) begin
+          osd_col_t c;
+          matched = 1'b1;
+          if (index == OsdCols) begin
+            overflow = 1'b1;
+          end else begin
+            c.word = WordW'(w);
+            c.bank = BankW'(b);
+            c.sign = osd_post[b][w][PostW-1];
+            c.gen = gen;
+            c.rel = osd_post[b][w][OsdRelW-1:0];
+            expected.push_back(c);
+            osd_post[b][w][OsdRelW-1:0] = OsdRelW'(index);
+            index++;
+          end
+        end
+      end
+      if (matched && last_matched) osd_drops++;
+      last_matched = matched;
+    end
+
+    osd_idle_inputs();
+    walk_start = 1'b1;
+    walk_gen = gen;
+    mark_parity = parity;
+    export_words = (WordW + 1)'(words);
+    col_count = (OsdColW + 1)'(first);
+    seen_cols.delete();
+    walk_done_seen = 0;
+    start_cycle = cycle;
+    osd_tick();
+    walk_start = 1'b0;
+    export_words = '0;
+    col_count = '0;
+    while (walk_done_seen == 0) begin
+      osd_tick();
+      if (cycle - start_cycle > 4 * words + 3 * OsdCols + 10) begin
+        $fatal(1, "FAIL tb_vnu: index walk did not finish");
+      end
+    end
+    if (seen_cols.size() != expected.size() || walk_overflow_seen !== overflow) begin
+      errors++;
+      $error("walk gen %0d from %0d: %0d columns overflow %b, expected %0d overflow %b", gen, first,
+             seen_cols.size(), walk_overflow_seen, expected.size(), overflow);
+    end else begin
+      foreach (expected[i]) begin
+        if (seen_cols[i] !== expected[i]) begin
+          errors++;
+          $error("walk column %0d: %p expected %p", first + i, seen_cols[i], expected[i]);
+        end
+      end
+    end
+    $display("walk gen %0d of %0d words from index %0d: %0d columns%s", gen, words, first,
+             expected.size(), overflow ? ", overflow" : "");
+    osd_walked_cols += expected.size();
+    last_walk_cols = expected.size();
+    if (overflow) osd_overflows++;
+    // Indices written after an overflow would change the expected contents.
+    osd_check_all(words);
+  endtask
+
+  task automatic osd_flip_write(input int words, input bit parity);
+    osd_col_t columns[$];
+    for (int w = 0; w < words; w++) begin
+      for (int b = 0; b < NumBanks; b++) begin
+        if (osd_tag[b][w] == parity && $urandom_range(2, 0) == 0) begin
+          osd_col_t c;
+          c = '0;
+          c.word = WordW'(w);
+          c.bank = BankW'(b);
+          c.sign = osd_post[b][w][PostW-1];
+          c.rel = OsdRelW'($urandom);
+          columns.push_back(c);
+          osd_post[b][w][PostW-1] = !osd_post[b][w][PostW-1];
+        end
+      end
+    end
+    osd_idle_inputs();
+    flip_start = 1'b1;
+    osd_tick();
+    flip_start = 1'b0;
+    foreach (columns[i]) begin
+      while ($urandom_range(3, 0) == 0) osd_tick();
+      flip_valid = 1'b1;
+      flip = columns[i];
+      osd_tick();
+      flip_valid = 1'b0;
+      flip = osd_col_t'($urandom);
+      osd_flips++;
+    end
+    osd_tick();
+    osd_check_all(words);
+  endtask
+
+  // Lane side of a pass: only unmarked lanes of flagged rows write, as marked words.
+  task automatic osd_lanes(input int beats);
+    for (int i = 0; i < beats; i++) begin
+      osd_idle_inputs();
+      cnp_valid = 1'b1;
+      lane_pass = osd_pass_e'($urandom_range(3, 1));
+      for (int l = 0; l < NumLanes; l++) begin
+        int q;
+        cnp_sign[l] = 1'($urandom);
+        cnp_lane_valid[l] = ($urandom_range(4, 0) != 0);
+        row_flag[l] = 1'($urandom);
+        cnp_r[l] = LlrW'($urandom_range(254, 0) - 127);
+        case ($urandom_range(5, 0))
+          0: q = 511;
+          1: q = -511;
+          2: q = $urandom_range(20, 0) + 245;
+          3: q = -($urandom_range(20, 0) + 245);
+          default: q = $urandom_range(1022, 0) - 511;
+        endcase
+        cnp_q[l] = cnp_sign[l] ? PostW'($urandom) : PostW'(q);
+      end
+      osd_tick();
+      for (int l = 0; l < NumLanes; l++) begin
+        bit        writes;
+        osd_word_t word;
+        int        q;
+        int        magnitude;
+        q = int'($signed(cnp_q[l]));
+        magnitude = (q < 0) ? -q : q;
+        writes = lane_pass != PassGather && cnp_lane_valid[l] && !cnp_sign[l] && row_flag[l];
+        word.sign = q < 0;
+        word.gen = lane_pass == PassGrow;
+        word.rel_idx = OsdRelW'((magnitude > 255) ? 255 : magnitude);
+        if (wnb_lane[l].valid !== writes || conv_flip[l] !== 1'b0 ||
+            (writes && wnb_lane[l].post !== post_t'(word)) || raw_wnb_lane[l] !== wnb_lane[l]) begin
+          errors++;
+          $error("pass %s lane %0d: write %b %h expected %b %h", lane_pass.name(), l,
+                 wnb_lane[l].valid, wnb_lane[l].post, writes, word);
+        end
+        if (writes) osd_lane_marks++;
+      end
+    end
+    cnp_valid = 1'b0;
+  endtask
+
+  // Bank write of a pass: only banks whose lane the write network kept
+  task automatic osd_pass_writes(input int words, input bit parity);
+    for (int i = 0; i < 3 * words; i++) begin
+      osd_idle_inputs();
+      wr_valid = 1'b1;
+      wr_pass = osd_pass_e'($urandom_range(3, 1));
+      wr_tag = parity;
+      for (int b = 0; b < NumBanks; b++) begin
+        int w;
+        w = $urandom_range(words - 1, 0);
+        wr_bank[b].valid = 1'($urandom);
+        wr_bank[b].word = WordW'(w);
+        wr_keep[b] = ($urandom_range(3, 0) == 0);
+        wr_post[b] = post_t'($urandom);
+        if (wr_bank[b].valid && wr_keep[b]) begin
+          osd_post[b][w] = wr_post[b];
+          osd_tag[b][w] = parity;
+          osd_kept_writes++;
+        end
+      end
+      osd_tick();
+    end
+    osd_idle_inputs();
+    osd_check_all(words);
+  endtask
+
+  task automatic osd_steps();
+    int words;
+    words = 19;
+    osd_idle_inputs();
+    osd_fill(SlotWords);
+    osd_check_all(SlotWords);
+    osd_lanes(40);
+    osd_pass_writes(SlotWords, 1'b1);
+    for (int round = 0; round < 4; round++) begin
+      bit parity;
+      parity = round[0];
+      osd_clear(words, parity);
+      osd_check_all(SlotWords);
+      osd_mark(words, parity, round < 2);
+      osd_walk(words, parity, 1'b0, 0);
+      if (!walk_overflow_seen) osd_walk(words, parity, 1'b1, last_walk_cols);
+      osd_flip_write(words, parity);
+    end
+    // Overflow at once, and a walk of no words
+    osd_clear(words, 1'b0);
+    osd_mark(words, 1'b0, 1'b1);
+    osd_walk(words, 1'b0, 1'b0, OsdCols);
+    osd_walk(words, 1'b0, 1'b1, OsdCols - 3);
+    osd_walk(0, 1'b0, 1'b0, 0);
+    osd_clear(0, 1'b1);
+    $display("post-processor: %0d slots read back, %0d columns walked, %0d overflows, %0d drops, %0d flips, %0d lane marks, %0d kept writes",
+             osd_checked_slots, osd_walked_cols, osd_overflows, osd_drops, osd_flips,
+             osd_lane_marks, osd_kept_writes);
+    if (osd_overflows < 2 || osd_drops < 3 || osd_flips < 100 || osd_lane_marks < 100) begin
+      errors++;
+      $error("coverage of the post-processor steps is too thin");
+    end
+  endtask
+
   // SEQUENCE
   initial begin
     int gammas[NumBanks];
@@ -1006,6 +1372,8 @@ module tb_vnu;
     traffic(200, SlotWords);
     sweep(SlotWords, 1'b0, 2, SlotWords, 0);
     traffic(200, SlotWords);
+
+    osd_steps();
 
     $display("leg-end sweeps %0d, weights %0d, restart values clamped high %0d low %0d",
              leg_end_sweeps, checked_weights, restart_high, restart_low);
