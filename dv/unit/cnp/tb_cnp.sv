@@ -21,6 +21,8 @@ module tb_cnp;
     llr_t [CnpLanes-1:0]  r;
     logic [CnpLanes-1:0]  lane_valid;
     logic [CnpLanes-1:0]  sign;
+    logic [CnpLanes-1:0]  row_flag;
+    logic [CnpLanes-1:0]  flag_check;  // lanes of a row in a pass
     seg_result_t [1:0]    seg;
   } expect_t;
 
@@ -105,6 +107,8 @@ module tb_cnp;
   int row_q[$];
   int row_r[$];
   bit row_satisfied;
+  bit row_gen0;  // a marked edge of generation 0
+  osd_pass_e job_pass;  // pass of the decode being built
 
   // Stimulus coverage, every point must be reached
   int cov_q_high;
@@ -129,6 +133,9 @@ module tb_cnp;
   int cov_shared_word;
   int cov_reset_dropped;
   int cov_issue_after_reset;
+  int cov_pass_flag[4][2];
+  int cov_pass_min_word;
+  int cov_pass_two_records;
   int cov_alpha[32];
   int cov_beta[16];
 
@@ -256,6 +263,7 @@ module tb_cnp;
   bit sched_valid[int];
   cnp_ctl_t sched_ctl[int];
   bit sched_first[int];
+  osd_pass_e sched_pass[int];
   lanes_t sched_lanes[int];
   expect_t sched_expect[int];
   bit sched_reset[int];
@@ -377,11 +385,18 @@ module tb_cnp;
                                   input int records, inout expect_t expected[2]);
     row_p = {};
     row_stored = {};
+    row_gen0 = 1'b0;
     for (int r = 0; r < records; r++) begin
       for (int lane = 0; lane < CnpLanes; lane++) begin
         if (masks[r][lane]) begin
           row_p.push_back(int'(lanes[r][lane].post));
-          row_stored.push_back(lanes[r][lane].sign_stored);
+          // In a pass the stored sign field is the mark, and parity comes from the posterior.
+          if (job_pass != PassNone) begin
+            row_stored.push_back(lanes[r][lane].post[PostW-1]);
+            row_gen0 |= lanes[r][lane].sign_stored && !lanes[r][lane].post[PostW-2];
+          end else begin
+            row_stored.push_back(lanes[r][lane].sign_stored);
+          end
         end
       end
     end
@@ -392,8 +407,16 @@ module tb_cnp;
       for (int r = 0; r < records; r++) begin
         for (int lane = 0; lane < CnpLanes; lane++) begin
           if (masks[r][lane]) begin
-            expected[r].q[lane] = post_t'(row_q[e]);
+            bit flag;
+            expected[r].q[lane] = (job_pass != PassNone) ? lanes[r][lane].post : post_t'(row_q[e]);
             expected[r].r[lane] = llr_t'(row_r[e]);
+            if (job_pass != PassNone) begin
+              flag = (job_pass == PassGrow) ? row_gen0 : !row_satisfied;
+              expected[r].flag_check[lane] = 1'b1;
+              expected[r].row_flag[lane] = flag;
+              cov_pass_flag[job_pass][flag]++;
+              if (records == 2) cov_pass_two_records++;
+            end
             e++;
           end
         end
@@ -431,14 +454,21 @@ module tb_cnp;
           stray  = 1'b1;
         end
         lanes[r][lane].valid = in_use;
-        lanes[r][lane].sign_stored = chance(50);
+        lanes[r][lane].sign_stored = chance((job_pass != PassNone) ? 35 : 50);
         lanes[r][lane].post = post_t'(random_post(tie_value));
+        // A marked word of a pass may hold any pattern, the one of -512 included.
+        if (job_pass != PassNone && lanes[r][lane].sign_stored) begin
+          lanes[r][lane].post = chance(10) ? post_t'(10'h200) : post_t'(urand());
+          if (in_use && lanes[r][lane].post == post_t'(10'h200)) cov_pass_min_word++;
+        end
         expected[r].q[lane] = lanes[r][lane].post;
         expected[r].r[lane] = '0;
         expected[r].lane_valid[lane] = in_use && !stray;  // lanes outside every row are not written
         expected[r].sign[lane] = lanes[r][lane].sign_stored;
       end
       expected[r].seg = '0;
+      expected[r].row_flag = '0;
+      expected[r].flag_check = '0;
       ctl[r] = random_ctl();
       ctl[r].seg[0].slot = CsSlotW'(job.slot);
       ctl[r].seg[1].slot = CsSlotW'(job.slot);
@@ -497,6 +527,7 @@ module tb_cnp;
       sched_valid[start+r] = 1'b1;
       sched_ctl[start+r] = ctl[r];
       sched_first[start+r] = first_iter;
+      sched_pass[start+r] = job_pass;
       sched_lanes[start+r+LatLanes] = lanes[r];
       sched_expect[start+r+LatOut] = expected[r];
     end
@@ -584,12 +615,13 @@ module tb_cnp;
   // One decode: a few legs of a few iterations over a fixed set of rows.
   function automatic void run_decode(input int new_alpha, input int new_beta, input int job_count,
                                      input int legs, input int iterations, input bit with_reset,
-                                     input int profile);
+                                     input int profile, input osd_pass_e pass = PassNone);
     int reset_leg;
     int reset_iteration;
     int reset_job;
     set_weights(new_alpha, new_beta);
     make_jobs(job_count);
+    job_pass = pass;
     p_profile = (profile < 0) ? urange(0, 2) : profile;
     reset_leg = with_reset ? urange(0, legs - 1) : -1;
     reset_iteration = urange(0, iterations - 1);
@@ -644,6 +676,12 @@ module tb_cnp;
     run_decode(31, 0, 1, 1, 8, 1'b0, 0);
     run_decode(16, 0, 2, 2, 6, 1'b0, 1);
 
+    // Post-processor passes: one iteration each, marks and generations in the lanes.
+    for (int i = 0; i < 40; i++) begin
+      run_decode(urange(0, 31), urange(0, 15), urange(1, 20), 1, 1, 1'b0, -1,
+                 osd_pass_e'(urange(1, 3)));
+    end
+
     // Random decodes, some with a reset in mid-traffic.
     for (int i = 0; i < RandomPhases; i++) begin
       int new_alpha;
@@ -680,6 +718,11 @@ module tb_cnp;
           errors++;
         end
       end
+      if ((cnp_vnu_row_flag & expected.flag_check) !== expected.row_flag) begin
+        $error("cycle %0d: row flags %h on lanes %h, expected %h", c, cnp_vnu_row_flag,
+               expected.flag_check, expected.row_flag);
+        errors++;
+      end
       for (int h = 0; h < 2; h++) begin
         if (cnp_conv_seg[h] !== expected.seg[h]) begin
           $error("cycle %0d half %0d: row result %03b, expected %03b", c, h, cnp_conv_seg[h],
@@ -706,7 +749,7 @@ module tb_cnp;
       gs_cnp_valid = 1'b1;
       gs_cnp_ctl = sched_ctl[c];
       gs_cnp_first_iter = sched_first[c];
-      gs_cnp_pass = PassNone;
+      gs_cnp_pass = sched_pass[c];
     end else begin
       gs_cnp_pass = osd_pass_e'(urange(0, 3));
       gs_cnp_valid = 1'b0;
@@ -752,6 +795,13 @@ module tb_cnp;
     require("two records sharing one word", cov_shared_word);
     require("records dropped by reset", cov_reset_dropped);
     require("issue in the first cycle after reset", cov_issue_after_reset);
+    require("mark pass, row flag clear", cov_pass_flag[PassMark][0]);
+    require("mark pass, row flag set", cov_pass_flag[PassMark][1]);
+    require("gather pass, row flag set", cov_pass_flag[PassGather][1]);
+    require("grow pass, row flag clear", cov_pass_flag[PassGrow][0]);
+    require("grow pass, row flag set", cov_pass_flag[PassGrow][1]);
+    require("marked word with the pattern of -512", cov_pass_min_word);
+    require("pass over a row of two records", cov_pass_two_records);
     require("alpha 0", cov_alpha[0]);
     require("alpha 16", cov_alpha[16]);
     require("alpha 31", cov_alpha[31]);
