@@ -427,6 +427,8 @@ module lbv_top
       .regs_eng_relay_enable   (regs_eng_relay_enable),
       .regs_eng_relay_legs     (regs_eng_relay_legs),
       .regs_eng_relay_solutions(regs_eng_relay_solutions),
+      .regs_eng_osd_enable     (regs_eng_osd_enable),
+      .regs_eng_osd_grow       (regs_eng_osd_grow),
       .sch_eng_load_valid      (sch_eng_load_valid),
       .sch_eng_load_ready      (sch_eng_load_ready),
       .sch_eng_load_job        (sch_eng_load_job),
