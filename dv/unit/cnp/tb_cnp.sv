@@ -67,6 +67,15 @@ module tb_cnp;
 
   always #5 clk = ~clk;
 
+  // The row gathering beside the processors runs its own stimulus alongside.
+  bit rows_done;
+  int rows_errors;
+
+  tb_osd_rows u_rows (
+      .done  (rows_done),
+      .errors(rows_errors)
+  );
+
   // RANDOM NUMBERS
   // A private generator keeps the stimulus identical across simulators and seeds.
   logic [63:0] rng_state = 64'h2545_f491_4f6c_dd1d;
@@ -827,6 +836,8 @@ module tb_cnp;
       drive_cycle(c);
     end
     check_coverage();
+    wait (rows_done);
+    errors += rows_errors;
     $display(
         "tb_cnp: %0d output records checked, %0d rows with feedback, %0d ties, %0d Q saturations",
         records_checked, cov_feedback, cov_tie, cov_q_high + cov_q_low);
