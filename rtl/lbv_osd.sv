@@ -267,6 +267,7 @@ module lbv_osd
   logic [OsdRows-1:0] fetch_bits;
   osd_row_t pivot_row;
   logic pivot_next_bit;
+  logic [OsdRows-1:0] row_resid;
 
   always_comb begin
     for (int j = 0; j < OsdCols; j++) begin
@@ -277,6 +278,12 @@ module lbv_osd
   always_comb begin
     for (int r = 0; r < OsdRows; r++) begin
       fetch_bits[r] = row_live[r] && (|(matrix_q[r].cols & next_col_q));
+    end
+  end
+
+  always_comb begin
+    for (int r = 0; r < OsdRows; r++) begin
+      row_resid[r] = matrix_q[r].resid;
     end
   end
 
@@ -312,15 +319,8 @@ module lbv_osd
   logic [OsdCols-1:0] flip_vec_q;
   logic [OsdCols-1:0] flip_pending;
   logic [OsdCols-1:0] flip_next;
-  logic [OsdRows-1:0] row_resid;
   osd_col_t flip_col;
   logic scan_hit;
-
-  always_comb begin
-    for (int r = 0; r < OsdRows; r++) begin
-      row_resid[r] = matrix_q[r].resid;
-    end
-  end
 
   assign scan_hit = |(fetch_q & row_resid);
   assign flip_pending = flip_vec_q & col_pivot_q;
