@@ -522,7 +522,9 @@ idle while the post-processor runs.
 
 *Errors and requests while it runs.* A parity error in a graph record read by
 a pass flags the window with ``parity_error``, and the post-processor goes on
-with the record as read. A host abort does not stop it: the window was offered
+with the record as read. A record that, as read, breaks a rule of Graph errors
+stops the pass there: the post-processor ends with ``osd_failed``, the window
+is flagged ``graph_error`` and is committed with the last leg's decisions. A host abort does not stop it: the window was offered
 to the engine before, so it yields its normal result (see Host abort). A
 structural update request waits for the window, as for any started window.
 Reset ends it with everything else. A row of no edges whose syndrome bit is 1
@@ -986,7 +988,8 @@ registers of contexts the build does not have read as zero and ignore writes.
      - RO
      - 0
      - cycles the engine spent on windows (sweeps and issue), not counting
-       the wait of a started window for its detectors
+       the wait of a started window for its detectors and the
+       post-processor's cycles, which count in ``OSD_CYCLES``
    * - 0x04C
      - ``RECORDS``
      - RO
