@@ -13,7 +13,7 @@ PNR_CORES ?= 4
 PNR_UNITS := reset_sync regs dma ingest sched sol_store commit bp_engine_ctl \
   bp_engine_pipe bp_engine_report hazard_sb post_mem benes cnp vnu conv relay \
   graph_store_pool graph_store_load graph_store_issue \
-  prior_gen_mech prior_gen_sched prior_gen_lane prior_gen_buffer
+  prior_gen_mech prior_gen_sched prior_gen_lane prior_gen_buffer osd osd_rows
 PNR_PARAMS_post_mem := SlotWords=24
 PNR_PARAMS_vnu := SlotWords=8
 PNR_PARAMS_graph_store_pool := NumRecords=128

@@ -34,7 +34,9 @@ SYN_TEST_PARAMS := NumCtx=4 SlotWords=24 CsWords=64 NumRecords=128 \
   MechEntries=4096 ObsEntries=1024 BndEntries=1024
 
 # Units synthesized alone, at their default sizes
-SYN_UNITS := cnp benes hazard_sb post_mem vnu graph_store dma sched ingest
+SYN_UNITS := cnp benes hazard_sb post_mem vnu graph_store dma sched ingest osd osd_rows
+SYN_FILES_osd := lbv_osd
+SYN_FILES_osd_rows := lbv_osd_rows
 SYN_FILES_cnp := lbv_ram_1r1w lbv_cnp
 SYN_FILES_benes := lbv_benes
 SYN_FILES_dma := lbv_dma
