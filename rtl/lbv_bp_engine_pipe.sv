@@ -75,6 +75,13 @@ module lbv_bp_engine_pipe
 
   assign pipe_valid[0] = gs_pipe_issue_valid;
 
+  // Passes reach the delay line's taps but not the convergence check, whose
+  // valid has a flop of its own so that no gate is added in front of it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pipe_conv_valid_t15 <= 1'b0;
+    else pipe_conv_valid_t15 <= pipe_valid[ConvTap-1] && (pipe_flags[ConvTap-1].pass == PassNone);
+  end
+
   always_comb begin
     pipe_flags[0].pass        = gs_pipe_pass;
     pipe_flags[0].iter_parity = gs_pipe_iter_parity;
@@ -166,7 +173,6 @@ module lbv_bp_engine_pipe
   assign pipe_eng_valid_t15       = pipe_valid[ConvTap];
   assign pipe_conv_pair_t15       = pipe_flags[ConvTap].pair;
   assign pipe_conv_group_last_t15 = pipe_flags[ConvTap].group_last;
-  assign pipe_conv_valid_t15      = pipe_valid[ConvTap] && (pipe_flags[ConvTap].pass == PassNone);
   assign pipe_gs_wb_valid_t17     = pipe_valid[BankTap-2];
   assign pipe_gs_wb_valid_t18     = pipe_valid[BankTap-1];
   assign pipe_eng_wb_valid        = pipe_valid[BankTap];
@@ -216,7 +222,7 @@ module lbv_bp_engine_pipe
   logic kept_seen;
   logic kept_parity;
 
-  assign pipe_kept = pipe_valid[ConvTap] && !conv_pipe_kill && (pipe_flags[ConvTap].pass == PassNone);
+  assign pipe_kept = pipe_conv_valid_t15 && !conv_pipe_kill;
   assign pipe_eng_iteration = pipe_kept &&
       (!kept_seen || (pipe_flags[ConvTap].iter_parity != kept_parity));
 
