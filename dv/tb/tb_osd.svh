@@ -300,6 +300,77 @@
   // took in a first run without a stop.
   int unsigned osd_placements = 8;
   int unsigned osd_stops_inside;
+  int unsigned osd_stops_in_step[3];  // pass, walk, solve
+
+  // STEP MONITOR
+  // The engine's step, from the control's contract signals, only to place
+  // and classify the stops. The spans of the last post-processing that ended
+  // are kept, in cycles from its first busy cycle.
+  typedef enum int {
+    OsdIdle,
+    OsdPass,
+    OsdWalk,
+    OsdSolve
+  } osd_step_e;
+  osd_step_e osd_step = OsdIdle;
+  int unsigned osd_busy_cycles;
+  int osd_span_first[3];
+  int osd_span_last[3];
+  int osd_last_first[3];
+  int osd_last_last[3];
+  int osd_period_first[$];  // three per post-processing that ended, in order
+  int osd_period_last[$];
+  bit osd_watch_write;
+  osd_step_e osd_step_at_write;
+  int unsigned osd_cycle_at_write;
+
+  function automatic string osd_step_name(osd_step_e step);
+    case (step)
+      OsdPass: return "pass";
+      OsdWalk: return "walk";
+      OsdSolve: return "solve";
+      default: return "idle";
+    endcase
+  endfunction
+
+`ifndef TB_NETLIST
+  bit osd_trace = $test$plusargs("osd_trace");
+  osd_step_e osd_traced = OsdIdle;
+
+  always @(posedge clk) begin
+    if (osd_trace && osd_step != osd_traced) begin
+      $display("[%0d] engine post-processor step %s, busy cycle %0d", control.cycle, osd_step_name(osd_step),
+               osd_busy_cycles);
+      osd_traced = osd_step;
+    end
+    if (!rst_n || !dut.u_bp_engine.ctl_osd_busy) begin
+      if (osd_step != OsdIdle)
+        for (int step = 0; step < 3; step++) begin
+          osd_period_first.push_back(osd_span_first[step]);
+          osd_period_last.push_back(osd_span_last[step]);
+        end
+      osd_step = OsdIdle;
+      osd_busy_cycles = 0;
+    end else begin
+      if (osd_step == OsdIdle) begin
+        osd_step = OsdPass;
+        osd_span_first = '{-1, -1, -1};
+        osd_span_last = '{-1, -1, -1};
+      end
+      if (dut.u_bp_engine.eng_vnu_walk_start) osd_step = OsdWalk;
+      else if (dut.u_bp_engine.ctl_osd_solve) osd_step = OsdSolve;
+      else if (dut.u_bp_engine.vnu_eng_walk_done || dut.u_bp_engine.osd_ctl_solve_done) osd_step = OsdPass;
+      if (osd_span_first[osd_step-1] < 0) osd_span_first[osd_step-1] = int'(osd_busy_cycles);
+      osd_span_last[osd_step-1] = int'(osd_busy_cycles);
+      osd_busy_cycles++;
+    end
+    if (osd_watch_write && axil_if.awvalid && axil_if.awready) begin
+      osd_step_at_write = osd_step;
+      osd_cycle_at_write = osd_busy_cycles;
+      osd_watch_write = 0;
+    end
+  end
+`endif
 
   function automatic bit osd_test(string name);
     return name == "osd_stop";
@@ -329,11 +400,13 @@
   endtask
 
   // Span of window 1's post-processor, from OSD_CYCLES read at the results of
-  // windows 0 and 1
+  // windows 0 and 1. The result of window 1 can leave after window 2 has
+  // started, so where the monitor sees the steps it gives the span instead.
   task automatic osd_calibrate(tb_item experiment[$], output int unsigned span);
     longint unsigned base = res_packets;
     int unsigned at_window0;
     int unsigned at_window1;
+    int unsigned periods = osd_period_first.size();
     stream_running = 1;
     fork
       run_stream(experiment);
@@ -344,7 +417,24 @@
     host.read(RegOsdCycles, at_window1);
     wait_results("calibration");
     span = at_window1 - at_window0;
+`ifndef TB_NETLIST
+    if (osd_period_first.size() < periods + 6) begin
+      control.fail("calibration: the engine did not post-process windows 0 and 1");
+      return;
+    end
+    span = 0;
+    for (int step = 0; step < 3; step++) begin
+      osd_last_first[step] = osd_period_first[periods+3+step];
+      osd_last_last[step] = osd_period_last[periods+3+step];
+      if (osd_last_last[step] + 1 > int'(span)) span = osd_last_last[step] + 1;
+    end
+`endif
     $display("[%0d] window 1 of the experiment: %0d post-processor cycles", control.cycle, span);
+`ifndef TB_NETLIST
+    for (int step = 0; step < 3; step++)
+      $display("window 1 %s: cycles %0d to %0d", osd_step_name(osd_step_e'(step + 1)), osd_last_first[step],
+               osd_last_last[step]);
+`endif
     if (span < 8) control.fail($sformatf("window 1 spends %0d cycles in the post-processor, too few to place stops", span));
   endtask
 
@@ -361,6 +451,8 @@
       run_stream(experiment);
     join_none
     osd_wait_result(base + 1, "placement, window 0");
+    // Every round is in before the stop, so an abort leaves no round behind it
+    wait (!stream_running);
     host.read(RegOsdCycles, start);
     value = start;
     while (value - start < offset && res_packets == base + 1) host.read(RegOsdCycles, value);
@@ -368,12 +460,19 @@
     if (landed) osd_stops_inside++;
     $display("[%0d] %s at post-processor cycle %0d of window 1 (offset %0d)%s", control.cycle, stop,
              value - start, offset, landed ? "" : ": window 1 already done");
+    osd_step_at_write = OsdIdle;
+    if (stop == "reset") begin
+      osd_step_at_write  = osd_step;
+      osd_cycle_at_write = osd_busy_cycles;
+    end else begin
+      osd_watch_write = 1;
+    end
 
     case (stop)
       "abort": begin
-        wait (!stream_running);
         windows = lbvm_outstanding(0) + 1;
         host.write(ctx_reg(0, CtxCmd), 1);
+        osd_note_step(landed);
         wait_results("after the abort");
         if (landed) begin
           for (int unsigned k = 1; k < windows; k++) begin
@@ -391,6 +490,7 @@
         end
       end
       "reset": begin
+        osd_note_step(landed);
         reset_block(test_random.range(1, 8), 1);
         check_registers("after the reset in the post-processor");
         load_tables(test_case);
@@ -404,6 +504,7 @@
         longint unsigned since = control.cycle;
         void'(lbvm_reg_predict(RegCtrl, ctrl));
         host.write(RegCtrl, ctrl | 2);
+        osd_note_step(landed);
         while (!status[0]) begin
           host.read(RegGstatus, status);
           control.check_wait(since, "struct_grant after a request in the post-processor");
@@ -424,6 +525,12 @@
     endcase
   endtask
 
+  function automatic void osd_note_step(bit landed);
+    $display("[%0d] stop taken in the %s step, busy cycle %0d", control.cycle, osd_step_name(osd_step_at_write),
+             osd_cycle_at_write);
+    if (landed && osd_step_at_write != OsdIdle) osd_stops_in_step[osd_step_at_write-1]++;
+  endfunction
+
   // Record 0 of the graph written again with its own words inside the grant
   task automatic osd_rewrite_record(tb_case test_case);
     bit selected = 0;
@@ -442,6 +549,7 @@
   task automatic run_osd_test(tb_case test_case, ref tb_item stream[$]);
     tb_item experiment[$];
     int unsigned span;
+    int unsigned offsets[$];
     string stop = "abort";
     int unsigned delay_percent = host.delay_percent;
 
@@ -458,13 +566,32 @@
     // Register reads without host delays, so the offsets land closely
     host.delay_percent = 0;
     osd_calibrate(experiment, span);
-    for (int unsigned k = 0; k < osd_placements && control.errors == 0; k++) begin
-      int unsigned offset = 1 + (k * (span - 2)) / (osd_placements - 1);
-      osd_place(test_case, experiment, offset, stop);
+    // The middle of each step first where the monitor saw them, then offsets
+    // spread over the span
+`ifndef TB_NETLIST
+    // The mark pass ends where walk 0 starts
+    if (osd_last_first[1] > 0) offsets.push_back(osd_last_first[1] / 2);
+    for (int step = 1; step < 3; step++) begin
+      int first = osd_last_first[step];
+      int last = osd_last_last[step];
+      if (first >= 0) offsets.push_back(int'((first + last) / 2));
+    end
+`endif
+    for (int unsigned k = 0; k < osd_placements; k++) offsets.push_back(1 + (k * (span - 2)) / (osd_placements - 1));
+    foreach (offsets[k]) begin
+      if (control.errors != 0) break;
+      osd_place(test_case, experiment, offsets[k], stop);
     end
     host.delay_percent = delay_percent;
-    if (osd_stops_inside * 2 < osd_placements)
+    $display("stops inside the post-processor: %0d of %0d, in a pass %0d, a walk %0d, a solve %0d", osd_stops_inside,
+             offsets.size(), osd_stops_in_step[0], osd_stops_in_step[1], osd_stops_in_step[2]);
+    if (osd_stops_inside * 2 < offsets.size())
       control.fail($sformatf("only %0d of %0d stops landed inside the post-processor", osd_stops_inside,
-                             osd_placements));
+                             offsets.size()));
+`ifndef TB_NETLIST
+    for (int step = 0; step < 3; step++)
+      if (osd_stops_in_step[step] == 0)
+        control.fail($sformatf("no %s inside a %s", stop, osd_step_name(osd_step_e'(step + 1))));
+`endif
     run_stream(stream);
   endtask
