@@ -350,6 +350,7 @@ module lbv_bp_engine_ctl
   logic             osd_go;
   logic             pass_done;
   logic             pass_end;
+  logic             pass_error;
   logic             wait_over;
   logic             grow_next;
   logic             osd_solved;
@@ -361,15 +362,17 @@ module lbv_bp_engine_ctl
       !gs_eng_graph_error;
   assign pass_done = (state == StPassDrain) || ((state == StPass) && gs_eng_leg_done);
   assign pass_end = pass_done && drained;
+  assign pass_error = pass_end && gs_eng_graph_error;
   assign wait_over = (wait_q == '0);
   assign grow_next = current.osd_grow && !osd_gen_q;
 
   always_comb begin
-    osd_solved = (pass_end && (pass_kind_q == PassMark) && !resid_q) ||
+    osd_solved = (pass_end && !gs_eng_graph_error && (pass_kind_q == PassMark) && !resid_q) ||
         ((state == StFlipWait) && wait_over);
     osd_overflow = ((state == StWalk) && vnu_eng_walk_done && vnu_eng_walk_overflow) ||
         ((state == StRowWait) && wait_over && osd_ctl_row_overflow);
-    osd_failed = (state == StSolve) && osd_ctl_solve_done && !osd_ctl_consistent && !grow_next;
+    osd_failed = ((state == StSolve) && osd_ctl_solve_done && !osd_ctl_consistent && !grow_next) ||
+        pass_error;
     osd_finish = osd_solved || osd_overflow || osd_failed;
   end
 
@@ -434,7 +437,9 @@ module lbv_bp_engine_ctl
           state <= StPass;
         end
         StPass, StPassDrain: begin
-          if (pass_end) begin
+          if (pass_error) begin
+            state <= StExport;
+          end else if (pass_end) begin
             case (pass_kind_q)
               PassGather: state <= StRowWait;
               PassMark: state <= resid_q ? StWalkGap : StExport;
@@ -555,6 +560,10 @@ module lbv_bp_engine_ctl
           current.summary.converged  <= relay_ctl_window_converged;
           current.summary.legs       <= relay_ctl_legs;
           current.summary.iterations <= iterations;
+        end
+        // A pass stopped by a graph error fails the post-processor and flags the window.
+        if (pass_error) begin
+          current.summary.graph_error <= 1'b1;
         end
         if (osd_finish) begin
           current.summary.converged    <= osd_solved;
