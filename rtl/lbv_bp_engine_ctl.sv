@@ -341,8 +341,9 @@ module lbv_bp_engine_ctl
   // POST-PROCESSOR STEPS
   // The post-processor follows a last leg that ended without a converged
   // solution or a graph error. Its passes are legs of one iteration and end
-  // as a leg does, once the pipeline has drained, so a walk or the export
-  // sweep starts where a sweep after a leg would.
+  // as a leg does, once the pipeline has drained. The tag clear and the walks
+  // wait out a gap first, because they must not read a bank before its last
+  // write, while the export sweep after a mark pass starts as after a leg.
   osd_pass_e        pass_kind_q;
   logic             osd_gen_q;
   logic             resid_q;
@@ -518,7 +519,8 @@ module lbv_bp_engine_ctl
 
   assign ctl_leg_start = (state == StLegStart) || (state == StPassStart);
   assign eng_gs_pass = pass_kind_q;
-  assign eng_gs_pass_parity = 1'b1;  // see the graph store's iteration parity
+  // The tag clear leaves tag 0 in every slot, so marks take tag 1.
+  assign eng_gs_pass_parity = 1'b1;
   assign eng_vnu_mark_parity = 1'b1;
   assign eng_vnu_clear_start = (state == StClearStart);
   assign eng_vnu_walk_start = (state == StWalkStart);
