@@ -89,10 +89,15 @@ module lbv_osd
     end
   end
 
+  logic [OsdCols-1:0] older_q;  // columns before the appended one
+
   always_ff @(posedge clk) begin
     if (col_accept) begin
       append_index_q <= col_count_q[OsdColW-1:0];
       append_col_q   <= vnu_osd_col;
+      for (int j = 0; j < OsdCols; j++) begin
+        older_q[j] <= (OsdColW + 1)'(j) < col_count_q;
+      end
     end
   end
 
@@ -109,7 +114,7 @@ module lbv_osd
   always_comb begin
     rank_sum = '0;
     for (int j = 0; j < OsdCols; j++) begin
-      col_older[j] = OsdColW'(j) < append_index_q;
+      col_older[j] = older_q[j];
       col_above[j] = col_older[j] && (table_q[j].rel > append_col_q.rel);
       rank_sum[0][j] = (OsdColW + 1)'(col_older[j] && !col_above[j]);
     end
@@ -157,7 +162,9 @@ module lbv_osd
   logic [Banks-1:0] bank_write;
   logic [RowCountW:0] row_total;
 
-  assign row_base = ctl_osd_gather ? '0 : row_count_q;
+  // Rows never arrive with a gather pulse, so the slots count from the register alone
+  // and the control's pulse stays off the wide write path.
+  assign row_base = row_count_q;
 
   // The prefix counts take four adder levels. Each bank compares them with its own offset,
   // which comes from the count register, so no adder follows them.
@@ -219,16 +226,15 @@ module lbv_osd
     if (!rst_n) begin
       row_count_q    <= '0;
       row_overflow_q <= 1'b0;
-    end else if (ctl_osd_clear) begin
+    end else if (ctl_osd_clear || ctl_osd_gather) begin
       row_count_q    <= '0;
       row_overflow_q <= 1'b0;
-    end else if (ctl_osd_gather || (|rows_osd_valid)) begin
+    end else if (|rows_osd_valid) begin
       if (row_total > (RowCountW + 1)'(OsdRows)) begin
         row_count_q    <= RowCountW'(OsdRows);
         row_overflow_q <= 1'b1;
       end else begin
-        row_count_q    <= RowCountW'(row_total);
-        row_overflow_q <= row_overflow_q && !ctl_osd_gather;
+        row_count_q <= RowCountW'(row_total);
       end
     end
   end
