@@ -18,11 +18,11 @@ set_output_delay -clock clk -max [expr {0.33 * $clock_period}] [all_outputs]
 # register of another unit (the table bus from the register block's bus
 # register, the issue hold from the engine control, the slot half of the
 # prior generator's schedule path from the stage 1 register of the prior
-# generator), so they get that register's clock-to-q at the slow corner into
+# generator, the gathered rows from the row former's output register), so they get that register's clock-to-q at the slow corner into
 # some 12 fF instead of a third of the cycle. No port of the block is among
 # them.
 set register_inputs [get_ports -quiet -filter {direction == input} \
-  {regs_all_tbl_valid regs_all_tbl[*] eng_gs_issue_hold rd_half}]
+  {regs_all_tbl_valid regs_all_tbl[*] eng_gs_issue_hold rd_half rows_osd_valid[*] rows_osd_row[*]}]
 if {[llength $register_inputs] > 0} {
   set_input_delay -clock clk -max 150 $register_inputs
 }
