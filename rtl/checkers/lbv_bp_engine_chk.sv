@@ -29,6 +29,12 @@ module lbv_bp_engine_chk
     input bank_addr_t [NumBanks-1:0] pipe_eng_wb_addr,
     input osd_pass_e                 pipe_vnu_wr_pass,
     input logic                      ctl_osd_busy,
+    input logic                      eng_vnu_walk_gen,
+    input logic                      vnu_eng_walk_done,
+    input logic                      vnu_eng_walk_overflow,
+    input logic                      osd_ctl_row_overflow,
+    input logic                      osd_ctl_solve_done,
+    input logic                      osd_ctl_consistent,
     input events_t                   eng_regs_events
 );
 
@@ -215,9 +221,25 @@ module lbv_bp_engine_chk
       (eng_regs_events.osd_solved || eng_regs_events.osd_overflow ||
        eng_regs_events.osd_failed) |-> eng_regs_events.osd_window);
 
+  // POST-PROCESSOR STEPS
+  cover property (@(posedge clk) disable iff (!rst_n)
+      gs_eng_issue_valid && (gs_eng_issue.flags.pass == PassGrow));
+  cover property (@(posedge clk) disable iff (!rst_n)
+      vnu_eng_walk_done && vnu_eng_walk_overflow && !eng_vnu_walk_gen);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      vnu_eng_walk_done && vnu_eng_walk_overflow && eng_vnu_walk_gen);
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(osd_ctl_row_overflow));
+  cover property (@(posedge clk) disable iff (!rst_n)
+      osd_ctl_solve_done && !osd_ctl_consistent && eng_vnu_walk_gen);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      osd_ctl_solve_done && !osd_ctl_consistent && !eng_vnu_walk_gen);
+
   // LEG GAP
   a_leg_gap :
-  assert property (@(posedge clk) disable iff (!rst_n) gs_eng_issue_valid && gap_armed |->
+  // A relay leg of no iteration arms the check at its restart sweep, and the
+  // post-processor's first pass then follows the tag clear, so passes are not timed.
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gs_eng_issue_valid && gap_armed && (gs_eng_issue.flags.pass == PassNone) |->
       gap <= gap_limit)
   else $error("leg gap %0d cycles for %0d words, limit %0d", gap, gap_words, gap_limit);
 
