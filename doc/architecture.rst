@@ -1050,8 +1050,8 @@ elimination and the flip list.
    * - ``vnu_osd_col_valid``, ``vnu_osd_col``
      - in
      - 1, ``osd_col_t``
-     - column appended at index ``osd_col_count`` by an index walk (never
-       sent past index 127)
+     - column appended at index ``osd_vnu_col_count`` by an index walk
+       (never sent past index 127)
    * - ``osd_vnu_col_count``
      - out
      - ``OsdColW + 1``
@@ -1072,7 +1072,7 @@ elimination and the flip list.
    * - ``ctl_osd_solve``
      - in
      - pulse
-     - solve the matrix over columns 0 to ``osd_col_count - 1``
+     - solve the matrix over columns 0 to ``osd_vnu_col_count - 1``
    * - ``osd_ctl_solve_done``, ``osd_ctl_consistent``
      - out
      - pulse, 1
@@ -1122,12 +1122,73 @@ elimination and the flip list.
    * - ``vnu_eng_walk_done``, ``vnu_eng_walk_overflow``
      - VNU to ctl
      - walk ended; a slot found past index 127
+   * - ``eng_vnu_clear_start``, ``vnu_eng_clear_done``
+     - ctl to VNU, VNU to ctl
+     - tag clear over ``eng_vnu_export_words`` words
    * - ``eng_vnu_flip_start``
      - ctl to VNU
      - flip write: the VNU writes each ``osd_vnu_flip`` as it comes
    * - ``events_t.osd_*``
      - report to registers
      - window outcome with the window event, and ``osd_cycle``
+   * - ``pipe_conv_valid_t15``
+     - pipe to ``lbv_conv``
+     - a BP record at t+15, so that no pass is credited, stopped or killed
+   * - ``pipe_ctl_resid``
+     - pipe to ctl
+     - pulse at t+16: a row of the mark pass ended with residual 1
+   * - ``ctl_rpt_osd_busy``, ``ctl_rpt_window_osd*``
+     - ctl to report
+     - post-processor running, and the window's outcome with its done
+
+.. list-table:: lbv_osd_rows ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``pipe_rows_valid_t14``, ``pipe_rows_pass_t14``
+     - in
+     - 1, ``osd_pass_e``
+     - record at the CNP outputs and its pass kind
+   * - ``cnp_rows_q``, ``cnp_rows_mark``, ``cnp_rows_lane_valid``
+     - in
+     - ``post_t`` x 128, 128, 128
+     - lane words as read, marks (``cnp_vnu_sign`` in a pass) and lane valids at t+14
+   * - ``cnp_rows_seg``
+     - in
+     - ``seg_result_t`` x 16
+     - row results at t+14
+   * - ``rows_osd_valid``, ``rows_osd_row``
+     - out
+     - 16, ``osd_row_t`` x 16
+     - gathered rows at t+16, from registers; the row of processor k, half h
+       on port 2k+h
+
+The control's steps are spaced so that no read meets a write in flight. The
+tag clear starts two cycles after the last leg's drained end and each walk two
+cycles after its pass drained, so their first bank read follows the last bank
+write (t+19). The solve pulse follows the gather's drain by two cycles, after
+the last row (t+16) is in the matrix, and the export sweep starts two cycles
+after ``osd_ctl_flip_done``. A flip column is read in its cycle and written
+back in the next with its sign inverted, so the index stays in the word.
+``osd_cycle`` is high from the cycle after the last leg ends to the cycle
+before the export sweep starts.
+
+In ``lbv_osd`` an appended column is registered and written a cycle later with
+its rank in (reliability, index) order, found by comparing it with every older
+column and adding the results in a tree. The older columns of a higher
+reliability move up by one, so the order is ready when the solve starts. The
+16 rows of a cycle land at once in 16 banks of 16 row slots, each bank taking
+the port whose prefix count of valid bits matches its own offset from the row
+count. The elimination takes three cycles a column (select the lowest
+candidate row, fetch the pivot row, XOR it into the rows that hold the
+column), and the fetch also reads the next column, corrected in the XOR
+cycle, so the next select follows at once. A solve of N columns takes
+3N + 5 cycles (389 at 128). The flip list scans the pivot columns in N + 3
+cycles and then streams the flipped ones back to back. The matrix, the table
+and the ranks are some 39,000 flops.
 
 lbv_bp_engine_pipe
 ~~~~~~~~~~~~~~~~~~
