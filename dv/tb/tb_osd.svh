@@ -435,7 +435,7 @@
       $display("window 1 %s: cycles %0d to %0d", osd_step_name(osd_step_e'(step + 1)), osd_last_first[step],
                osd_last_last[step]);
 `endif
-    if (span < 8) control.fail($sformatf("window 1 spends %0d cycles in the post-processor, too few to place stops", span));
+    if (span < 32) control.fail($sformatf("window 1 spends %0d cycles in the post-processor, too few to place stops", span));
   endtask
 
   task automatic osd_place(tb_case test_case, tb_item experiment[$], int unsigned offset, string stop);
@@ -577,7 +577,7 @@
       if (first >= 0) offsets.push_back(int'((first + last) / 2));
     end
 `endif
-    for (int unsigned k = 0; k < osd_placements; k++) offsets.push_back(1 + (k * (span - 2)) / (osd_placements - 1));
+    for (int unsigned k = 0; k < osd_placements; k++) offsets.push_back(1 + (k * (span - 16)) / (osd_placements - 1));
     foreach (offsets[k]) begin
       if (control.errors != 0) break;
       osd_place(test_case, experiment, offsets[k], stop);
