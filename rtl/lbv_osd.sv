@@ -239,14 +239,38 @@ module lbv_osd
     end
   end
 
+  // Each bank's row is registered with its slot and written in the next cycle, so the port
+  // select and the slot decode with its fan-out to the bank's rows take a cycle each. A solve
+  // reads the matrix two cycles after its pulse at the earliest.
+  osd_row_t [Banks-1:0] wr_row_q;
+  logic [Banks-1:0][OsdRowW-SlotBankW-1:0] wr_slot_q;
+  logic [Banks-1:0] wr_en_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_en_q <= '0;
+    end else begin
+      wr_en_q <= bank_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < Banks; b++) begin
+      if (bank_write[b]) begin
+        wr_row_q[b]  <= bank_row[b];
+        wr_slot_q[b] <= bank_slot[b][OsdRowW-1:SlotBankW];
+      end
+    end
+  end
+
   logic [OsdRows-1:0] row_live;
   logic [OsdRows-1:0] row_write;
 
   always_comb begin
     for (int r = 0; r < OsdRows; r++) begin
       row_live[r]  = RowCountW'(r) < row_count_q;
-      row_write[r] = bank_write[r%Banks]
-                     && (bank_slot[r%Banks][OsdRowW-1:SlotBankW] == (OsdRowW - SlotBankW)'(r / Banks));
+      row_write[r] = wr_en_q[r%Banks]
+                     && (wr_slot_q[r%Banks] == (OsdRowW - SlotBankW)'(r / Banks));
     end
   end
 
@@ -312,7 +336,7 @@ module lbv_osd
   always_ff @(posedge clk) begin
     for (int r = 0; r < OsdRows; r++) begin
       if (row_write[r]) begin
-        matrix_q[r] <= bank_row[r%Banks];
+        matrix_q[r] <= wr_row_q[r%Banks];
       end else if (row_xor[r]) begin
         matrix_q[r] <= matrix_q[r] ^ pivot_row_q;
       end
