@@ -103,10 +103,26 @@ module lbv_osd
 
   // RANK OF THE APPENDED COLUMN
   // The new column has the highest index, so it loses every tie and moves only the older
-  // columns of a higher reliability up by one.
+  // columns of a higher reliability up by one. The comparisons are registered with the table
+  // write and summed in the next cycle, and a solve waits until the last rank is written.
   logic [OsdCols-1:0] col_older;
   logic [OsdCols-1:0] col_above;
   logic [OsdColW-1:0] append_rank;
+  logic [OsdCols-1:0] above_q;
+  logic [OsdCols-1:0] below_q;  // older columns ranked before the appended one
+  logic [OsdColW-1:0] rank_index_q;
+  logic rank_pending_q;
+  logic rank_busy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rank_pending_q <= 1'b0;
+    end else begin
+      rank_pending_q <= append_q && !ctl_osd_clear;
+    end
+  end
+
+  assign rank_busy = append_q || rank_pending_q;
 
   localparam int unsigned RankLevels = OsdColW;
   logic [RankLevels:0][OsdCols-1:0][OsdColW:0] rank_sum;  // adder tree, level by level
@@ -116,7 +132,7 @@ module lbv_osd
     for (int j = 0; j < OsdCols; j++) begin
       col_older[j] = older_q[j];
       col_above[j] = col_older[j] && (table_q[j].rel > append_col_q.rel);
-      rank_sum[0][j] = (OsdColW + 1)'(col_older[j] && !col_above[j]);
+      rank_sum[0][j] = (OsdColW + 1)'(below_q[j]);
     end
     for (int level = 0; level < RankLevels; level++) begin
       for (int j = 0; j < (OsdCols >> (level + 1)); j++) begin
@@ -129,10 +145,17 @@ module lbv_osd
   always_ff @(posedge clk) begin
     if (append_q) begin
       for (int j = 0; j < OsdCols; j++) begin
-        if (OsdColW'(j) == append_index_q) begin
-          table_q[j] <= append_col_q;
-          rank_q[j]  <= append_rank;
-        end else if (col_above[j]) begin
+        if (OsdColW'(j) == append_index_q) table_q[j] <= append_col_q;
+      end
+      above_q      <= col_above;
+      below_q      <= col_older & ~col_above;
+      rank_index_q <= append_index_q;
+    end
+    if (rank_pending_q) begin
+      for (int j = 0; j < OsdCols; j++) begin
+        if (OsdColW'(j) == rank_index_q) begin
+          rank_q[j] <= append_rank;
+        end else if (above_q[j]) begin
           rank_q[j] <= rank_q[j] + 1'b1;
         end
       end
@@ -396,7 +419,7 @@ module lbv_osd
               state_q <= FlipScan;
             end
           end
-          SolveOrder:  state_q <= SolveFetch;
+          SolveOrder:  if (!rank_busy) state_q <= SolveFetch;
           SolveSelect: state_q <= SolveFetch;
           SolveFetch:  state_q <= SolveEliminate;
           SolveEliminate: begin
@@ -436,8 +459,10 @@ module lbv_osd
         flip_vec_q   <= '0;
       end
       SolveOrder: begin
-        next_col_q    <= look_match;
-        look_q        <= look_q + 1'b1;
+        if (!rank_busy) begin
+          next_col_q <= look_match;
+          look_q     <= look_q + 1'b1;
+        end
         pivot_q       <= '0;
         pivot_found_q <= 1'b0;
         row_pivot_q   <= '0;
