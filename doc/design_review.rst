@@ -431,3 +431,115 @@ change was built after the review (commit 8b52e1c).
        ``make pnr-prior_gen_sched`` with ``rd_slot`` at 250 ps and a minimum
        of 200 ps (commit 10c45f7), which meets WC setup with +27.2 ps on
        that path.
+
+Ordered-statistics post-processor
+---------------------------------
+
+One reviewer who had no part in the plan read the requirements, the plan and
+the engine's microarchitecture and worked cases through the post-processor
+before its RTL was written (rows OR1 to OR5). A second reviewer read the
+specification, the engine contract and the RTL being written, and traced
+cases by hand without simulating them (rows R1 to R3). The cases of the second
+review that showed no fault were a row of two records whose mark depends on
+its residual, a column read by consecutive groups of a pass, slots that no
+record names, a last relay leg with an iteration limit of 0 or 1, the next
+window's start during the post-processor, a mark pass with no residual row,
+both limits in the second system, the flip write against the export sweep's
+first read, an abort, a structural update or a reset while it runs, the
+counters during passes, the row order of the row former and ``OSD`` sampled
+at decode start.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - OR1
+     - Growth decided in one index walk (generation 0 numbered up,
+       generation 1 down). Once the counters meet and growth is dropped, a
+       later generation-0 slot takes an index already written into a
+       generation-1 word, and unnumbered generation-1 words still hold a
+       reliability that the gather reads as an index. A satisfied row that
+       reads such a word is left out of the system, and the flip breaks it
+       while the window is reported converged.
+     - critical
+     - Growth is lazy: mark, walk generation 0, gather, small solve, and only
+       an inconsistent small system runs the grow pass, a walk that numbers
+       generation 1 from the next free index, a second gather and the full
+       solve. Indices are never reused.
+     - ``top_osd_directed`` (growth that solves and growth past the column
+       limit); every converged window's committed rows are checked for
+       H e = s by the testbench
+   * - OR2
+     - Gathered rows leave the CNPs at up to 16 a cycle into FIFOs drained one
+       a cycle, in a pipeline that cannot stall. Eight records of short rows
+       deliver 128 rows in 8 cycles, a second burst overflows, and a lost row
+       is left out of the system.
+     - high
+     - Rows are written into the matrix as they arrive, at consecutive slots
+       from a prefix count of the valid ports. Rows past 256 are counted and
+       the window gives up with ``osd_overflow``.
+     - unit ``osd`` (16 rows in a cycle, bursts to 256, 257, 272 and 320
+       rows), ``top_osd_rows`` (row limit passed)
+   * - OR3
+     - The grow pass ran on every window, although growth fits only for
+       one-row clusters at the team's row weights, and the cycle estimate
+       left out the small solve, the drains and the gather tail.
+     - medium
+     - Lazy growth (as OR1). The budget is about 3,000 cycles a window
+       without growth and 6,000 with it at full size.
+     - cycles per window measured by ``top_osd_directed_nogrow`` and
+       ``top_osd_directed`` (see the synthesis note); no full-size
+       measurement (see the known issues)
+   * - OR4
+     - A mark bit per posterior slot adds 20,480 flops and widens both Benes
+       networks and the VNU stages.
+     - medium
+     - The iteration tag is the mark and the hard decision stays in the sign
+       bit, so the export sweep is unchanged. The next load sweep rewrites
+       every word.
+     - ``top_osd_bb72_off``, ``top_osd_hp_off`` and ``top_osd_directed``
+       (post-processed windows followed at once by windows of the same
+       context and of the other, required by ``+osd_pairs``)
+   * - OR5
+     - Passes with the memory term rewrite marked words read with a stale
+       tag, passes counted in ``EDGES`` and ``ITERATIONS`` inflate the
+       utilization, and a mark pass with no residual row has no outcome.
+     - medium
+     - Passes run as first iterations with no memory term and the syndrome
+       from the window's detector vector, and count only in
+       ``OSD_CYCLES``. A mark pass with no residual row reports the window
+       converged with ``osd`` and no flip.
+     - ``top_osd_bb72_relay`` and ``top_osd_hp_relay`` (relay legs with
+       nonzero leg-0 gamma before the post-processor, counters checked
+       against the reference model), the model's self-test (no residual
+       row)
+   * - R1
+     - A last relay leg with an iteration limit of 0 arms the engine
+       checker's leg-gap check at its restart sweep. The tag clear is no
+       sweep start, so the mark pass's first issue is timed as a leg start
+       and the assertion fires on a correct design.
+     - medium
+     - The check skips pass records.
+     - none at the top level (see the known issues)
+   * - R2
+     - A graph record corrupted after the last leg breaks a group rule as
+       read. The pass stops before that group, the control took the pass as
+       complete, and a consistent solve of a partial system reports the
+       window converged with H e different from the syndrome.
+     - medium
+     - The specification and the control end the post-processor with
+       ``osd_failed`` and flag the window ``graph_error``.
+     - none, because a record that every BP iteration read cannot first fail
+       in a pass from the ports (see the known issues)
+   * - R3
+     - ``DECODE_CYCLES`` counted "sweeps and issue" while the post-processor
+       section left its sweeps and passes out of it.
+     - low
+     - The register row says that the post-processor's cycles count in
+       ``OSD_CYCLES`` only.
+     - the engine checker's ``osd_cycle`` assertion

@@ -1,16 +1,16 @@
 Known issues
 ============
 
-These are the gaps of release 1.0 that we know of, each with its reason.
+These are the gaps of the block that we know of, each with its reason.
+The post-processor's own gaps are listed together at the end.
 
 Features not yet built
 ----------------------
 
-Every feature of release 1.0 is built. The later work planned for the block
-(an ordered-statistics post-processor for windows that BP leaves
-unconverged, soft readout confidence, ion-loss erasures, correlated X and Z
-decoding and online estimation of idle dephasing) is not, and the first of
-these is the next to be built.
+Every feature of release 1.0 and the ordered-statistics post-processor are
+built. The later work planned for the block (soft readout confidence,
+ion-loss erasures, correlated X and Z decoding and online estimation of idle
+dephasing) is not.
 
 Failing tests
 -------------
@@ -303,3 +303,44 @@ Weaknesses
   select and hold register, not straight from the macro, and the mechanism
   path's ``rd_slot`` outputs keep the default output budget, so the two
   layouts do not bound that path between them. Found in review.
+
+Post-processor
+--------------
+
+- Layouts: ``make pnr`` lays out the post-processor's two new units
+  (``lbv_osd``, ``lbv_osd_rows``). The units it changed (engine control,
+  delay line, engine report, CNP, VNU, the graph store's issue, registers and
+  commit) were not laid out or proved again for want of time, so their rows
+  in the synthesis note's unit table are those of the release RTL.
+- ``make perf-full`` was not run with the post-processor enabled, and the
+  post-processor's cycles per window were measured only on the small cases
+  of the top-level tests (see the synthesis note), not at full size.
+- ``make ler`` shows no change of the logical failures with the
+  post-processor (17 fixed point, 18 double, with it off, on and with
+  growth), because the windows of its case commit 3 of 6 rounds and every
+  flip that the post-processor made landed in the 3 rounds not committed.
+  A run outside the Makefile that committed all 6 rounds (6,000 windows)
+  took the failures from 42 to 18 in fixed point and from 42 to 22 in double
+  precision, 18% apart, which a case set of that size cannot tell from noise.
+- Design-review row R1 (a last relay leg with an iteration limit of 0 before
+  the post-processor) has no top-level test. The reference model's self-test
+  runs that case in the model only.
+- Design-review row R2 (a graph error met by a pass) has no test. A record
+  that every BP iteration has read cannot first fail in a pass from the
+  ports, so only a backdoor write into the record pool could reach it, and
+  the engine's unit testbench does not run the post-processor.
+- The engine's unit testbench ties the post-processor off. Its steps are
+  tested at the top level and in the unit tests of ``lbv_osd``, the CNP
+  (with the row former) and the VNU.
+- ``top_osd_parity`` flags a graph record that fails parity in every read.
+  A parity error seen only by a pass cannot be set up, for the reason of R2.
+- The testbench checks H e = s of a converged window on the rows of its
+  committed rounds, and on the whole window when it ends its experiment,
+  because the decisions of the other rounds never reach the ports. Builds
+  without the correction vector skip the check.
+- No case makes growth pass the row limit. Growth past the limit is seen at
+  the column limit only.
+- ``lbv_osd_rows`` has no bound checker; its unit test compares every row
+  with a row model.
+- The gate-level run (``make gatesim``) decodes no window with the
+  post-processor enabled.

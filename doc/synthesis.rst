@@ -19,7 +19,8 @@ Flow
 - Units alone (``make synth-<unit>``, or all of them with ``make
   synth-units``) build ``lbv_cnp``, ``lbv_benes``, ``lbv_hazard_sb``,
   ``lbv_post_mem``, ``lbv_vnu``, ``lbv_graph_store``, ``lbv_dma``,
-  ``lbv_sched`` and ``lbv_ingest`` at their default parameters.
+  ``lbv_sched``, ``lbv_ingest``, ``lbv_osd`` and ``lbv_osd_rows`` at their
+  default parameters.
 - Layout (``make pnr-<unit>``, or ``make pnr`` for every unit) synthesizes a
   unit alone and takes that netlist through the stock OpenROAD-flow-scripts
   flow to a routed layout.
@@ -192,6 +193,7 @@ slow corner into about 12 fF, instead of a third of the period:
    ``eng_gs_issue_hold``, the engine control
    ``regs_gs_tmpl``, the register block's directory registers
    ``rd_half``, the prior generator's stage 1 register
+   "``rows_osd_valid``, ``rows_osd_row``", the row former's output register
 
 No port of ``lbv_top`` is among them, and the block keeps a third of the
 period at all its ports. Every other port of a unit keeps the default budget,
@@ -270,13 +272,20 @@ Synthesis
    :header-rows: 1
 
    Target, Commit, Cells, Registers, Macros, Area, Macro area, Netlist slack, Layout estimate, Failing endpoints, Peak memory
-   ``make synth``, 10c45f7, "2,829,781", "625,728", 316, "950,600", "547,727", -145.3, +7, 32, 8.1 GB
-   ``make synth-test``, 10c45f7, "1,487,910", "296,712", 165, "534,382", "321,347", +119.1, +8, 0, 4.7 GB
+   ``make synth``, 31745c1, "3,067,593", "675,213", 316, "988,565", "547,727", -169.7, +8, 18, 9.4 GB
+   ``make synth-test``, 31745c1, "1,764,768", "346,194", 165, "574,224", "321,347", +70.5, +5, 0, 5.6 GB
 
-Both runs are of the release RTL. ``make synth`` took 4 minutes and ``make
-synth-test`` 2, side by side. The test build meets the clock. The full-size
-block meets it in the layout estimate but misses in the netlist timing by
--145.3 ps at 32 endpoints, on a path inside the ingest's window unit from the
+Both runs are of the RTL with the post-processor, which adds some 240,000
+cells and 49,000 registers (``lbv_osd`` and ``lbv_osd_rows``) to either build.
+``make synth`` took 4 minutes and ``make synth-test`` 3. The test build meets
+the clock. The full-size block meets it in the layout estimate but misses in
+the netlist timing by -169.7 ps at 18 endpoints, all in the ingest's window
+unit (``u_ingest.u_window.seq_q`` and ``cur_base_q``, from the issue's
+round-robin pointer ``u_ingest.u_issue.rr_q``), whose RTL the post-processor
+did not change. The same RTL there met with +28.0 ps at commit c10f8d4 and
+missed by -24.7 ps at commit d0c6c68, so this path moves by some 200 ps from
+run to run. At the release RTL (commit 10c45f7) the block missed by -145.3 ps
+at 32 endpoints, on a path inside the ingest's window unit from the
 experiment cursor (``u_ingest.u_window.cur_idx_q``) through the select of
 the current experiment, the subtract of the rounds present and the
 full-window compare to the enable of an experiment's valid bit
@@ -313,6 +322,16 @@ pool) hold when synthesized alone.
    ``make synth-dma``, 10c45f7, "2,633", 614, 372, +562.2, +619, 0, 0.1 GB
    ``make synth-sched``, 0e477c0, "15,517", not recorded, not recorded, +150.9, +154, 0, 0.1 GB
    ``make synth-ingest``, 10c45f7, "41,747", "9,629", "11,222", +232.8, +22, 0, 0.3 GB
+   ``make synth-osd``, 31745c1, "216,774", "41,418", "32,525", +284.5, +129, 0, 1.5 GB
+   ``make synth-osd_rows``, c10f8d4, "31,060", "5,209", "4,136", +731.0, +207, 0, 0.3 GB
+
+Two attempts brought ``lbv_osd`` to the clock. The first run missed by
+-307.0 ps at the gathered rows' write (the slot compare and port select
+feeding 33,000 matrix flops, with the gather pulse on the path) and by -25.1 ps
+at the rank of an appended column. The row slots now count from the register
+alone, the rows are written a cycle after their bank select, and the rank is
+summed a cycle after its comparisons, with the solve waiting for the last
+rank.
 
 ``make synth-graph_store`` misses in its netlist timing at 90 endpoints and
 meets in its layout estimate with 25 ps. Its worst path (-279.9 ps) runs from
