@@ -51,6 +51,10 @@ perf-one: $(BUILD)/tb/111/Vtb_top $(PERF_DIR)/cases/cols2048_one/stream.txt
 # The cases are written from fixed seeds into the build folder.
 PERF_FULL_CASES := full_size full_size_tiles
 
+# Extra plusargs of the full-size runs, such as +osd=3 for the post-processor
+# with growth (make perf-full PERF_ARGS=+osd=3 PERF_DIR=build/perf_osd).
+PERF_ARGS ?=
+
 perf-full: $(PERF_FULL_CASES:%=$(PERF_DIR)/%.log)
 	@failed=0; \
 	for name in $(PERF_FULL_CASES); do \
@@ -64,7 +68,7 @@ perf-full: $(PERF_FULL_CASES:%=$(PERF_DIR)/%.log)
 	exit $$failed
 
 $(PERF_DIR)/%.log: $(TB_FULL) $(PERF_DIR)/cases/%/stream.txt
-	$(TB_FULL) +test=case +case=$(PERF_DIR)/cases/$* +seed=1 +perf +max_cycles=50000000 \
+	$(TB_FULL) +test=case +case=$(PERF_DIR)/cases/$* +seed=1 +perf +max_cycles=50000000 $(PERF_ARGS) \
 	  > $@.run 2>&1 || { tail -30 $@.run; exit 1; }
 	@mv $@.run $@
 
