@@ -493,7 +493,7 @@ at decode start.
      - Lazy growth (as OR1). The budget is about 3,000 cycles a window
        without growth and 6,000 with it at full size.
      - cycles per window measured by ``top_osd_directed_nogrow`` and
-       ``top_osd_directed`` (see the synthesis note); no full-size
+       ``top_osd_directed`` (README, Measured results); no full-size
        measurement (see the known issues)
    * - OR4
      - A mark bit per posterior slot adds 20,480 flops and widens both Benes

@@ -307,11 +307,17 @@ Weaknesses
 Post-processor
 --------------
 
-- Layouts: ``make pnr`` lays out the post-processor's two new units
-  (``lbv_osd``, ``lbv_osd_rows``). The units it changed (engine control,
-  delay line, engine report, CNP, VNU, the graph store's issue, registers and
-  commit) were not laid out or proved again for want of time, so their rows
-  in the synthesis note's unit table are those of the release RTL.
+- Layout of the delay line, after two attempts: ``make
+  pnr-bp_engine_pipe`` at commit 31745c1 misses hold by -80.8 ps at WC and
+  -17.1 ps at BC at the write-data pins of its bank-address register files,
+  where the hold repair reached its buffer limit (see the synthesis note).
+  The post-processor's new units and the other units it changed are laid
+  out and proved at that commit. The units whose logic it did not change
+  keep their layouts of the release RTL.
+- ``make synth`` at commit 31745c1 misses the clock in its netlist timing by
+  -169.7 ps at 18 endpoints in the ingest's window unit, the path of the
+  release's missed target above, which the post-processor did not change.
+  ``make synth-test`` meets with +70.5 ps.
 - ``make perf-full`` was not run with the post-processor enabled, and the
   post-processor's cycles per window were measured only on the small cases
   of the top-level tests (see the synthesis note), not at full size.

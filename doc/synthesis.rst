@@ -353,7 +353,7 @@ utilization that the run reported.
 
    Target, Commit, Cells, Area, Util., WC setup, WC hold, BC setup, BC hold, DRC, Run time, Peak memory
    ``make pnr-reset_sync``, ee019fa, 5, 8, 1%, "+1,270.5", +23.6, "+1,356.2", +11.5, 0, 43, 0.4 GB
-   ``make pnr-regs``, a120762, "21,431", "3,794", 52%, +271.8, +30.0, +507.1, +14.6, 0, 124, 0.6 GB
+   ``make pnr-regs``, 31745c1, "21,996", "3,913", 52%, +255.7, +34.1, +491.6, +14.2, 0, 58, 0.6 GB
    ``make pnr-dma``, ee019fa, "2,633", 444, 55%, +559.3, +20.9, +630.7, +19.0, 0, 39, 0.4 GB
    ``make pnr-ingest``, 10c45f7, "41,747", "12,124", 32%, +219.4, +29.8, +480.9, +6.4, 0, 100, 1.1 GB
    ``make pnr-sched``, 38ef5ce, not recorded, "3,400", 51%, +347.9, +25.4, +533.0, +13.1, 0, 57, not recorded
@@ -363,31 +363,41 @@ utilization that the run reported.
    ``make pnr-prior_gen_buffer``, 10c45f7, "9,949", "24,408", 31%, +554.1, +24.9, +954.9, +16.5, 0, 63, 0.8 GB
    ``make pnr-graph_store_pool``, 10c45f7, "27,482", "36,332", 47%, +168.7, +34.2, +443.1, +9.9, 0, 94, 1.3 GB
    ``make pnr-graph_store_load``, 38ef5ce, not recorded, "6,710", 37%, +546.2, +20.7, +625.9, +21.4, 0, 87, not recorded
-   ``make pnr-graph_store_issue``, 10c45f7, "191,011", "30,139", 53%, +257.4, +25.2, +476.6, +14.6, 0, 443, 3.9 GB
+   ``make pnr-graph_store_issue``, 31745c1, "191,266", "30,272", 53%, +329.4, +18.3, +538.0, +14.1, 0, 370, 3.9 GB
    ``make pnr-hazard_sb``, ee019fa, "124,605", "20,962", 51%, +573.4, +26.1, +635.0, +19.4, 0, 208, 2.5 GB
    ``make pnr-post_mem``, 10c45f7, "146,163", "25,275", 54%, +895.0, +10.5, "+1,145.2", +21.4, 0, 152, 2.3 GB
    ``make pnr-benes``, ee019fa, "32,431", "5,059", 51%, "+1,080.8", +19.0, "+1,241.7", +17.5, 0, 76, 0.9 GB
-   ``make pnr-cnp``, d747195, "11,300", "4,098", 32%, +669.8, +33.0, "+1,068.9", +13.6, 0, 49, 0.6 GB
-   ``make pnr-vnu``, 10c45f7, "140,715", "24,561", 53%, +209.9, +28.3, +467.7, +10.9, 0, 164, 2.6 GB
+   ``make pnr-cnp``, 31745c1, "11,624", "4,159", 32%, +660.3, +34.8, "+1,070.5", +11.7, 0, 44, 0.5 GB
+   ``make pnr-vnu``, 31745c1, "166,180", "27,297", 53%, +113.8, +18.8, +384.9, +11.0, 0, 235, 3.0 GB
    ``make pnr-conv``, 38ef5ce, not recorded, 64, 63%, +87.4, +26.8, +652.7, +28.3, 0, 38, not recorded
    ``make pnr-relay``, ee019fa, 196, 40, 60%, +278.6, +26.7, +497.8, +16.1, 0, 30, 0.4 GB
-   ``make pnr-bp_engine_ctl``, 38ef5ce, not recorded, 674, 32%, +429.1, +16.4, +566.4, +21.1, 0, 44, not recorded
-   ``make pnr-bp_engine_pipe``, a120762, "25,010", "11,045", 40%, +564.3, +32.0, +631.8, +11.7, 0, 168, 1.1 GB
-   ``make pnr-bp_engine_report``, a120762, 173, 41, 62%, "+1,170.4", +12.7, "+1,307.2", +20.5, 0, 37, 0.4 GB
-   ``make pnr-commit``, 10c45f7, "15,073", "85,035", 31%, +371.6, +43.6, +543.2, +12.7, 0, 112, 1.7 GB
+   ``make pnr-bp_engine_ctl``, 31745c1, "3,277", 693, 31%, +409.2, +15.6, +556.7, +16.7, 0, 37, 0.4 GB
+   ``make pnr-bp_engine_pipe``, 31745c1, "25,524", "11,198", 40%, +564.0, -80.8, +631.8, -17.1, 0, 81, 1.1 GB
+   ``make pnr-bp_engine_report``, 31745c1, 184, 46, 65%, "+1,191.9", +13.1, "+1,317.8", +24.7, 0, 29, 0.4 GB
+   ``make pnr-commit``, 31745c1, "14,922", "85,027", 31%, +229.8, +18.3, +460.6, +13.9, 0, 85, 1.6 GB
    ``make pnr-sol_store``, 10c45f7, "2,409", "6,395", 19%, +589.2, +27.2, +923.2, +23.3, 0, 54, 0.6 GB
+   ``make pnr-osd``, 31745c1, "216,774", "36,078", 50%, +700.5, +31.5, "+1,083.2", +13.7, 0, 402, 4.8 GB
+   ``make pnr-osd_rows``, 31745c1, "31,060", "4,547", 50%, "+1,049.0", +56.1, "+1,242.1", +16.5, 0, 65, 0.7 GB
 
-Every unit passes, with every net routed and no router fault. The schedule
-path meets WC setup by +27.2 ps on its paths from ``rd_slot`` through the
-scratch select into the slot value registers, with the minimum of 200 ps on
-``rd_slot``. The RTL and constraints of every unit in the table are those of
-the release: no file that a unit reads changed after the commit of its run,
-except that later commits of ``syn/lbv.sdc`` changed only the budgets of the
-schedule path's own ports (``rd_slot`` and its slot value outputs), which no
-other unit has, and later commits of ``syn/pnr/config.mk`` and the unit list
-added or changed settings of other units only. Every run was of commit
-10c45f7, and they shared the machine (the schedule path with 6 cores, the
-others two or three at a time with 2 or 3 cores each).
+Every unit but the delay line passes, with every net routed and no router
+fault. The post-processor's units and every unit whose RTL it changed were
+laid out again at commit 31745c1, one or two at a time with 4 or 6 cores. The
+other rows are of the release RTL: the post-processor widened a few shared
+types of their ports (``events_t``, ``dec_sum_t``) but changed none of their
+logic, and they were not laid out again.
+
+The delay line (``bp_engine_pipe``) misses hold by -80.8 ps at WC and
+-17.1 ps at BC, at the write-data pins of its bank-address register files.
+Its 4,300 register-file inputs each need 50 ps of hold after a clock that
+reaches the macros some 100 ps later than the neighbouring registers, and the
+hold repair stopped at its buffer limit (9,007 buffers). A second attempt
+with the repair aimed at 0 ps instead of 10 gave -82.5 ps and -16.8 ps, and
+was not kept. The routed netlist of the first attempt is proved equal to its
+RTL. Known issues lists the miss.
+
+The schedule path meets WC setup by +27.2 ps on its paths from ``rd_slot``
+through the scratch select into the slot value registers, with the minimum of
+200 ps on ``rd_slot``.
 
 Layouts of a unit alone take the default port budgets around logic that sits
 between two registers inside the block, so a slack at a port is a bound and
@@ -401,7 +411,7 @@ Equivalence
 
    Target, Commit, Netlist, Proof time, Result
    ``make eqcheck-pnr-reset_sync``, ee019fa, routed, 0, proved
-   ``make eqcheck-pnr-regs``, a120762, routed, 16, "proved, unknowns free"
+   ``make eqcheck-pnr-regs``, 31745c1, routed, 9, "proved"
    ``make eqcheck-pnr-dma``, ee019fa, routed, 1, proved
    ``make eqcheck-pnr-ingest``, 10c45f7, routed, 12, "proved, unknowns free"
    ``make eqcheck-pnr-sched``, 38ef5ce, routed, 10, "proved, unknowns not recorded"
@@ -411,19 +421,21 @@ Equivalence
    ``make eqcheck-pnr-prior_gen_buffer``, 10c45f7, routed, 1, proved
    ``make eqcheck-pnr-graph_store_pool``, 10c45f7, routed, 7, proved
    ``make eqcheck-pnr-graph_store_load``, 38ef5ce, routed, 11, "proved, unknowns not recorded"
-   ``make eqcheck-pnr-graph_store_issue``, 10c45f7, routed, 110, "proved, unknowns free"
+   ``make eqcheck-pnr-graph_store_issue``, 31745c1, routed, 125, "proved"
    ``make eqcheck-pnr-hazard_sb``, ee019fa, routed, 73, "proved, unknowns free"
    ``make eqcheck-pnr-post_mem``, 10c45f7, routed, 19, "proved, unknowns free"
    ``make eqcheck-pnr-benes``, ee019fa, routed, 4, proved
-   ``make eqcheck-pnr-cnp``, d747195, routed, 3, proved
-   ``make eqcheck-pnr-vnu``, 10c45f7, routed, 34, proved
+   ``make eqcheck-pnr-cnp``, 31745c1, routed, 3, "proved, unknowns free"
+   ``make eqcheck-pnr-vnu``, 31745c1, routed, 61, "proved, unknowns free"
    ``make eqcheck-pnr-conv``, 38ef5ce, routed, 1, "proved, unknowns not recorded"
    ``make eqcheck-pnr-relay``, ee019fa, routed, 0, proved
-   ``make eqcheck-pnr-bp_engine_ctl``, 38ef5ce, routed, 3, "proved, unknowns not recorded"
-   ``make eqcheck-pnr-bp_engine_pipe``, a120762, routed, 7, proved
-   ``make eqcheck-pnr-bp_engine_report``, a120762, routed, 0, "proved, unknowns free"
-   ``make eqcheck-pnr-commit``, 10c45f7, routed, 9, "proved, unknowns free"
+   ``make eqcheck-pnr-bp_engine_ctl``, 31745c1, routed, 2, "proved"
+   ``make eqcheck-pnr-bp_engine_pipe``, 31745c1, routed, 5, "proved, unknowns free"
+   ``make eqcheck-pnr-bp_engine_report``, 31745c1, routed, 1, "proved"
+   ``make eqcheck-pnr-commit``, 31745c1, routed, 8, "proved"
    ``make eqcheck-pnr-sol_store``, 10c45f7, routed, 1, proved
+   ``make eqcheck-pnr-osd``, 31745c1, routed, 75, "proved"
+   ``make eqcheck-pnr-osd_rows``, 31745c1, routed, 7, "proved, unknowns free"
    ``make eqcheck-synth-cnp``, 10c45f7, synthesized, 4, proved
    ``make eqcheck-synth-benes``, 10c45f7, synthesized, 6, proved
    ``make eqcheck-synth-hazard_sb``, 10c45f7, synthesized, 75, "proved, unknowns free"
