@@ -15,9 +15,12 @@ dephasing) is not.
 Failing tests
 -------------
 
-None. ``.ci/run`` on a clean clone of commit 10c45f7 passed every step,
-with all 144 top-level tests and every enabled mutant row killed or proved
-equivalent.
+None known. ``.ci/run`` on a clean clone of commit 31745c1 passed every
+step but the mutant rows, with all 165 top-level tests passing. Rows m76,
+m81 and m84 named lines that the post-processor's edits had moved or
+changed, so m84 found no line and m76 and m81 mutated a copy of their line
+elsewhere. Their rows were corrected, and each was then killed when run
+alone; CI has not yet run them in a whole ``make ci``.
 
 Missed targets
 --------------
