@@ -493,8 +493,8 @@ at decode start.
      - Lazy growth (as OR1). The budget is about 3,000 cycles a window
        without growth and 6,000 with it at full size.
      - cycles per window measured by ``top_osd_directed_nogrow`` and
-       ``top_osd_directed`` (README, Measured results); no full-size
-       measurement (see the known issues)
+       ``top_osd_directed`` (README, Measured results), and one window past
+       the column limit in ``make perf-full PERF_ARGS=+osd=3``
    * - OR4
      - A mark bit per posterior slot adds 20,480 flops and widens both Benes
        networks and the VNU stages.

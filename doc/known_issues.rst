@@ -321,9 +321,11 @@ Post-processor
   -169.7 ps at 18 endpoints in the ingest's window unit, the path of the
   release's missed target above, which the post-processor did not change.
   ``make synth-test`` meets with +70.5 ps.
-- ``make perf-full`` was not run with the post-processor enabled, and the
-  post-processor's cycles per window were measured only on the small cases
-  of the top-level tests (see the synthesis note), not at full size.
+- ``make perf-full PERF_ARGS=+osd=3`` (commit c633c77) keeps 90.3% and 88.3%
+  edge utilization with the post-processor and growth enabled, but only one
+  of its 30 windows ran the post-processor (past the column limit, 2,524
+  cycles). Its cycles per window were otherwise measured only on the small
+  cases of the top-level tests (README, Measured results).
 - ``make ler`` shows no change of the logical failures with the
   post-processor (17 fixed point, 18 double, with it off, on and with
   growth), because the windows of its case commit 3 of 6 rounds and every
