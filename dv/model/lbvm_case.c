@@ -18,6 +18,8 @@ struct runner {
   int windows;
   int converged;
   int osd[4];
+  int osd_flips;
+  int osd_committed_flips;
   int aborted_alternatives;
   int mismatches;
   unsigned long exp_serial[MAX_CTX];
@@ -49,7 +51,8 @@ static void print_legs(FILE *out, const struct lbvm_window *window)
   }
   if (dec->osd != OSD_NONE) {
     static const char *const outcome[] = {"", "solved", "overflow", "failed"};
-    fprintf(out, "# osd %x %04x %s flips %d\n", window->ctx, window->seq, outcome[dec->osd], dec->osd_flips);
+    fprintf(out, "# osd %x %04x %s flips %d committed %d\n", window->ctx, window->seq, outcome[dec->osd],
+            dec->osd_flips, dec->osd_committed_flips);
   }
 }
 
@@ -77,6 +80,8 @@ static void drain_one(struct runner *run, struct lbvm_window *window)
   if (window->dec.osd != OSD_NONE) {
     run->osd[0]++;
     run->osd[window->dec.osd]++;
+    run->osd_flips += window->dec.osd_flips;
+    run->osd_committed_flips += window->dec.osd_committed_flips;
   }
   run->aborted_alternatives += window->abort_epoch != 0;
 
@@ -238,8 +243,10 @@ static int compare_truth(struct runner *run, const char *dir)
       fprintf(run->out, "# ctx %d: %d experiments decoded, %d in truth.txt\n", ctx, run->decoded[ctx]->count, count);
     for (index = 0; index < count; index++) {
       experiments++;
-      if (index >= run->decoded[ctx]->count || run->decoded[ctx]->frame[index] != truth[ctx]->frame[index])
+      if (index >= run->decoded[ctx]->count || run->decoded[ctx]->frame[index] != truth[ctx]->frame[index]) {
+        fprintf(run->out, "# failure %d %d\n", ctx, index);
         failures++;
+      }
     }
     free(truth[ctx]);
   }
@@ -259,7 +266,7 @@ static void usage(const char *program)
           "  -d  write OSD after the case's configuration (1 enable, 3 enable and grow)\n"
           "  -l  print each window's legs\n"
           "  -q  print the summary only\n"
-          "  -t  count logical failures against truth.txt\n"
+          "  -t  count logical failures against truth.txt and list the failed experiments\n"
           "  -p  store that table word with bad parity, and report the windows it flags\n",
           program);
 }
@@ -346,8 +353,8 @@ int lbvm_case_main(int argc, char **argv, int use_double)
   if (!status) {
     fprintf(run.out, "# windows %d converged %d abortable %d\n", run.windows, run.converged,
             run.aborted_alternatives);
-    fprintf(run.out, "# osd windows %d solved %d overflow %d failed %d\n", run.osd[0], run.osd[OSD_SOLVED],
-            run.osd[OSD_OVERFLOW], run.osd[OSD_FAILED]);
+    fprintf(run.out, "# osd windows %d solved %d overflow %d failed %d flips %d committed %d\n", run.osd[0],
+            run.osd[OSD_SOLVED], run.osd[OSD_OVERFLOW], run.osd[OSD_FAILED], run.osd_flips, run.osd_committed_flips);
     if (flip_count) {
       int flagged;
       int count;

@@ -226,6 +226,7 @@ struct lbvm_decode {
   double weight;
   int osd;       /* OSD_NONE when the post-processor did not run */
   int osd_flips;
+  int osd_committed_flips; /* of osd_flips, those in the committed rounds */
   uint8_t *decision; /* one byte per column slot of the window */
   /* per leg, for the case runner's leg report */
   int leg_iterations[MAX_LEGS];

@@ -241,14 +241,21 @@ void lbvm_osd_window(struct lbvm_decode *dec, const struct lbvm_graph *graph, co
                      int grow)
 {
   int slots = graph->total_words * NUM_BANKS;
+  int committed = graph->base[graph->commit] * NUM_BANKS;
   int *reliability = (int *)malloc(((size_t)slots + 1) * sizeof(int));
+  uint8_t *before = (uint8_t *)malloc((size_t)committed + 1);
   int slot;
 
   for (slot = 0; slot < slots; slot++) {
     double magnitude = fabs(engine->posterior(engine->state, slot));
     reliability[slot] = magnitude >= 255.0 ? 255 : (int)floor(magnitude);
   }
+  memcpy(before, dec->decision, (size_t)committed);
   dec->osd = lbvm_osd_solve(graph, dec->decision, reliability, grow, &dec->osd_flips);
   if (dec->osd == OSD_SOLVED) dec->converged = 1;
+
+  dec->osd_committed_flips = 0;
+  for (slot = 0; slot < committed; slot++) dec->osd_committed_flips += before[slot] != dec->decision[slot];
+  free(before);
   free(reliability);
 }
