@@ -55,7 +55,15 @@ PERF_FULL_CASES := full_size full_size_tiles
 # with growth (make perf-full PERF_ARGS=+osd=3 PERF_DIR=build/perf_osd).
 PERF_ARGS ?=
 
-perf-full: $(PERF_FULL_CASES:%=$(PERF_DIR)/%.log)
+# The post-processor at full size: a case where BP leaves a quarter or more
+# of the windows unconverged, run without growth (OSD 1) and with it (OSD 3).
+# The run fails if fewer windows ran the post-processor. Its utilization is
+# reported and not judged, because leg 0 is cut to six iterations.
+PERF_OSD_CASES := full_size_osd
+PERF_OSD_RUNS := nogrow grow
+
+perf-full: $(PERF_FULL_CASES:%=$(PERF_DIR)/%.log) \
+    $(foreach run,$(PERF_OSD_RUNS),$(PERF_OSD_CASES:%=$(PERF_DIR)/%.$(run).log))
 	@failed=0; \
 	for name in $(PERF_FULL_CASES); do \
 	  grep -E "^perf|^PASS" $(PERF_DIR)/$$name.log; \
@@ -65,10 +73,36 @@ perf-full: $(PERF_FULL_CASES:%=$(PERF_DIR)/%.log)
 	        name, u, c; \
 	      exit (u < 85) }' $(PERF_DIR)/$$name.log || failed=1; \
 	done; \
+	for name in $(PERF_OSD_CASES); do \
+	  for run in $(PERF_OSD_RUNS); do \
+	    log=$(PERF_DIR)/$$name.$$run.log; \
+	    grep -E "^perf|^PASS|^counter OSD" $$log; \
+	    if test $$run = grow; then label="with growth"; plan=6,000; else label="without growth"; plan=3,000; fi; \
+	    awk -v name=$$name -v run="$$label" -v plan=$$plan \
+	      '/^perf windows/ { w = $$3 } /^perf edge_utilization/ { u = $$3 } /^perf cycles_per_iteration/ { c = $$3 } \
+	      /^counter OSD_WINDOWS/ { o = $$3; s = $$5; v = $$7; f = $$9; k = $$11 } \
+	      END { if (w == "" || u == "" || c == "" || o == "") { print name " " run ": no figures"; exit 1 } \
+	        if (o == 0) { print name " " run ": no window ran the post-processor"; exit 1 } \
+	        printf "%s, post-processor %s: %d of %d windows ran it (%d solved, %d overflow, %d failed), %.0f cycles per window (plan about %s), edge utilization %.1f%%, %.0f cycles per iteration\n", \
+	          name, run, o, w, s, v, f, k / o, plan, u, c; \
+	        if (4 * o < w) { print name " " run ": fewer than a quarter of the windows ran the post-processor"; exit 1 } }' \
+	      $$log || failed=1; \
+	  done; \
+	done; \
 	exit $$failed
 
 $(PERF_DIR)/%.log: $(TB_FULL) $(PERF_DIR)/cases/%/stream.txt
 	$(TB_FULL) +test=case +case=$(PERF_DIR)/cases/$* +seed=1 +perf +max_cycles=50000000 $(PERF_ARGS) \
+	  > $@.run 2>&1 || { tail -30 $@.run; exit 1; }
+	@mv $@.run $@
+
+$(PERF_DIR)/%.nogrow.log: $(TB_FULL) $(PERF_DIR)/cases/%/stream.txt
+	$(TB_FULL) +test=case +case=$(PERF_DIR)/cases/$* +seed=1 +perf +max_cycles=50000000 +osd=1 \
+	  > $@.run 2>&1 || { tail -30 $@.run; exit 1; }
+	@mv $@.run $@
+
+$(PERF_DIR)/%.grow.log: $(TB_FULL) $(PERF_DIR)/cases/%/stream.txt
+	$(TB_FULL) +test=case +case=$(PERF_DIR)/cases/$* +seed=1 +perf +max_cycles=50000000 +osd=3 \
 	  > $@.run 2>&1 || { tail -30 $@.run; exit 1; }
 	@mv $@.run $@
 
@@ -106,7 +140,7 @@ $(PERF_DIR)/cases/long_window_full/stream.txt: dv/gen/make_cases.py dv/gen/compi
 
 # The full-size cases come from the compiler alone, and make cases writes them too.
 perf-cases: | $(GEN_ENV)
-	$(GEN_PYTHON) dv/gen/perf_cases.py --out $(PERF_DIR)/cases --only $(PERF_FULL_CASES) relay_full
+	$(GEN_PYTHON) dv/gen/perf_cases.py --out $(PERF_DIR)/cases --only $(PERF_FULL_CASES) $(PERF_OSD_CASES) relay_full
 	$(GEN_PYTHON) dv/gen/make_cases.py --full --out $(PERF_DIR)/cases
 
 cases: perf-cases

@@ -29,6 +29,12 @@ CASES = [
      "experiments": [24, 23], "parity_split": True, "packing": "translates", "idle_scale": 2.5, "seed": 1103,
      "build": FULL_BUILD, "observables": 8,
      "about": "The full-size graph packed as full_size, from one context."},
+    {"name": "full_size_osd", "l": 16, "m": 32, "terms_seed": 5, "W": 8, "C": 4, "P": 2, "contexts": 1,
+     "experiments": [24, 23, 24, 23], "parity_split": True, "packing": "translates", "idle_scale": 4.0,
+     "seed": 1105, "build": FULL_BUILD, "observables": 8, "iter_limit": 6,
+     "about": "The full-size graph packed as full_size, from one context, 20 windows with idle ticks scaled by "
+              "4.0 and leg 0 stopped after six iterations, so that BP leaves about a third of the windows "
+              "unconverged for the post-processor."},
     {"name": "relay_full", "l": 16, "m": 32, "terms_seed": 5, "W": 8, "C": 4, "P": 2, "contexts": 1,
      "experiments": [16], "parity_split": True, "packing": "translates", "idle_scale": 2.5, "seed": 1104,
      "build": FULL_BUILD, "observables": 8, "relay": True, "iter_limit": 3,
