@@ -246,30 +246,29 @@ cases: | $(GEN_ENV)
 $(BUILD)/model/bp_double: dv/model/bp_double.c $(MODEL_LIB)
 	gcc $(CFLAGS_MODEL) -DLBVM_MAIN -o $@ $< $(MODEL_LIB) -lm
 
-# Logical failures of the fixed-point model against double-precision BP,
-# 10,000 windows of the bivariate-bicycle code, with the post-processor off,
-# on (OSD 1) and on with growth (OSD 3). The target is 15% relative in each.
+# Logical failures of the fixed-point model against double-precision BP on
+# the [[72,12,6]] bivariate-bicycle code, with the post-processor off, on
+# (OSD 1) and on with growth (OSD 3). bb72_logical commits half of each window
+# and bb72_commit_all every round it decodes. The target is 15% relative in
+# each run, and the report gives 95% intervals from the experiments that only
+# one of two runs fails.
+LER_CASES := bb72_logical bb72_commit_all
 LER_RUNS := off:-1 osd:1 grow:3
 
-ler: $(BUILD)/model/lbvm_run $(BUILD)/model/bp_double | $(GEN_ENV)
-	@mkdir -p $(BUILD)/ler
-	test -f $(BUILD)/ler/bb72_logical/stream.txt || $(GEN_PYTHON) dv/gen/make_cases.py --large --out $(BUILD)/ler
-	@for run in $(LER_RUNS); do \
-	  name=$${run%%:*}; osd=$${run#*:}; opt=; test $$osd -ge 0 && opt="-d $$osd"; \
-	  $(BUILD)/model/lbvm_run -q -t $$opt $(BUILD)/ler/bb72_logical > $(BUILD)/ler/fixed_$$name.txt || exit 1; \
-	  $(BUILD)/model/bp_double -q -t $$opt $(BUILD)/ler/bb72_logical > $(BUILD)/ler/double_$$name.txt || exit 1; \
+ler: $(LER_CASES:%=$(BUILD)/ler/%/stream.txt) $(BUILD)/model/lbvm_run $(BUILD)/model/bp_double | $(GEN_ENV)
+	@for case in $(LER_CASES); do \
+	  for run in $(LER_RUNS); do \
+	    name=$${run%%:*}; osd=$${run#*:}; opt=; test $$osd -ge 0 && opt="-d $$osd"; \
+	    $(BUILD)/model/lbvm_run -q -t $$opt $(BUILD)/ler/$$case > $(BUILD)/ler/$$case.fixed_$$name.txt || exit 1; \
+	    $(BUILD)/model/bp_double -q -t $$opt $(BUILD)/ler/$$case > $(BUILD)/ler/$$case.double_$$name.txt || exit 1; \
+	  done; \
 	done
-	@status=0; for run in $(LER_RUNS); do \
-	  name=$${run%%:*}; \
-	  fixed=$$(sed -n 's/.*logical_failures \([0-9]*\).*/\1/p' $(BUILD)/ler/fixed_$$name.txt); \
-	  double=$$(sed -n 's/.*logical_failures \([0-9]*\).*/\1/p' $(BUILD)/ler/double_$$name.txt); \
-	  test -n "$$fixed" -a -n "$$double" -a "$$double" -gt 0 || { echo "ler $$name: no failure counts"; exit 1; }; \
-	  echo "ler $$name: logical failures fixed point $$fixed, double $$double"; \
-	  sed -n 's/^# osd /  fixed point post-processor: /p' $(BUILD)/ler/fixed_$$name.txt; \
-	  sed -n 's/^# osd /  double post-processor: /p' $(BUILD)/ler/double_$$name.txt; \
-	  awk -v f=$$fixed -v d=$$double 'BEGIN { r = (f - d) / d; if (r < 0) r = -r; \
-	    printf "  relative difference %.1f%% (target at most 15%%)\n", 100 * r; exit (r > 0.15) }' || status=1; \
-	done; exit $$status
+	$(GEN_PYTHON) dv/gen/ler_report.py --dir $(BUILD)/ler $(LER_CASES)
+
+$(BUILD)/ler/%/stream.txt: dv/gen/make_cases.py dv/gen/codes.py dv/gen/dem.py dv/gen/noise.py dv/gen/compiler.py \
+    dv/gen/tables.py | $(GEN_ENV)
+	@mkdir -p $(BUILD)/ler
+	$(GEN_PYTHON) dv/gen/make_cases.py --large --out $(BUILD)/ler --only $*
 
 # Murphi models, outside CI (Debian package rumur)
 MURPHI_MODELS := pipeline window

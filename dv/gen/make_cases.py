@@ -56,10 +56,15 @@ CASES = [
     {"name": "row_shapes", "code": "mixed_rows", "W": 3, "C": 2, "P": 2, "experiments": [6],
      "priors": "static", "seed": 707, "meas_errors": False, "corr": True,
      "about": "Rows of 4 to 32 edges: paired short rows, 16-edge rows and two-record rows."},
-    {"name": "bb72_logical", "code": "bb72", "W": 6, "C": 3, "P": 2, "experiments": [33] * 1000,
+    {"name": "bb72_logical", "code": "bb72", "W": 6, "C": 3, "P": 2, "experiments": [33] * 4000,
      "priors": "schedule", "seed": 909, "large": True, "relay": True,
-     "about": "Logical-failure statistics: 1,000 experiments of 33 rounds, 10,000 windows. "
-              "Not committed; written with --large."},
+     "about": "Logical-failure statistics: 4,000 experiments of 33 rounds, 40,000 windows. The first "
+              "1,000 experiments are those of the earlier 1,000-experiment case. Not committed; written with --large."},
+    {"name": "bb72_commit_all", "code": "bb72", "W": 6, "C": 6, "P": 2, "experiments": [33] * 4000,
+     "priors": "schedule", "seed": 910, "large": True, "relay": True,
+     "about": "Logical-failure statistics with C = W, so every round a window decodes is committed and "
+              "every flip of the post-processor can change the frame: 4,000 experiments of 33 rounds, "
+              "24,000 windows. Not committed; written with --large."},
     {"name": "long_rounds", "code": "hp_680", "W": 4, "C": 2, "P": 2, "experiments": [9, 4],
      "priors": "static", "seed": 1001, "fold_slots": True,
      "about": "Hypergraph product of sparse 4 x 28 and 10 x 20 check matrices: 80 detectors and 680 columns a round "
