@@ -71,7 +71,9 @@ syn_summary = { cat $(1)/results.rpt && grep -h "FLOW-040" $(1)/synth.log && \
   echo "failing endpoints $$(grep -c '^Endpoint' $(1)/failing.rpt)"; }
 
 # One synthesis run. $(1): top module, $(2): sources, $(3): parameters, $(4): run folder,
-# $(5): stages folder that guides the equivalence check, or empty
+# $(5): stages folder that guides the equivalence check, or empty.
+# The layout estimate passes only on note FLOW-040 saying that the clock is
+# met, so a missing note or any other wording fails the run.
 define SYN_RUN
 	@mkdir -p $(4)
 	$(if $(5),@rm -rf $(5))
@@ -102,7 +104,9 @@ define SYN_RUN
 	status=$$?; \
 	$(call syn_summary,$(4)) > $(4)/timing.txt || status=1; \
 	cat $(4)/timing.txt; \
-	if grep -q "FLOW-040.* missed by" $(4)/synth.log; then echo "setup missed by the layout estimate"; status=1; fi; \
+	estimate=$$(grep -h "\[FLOW-040\]" $(4)/synth.log); \
+	if test -z "$$estimate" || echo "$$estimate" | grep -vq "the clock of [0-9.]* ps is met with [0-9.]* ps to spare"; then \
+	  echo "setup not met by the layout estimate"; status=1; fi; \
 	test $$status -eq 0 || { grep -h "ERROR\|negative setup" $(4)/synth.log | head -20; exit 1; }
 endef
 
