@@ -157,59 +157,98 @@ laid out alone.
 - Every data port has a maximum delay of a third of the period (733 ps)
   outside the block. Inputs are driven by a ``BUFx2_ASAP7_75t_R`` cell and
   outputs drive 2 fF.
-- Inputs have a minimum delay of 40 ps and outputs one of 10 ps. The input
-  minimums of ``lbv_top`` count from the clock edge at its ports. The one
-  exception is ``rd_slot`` of the prior generator's schedule path, given
-  below.
+- Inputs have a minimum delay of 40 ps and outputs one of 10 ps.
 - ``rst_n`` gets the same maximum delay but is a false path, and so are the
   asynchronous clear pins, because the reset net is not buffered before
   placement. Paths from the synchronized reset into data logic (the port
   handshakes) are timed. In layout the reset is timed from clock tree
   synthesis on, once placement has buffered its net.
 
-A unit alone takes its input minimums against a virtual clock
-``clk_neighbour`` of the same period, because inside the block each of its
-inputs comes from a register under the same clock tree. From the floorplan on
-the router gives that clock the arrival of the clock at the unit's own
-registers (a hook of the flow does this, see Tools, section Layout). Against the ideal edge,
-the hold repair would pad every path from an input by the depth of the unit's
-tree. The virtual clock has one latency for both corners, and hold takes the
-earliest arrival at either corner, so at WC a neighbour's register may be
-taken to see the clock earlier than any register of the unit does. Outputs
-keep their minimum of 10 ps against the clock edge, because the latest
-arrival at WC would fail every output at BC. The hold of a path between two
-units is therefore checked at the input of the unit that reads it.
+The ports of ``lbv_top`` count from the clock edge at its ports.
 
-Some inputs of a unit alone come straight from a register of another unit.
-They get a maximum delay of 150 ps, the clock-to-output of a flip-flop at the
-slow corner into about 12 fF, instead of a third of the period:
+Units alone
+~~~~~~~~~~~
+
+Inside the block every port of a unit is launched or captured by a register
+under the same clock tree. A unit alone therefore takes its input delays
+against a virtual clock ``clk_neighbour`` of the same period, which the
+router aligns to the arrival of the clock at the unit's own registers from
+the floorplan on (a hook of the flow does this, see Tools, section Layout).
+Before the tree exists the virtual clock has no latency, so synthesis sees
+the ideal edge. Against the ideal edge an input maximum gained the whole
+insertion delay of the tree (up to 790 ps at WC in the mechanism path), so
+the earlier input slacks of a unit were no bound.
+
+The virtual clock has one latency for both corners. Its early value is the
+earliest arrival at BC and its late value the latest arrival at WC. This has
+the following effects:
+
+- Input maximums are launched at the latest WC arrival. At WC this is
+  pessimistic by the skew of the unit's tree, and at BC also by the
+  difference between the corners. They are never optimistic.
+- Input minimums are launched at the earliest BC arrival, which is
+  pessimistic at WC.
+- Output maximums against the virtual clock would be captured at the
+  earliest BC arrival, pessimistic at WC by the difference between the
+  corners. A path from an input to an output would lose the whole spread
+  between the two values (307 ps in the mechanism path).
+
+In layout the output maximums of a unit are therefore captured at the clock
+pin of one of its registers (``-reference_pin``), which gives the tree's
+arrival at each corner. That arrival lies within the tree's skew of the
+capturing register's, and never after the late value of the reader's virtual
+clock. Synthesis keeps the outputs on the virtual clock, because its layout
+estimate counts the tree for a virtual clock and not at a pin. The layout
+settings set ``LBV_LAYOUT``, which selects the pin.
+
+Output minimums stay on the clock edge in every run, because a hold check
+against the virtual clock would capture at the latest WC arrival and fail
+every output at BC. The hold of a path between two units is therefore
+checked at the input of the unit that reads it. The block's own outputs
+(``s_axis_syn_tready``, ``m_axis_res_*``, ``s_axil_*``, ``m_axi_*``,
+``irq``) keep their maximum on the clock edge in a unit too, because their
+budget counts from it.
+
+Port pairs
+~~~~~~~~~~
+
+Where a unit drives another from a register or a macro, the two ports are
+given as a pair. The reader's maximum input delay covers the arrival at the
+driver's port after the driver's own clock at WC, plus the setup
+uncertainty, which the driver's check takes as well. The driver's output
+gets a maximum delay of the period less that budget, so the two layouts
+together bound the path to one cycle.
 
 .. csv-table::
    :header-rows: 1
-   :widths: 40 60
+   :widths: 30 30 10 30
 
-   Input, Driven inside the block by
-   "``regs_all_tbl``, ``regs_all_tbl_valid``", the register block's bus register
-   ``eng_gs_issue_hold``, the engine control
-   ``regs_gs_tmpl``, the register block's directory registers
-   ``rd_half``, the prior generator's stage 1 register
-   "``rows_osd_valid``, ``rows_osd_row``", the row former's output register
+   Input, Output, Budget (ps), Driven by
+   "``regs_all_tbl``, ``regs_all_tbl_valid``", same names, 250, the register block's bus register
+   ``regs_gs_tmpl``, ``regs_all_tmpl``, 250, the register block's directory registers
+   ``eng_gs_issue_hold``, same name, 250, the engine control's hold register
+   "``rows_osd_valid``, ``rows_osd_row``", same names, 250, the row former's output register
+   ``rd_half``, ``mech_sched_rd_half``, 250, the prior generator's stage 1 register
+   ``rd_slot``, ``mech_sched_rd_slot``, 650, the mechanism RAM's macros through the wrapper's read select
 
-No port of ``lbv_top`` is among them, and the block keeps a third of the
-period at all its ports. Every other port of a unit keeps the default budget,
-which is pessimistic where another unit drives it from a register. The job
-port of the graph store (``sch_eng_load_job``) keeps it, because the scheduler
-drives it from its job RAM through the wrapper's hold select.
+A register reached its port 138 ps after its clock at WC in the register
+block and 140 ps in the mechanism path, whose die is wide for its macros.
+The earlier budget of 150 ps held only the register's clock-to-output. The
+slot numbers left the mechanism path 495 ps after the clock reached the
+macro at WC, 218 ps of it the macro's clock-to-output and the rest the
+wrapper's read select and the wire to the port.
 
-The schedule path of the prior generator alone has one further exception.
-Its slot numbers (``rd_slot``) come straight from the mechanism RAM's read
-data, so they get a maximum input delay of 250 ps (the macro's 218 ps
-clock-to-output and some wire) and a minimum of 200 ps, just under that
-clock-to-output. With the usual minimum of 40 ps the hold repair put about
-260 ps of buffers at the end of the unit's longest setup path, which then
-missed WC setup by -69.1 ps (commit c830c22). The slot values that it
-selects with them are registered inside the unit, so its outputs keep the
-default budget.
+The slot numbers take the usual minimum of 40 ps. Their driver reaches the
+port 71 to 101 ps after the wrapper's hold register sees the clock at BC, so
+the earlier minimum of 200 ps, taken from the macro's clock-to-output, did
+not hold.
+
+Every other port of a unit keeps the default budgets, which are pessimistic
+where another unit drives it from a register. They do not bound a path with
+logic on both sides of the port, which gets two budgets around its one
+cycle. The job port of the graph store (``sch_eng_load_job``) is such a
+port, because the scheduler drives it from its job RAM through the wrapper's
+hold select.
 
 Layout settings
 ~~~~~~~~~~~~~~~
@@ -218,6 +257,8 @@ Every unit runs from ``syn/pnr/config.mk`` with the constraints above, the
 platform's six RAM and register-file macros, a placement density of 0.60 and
 a square core. The hold repair aims at 10 ps (``HOLD_SLACK_MARGIN``), so that
 the routed netlist keeps some margin at BC, and the setup repair at 0 ps.
+They also set ``LBV_LAYOUT``, so that the constraints capture a unit's
+outputs at a register's clock pin.
 
 .. csv-table::
    :header-rows: 1
