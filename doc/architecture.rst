@@ -1194,13 +1194,19 @@ lbv_bp_engine_pipe
 ~~~~~~~~~~~~~~~~~~
 
 The delay line takes each record's flags, Benes control and bank addresses at
-issue (t) and gives them back at the taps where the other units need them. The
-flags travel in flops. The Benes control for the write network and the bank
-addresses go through two small RAMs (``u_benes_delay``, 16 words, and
-``u_bank_delay``, 32 words) that are written at issue and read one cycle
-before their tap. The bank addresses leave the RAM at t+17 and pass two
-registers to the bank write at t+19, so the scoreboard sees the writes of the
-next two cycles. The kill and the iteration tag join the line at t+16.
+issue (t) and gives them back at the taps where the other units need them.
+Every field moves one stage a cycle through flops, and a stage loads only when
+the stage before it holds a record. The Benes control (832 bits) runs 15
+stages, to the read network at t+3 and the write network at t+15. The bank
+addresses (1,152 bits) run 19 stages and are tapped at t+17 and t+18 for the
+scoreboard, which sees the writes of the next two cycles, and at t+19 for the
+bank write. The kill and the iteration tag join the line at t+16.
+
+The delay line holds some 34,000 flops. Each stage is a register of its own
+and no larger than 1,152 bits, so none of it is mapped to macros. We moved the
+two fields out of register files because the files' write data came straight
+from the issue ports, and in layout their clock reached the macros some 100 ps
+after the neighbouring registers, so their 50 ps of hold could not be met.
 
 The unit also holds the write register, which takes the write network's
 posteriors at t+18, and the convergence register, which takes the CNPs' row
@@ -1777,9 +1783,10 @@ array over 4,096 bits by the way it is accessed:
   RAM, instead of into stacks of register files.
 - Entries are packed several to a macro word only where every write covers
   the whole word (graph records, and prior words staged by group).
-- Arrays that are read and written in the same cycles (delay lines, the ring,
-  the job queue, the check state, the solution buffers) keep 1R1W register
-  files, one entry to a word.
+- Arrays that are read and written in the same cycles (the ring, the job
+  queue, the check state, the solution buffers) keep 1R1W register files, one
+  entry to a word. The engine's delay line is a chain of flop stages instead
+  (see lbv_bp_engine_pipe above).
 
 The table lists every array over 4,096 bits at full size. Fill is the array's
 bits over the bits of its macros.
@@ -1873,24 +1880,11 @@ bits over the bits of its macros.
      - 32 x 46 register file
      - 8
      - 96%
-   * - Benes delay (16 x 832)
-     - 13,312
-     - engine, every cycle
-     - engine, every cycle
-     - 32 x 46 register file
-     - 19
-     - 48%
-   * - bank address delay (32 x 1,152)
-     - 36,864
-     - engine, every cycle
-     - engine, every cycle
-     - 32 x 46 register file
-     - 26
-     - 96%
 
-That is 316 macros in place of 1,873. ``make synth`` on the sources at commit
+That is 271 macros in place of 1,873. ``make synth`` on the sources at commit
 77088d4 measured 316 macros with 547,727 square micrometres of macro area,
-against 640,052 before. The schedule directory (3,328 bits), the
+against 640,052 before, and that count held the 45 register files of the
+engine's delay line, which are flops since. The schedule directory (3,328 bits), the
 PWL and heating tables and the slot scratch stay flops.
 
 How each single-port table keeps its read off its write:

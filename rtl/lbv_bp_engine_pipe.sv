@@ -50,14 +50,13 @@ module lbv_bp_engine_pipe
   localparam int unsigned LaneTap = ReadTap + LatBenes + LatCnp;  // CNP outputs, t+14
   localparam int unsigned ConvTap = LaneTap + LatVnuLane;  // convergence, t+15
   localparam int unsigned BankTap = LatPipe;  // bank write, t+19
-  localparam int unsigned BenesDepth = 16;
-  localparam int unsigned BankDepth = 32;
-  localparam int unsigned PointerW = $clog2(BankDepth);
+  localparam int unsigned WbTap = BankTap - 2;  // scoreboard look-ahead, t+17
 
   // DELAY LINE
-  // Narrow record fields travel in flops. The bank addresses and the Benes
-  // control go through two small RAMs written at issue and read at their tap,
-  // so the graph RAM is read once per record.
+  // Every field travels in flops, one register of at most 1,152 bits per
+  // stage. Register files are avoided here because their write data came
+  // straight from the issue ports and missed hold at the macros, whose clock
+  // arrives some 100 ps after the registers'.
   typedef struct packed {
     osd_pass_e         pass;
     logic              iter_parity;
@@ -70,8 +69,8 @@ module lbv_bp_engine_pipe
   logic        [BankTap:ConvTap+1]                pipe_parity;
   logic        [BankTap:ConvTap+1]                pipe_kill;
   osd_pass_e   [BankTap:ConvTap+1]                pipe_pass;
-  logic        [        ReadTap:1][BenesBits-1:0] pipe_benes;
-  logic        [     PointerW-1:0]                pipe_pointer;
+  logic        [        ConvTap:1][BenesBits-1:0] pipe_benes;
+  bank_addr_t  [        BankTap:1][ NumBanks-1:0] pipe_bank;
 
   assign pipe_valid[0] = gs_pipe_issue_valid;
 
@@ -90,13 +89,8 @@ module lbv_bp_engine_pipe
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pipe_valid[BankTap:1] <= '0;
-      pipe_pointer          <= '0;
-    end else begin
-      pipe_valid[BankTap:1] <= pipe_valid[BankTap-1:0];
-      pipe_pointer          <= pipe_pointer + 1'b1;
-    end
+    if (!rst_n) pipe_valid[BankTap:1] <= '0;
+    else pipe_valid[BankTap:1] <= pipe_valid[BankTap-1:0];
   end
 
   for (genvar s = 1; s <= ConvTap; s++) begin : g_flags
@@ -123,46 +117,28 @@ module lbv_bp_engine_pipe
     end
   end
 
+  // BENES CONTROL
   always_ff @(posedge clk) begin
     if (pipe_valid[0]) pipe_benes[1] <= gs_pipe_benes;
   end
 
-  for (genvar s = 2; s <= ReadTap; s++) begin : g_benes_read
+  for (genvar s = 2; s <= ConvTap; s++) begin : g_benes
     always_ff @(posedge clk) begin
       if (pipe_valid[s-1]) pipe_benes[s] <= pipe_benes[s-1];
     end
   end
 
-  lbv_ram_1r1w #(
-      .Depth(BenesDepth),
-      .Width(BenesBits)
-  ) u_benes_delay (
-      .clk    (clk),
-      .wr_en  (gs_pipe_issue_valid),
-      .wr_addr(pipe_pointer[$clog2(BenesDepth)-1:0]),
-      .wr_data(gs_pipe_benes),
-      .rd_en  (pipe_valid[ConvTap-1]),
-      .rd_addr(pipe_pointer[$clog2(BenesDepth)-1:0] - $clog2(BenesDepth)'(ConvTap - 1)),
-      .rd_data(pipe_wnb_ctl_t15)
-  );
-
-  lbv_ram_1r1w #(
-      .Depth(BankDepth),
-      .Width($bits(bank_addr_t) * NumBanks)
-  ) u_bank_delay (
-      .clk    (clk),
-      .wr_en  (gs_pipe_issue_valid),
-      .wr_addr(pipe_pointer),
-      .wr_data(gs_pipe_bank),
-      .rd_en  (pipe_valid[BankTap-3]),
-      .rd_addr(pipe_pointer - PointerW'(BankTap - 3)),
-      .rd_data(pipe_gs_wb_addr_t17)
-  );
-
-  // The scoreboard looks two writes ahead, so the addresses leave the buffer at t+17.
+  // BANK ADDRESSES
+  // The scoreboard looks two writes ahead, so the addresses are tapped at
+  // t+17 and t+18 as well.
   always_ff @(posedge clk) begin
-    if (pipe_valid[BankTap-2]) pipe_gs_wb_addr_t18 <= pipe_gs_wb_addr_t17;
-    if (pipe_valid[BankTap-1]) pipe_eng_wb_addr <= pipe_gs_wb_addr_t18;
+    if (pipe_valid[0]) pipe_bank[1] <= gs_pipe_bank;
+  end
+
+  for (genvar s = 2; s <= BankTap; s++) begin : g_bank
+    always_ff @(posedge clk) begin
+      if (pipe_valid[s-1]) pipe_bank[s] <= pipe_bank[s-1];
+    end
   end
 
   // TAPS
@@ -173,9 +149,13 @@ module lbv_bp_engine_pipe
   assign pipe_eng_valid_t15       = pipe_valid[ConvTap];
   assign pipe_conv_pair_t15       = pipe_flags[ConvTap].pair;
   assign pipe_conv_group_last_t15 = pipe_flags[ConvTap].group_last;
-  assign pipe_gs_wb_valid_t17     = pipe_valid[BankTap-2];
-  assign pipe_gs_wb_valid_t18     = pipe_valid[BankTap-1];
+  assign pipe_wnb_ctl_t15         = pipe_benes[ConvTap];
+  assign pipe_gs_wb_valid_t17     = pipe_valid[WbTap];
+  assign pipe_gs_wb_addr_t17      = pipe_bank[WbTap];
+  assign pipe_gs_wb_valid_t18     = pipe_valid[WbTap+1];
+  assign pipe_gs_wb_addr_t18      = pipe_bank[WbTap+1];
   assign pipe_eng_wb_valid        = pipe_valid[BankTap];
+  assign pipe_eng_wb_addr         = pipe_bank[BankTap];
   assign pipe_vnu_wr_kill         = pipe_kill[BankTap];
   assign pipe_vnu_wr_tag          = pipe_parity[BankTap];
   assign pipe_vnu_wr_pass         = pipe_pass[BankTap];
@@ -210,7 +190,8 @@ module lbv_bp_engine_pipe
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) pipe_ctl_resid <= 1'b0;
-    else pipe_ctl_resid <= pipe_valid[ConvTap] && (pipe_flags[ConvTap].pass == PassMark) && resid_any;
+    else
+      pipe_ctl_resid <= pipe_valid[ConvTap] && (pipe_flags[ConvTap].pass == PassMark) && resid_any;
   end
 
   // ITERATIONS KEPT

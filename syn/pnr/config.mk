@@ -35,8 +35,7 @@ export PLACE_DENSITY ?= 0.60
 ifneq ($(filter $(LBV_UNIT),reset_sync),)
 export DIE_AREA = 0 0 30 30
 export CORE_AREA = 2 2 28 28
-else ifneq ($(filter $(LBV_UNIT),sol_store ingest commit cnp bp_engine_pipe prior_gen_mech \
-  prior_gen_buffer),)
+else ifneq ($(filter $(LBV_UNIT),sol_store ingest commit cnp prior_gen_mech prior_gen_buffer),)
 # The macros of these units are placed by our own script, in pairs whose pin
 # edges face a 20 um channel, with every pin on an M4 track, and with M5
 # blocked over the pin edges so that the router reaches the pins on M4. Rows
