@@ -10,6 +10,7 @@ rtl/checkers/lbv_graph_store_chk.sv
 rtl/checkers/lbv_hazard_sb_chk.sv
 rtl/checkers/lbv_ingest_chk.sv
 rtl/checkers/lbv_osd_chk.sv
+rtl/checkers/lbv_osd_rows_chk.sv
 rtl/checkers/lbv_post_mem_chk.sv
 rtl/checkers/lbv_prior_gen_chk.sv
 rtl/checkers/lbv_relay_chk.sv

@@ -25,6 +25,7 @@ rtl/checkers/lbv_benes_chk.sv
 rtl/checkers/lbv_post_mem_chk.sv
 rtl/checkers/lbv_relay_chk.sv
 rtl/checkers/lbv_vnu_chk.sv
+rtl/checkers/lbv_osd_rows_chk.sv
 rtl/checkers/lbv_osd_chk.sv
 rtl/checkers/lbv_bp_engine_chk.sv
 rtl/checkers/lbv_bp_engine_pipe_chk.sv
