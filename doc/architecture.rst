@@ -386,7 +386,7 @@ before it issues.
      - P_new and flip per lane; convergence decides, later records killed
      - ``lbv_vnu``, ``lbv_conv``
    * - t+17
-     - bank addresses out of the engine's delay buffer, seen by the
+     - bank addresses out of the engine's delay line, seen by the
        scoreboard as the writes of two cycles later
      - ``lbv_bp_engine_pipe``, ``lbv_hazard_sb``
    * - t+18
