@@ -815,6 +815,38 @@ module tb_osd;
     return row;
   endfunction
 
+  task automatic open_window(input string name, input int cols, input rel_e mode);
+    case_name = name;
+    do_clear();
+    append_columns(cols, 1'b0, mode, 0);
+    do_gather();
+  endtask
+
+  // Two rows over column 0, with the residuals given
+  task automatic two_rows(input string name, input bit resid0, input bit resid1,
+                          output bit consistent);
+    osd_row_t rows[$];
+    open_window(name, 2, RelRandom);
+    rows.push_back(row_of(colset_t'('b01), resid0));
+    rows.push_back(row_of(colset_t'('b01), resid1));
+    send_rows(rows, PortsFull, 0);
+    do_solve(consistent);
+  endtask
+
+  // A generated system over every column of a new window, flipped where consistent
+  task automatic system_window(input string name, input int cols, input rel_e mode, input int count,
+                               input kind_e kind, input ports_e ports, input bit settle);
+    osd_row_t rows[$];
+    bit consistent;
+    open_window(name, cols, mode);
+    make_system(cols, count, kind, rows);
+    send_rows(rows, ports, 0);
+    if (settle) check_overflow_settled();
+    do_solve(consistent);
+    if (consistent) do_flip();
+    directed++;
+  endtask
+
   // A small system solved by hand: rows {0,1} and {1,2}, both with residual 1.
   task automatic directed_hand(input string name, input int rel0, input int rel1, input int rel2,
                                input colset_t expected);
@@ -852,10 +884,7 @@ module tb_osd;
     do_flip();
     directed++;
 
-    case_name = "columns and no rows";
-    do_clear();
-    append_columns(5, 1'b0, RelRandom, 0);
-    do_gather();
+    open_window("columns and no rows", 5, RelRandom);
     idle(2);
     do_solve(consistent);
     do_flip();
@@ -867,36 +896,17 @@ module tb_osd;
     directed_hand("hand, tie broken by index", 3, 7, 3, colset_t'('b101));
     directed_hand("hand, extreme reliabilities", 255, 0, 255, colset_t'('b010));
 
-    case_name = "contradicting rows";
-    do_clear();
-    append_columns(2, 1'b0, RelRandom, 0);
-    do_gather();
-    rows.delete();
-    rows.push_back(row_of(colset_t'('b01), 1'b1));
-    rows.push_back(row_of(colset_t'('b01), 1'b0));
-    send_rows(rows, PortsFull, 0);
-    do_solve(consistent);
+    two_rows("contradicting rows", 1'b1, 1'b0, consistent);
     if (consistent) fail("reference: contradicting rows consistent");
     directed++;
 
-    case_name = "repeated row";
-    do_clear();
-    append_columns(2, 1'b0, RelRandom, 0);
-    do_gather();
-    rows.delete();
-    rows.push_back(row_of(colset_t'('b01), 1'b1));
-    rows.push_back(row_of(colset_t'('b01), 1'b1));
-    send_rows(rows, PortsFull, 0);
-    do_solve(consistent);
+    two_rows("repeated row", 1'b1, 1'b1, consistent);
     if (!consistent || last_flips != colset_t'('b01)) fail("reference: repeated row");
     do_flip();
     directed++;
 
     // a row of no indexed column still counts in the consistency
-    case_name = "row of no column";
-    do_clear();
-    append_columns(3, 1'b0, RelRandom, 0);
-    do_gather();
+    open_window("row of no column", 3, RelRandom);
     rows.delete();
     rows.push_back(row_of(colset_t'('b011), 1'b1));
     rows.push_back(row_of('0, 1'b0));
@@ -905,9 +915,7 @@ module tb_osd;
     do_solve(consistent);
     do_flip();
     rows[1].resid = 1'b1;
-    do_clear();
-    append_columns(3, 1'b0, RelRandom, 0);
-    do_gather();
+    open_window("row of no column", 3, RelRandom);
     send_rows(rows, PortsSparse, 0);
     do_solve(consistent);
     if (consistent) fail("reference: empty row of residual 1 consistent");
@@ -918,10 +926,7 @@ module tb_osd;
     osd_row_t rows[$];
     bit consistent;
 
-    case_name = "16 rows in one cycle";
-    do_clear();
-    append_columns(20, 1'b0, RelRandom, 0);
-    do_gather();
+    open_window("16 rows in one cycle", 20, RelRandom);
     make_system(20, OsdRowPorts, KindConsistent, rows);
     send_rows(rows, PortsFull, 0);
     do_solve(consistent);
@@ -929,30 +934,17 @@ module tb_osd;
     directed++;
 
     for (int k = 0; k <= KindZeroResid; k++) begin
-      case_name = $sformatf("full size, kind %0d", k);
-      do_clear();
-      append_columns(OsdCols, 1'b0, rel_e'(k % 5), 0);
-      do_gather();
-      make_system(OsdCols, OsdRows, kind_e'(k), rows);
-      send_rows(rows, PortsFull, 0);
-      check_overflow_settled();
-      do_solve(consistent);
-      if (consistent) do_flip();
-      directed++;
+      system_window($sformatf("full size, kind %0d", k), OsdCols, rel_e'(k % 5), OsdRows,
+                    kind_e'(k), PortsFull, 1'b1);
     end
 
-    case_name = "full size, equal reliabilities";
-    do_clear();
-    append_columns(OsdCols, 1'b0, RelEqual, 0);
-    do_gather();
-    make_system(OsdCols, OsdRows, KindRedundant, rows);
-    send_rows(rows, PortsRandom, 0);
-    do_solve(consistent);
-    if (consistent) do_flip();
-    directed++;
+    system_window("full size, equal reliabilities", OsdCols, RelEqual, OsdRows, KindRedundant,
+                  PortsRandom, 1'b0);
 
     // 257 rows, then bursts past the limit, each followed by a clean window
     for (int extra = 1; extra <= 64; extra = (extra == 1) ? 16 : extra * 4) begin
+      // The count is drawn after the clear's cycle to keep the stimulus,
+      // because the column driver draws from the same generator every cycle.
       case_name = $sformatf("%0d rows", OsdRows + extra);
       do_clear();
       append_columns(urange(1, OsdCols), 1'b0, RelRandom, 0);
@@ -966,10 +958,7 @@ module tb_osd;
                  KindConsistent, RelRandom, PortsRandom, 0);
     end
 
-    case_name = "overflow with sparse rows";
-    do_clear();
-    append_columns(40, 1'b0, RelRandom, 0);
-    do_gather();
+    open_window("overflow with sparse rows", 40, RelRandom);
     make_system(40, OsdRows + 1, KindRandom, rows);
     send_rows(rows, PortsRandom, 10);
     check_overflow_settled();
@@ -993,18 +982,12 @@ module tb_osd;
     bit consistent;
 
     // a full window, then a small one that must see none of it
-    case_name = "large window";
-    do_clear();
-    append_columns(OsdCols, 1'b0, RelRandom, 0);
-    do_gather();
+    open_window("large window", OsdCols, RelRandom);
     make_system(OsdCols, OsdRows, KindConsistent, rows);
     send_rows(rows, PortsFull, 0);
     do_solve(consistent);
     do_flip();
-    case_name = "small window after a large one";
-    do_clear();
-    append_columns(3, 1'b0, RelRandom, 0);
-    do_gather();
+    open_window("small window after a large one", 3, RelRandom);
     rows.delete();
     rows.push_back(row_of(colset_t'('b111), 1'b1));
     send_rows(rows, PortsSparse, 0);
@@ -1021,10 +1004,7 @@ module tb_osd;
     for (int k = 0; k < 6; k++) begin
       int cols0;
       cols0 = (k < 2) ? OsdCols / 2 : urange(1, OsdCols - 1);
-      case_name = $sformatf("second gather %0d", k);
-      do_clear();
-      append_columns(cols0, 1'b0, RelRandom, 0);
-      do_gather();
+      open_window($sformatf("second gather %0d", k), cols0, RelRandom);
       make_system(cols0, (k == 0) ? OsdRows : urange(2, OsdRows), KindInconsistent, rows);
       send_rows(rows, PortsFull, 0);
       do_solve(consistent);
@@ -1041,10 +1021,7 @@ module tb_osd;
     end
 
     // gather 1 with rows over generation 0 only: stale rows of gather 0 would break it
-    case_name = "second gather over fewer rows";
-    do_clear();
-    append_columns(8, 1'b0, RelRandom, 0);
-    do_gather();
+    open_window("second gather over fewer rows", 8, RelRandom);
     rows.delete();
     rows.push_back(row_of(colset_t'('h01), 1'b1));
     rows.push_back(row_of(colset_t'('h01), 1'b0));

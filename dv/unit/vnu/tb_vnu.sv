@@ -550,6 +550,15 @@ module tb_vnu;
     issued[cycle] = rec;
   endtask
 
+  // Either bound, or a uniform value between them
+  function automatic int random_value(input int choices, input int limit);
+    case ($urandom_range(choices, 0))
+      0: return limit;
+      1: return -limit;
+      default: return $urandom_range(2 * limit, 0) - limit;
+    endcase
+  endfunction
+
   task automatic drive_lanes(input bit enable);
     cnp_valid = enable && ($urandom_range(3, 0) != 0);
     for (int l = 0; l < NumLanes; l++) begin
@@ -557,20 +566,8 @@ module tb_vnu;
       int r;
       bit s;
       bit lv;
-      case ($urandom_range(
-          5, 0
-      ))
-        0: q = 511;
-        1: q = -511;
-        default: q = $urandom_range(1022, 0) - 511;
-      endcase
-      case ($urandom_range(
-          4, 0
-      ))
-        0: r = 127;
-        1: r = -127;
-        default: r = $urandom_range(254, 0) - 127;
-      endcase
+      q = random_value(5, 511);
+      r = random_value(4, 127);
       s = 1'($urandom);
       lv = ($urandom_range(4, 0) != 0);
       cnp_q[l] = PostW'(q);
@@ -702,27 +699,44 @@ module tb_vnu;
   endtask
 
   // SWEEP
-  task automatic sweep(input int n_export, input bit zero, input int sol, input int n_load,
-                       input int half);
-    int start_cycle;
-    int n;
-    for (int w = 0; w < n_export; w++) begin
+  // Expected export words, and the sum of the priors under their set bits
+  function automatic int queue_exports(input int n, input bit zero, input int sol, input bit spare,
+                                       input int half);
+    int total;
+    total = 0;
+    for (int w = 0; w < n; w++) begin
       export_t e;
       e.word   = w;
       e.buffer = sol;
-      e.spare  = 1'b0;
-      for (int b = 0; b < NumBanks; b++) e.bits[b] = !zero && (model_post[b][w] < 0);
+      e.spare  = spare;
+      for (int b = 0; b < NumBanks; b++) begin
+        e.bits[b] = !zero && (model_post[b][w] < 0);
+        if (e.bits[b]) total += prior_table[half][w][b];
+      end
       export_queue.push_back(e);
     end
+    return total;
+  endfunction
+
+  task automatic start_sweep(input int n_export, input bit zero, input int sol, input int n_load,
+                             input int half, input bit leg_end, input bit restart);
     sweep_start = 1'b1;
-    sweep_leg_end = 1'b0;
-    sweep_restart = 1'b0;
+    sweep_leg_end = leg_end;
+    sweep_restart = restart;
     export_words = (WordW + 1)'(n_export);
     export_zero = zero;
     export_sol = 2'(sol);
     load_words = (WordW + 1)'(n_load);
     load_half = 1'(half);
     sweeps_started++;
+  endtask
+
+  task automatic sweep(input int n_export, input bit zero, input int sol, input int n_load,
+                       input int half);
+    int start_cycle;
+    int n;
+    void'(queue_exports(n_export, zero, sol, 1'b0, half));
+    start_sweep(n_export, zero, sol, n_load, half, 1'b0, 1'b0);
     start_cycle = cycle;
     n = (n_export > n_load) ? n_export : n_load;
     while (sweeps_done < sweeps_started) begin
@@ -758,18 +772,7 @@ module tb_vnu;
                                input int new_leg, input bit bank);
     int start_cycle;
     int total;
-    total = 0;
-    for (int w = 0; w < n; w++) begin
-      export_t e;
-      e.word   = w;
-      e.buffer = sol;
-      e.spare  = 1'b1;
-      for (int b = 0; b < NumBanks; b++) begin
-        e.bits[b] = (model_post[b][w] < 0);
-        if (e.bits[b]) total += prior_table[half][w][b];
-      end
-      export_queue.push_back(e);
-    end
+    total = queue_exports(n, 1'b0, sol, 1'b1, half);
     if (restart) begin
       leg_start = 1'b1;
       leg = LegW'(new_leg);
@@ -779,15 +782,7 @@ module tb_vnu;
         run_gamma[b] = bank ? bank1_gamma[new_leg][b] : gamma_table[new_leg][b];
       end
     end
-    sweep_start = 1'b1;
-    sweep_leg_end = 1'b1;
-    sweep_restart = restart;
-    export_words = (WordW + 1)'(n);
-    export_zero = 1'b0;
-    export_sol = 2'(sol);
-    load_words = (WordW + 1)'(n);
-    load_half = 1'(half);
-    sweeps_started++;
+    start_sweep(n, 1'b0, sol, n, half, 1'b1, restart);
     leg_end_sweeps++;
     in_leg_end = 1'b1;
     raw_stale = 1'b1;
@@ -1281,13 +1276,7 @@ module tb_vnu;
     for (int h = 0; h < 2; h++) begin
       for (int w = 0; w < SlotWords; w++) begin
         for (int b = 0; b < NumBanks; b++) begin
-          case ($urandom_range(
-              5, 0
-          ))
-            0: prior_table[h][w][b] = 127;
-            1: prior_table[h][w][b] = -127;
-            default: prior_table[h][w][b] = $urandom_range(254, 0) - 127;
-          endcase
+          prior_table[h][w][b] = random_value(5, 127);
         end
       end
     end
