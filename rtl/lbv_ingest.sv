@@ -61,23 +61,7 @@ module lbv_ingest
   // PARSER TO RING WRITER
   logic                                            parse_ring_evt_valid;
   logic                                            ring_parse_evt_pop;
-  logic                                            parse_ring_evt_trunc;
-  logic                                            parse_ring_evt_abort;
-  logic       [             CtxW-1:0]              parse_ring_evt_ctx;
-  logic       [           NumCtx-1:0]              parse_ring_evt_ctx_hot;
-  logic                                            parse_ring_evt_first;
-  logic                                            parse_ring_evt_final;
-  logic       [           RoundW-1:0]              parse_ring_evt_round;
-  logic       [           SchedW-1:0]              parse_ring_evt_sched;
-  logic       [        DeadlineW-1:0]              parse_ring_evt_stamp;
-  logic       [          ExpTagW-1:0]              parse_ring_evt_tag;
-  logic       [             BprW-1:0]              parse_ring_evt_bpr;
-  logic       [          RingAddrW:0]              parse_ring_evt_used_max;
-  logic       [             BprW-1:0]              parse_ring_evt_beat_last;
-  logic                                            parse_ring_evt_one_beat;
-  logic       [        RoundCntW-1:0]              parse_ring_evt_rounds;
-  logic       [        RoundCntW-1:0]              parse_ring_evt_commit;
-  logic                                            parse_ring_evt_buf;
+  ing_evt_t                                        parse_ring_evt;
   logic                                            ring_parse_stage_rd_en;
   logic       [                  3:0]              ring_parse_stage_rd_addr;
   logic       [                 63:0]              parse_ring_stage_rd_data;
@@ -106,7 +90,7 @@ module lbv_ingest
   logic       [          CtxIdxW-1:0]              ring_win_qry_ctx;
   logic       [          ExpTagW-1:0]              ring_win_qry_tag;
   logic       [           RoundW-1:0]              ring_win_qry_round;
-  logic       [                  2:1][RoundW-1:0]  ring_win_qry_round_back;
+  logic       [                  2:1][ RoundW-1:0] ring_win_qry_round_back;
   logic                                            win_ring_qry_live;
   logic                                            win_ring_qry_in_range;
   logic                                            win_ring_qry_present;
@@ -151,23 +135,7 @@ module lbv_ingest
       .win_parse_exp_done      (win_parse_exp_done),
       .parse_ring_evt_valid    (parse_ring_evt_valid),
       .ring_parse_evt_pop      (ring_parse_evt_pop),
-      .parse_ring_evt_trunc    (parse_ring_evt_trunc),
-      .parse_ring_evt_abort    (parse_ring_evt_abort),
-      .parse_ring_evt_ctx      (parse_ring_evt_ctx),
-      .parse_ring_evt_ctx_hot  (parse_ring_evt_ctx_hot),
-      .parse_ring_evt_first    (parse_ring_evt_first),
-      .parse_ring_evt_final    (parse_ring_evt_final),
-      .parse_ring_evt_round    (parse_ring_evt_round),
-      .parse_ring_evt_sched    (parse_ring_evt_sched),
-      .parse_ring_evt_stamp    (parse_ring_evt_stamp),
-      .parse_ring_evt_tag      (parse_ring_evt_tag),
-      .parse_ring_evt_bpr      (parse_ring_evt_bpr),
-      .parse_ring_evt_used_max (parse_ring_evt_used_max),
-      .parse_ring_evt_beat_last(parse_ring_evt_beat_last),
-      .parse_ring_evt_one_beat (parse_ring_evt_one_beat),
-      .parse_ring_evt_rounds   (parse_ring_evt_rounds),
-      .parse_ring_evt_commit   (parse_ring_evt_commit),
-      .parse_ring_evt_buf      (parse_ring_evt_buf),
+      .parse_ring_evt          (parse_ring_evt),
       .ring_parse_stage_rd_en  (ring_parse_stage_rd_en),
       .ring_parse_stage_rd_addr(ring_parse_stage_rd_addr),
       .parse_ring_stage_rd_data(parse_ring_stage_rd_data),
@@ -185,23 +153,7 @@ module lbv_ingest
       .rst_n                    (rst_n),
       .parse_ring_evt_valid     (parse_ring_evt_valid),
       .ring_parse_evt_pop       (ring_parse_evt_pop),
-      .parse_ring_evt_trunc     (parse_ring_evt_trunc),
-      .parse_ring_evt_abort     (parse_ring_evt_abort),
-      .parse_ring_evt_ctx       (parse_ring_evt_ctx),
-      .parse_ring_evt_ctx_hot   (parse_ring_evt_ctx_hot),
-      .parse_ring_evt_first     (parse_ring_evt_first),
-      .parse_ring_evt_final     (parse_ring_evt_final),
-      .parse_ring_evt_round     (parse_ring_evt_round),
-      .parse_ring_evt_sched     (parse_ring_evt_sched),
-      .parse_ring_evt_stamp     (parse_ring_evt_stamp),
-      .parse_ring_evt_tag       (parse_ring_evt_tag),
-      .parse_ring_evt_bpr       (parse_ring_evt_bpr),
-      .parse_ring_evt_used_max  (parse_ring_evt_used_max),
-      .parse_ring_evt_beat_last (parse_ring_evt_beat_last),
-      .parse_ring_evt_one_beat  (parse_ring_evt_one_beat),
-      .parse_ring_evt_rounds    (parse_ring_evt_rounds),
-      .parse_ring_evt_commit    (parse_ring_evt_commit),
-      .parse_ring_evt_buf       (parse_ring_evt_buf),
+      .parse_ring_evt           (parse_ring_evt),
       .ring_parse_stage_rd_en   (ring_parse_stage_rd_en),
       .ring_parse_stage_rd_addr (ring_parse_stage_rd_addr),
       .parse_ring_stage_rd_data (parse_ring_stage_rd_data),

@@ -19,26 +19,10 @@ module lbv_ingest_parse
     input logic                  regs_ing_abort_next,
     input logic     [NumCtx-1:0] win_parse_exp_done,
 
-    // event queue head (a round when neither trunc nor abort is set)
-    output logic                 parse_ring_evt_valid,
-    input  logic                 ring_parse_evt_pop,
-    output logic                 parse_ring_evt_trunc,
-    output logic                 parse_ring_evt_abort,
-    output logic [     CtxW-1:0] parse_ring_evt_ctx,
-    output logic [   NumCtx-1:0] parse_ring_evt_ctx_hot,
-    output logic                 parse_ring_evt_first,
-    output logic                 parse_ring_evt_final,
-    output logic [   RoundW-1:0] parse_ring_evt_round,
-    output logic [   SchedW-1:0] parse_ring_evt_sched,
-    output logic [DeadlineW-1:0] parse_ring_evt_stamp,      // cycle of the round's tlast
-    output logic [  ExpTagW-1:0] parse_ring_evt_tag,
-    output logic [     BprW-1:0] parse_ring_evt_bpr,
-    output logic [  RingAddrW:0] parse_ring_evt_used_max,   // ring capacity less bpr
-    output logic [     BprW-1:0] parse_ring_evt_beat_last,
-    output logic                 parse_ring_evt_one_beat,
-    output logic [RoundCntW-1:0] parse_ring_evt_rounds,
-    output logic [RoundCntW-1:0] parse_ring_evt_commit,
-    output logic                 parse_ring_evt_buf,
+    // event queue head
+    output logic     parse_ring_evt_valid,
+    input  logic     ring_parse_evt_pop,
+    output ing_evt_t parse_ring_evt,
 
     input  logic        ring_parse_stage_rd_en,
     input  logic [ 3:0] ring_parse_stage_rd_addr,
@@ -60,26 +44,6 @@ module lbv_ingest_parse
     StPayload,
     StDrop
   } parse_state_e;
-
-  typedef struct packed {
-    logic                 trunc;
-    logic                 aborted;
-    logic [CtxW-1:0]      ctx;
-    logic                 first;
-    logic                 final_round;
-    logic [RoundW-1:0]    round;
-    logic [SchedW-1:0]    sched;
-    logic [DeadlineW-1:0] stamp;
-    logic [ExpTagW-1:0]   tag;
-    logic [BprW-1:0]      bpr;
-    logic [NumCtx-1:0]    ctx_hot;
-    logic [RingAddrW:0]   used_max;
-    logic [BprW-1:0]      beat_last;
-    logic                 one_beat;
-    logic [RoundCntW-1:0] rounds;
-    logic [RoundCntW-1:0] commit;
-    logic                 buffer;
-  } evt_t;
 
   // CONTEXT STATE SEEN BY THE PARSER
   logic         [   NumCtx-1:0]              open_q;
@@ -106,11 +70,11 @@ module lbv_ingest_parse
   // STAGING BUFFERS AND EVENT QUEUE
   logic                                      buf_wr_q;
   logic         [          1:0]              bufs_used_q;
-  evt_t         [ EvtDepth-1:0]              evt_mem_q;
+  ing_evt_t     [ EvtDepth-1:0]              evt_mem_q;
   logic         [  EvtPtrW-1:0]              evt_wr_ptr_q;
   logic         [  EvtPtrW-1:0]              evt_rd_ptr_q;
   logic         [    EvtPtrW:0]              evt_count_q;
-  evt_t                                      evt_head_q;
+  ing_evt_t                                  evt_head_q;
   logic                                      evt_full;
 
   // HEADER CHECKS
@@ -230,7 +194,7 @@ module lbv_ingest_parse
   logic hdr_short;
   logic pay_bad;
   logic [CtxIdxW-1:0] abort_idx;
-  evt_t push_evt;
+  ing_evt_t push_evt;
 
   assign hdr_bad = hdr_fire && (hdr_code != ErrNone);
   assign hdr_short = hdr_fire && (hdr_code == ErrNone) && s_axis_syn_tlast;
@@ -439,7 +403,7 @@ module lbv_ingest_parse
   );
 
   logic evt_pop_round;
-  assign evt_pop_round = ring_parse_evt_pop && !parse_ring_evt_trunc && !parse_ring_evt_abort;
+  assign evt_pop_round = ring_parse_evt_pop && !parse_ring_evt.trunc && !parse_ring_evt.aborted;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -492,8 +456,8 @@ module lbv_ingest_parse
   // so the ring starts its cycle from a register.
   logic evt_mem_wr;
   logic [EvtPtrW-1:0] evt_rd_ptr_next;
-  evt_t evt_head_stay;
-  evt_t evt_head_next;
+  ing_evt_t evt_head_stay;
+  ing_evt_t evt_head_next;
 
   assign evt_mem_wr = !evt_full;
   assign evt_rd_ptr_next = evt_rd_ptr_q + 1'b1;
@@ -517,26 +481,8 @@ module lbv_ingest_parse
     end
   end
 
-  evt_t head;
-  assign head = evt_head_q;
   assign parse_ring_evt_valid = (evt_count_q != '0);
-  assign parse_ring_evt_trunc = head.trunc;
-  assign parse_ring_evt_abort = head.aborted;
-  assign parse_ring_evt_ctx = head.ctx;
-  assign parse_ring_evt_ctx_hot = head.ctx_hot;
-  assign parse_ring_evt_first = head.first;
-  assign parse_ring_evt_final = head.final_round;
-  assign parse_ring_evt_round = head.round;
-  assign parse_ring_evt_sched = head.sched;
-  assign parse_ring_evt_stamp = head.stamp;
-  assign parse_ring_evt_tag = head.tag;
-  assign parse_ring_evt_bpr = head.bpr;
-  assign parse_ring_evt_used_max = head.used_max;
-  assign parse_ring_evt_beat_last = head.beat_last;
-  assign parse_ring_evt_one_beat = head.one_beat;
-  assign parse_ring_evt_rounds = head.rounds;
-  assign parse_ring_evt_commit = head.commit;
-  assign parse_ring_evt_buf = head.buffer;
+  assign parse_ring_evt = evt_head_q;
 
   // STATUS
   assign parse_ing_open = open_q;

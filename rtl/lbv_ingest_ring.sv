@@ -10,25 +10,9 @@ module lbv_ingest_ring
 
 
     // events from the parser
-    input  logic                 parse_ring_evt_valid,
-    output logic                 ring_parse_evt_pop,
-    input  logic                 parse_ring_evt_trunc,
-    input  logic                 parse_ring_evt_abort,
-    input  logic [     CtxW-1:0] parse_ring_evt_ctx,
-    input  logic [   NumCtx-1:0] parse_ring_evt_ctx_hot,
-    input  logic                 parse_ring_evt_first,
-    input  logic                 parse_ring_evt_final,
-    input  logic [   RoundW-1:0] parse_ring_evt_round,
-    input  logic [   SchedW-1:0] parse_ring_evt_sched,
-    input  logic [DeadlineW-1:0] parse_ring_evt_stamp,
-    input  logic [  ExpTagW-1:0] parse_ring_evt_tag,
-    input  logic [     BprW-1:0] parse_ring_evt_bpr,
-    input  logic [  RingAddrW:0] parse_ring_evt_used_max,
-    input  logic [     BprW-1:0] parse_ring_evt_beat_last,
-    input  logic                 parse_ring_evt_one_beat,
-    input  logic [RoundCntW-1:0] parse_ring_evt_rounds,
-    input  logic [RoundCntW-1:0] parse_ring_evt_commit,
-    input  logic                 parse_ring_evt_buf,
+    input  logic     parse_ring_evt_valid,
+    output logic     ring_parse_evt_pop,
+    input  ing_evt_t parse_ring_evt,
 
     output logic        ring_parse_stage_rd_en,
     output logic [ 3:0] ring_parse_stage_rd_addr,
@@ -67,17 +51,17 @@ module lbv_ingest_ring
     output logic                 ring_win_carry_done_valid,
     output logic [  CtxIdxW-1:0] ring_win_carry_done_ctx,
 
-    output logic [  CtxIdxW-1:0] ring_win_qry_ctx,
-    output logic [  ExpTagW-1:0] ring_win_qry_tag,
-    output logic [   RoundW-1:0] ring_win_qry_round,
+    output logic [CtxIdxW-1:0] ring_win_qry_ctx,
+    output logic [ExpTagW-1:0] ring_win_qry_tag,
+    output logic [RoundW-1:0] ring_win_qry_round,
     output logic [2:1][RoundW-1:0] ring_win_qry_round_back,  // the carry's round less 1 and 2
-    input  logic                 win_ring_qry_live,
-    input  logic                 win_ring_qry_in_range,
-    input  logic                 win_ring_qry_present,
-    input  logic                 win_ring_qry_ended,
-    input  logic [          1:0] win_ring_qry_offset,
-    input  logic [RingAddrW-1:0] win_ring_qry_base,
-    input  logic [     BprW-1:0] win_ring_qry_bpr,
+    input logic win_ring_qry_live,
+    input logic win_ring_qry_in_range,
+    input logic win_ring_qry_present,
+    input logic win_ring_qry_ended,
+    input logic [1:0] win_ring_qry_offset,
+    input logic [RingAddrW-1:0] win_ring_qry_base,
+    input logic [BprW-1:0] win_ring_qry_bpr,
 
     // round info (schedule ID and arrival cycle) for the job builder
     output logic                         ring_issue_info_wr_en,
@@ -103,7 +87,7 @@ module lbv_ingest_ring
   // CARRY INPUT REGISTER
   logic                                    carry_valid_q;
   carry_t                                  carry_q;
-  logic   [            2:1][   RoundW-1:0] carry_round_back_q;
+  logic   [       2:1][   RoundW-1:0]      carry_round_back_q;
 
   assign cmt_ing_carry_ready = rst_n && !carry_valid_q;
 
@@ -119,18 +103,18 @@ module lbv_ingest_ring
   logic sel_abort;
   logic commit_last;
 
-  assign evt_idx = parse_ring_evt_ctx[CtxIdxW-1:0];
+  assign evt_idx = parse_ring_evt.ctx[CtxIdxW-1:0];
 
   // Each context's count is compared with the head's limit in parallel, and the
   // head's one-hot context picks the result. A count select ahead of the compare
   // does not fit the cycle.
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
-      ctx_room[c] = (used_q[c] <= parse_ring_evt_used_max);
+      ctx_room[c] = (used_q[c] <= parse_ring_evt.used_max);
     end
   end
 
-  assign evt_room = |(ctx_room & parse_ring_evt_ctx_hot);
+  assign evt_room = |(ctx_room & parse_ring_evt.ctx_hot[NumCtx-1:0]);
   assign commit_busy = (beat_q != '0);
 
   // The loader owns the ring read port, so a carry waits while it reads. A
@@ -149,9 +133,9 @@ module lbv_ingest_ring
     end else if (carry_valid_q && !eng_ing_rd_valid) begin
       sel_carry = !win_evt_q;
     end else if (parse_ring_evt_valid) begin
-      if (parse_ring_evt_abort) begin
+      if (parse_ring_evt.aborted) begin
         sel_abort = 1'b1;
-      end else if (parse_ring_evt_trunc) begin
+      end else if (parse_ring_evt.trunc) begin
         sel_trunc = 1'b1;
       end else if (evt_room) begin
         sel_commit = 1'b1;
@@ -161,8 +145,8 @@ module lbv_ingest_ring
 
   // A commit starts at beat 0, where the first beat is also the last only for a
   // one-beat round. This keeps the beat compare off the select.
-  assign commit_last = sel_commit && (commit_busy ? (beat_q == parse_ring_evt_beat_last) :
-                                                    parse_ring_evt_one_beat);
+  assign commit_last = sel_commit && (commit_busy ? (beat_q == parse_ring_evt.beat_last) :
+                                                    parse_ring_evt.one_beat);
   assign ring_parse_evt_pop = commit_last || sel_trunc || sel_abort;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -179,16 +163,16 @@ module lbv_ingest_ring
   logic              commit_use_cbuf;
   logic [RingAw-1:0] commit_ring_addr;
 
-  assign commit_slot = parse_ring_evt_round[1:0];
+  assign commit_slot = parse_ring_evt.round[1:0];
 
   logic unused_round;
-  assign unused_round = ^parse_ring_evt_round[RoundW-1:2];
+  assign unused_round = ^parse_ring_evt.round[RoundW-1:2];
   assign commit_beat = beat_q[2:0];
-  assign commit_use_cbuf = !parse_ring_evt_first && cbuf_valid_q[evt_idx][commit_slot][commit_beat];
+  assign commit_use_cbuf = !parse_ring_evt.first && cbuf_valid_q[evt_idx][commit_slot][commit_beat];
   assign commit_ring_addr = {evt_idx, wr_ptr_q[evt_idx][RingAddrW-1:0] + RingAddrW'(beat_q)};
 
   assign ring_parse_stage_rd_en = sel_commit;
-  assign ring_parse_stage_rd_addr = {parse_ring_evt_buf, commit_beat};
+  assign ring_parse_stage_rd_addr = {parse_ring_evt.buffer, commit_beat};
 
   // CARRY, STAGE 0
   logic [CtxIdxW-1:0] carry_idx;
@@ -245,7 +229,7 @@ module lbv_ingest_ring
   assign eng_ing_rd_ready = rst_n;
 
   logic unused_ctx;
-  assign unused_ctx = ^{eng_ing_rd_ctx, parse_ring_evt_ctx, carry_q.ctx, sch_ing_free.ctx};
+  assign unused_ctx = ^{eng_ing_rd_ctx, parse_ring_evt.ctx, carry_q.ctx, sch_ing_free.ctx};
   assign loader_fire = eng_ing_rd_valid && eng_ing_rd_ready;
   assign ring_rd_en = loader_fire || carry_to_ring;
   assign ring_rd_addr = loader_fire ? {eng_ing_rd_ctx[CtxIdxW-1:0], eng_ing_rd_addr} :
@@ -256,7 +240,7 @@ module lbv_ingest_ring
   logic               cbuf_rd_en;
   logic [CarryAw-1:0] cbuf_addr_s0;
 
-  assign prev_rd_en = sel_commit && !parse_ring_evt_first;
+  assign prev_rd_en = sel_commit && !parse_ring_evt.first;
   assign prev_addr_s0 = {evt_idx, commit_beat};
   // A carry reads its early-carry word whether or not it is added there, which
   // keeps the window lookup off the read enable. Stage 1 uses the word only
@@ -300,7 +284,7 @@ module lbv_ingest_ring
 
   always_ff @(posedge clk) begin
     if (sel_commit || sel_carry) begin
-      first_s1     <= parse_ring_evt_first;
+      first_s1     <= parse_ring_evt.first;
       use_cbuf_s1  <= commit_use_cbuf;
       ctx_s1       <= sel_commit ? evt_idx : carry_idx;
       ring_addr_s1 <= sel_commit ? commit_ring_addr : {carry_idx, carry_ring_beat};
@@ -492,13 +476,13 @@ module lbv_ingest_ring
         logic [RingAddrW:0] used_plus;
         logic [RingAddrW:0] used_minus;
         logic [RingAddrW:0] used_both;
-        evt_here    = parse_ring_evt_ctx_hot[c];
+        evt_here    = parse_ring_evt.ctx_hot[c];
         free_here   = free_ok && (free_idx_q == CtxIdxW'(c));
         commit_here = commit_last && evt_here;
 
         // The three sums form beside the commit select, which only picks one, because
         // the select and a sum behind it do not fit one cycle.
-        used_plus  = used_q[c] + (RingAddrW + 1)'(parse_ring_evt_bpr);
+        used_plus  = used_q[c] + (RingAddrW + 1)'(parse_ring_evt.bpr);
         used_minus = used_q[c] - (RingAddrW + 1)'(free_delta_q);
         used_both  = used_plus - (RingAddrW + 1)'(free_delta_q);
 
@@ -521,12 +505,12 @@ module lbv_ingest_ring
         end
 
         if (commit_last && evt_here) begin
-          wr_ptr_q[c] <= wr_ptr_q[c] + (RingAddrW + 1)'(parse_ring_evt_bpr);
+          wr_ptr_q[c] <= wr_ptr_q[c] + (RingAddrW + 1)'(parse_ring_evt.bpr);
           slot_q[c]   <= slot_q[c] + 1'b1;
-          if (parse_ring_evt_first) begin
-            tag_live_q[c][parse_ring_evt_tag] <= 1'b1;
+          if (parse_ring_evt.first) begin
+            tag_live_q[c][parse_ring_evt.tag] <= 1'b1;
           end
-          if (parse_ring_evt_final || parse_ring_evt_first) begin
+          if (parse_ring_evt.final_round || parse_ring_evt.first) begin
             cbuf_valid_q[c] <= '0;
           end
         end
@@ -580,14 +564,14 @@ module lbv_ingest_ring
   always_ff @(posedge clk) begin
     if (commit_last || sel_trunc || sel_abort) begin
       win_ctx_q    <= evt_idx;
-      win_first_q  <= parse_ring_evt_first;
-      win_final_q  <= parse_ring_evt_final;
-      win_tag_q    <= parse_ring_evt_tag;
+      win_first_q  <= parse_ring_evt.first;
+      win_final_q  <= parse_ring_evt.final_round;
+      win_tag_q    <= parse_ring_evt.tag;
       win_base_q   <= wr_ptr_q[evt_idx][RingAddrW-1:0];
       win_slot_q   <= slot_q[evt_idx];
-      win_bpr_q    <= parse_ring_evt_bpr;
-      win_rounds_q <= parse_ring_evt_rounds;
-      win_commit_q <= parse_ring_evt_commit;
+      win_bpr_q    <= parse_ring_evt.bpr;
+      win_rounds_q <= parse_ring_evt.rounds;
+      win_commit_q <= parse_ring_evt.commit;
     end
   end
 
@@ -608,7 +592,7 @@ module lbv_ingest_ring
 
   assign ring_issue_info_wr_en = commit_last;
   assign ring_issue_info_wr_addr = {evt_idx, slot_q[evt_idx]};
-  assign ring_issue_info_wr_sched = parse_ring_evt_sched;
-  assign ring_issue_info_wr_stamp = parse_ring_evt_stamp;
+  assign ring_issue_info_wr_sched = parse_ring_evt.sched;
+  assign ring_issue_info_wr_stamp = parse_ring_evt.stamp;
 
 endmodule

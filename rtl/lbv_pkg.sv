@@ -291,6 +291,29 @@ package lbv_pkg;
     logic               only_done;
   } carry_t;
 
+  // INGEST EVENT (parser to ring writer)
+  // A round commit unless trunc or aborted is set. The one-hot context and the
+  // room and beat fields are decoded before the event queue, for the ring.
+  typedef struct packed {
+    logic                 trunc;
+    logic                 aborted;
+    logic [CtxW-1:0]      ctx;
+    logic [MaxCtx-1:0]    ctx_hot;
+    logic                 first;
+    logic                 final_round;
+    logic [RoundW-1:0]    round;
+    logic [SchedW-1:0]    sched;
+    logic [DeadlineW-1:0] stamp;  // cycle of the round's tlast
+    logic [ExpTagW-1:0]   tag;
+    logic [BprW-1:0]      bpr;
+    logic [RingAddrW:0]   used_max;  // ring capacity less bpr
+    logic [BprW-1:0]      beat_last;
+    logic                 one_beat;
+    logic [RoundCntW-1:0] rounds;
+    logic [RoundCntW-1:0] commit;
+    logic                 buffer;  // staging buffer that holds the payload
+  } ing_evt_t;
+
   // RESULT HEADER (first beat of a result packet)
   typedef struct packed {
     logic [SeqW-1:0]      win_seq;

@@ -634,8 +634,8 @@ module tb_ingest;
       if (dut.u_ring.carry_cbuf_rmw) cov_carry_acc++;
       if (dut.u_ring.sel_carry && !dut.u_ring.win_ring_qry_live) cov_carry_drop++;
       if (dut.u_ring.sel_commit && dut.u_ring.commit_use_cbuf) cov_commit_buf++;
-      if (dut.u_ring.parse_ring_evt_valid && !dut.u_ring.parse_ring_evt_trunc &&
-          !dut.u_ring.parse_ring_evt_abort && !dut.u_ring.evt_room)
+      if (dut.u_ring.parse_ring_evt_valid && !dut.u_ring.parse_ring_evt.trunc &&
+          !dut.u_ring.parse_ring_evt.aborted && !dut.u_ring.evt_room)
         cov_ring_full++;
     end
   end
