@@ -106,8 +106,8 @@ module lbv_ingest
 
   // WINDOW STATE TO JOB BUILDER
   logic       [           NumCtx-1:0]              win_issue_ready;
-  logic                                            issue_win_take_valid;
   logic       [          CtxIdxW-1:0]              issue_win_take_ctx;
+  logic       [           NumCtx-1:0]              issue_win_take_hot;
   logic       [          ExpTagW-1:0]              win_issue_tag;
   logic       [             SeqW-1:0]              win_issue_seq;
   logic       [           RoundW-1:0]              win_issue_start;
@@ -230,8 +230,8 @@ module lbv_ingest
       .win_ring_qry_base        (win_ring_qry_base),
       .win_ring_qry_bpr         (win_ring_qry_bpr),
       .win_issue_ready          (win_issue_ready),
-      .issue_win_take_valid     (issue_win_take_valid),
       .issue_win_take_ctx       (issue_win_take_ctx),
+      .issue_win_take_hot       (issue_win_take_hot),
       .win_issue_tag            (win_issue_tag),
       .win_issue_seq            (win_issue_seq),
       .win_issue_start          (win_issue_start),
@@ -257,8 +257,8 @@ module lbv_ingest
       .regs_ing_tbl_bank       (regs_ing_tbl_bank),
       .regs_ing_abort          (regs_ing_abort),
       .win_issue_ready         (win_issue_ready),
-      .issue_win_take_valid    (issue_win_take_valid),
       .issue_win_take_ctx      (issue_win_take_ctx),
+      .issue_win_take_hot      (issue_win_take_hot),
       .win_issue_tag           (win_issue_tag),
       .win_issue_seq           (win_issue_seq),
       .win_issue_start         (win_issue_start),

@@ -15,8 +15,8 @@ module lbv_ingest_issue
 
     // formed windows
     input  logic       [   NumCtx-1:0] win_issue_ready,
-    output logic                       issue_win_take_valid,
     output logic       [  CtxIdxW-1:0] issue_win_take_ctx,
+    output logic       [   NumCtx-1:0] issue_win_take_hot,
     input  logic       [  ExpTagW-1:0] win_issue_tag,
     input  logic       [     SeqW-1:0] win_issue_seq,
     input  logic       [   RoundW-1:0] win_issue_start,
@@ -46,6 +46,7 @@ module lbv_ingest_issue
 
   typedef enum logic [2:0] {
     StIdle,
+    StTake,
     StRead,
     StSumLow,
     StSumHigh,
@@ -69,6 +70,9 @@ module lbv_ingest_issue
   logic         [DeadlineW-1:0] budget_q;  // context budget, taken with the window
   logic         [      HalfW:0] sum_low_q;  // low half of the deadline and its carry
   logic         [  CtxIdxW-1:0] rr_q;
+  logic         [  CtxIdxW-1:0] take_ctx_q;
+  logic         [   NumCtx-1:0] take_hot_q;  // one-hot copy of take_ctx_q, zero outside the take
+  logic                         take_abort_q;  // abort met in the cycle of the pick
 
   // ROUND-ROBIN PICK
   logic         [  CtxIdxW-1:0] pick_idx;
@@ -90,12 +94,32 @@ module lbv_ingest_issue
     end
   end
 
-  assign issue_win_take_valid = (state_q == StIdle) && pick_any;
-  assign issue_win_take_ctx   = pick_idx;
+  // REGISTERED TAKE
+  // The pick is registered and the window is taken in the next cycle, to keep
+  // the round-robin search off the window's per-context updates. A ready
+  // window stays ready and keeps its shape until it is taken, and the builder
+  // picks again only after the take has cleared its ready bit.
+  assign issue_win_take_ctx  = take_ctx_q;
+  assign issue_win_take_hot  = take_hot_q;
 
   // The take assigns the sequence number, so the window latches its bank here.
-  assign ing_regs_form_valid  = issue_win_take_valid;
-  assign ing_regs_form_bank   = regs_ing_tbl_bank[pick_idx];
+  assign ing_regs_form_valid = (state_q == StTake);
+  assign ing_regs_form_bank  = regs_ing_tbl_bank[take_ctx_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_ctx_q   <= '0;
+      take_hot_q   <= '0;
+      take_abort_q <= 1'b0;
+    end else begin
+      take_hot_q <= '0;
+      if ((state_q == StIdle) && pick_any) begin
+        take_ctx_q           <= pick_idx;
+        take_hot_q[pick_idx] <= 1'b1;
+        take_abort_q         <= regs_ing_abort[pick_idx];
+      end
+    end
+  end
 
   // ROUND INFO
   info_t              info_wr_data;
@@ -153,29 +177,32 @@ module lbv_ingest_issue
       unique case (state_q)
         StIdle: begin
           if (pick_any) begin
-            job_q.ctx         <= CtxW'(pick_idx);
-            job_q.exp_tag     <= win_issue_tag;
-            job_q.win_seq     <= win_issue_seq;
-            job_q.first_round <= win_issue_start;
-            job_q.rounds      <= win_issue_rounds;
-            job_q.commit      <= win_issue_commit;
-            job_q.ring_base   <= win_issue_base;
-            job_q.bpr         <= win_issue_bpr;
-            job_q.flags       <= win_issue_flags;
-            job_q.deadline    <= '0;
-            job_q.tbl_bank    <= regs_ing_tbl_bank[pick_idx];
-            job_q.sched       <= '0;
-            slot_q            <= win_issue_slot;
-            rd_count_q        <= '0;
-            // The budget is registered here, so that the sum starts from two registers and not
-            // from the context select behind job_q.ctx.
-            stamp_q           <= ing_cycle;
-            budget_q          <= regs_ing_cfg[pick_idx].budget;
-            rr_q              <= (pick_idx == CtxIdxW'(NumCtx - 1)) ? '0 : pick_idx + 1'b1;
-            // An aborted window reads no round info and keeps the take as its stamp. The abort
-            // emptied its ring, so the next experiment's rounds may have reused its entries.
-            state_q           <= win_issue_flags.aborted ? StSumLow : StRead;
+            rr_q    <= (pick_idx == CtxIdxW'(NumCtx - 1)) ? '0 : pick_idx + 1'b1;
+            state_q <= StTake;
           end
+        end
+        StTake: begin
+          job_q.ctx         <= CtxW'(take_ctx_q);
+          job_q.exp_tag     <= win_issue_tag;
+          job_q.win_seq     <= win_issue_seq;
+          job_q.first_round <= win_issue_start;
+          job_q.rounds      <= win_issue_rounds;
+          job_q.commit      <= win_issue_commit;
+          job_q.ring_base   <= win_issue_base;
+          job_q.bpr         <= win_issue_bpr;
+          job_q.flags       <= win_issue_flags;
+          job_q.deadline    <= '0;
+          job_q.tbl_bank    <= regs_ing_tbl_bank[take_ctx_q];
+          job_q.sched       <= '0;
+          slot_q            <= win_issue_slot;
+          rd_count_q        <= '0;
+          // The budget is registered here, so that the sum starts from two registers and not
+          // from the context select behind job_q.ctx.
+          stamp_q           <= ing_cycle;
+          budget_q          <= regs_ing_cfg[take_ctx_q].budget;
+          // An aborted window reads no round info and keeps the take as its stamp. The abort
+          // emptied its ring, so the next experiment's rounds may have reused its entries.
+          state_q           <= win_issue_flags.aborted ? StSumLow : StRead;
         end
         StRead: begin
           // stamp of the last round
@@ -202,9 +229,12 @@ module lbv_ingest_issue
       endcase
 
       // A window can be taken ahead of its carry, which an aborted window
-      // never sends, so an abort also marks the job being built.
-      if (((state_q == StIdle) && pick_any && regs_ing_abort[pick_idx]) ||
-          ((state_q != StIdle) && regs_ing_abort[job_q.ctx[CtxIdxW-1:0]])) begin
+      // never sends, so an abort also marks the job being built. An abort in
+      // the cycle of the pick is held to the take.
+      if ((state_q == StTake) && (take_abort_q || regs_ing_abort[take_ctx_q])) begin
+        job_q.flags.aborted <= 1'b1;
+      end else if ((state_q != StIdle) && (state_q != StTake) &&
+                   regs_ing_abort[job_q.ctx[CtxIdxW-1:0]]) begin
         job_q.flags.aborted <= 1'b1;
       end
     end

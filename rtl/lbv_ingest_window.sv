@@ -25,22 +25,22 @@ module lbv_ingest_window
     input logic [  CtxIdxW-1:0] ring_win_carry_done_ctx,
 
     // carry lookup
-    input  logic [  CtxIdxW-1:0] ring_win_qry_ctx,
-    input  logic [  ExpTagW-1:0] ring_win_qry_tag,
-    input  logic [   RoundW-1:0] ring_win_qry_round,
-    input  logic [2:1][RoundW-1:0] ring_win_qry_round_back,  // the carry's round less 1 and 2
-    output logic                 win_ring_qry_live,
-    output logic                 win_ring_qry_in_range,
-    output logic                 win_ring_qry_present,
-    output logic                 win_ring_qry_ended,
-    output logic [          1:0] win_ring_qry_offset,
+    input logic [CtxIdxW-1:0] ring_win_qry_ctx,
+    input logic [ExpTagW-1:0] ring_win_qry_tag,
+    input logic [RoundW-1:0] ring_win_qry_round,
+    input logic [2:1][RoundW-1:0] ring_win_qry_round_back,  // the carry's round less 1 and 2
+    output logic win_ring_qry_live,
+    output logic win_ring_qry_in_range,
+    output logic win_ring_qry_present,
+    output logic win_ring_qry_ended,
+    output logic [1:0] win_ring_qry_offset,
     output logic [RingAddrW-1:0] win_ring_qry_base,
-    output logic [     BprW-1:0] win_ring_qry_bpr,
+    output logic [BprW-1:0] win_ring_qry_bpr,
 
     // windows to the job builder
     output logic       [   NumCtx-1:0] win_issue_ready,
-    input  logic                       issue_win_take_valid,
     input  logic       [  CtxIdxW-1:0] issue_win_take_ctx,
+    input  logic       [   NumCtx-1:0] issue_win_take_hot,
     output logic       [  ExpTagW-1:0] win_issue_tag,
     output logic       [     SeqW-1:0] win_issue_seq,
     output logic       [   RoundW-1:0] win_issue_start,
@@ -74,60 +74,85 @@ module lbv_ingest_window
     logic [RoundCntW-1:0] commit;      // C
   } exp_t;
 
-  exp_t [NumCtx-1:0][          1:0] exp_q;
-  logic [NumCtx-1:0]                arr_idx_q;
-  logic [NumCtx-1:0]                cur_idx_q;
-  logic [NumCtx-1:0][   RoundW-1:0] cur_start_q;
+  exp_t [NumCtx-1:0][1:0] exp_q;
+  logic [NumCtx-1:0] arr_idx_q;
+  logic [NumCtx-1:0] cur_idx_q;
+  logic [NumCtx-1:0][RoundW-1:0] cur_start_q;
   logic [NumCtx-1:0][RingAddrW-1:0] cur_base_q;
   logic [NumCtx-1:0][RingAddrW-1:0] cur_slot_q;
-  logic [NumCtx-1:0]                cur_first_q;
-  logic [NumCtx-1:0]                carry_wait_q;  // the newest window owes its carry
-  logic [NumCtx-1:0]                ahead_q;  // the newest window waits for the carry before it
-  logic [NumCtx-1:0][   RoundW-1:0] ahead_start_q;
+  logic [NumCtx-1:0] cur_first_q;
+  logic [NumCtx-1:0] carry_wait_q;  // the newest window owes its carry
+  logic [NumCtx-1:0] ahead_q;  // the newest window waits for the carry before it
+  logic [NumCtx-1:0][RoundW-1:0] ahead_start_q;
   logic [NumCtx-1:0][RingAddrW-1:0] ahead_base_q;
-  logic [NumCtx-1:0][     SeqW-1:0] ahead_seq_q;
-  logic [NumCtx-1:0][     SeqW-1:0] seq_q;
+  logic [NumCtx-1:0][SeqW-1:0] ahead_seq_q;
+  logic [NumCtx-1:0][SeqW-1:0] seq_q;
 
   // WINDOW FORMATION
-  exp_t [NumCtx-1:0]                cur_exp;
-  logic [NumCtx-1:0]                form_normal;
-  logic [NumCtx-1:0]                form_last;
-  logic [NumCtx-1:0]                exp_finished;
-  logic [NumCtx-1:0]                exp_switch;
-  logic [NumCtx-1:0][   RoundW-1:0] present;
+  exp_t [NumCtx-1:0] cur_exp;
+  logic [NumCtx-1:0] form_normal;
+  logic [NumCtx-1:0] form_last;
+  logic [NumCtx-1:0] exp_finished;
+  logic [NumCtx-1:0] exp_switch;
+  logic [NumCtx-1:0][RoundW-1:0] present;
   logic [NumCtx-1:0][RoundCntW-1:0] win_rounds;
   logic [NumCtx-1:0][RoundCntW-1:0] win_commit;
-  logic [NumCtx-1:0]                ready_next;
-  logic [NumCtx-1:0]                ready_q;
+  logic [NumCtx-1:0] ready_next;
+  logic [NumCtx-1:0] ready_q;
   logic [NumCtx-1:0][RoundCntW-1:0] rounds_q;
   logic [NumCtx-1:0][RoundCntW-1:0] commit_q;
   logic [NumCtx-1:0][RingAddrW-1:0] step_q;  // commit in ring beats, full window
   logic [NumCtx-1:0][RingAddrW-1:0] step_last_q;  // commit in ring beats, last window
-  logic [NumCtx-1:0]                last_q;
-  logic [NumCtx-1:0]                trunc_q;
-  logic [NumCtx-1:0]                take_mask;
+  logic [NumCtx-1:0] last_q;
+  logic [NumCtx-1:0] trunc_q;
+  logic [NumCtx-1:0] take_mask;
+
+  // Both entries form their windows in parallel and the cursor selects the
+  // results, to keep the cursor and its fanout off the subtract and compares.
+  logic [NumCtx-1:0][1:0] entry_normal;
+  logic [NumCtx-1:0][1:0] entry_last;
+  logic [NumCtx-1:0][1:0] entry_finished;
+  logic [NumCtx-1:0][1:0] entry_ready;
+  logic [NumCtx-1:0][1:0][RoundW-1:0] entry_present;
+  logic [NumCtx-1:0][1:0][RingAddrW-1:0] entry_step;
+  logic [NumCtx-1:0][1:0][RingAddrW-1:0] entry_step_last;
 
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
-      logic ended;
-      logic [RoundW-1:0] width;
-      cur_exp[c] = exp_q[c][cur_idx_q[c]];
-      present[c] = cur_exp[c].arrived - cur_start_q[c];
-      width = RoundW'(cur_exp[c].rounds);
-      ended = cur_exp[c].final_seen || cur_exp[c].trunc || cur_exp[c].aborted;
+      for (int e = 0; e < 2; e++) begin
+        logic ended;
+        logic [RoundW-1:0] width;
+        entry_present[c][e] = exp_q[c][e].arrived - cur_start_q[c];
+        width = RoundW'(exp_q[c][e].rounds);
+        ended = exp_q[c][e].final_seen || exp_q[c][e].trunc || exp_q[c][e].aborted;
 
-      // a window of W rounds leaves unless its last round is the final round
-      form_normal[c] = (present[c] > width) || ((present[c] == width) && !cur_exp[c].final_seen);
-      form_last[c] = !form_normal[c] && (cur_exp[c].final_seen || cur_exp[c].trunc) &&
-                     (present[c] != '0);
-      exp_finished[c] = cur_exp[c].valid && ended && !form_normal[c] && !form_last[c] &&
-                        !ahead_q[c];
+        // a window of W rounds leaves unless its last round is the final round
+        entry_normal[c][e] = (entry_present[c][e] > width) ||
+                             ((entry_present[c][e] == width) && !exp_q[c][e].final_seen);
+        entry_last[c][e] = !entry_normal[c][e] && (exp_q[c][e].final_seen || exp_q[c][e].trunc) &&
+                           (entry_present[c][e] != '0);
+        entry_finished[c][e] = exp_q[c][e].valid && ended && !entry_normal[c][e] &&
+                               !entry_last[c][e];
+        entry_ready[c][e] = exp_q[c][e].valid && (entry_normal[c][e] || entry_last[c][e]) &&
+                            (!ahead_q[c] || exp_q[c][e].aborted);
+        entry_step[c][e] = RingAddrW'(exp_q[c][e].commit * exp_q[c][e].bpr);
+        entry_step_last[c][e] = RingAddrW'(RoundCntW'(entry_present[c][e]) * exp_q[c][e].bpr);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      cur_exp[c] = exp_q[c][cur_idx_q[c]];
+      present[c] = entry_present[c][cur_idx_q[c]];
+      form_normal[c] = entry_normal[c][cur_idx_q[c]];
+      form_last[c] = entry_last[c][cur_idx_q[c]];
+      exp_finished[c] = entry_finished[c][cur_idx_q[c]] && !ahead_q[c];
       exp_switch[c] = !cur_exp[c].valid && exp_q[c][!cur_idx_q[c]].valid;
 
       win_rounds[c] = form_normal[c] ? cur_exp[c].rounds : RoundCntW'(present[c]);
       win_commit[c] = form_normal[c] ? cur_exp[c].commit : RoundCntW'(present[c]);
-      ready_next[c] = cur_exp[c].valid && (form_normal[c] || form_last[c]) &&
-                      (!ahead_q[c] || cur_exp[c].aborted);
+      ready_next[c] = entry_ready[c][cur_idx_q[c]];
     end
   end
 
@@ -150,8 +175,8 @@ module lbv_ingest_window
     for (int c = 0; c < NumCtx; c++) begin
       rounds_q[c] <= win_rounds[c];
       commit_q[c] <= win_commit[c];
-      step_q[c] <= RingAddrW'(cur_exp[c].commit * cur_exp[c].bpr);
-      step_last_q[c] <= RingAddrW'(RoundCntW'(present[c]) * cur_exp[c].bpr);
+      step_q[c] <= entry_step[c][cur_idx_q[c]];
+      step_last_q[c] <= entry_step_last[c][cur_idx_q[c]];
       last_q[c] <= form_last[c];
       trunc_q[c] <= form_last[c] && cur_exp[c].trunc;
     end
@@ -167,12 +192,9 @@ module lbv_ingest_window
 
   // SELECTED WINDOW
   logic [CtxIdxW-1:0] take_idx;
-  assign take_idx = issue_win_take_ctx;
+  assign take_idx  = issue_win_take_ctx;
 
-  always_comb begin
-    take_mask = '0;
-    take_mask[take_idx] = issue_win_take_valid;
-  end
+  assign take_mask = issue_win_take_hot;
 
   always_comb begin
     win_issue_tag             = cur_exp[take_idx].tag;
@@ -195,14 +217,14 @@ module lbv_ingest_window
   // window starts at it or at one of the two rounds before it, so every test is
   // an equality compare of registers. The compares are made for both starts
   // and both entries, and the selects come after them.
-  logic [CtxIdxW-1:0]                     qry_idx;
-  logic [ NumCtx-1:0][RingAddrW-1:0]      qry_base;
-  logic [ NumCtx-1:0][          2:0]      qry_at;  // one-hot, window start k rounds back
-  logic [ NumCtx-1:0][          1:0]      qry_offset;
-  logic [ NumCtx-1:0]                     qry_in_range;
-  logic [ NumCtx-1:0]                     qry_present;
-  logic [          2:0][RoundW-1:0]       qry_back;
-  assign qry_idx = ring_win_qry_ctx;
+  logic [CtxIdxW-1:0]                qry_idx;
+  logic [ NumCtx-1:0][RingAddrW-1:0] qry_base;
+  logic [ NumCtx-1:0][          2:0] qry_at;  // one-hot, window start k rounds back
+  logic [ NumCtx-1:0][          1:0] qry_offset;
+  logic [ NumCtx-1:0]                qry_in_range;
+  logic [ NumCtx-1:0]                qry_present;
+  logic [        2:0][   RoundW-1:0] qry_back;
+  assign qry_idx  = ring_win_qry_ctx;
   assign qry_back = {ring_win_qry_round_back, ring_win_qry_round};
 
   always_comb begin
@@ -213,7 +235,7 @@ module lbv_ingest_window
       logic [2:0] arrived_back;
       for (int k = 0; k < 3; k++) begin
         ahead_at[k] = (ahead_start_q[c] == qry_back[k]);
-        cur_at[k] = (cur_start_q[c] == qry_back[k]);
+        cur_at[k]   = (cur_start_q[c] == qry_back[k]);
         for (int e = 0; e < 2; e++) begin
           arrived_at[e][k] = (exp_q[c][e].arrived == qry_back[k]);
         end
@@ -281,13 +303,13 @@ module lbv_ingest_window
         logic take;
         logic evt_here;
         logic done_here;
-        take = issue_win_take_valid && (take_idx == CtxIdxW'(c));
+        take = issue_win_take_hot[c];
         evt_here = (evt_idx == CtxIdxW'(c));
         done_here = ring_win_carry_done_valid && (done_idx == CtxIdxW'(c));
         win_parse_exp_done[c] <= 1'b0;
 
         // cursor
-        // A take is tested first. Its window was ready a cycle earlier, so the
+        // A take is tested first. Its window was ready before the pick, so the
         // experiment can neither switch nor finish in the cycle of the take, and
         // no window waits ahead of it.
         if (take) begin

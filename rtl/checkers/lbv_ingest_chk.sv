@@ -2,7 +2,8 @@
 module lbv_ingest_chk
   import lbv_pkg::*;
 #(
-    parameter int unsigned NumCtx = 8
+    parameter  int unsigned NumCtx  = 8,
+    localparam int unsigned CtxIdxW = (NumCtx > 1) ? $clog2(NumCtx) : 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -42,7 +43,10 @@ module lbv_ingest_chk
     input logic [DeadlineW-1:0]              cycle,
     input logic                              info_rd_valid,
     input logic [RoundIdxW-1:0]              info_rd_index,
-    input logic [DeadlineW-1:0]              info_rd_stamp
+    input logic [DeadlineW-1:0]              info_rd_stamp,
+    input logic [   NumCtx-1:0]              win_ready,
+    input logic [  CtxIdxW-1:0]              take_ctx,
+    input logic [   NumCtx-1:0]              take_hot
 );
 
   // Checking starts on the first edge after reset. The ports in reset are
@@ -142,6 +146,25 @@ module lbv_ingest_chk
       ing_regs_form_bank
   ));
 
+  // REGISTERED TAKE
+  // The take comes a cycle after the pick, so the picked window must still be
+  // ready, and the one-hot copy must match the binary context.
+  a_take_hot :
+  assert property (@(posedge clk) disable iff (!live)
+                   $onehot0(take_hot) && ((take_hot != '0) == ing_regs_form_valid));
+
+  a_take_hot_ctx :
+  assert property (@(posedge clk) disable iff (!live)
+                   ing_regs_form_valid |-> take_hot[take_ctx]);
+
+  a_take_ready :
+  assert property (@(posedge clk) disable iff (!live)
+                   ing_regs_form_valid |-> win_ready[take_ctx]);
+
+  a_take_clears_ready :
+  assert property (@(posedge clk) disable iff (!live)
+                   ing_regs_form_valid |=> !win_ready[$past(take_ctx)]);
+
   // ROUND STAMPS
   // A window's rounds are read in order, and each was stamped at its own tlast, after the
   // round before it and before the read. An entry left from before a reset or from an earlier
@@ -214,5 +237,8 @@ bind lbv_ingest lbv_ingest_chk #(
     .cycle              (cycle_q),
     .info_rd_valid      (u_issue.rd_pend_q),
     .info_rd_index      (u_issue.rd_index_q),
-    .info_rd_stamp      (u_issue.info_rd_data.stamp)
+    .info_rd_stamp      (u_issue.info_rd_data.stamp),
+    .win_ready          (win_issue_ready),
+    .take_ctx           (u_issue.take_ctx_q),
+    .take_hot           (u_issue.take_hot_q)
 );
