@@ -242,7 +242,9 @@ module lbv_ingest_parse
     for (int c = 0; c < NumCtx; c++) begin
       push_evt.ctx_hot[c] = (push_evt.ctx[CtxIdxW-1:0] == CtxIdxW'(c));
     end
-    push_evt.used_max  = (RingAddrW + 1)'(1 << RingAddrW) - (RingAddrW + 1)'(pkt_bpr_q);
+    for (int k = 0; k < 8; k++) begin
+      push_evt.bpr_hot[k] = (pkt_bpr_q == BprW'(k + 1));
+    end
     push_evt.beat_last = pkt_bpr_q - 1'b1;
     push_evt.one_beat  = (push_evt.beat_last == '0);
   end

@@ -80,6 +80,7 @@ module lbv_ingest_ring
   logic   [NumCtx-1:0][  RingAddrW:0]      wr_ptr_q;
   logic   [NumCtx-1:0][  RingAddrW:0]      free_ptr_q;
   logic   [NumCtx-1:0][  RingAddrW:0]      used_q;  // write minus free pointer
+  logic   [NumCtx-1:0][          7:0]      room_q;  // bit k: room for a round of k + 1 beats
   logic   [NumCtx-1:0][RingAddrW-1:0]      slot_q;
   logic   [NumCtx-1:0][          3:0][7:0] cbuf_valid_q;  // early carries per round mod 4 and beat
   logic   [NumCtx-1:0][         15:0]      tag_live_q;  // experiments whose frees still count
@@ -105,12 +106,12 @@ module lbv_ingest_ring
 
   assign evt_idx = parse_ring_evt.ctx[CtxIdxW-1:0];
 
-  // Each context's count is compared with the head's limit in parallel, and the
-  // head's one-hot context picks the result. A count select ahead of the compare
-  // does not fit the cycle.
+  // The room of each context is kept for every round length beside its count,
+  // so the head's one-hot length and context pick a register bit and no
+  // compare of the count lies ahead of the commit select.
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
-      ctx_room[c] = (used_q[c] <= parse_ring_evt.used_max);
+      ctx_room[c] = |(room_q[c] & parse_ring_evt.bpr_hot);
     end
   end
 
@@ -459,12 +460,18 @@ module lbv_ingest_ring
   end
 
   // CONTEXT STATE UPDATES
+  function automatic logic [7:0] room_for(input logic [RingAddrW:0] used);
+    for (int k = 0; k < 8; k++) begin
+      room_for[k] = (used <= (RingAddrW + 1)'(RingCap - k - 1));
+    end
+  endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wr_ptr_q     <= '0;
       free_ptr_q   <= '0;
       used_q       <= '0;
+      room_q       <= '1;
       slot_q       <= '0;
       cbuf_valid_q <= '0;
       tag_live_q   <= '0;
@@ -491,10 +498,13 @@ module lbv_ingest_ring
         end
         if (free_here && commit_here) begin
           used_q[c] <= used_both;
+          room_q[c] <= room_for(used_both);
         end else if (free_here) begin
           used_q[c] <= used_minus;
+          room_q[c] <= room_for(used_minus);
         end else if (commit_here) begin
           used_q[c] <= used_plus;
+          room_q[c] <= room_for(used_plus);
         end
 
         if (sel_commit && evt_here && commit_use_cbuf) begin
@@ -525,6 +535,7 @@ module lbv_ingest_ring
           cbuf_valid_q[c] <= '0;
           free_ptr_q[c]   <= wr_ptr_q[c];
           used_q[c]       <= '0;
+          room_q[c]       <= '1;
           tag_live_q[c]   <= '0;
         end
       end

@@ -306,7 +306,7 @@ package lbv_pkg;
     logic [DeadlineW-1:0] stamp;  // cycle of the round's tlast
     logic [ExpTagW-1:0]   tag;
     logic [BprW-1:0]      bpr;
-    logic [RingAddrW:0]   used_max;  // ring capacity less bpr
+    logic [7:0]           bpr_hot;  // one-hot, bit k for k + 1 beats
     logic [BprW-1:0]      beat_last;
     logic                 one_beat;
     logic [RoundCntW-1:0] rounds;

@@ -46,7 +46,9 @@ module lbv_ingest_chk
     input logic [DeadlineW-1:0]              info_rd_stamp,
     input logic [   NumCtx-1:0]              win_ready,
     input logic [  CtxIdxW-1:0]              take_ctx,
-    input logic [   NumCtx-1:0]              take_hot
+    input logic [   NumCtx-1:0]              take_hot,
+    input logic [   NumCtx-1:0][RingAddrW:0] used,
+    input logic [   NumCtx-1:0][        7:0] room
 );
 
   // Checking starts on the first edge after reset. The ports in reset are
@@ -150,20 +152,20 @@ module lbv_ingest_chk
   // The take comes a cycle after the pick, so the picked window must still be
   // ready, and the one-hot copy must match the binary context.
   a_take_hot :
-  assert property (@(posedge clk) disable iff (!live)
-                   $onehot0(take_hot) && ((take_hot != '0) == ing_regs_form_valid));
+  assert property (@(posedge clk) disable iff (!live) $onehot0(
+      take_hot
+  ) && ((take_hot != '0) == ing_regs_form_valid));
 
   a_take_hot_ctx :
-  assert property (@(posedge clk) disable iff (!live)
-                   ing_regs_form_valid |-> take_hot[take_ctx]);
+  assert property (@(posedge clk) disable iff (!live) ing_regs_form_valid |-> take_hot[take_ctx]);
 
   a_take_ready :
-  assert property (@(posedge clk) disable iff (!live)
-                   ing_regs_form_valid |-> win_ready[take_ctx]);
+  assert property (@(posedge clk) disable iff (!live) ing_regs_form_valid |-> win_ready[take_ctx]);
 
   a_take_clears_ready :
-  assert property (@(posedge clk) disable iff (!live)
-                   ing_regs_form_valid |=> !win_ready[$past(take_ctx)]);
+  assert property (@(posedge clk) disable iff (!live) ing_regs_form_valid |=> !win_ready[$past(
+      take_ctx
+  )]);
 
   // ROUND STAMPS
   // A window's rounds are read in order, and each was stamped at its own tlast, after the
@@ -196,6 +198,13 @@ module lbv_ingest_chk
     a_ring_bound :
     assert property (@(posedge clk) disable iff (!live)
                      (wr_ptr[c] - free_ptr[c]) <= (RingAddrW + 1)'(1 << RingAddrW));
+
+    // the room kept for each round length follows the ring's count
+    for (genvar k = 0; k < 8; k++) begin : g_room
+      a_room_of_used :
+      assert property (@(posedge clk) disable iff (!live)
+                       room[c][k] == (used[c] <= (RingAddrW + 1)'((1 << RingAddrW) - k - 1)));
+    end
 
     a_two_experiments :
     assert property (@(posedge clk) disable iff (!live) exps[c] <= 2'd2);
@@ -240,5 +249,7 @@ bind lbv_ingest lbv_ingest_chk #(
     .info_rd_stamp      (u_issue.info_rd_data.stamp),
     .win_ready          (win_issue_ready),
     .take_ctx           (u_issue.take_ctx_q),
-    .take_hot           (u_issue.take_hot_q)
+    .take_hot           (u_issue.take_hot_q),
+    .used               (u_ring.used_q),
+    .room               (u_ring.room_q)
 );
