@@ -482,6 +482,15 @@ lbv_ingest
      - pulse
      - a packet was dropped
 
+The parser queues each round, truncation and abort as one event
+(``ing_evt_t``, four deep). The one-hot context, the one-hot round length and
+the last beat are decoded before the queue, because the ring writer's commit
+select has no time to decode them from the head. Beside each context's used
+count the ring writer keeps a room bit for every round length from 1 to 8
+beats, updated from the same sums as the count. The head's length and context
+then pick one register bit, and no compare of the count lies ahead of the
+commit select.
+
 The parser keeps the free-running cycle count of the clean ``tlast`` beat of
 every round with the round's event. At the round's commit the ring writer
 writes it beside the schedule ID into the job information RAM, which holds 128
@@ -493,11 +502,17 @@ that is already aborted at the take reads no entry and is stamped with the
 cycle of the take. Its context's ring was emptied by the abort, so the next
 experiment's rounds may have reused its entries.
 
-The job builder takes one formed window at a time. In the cycle of the take
-the window gets its sequence number, latches its context's bit of
+The job builder takes one formed window at a time. It picks a ready context
+round-robin, registers the pick with a one-hot copy, and takes the window in
+the next cycle. The window unit's per-context updates (sequence number,
+cursor, start and ring beat) are enabled by the one-hot copy, and its output
+select by the binary one, so the round-robin search ends at a register. A
+ready window keeps its shape until it is taken, and the builder picks again
+only after the take has cleared the ready bit, so the extra cycle only delays
+the job's offer. In the cycle of the take the window gets its sequence number, latches its context's bit of
 ``regs_ing_tbl_bank`` into ``job_t.tbl_bank`` and raises
 ``ing_regs_form_valid`` with that bank, so a window formed in the cycle of a
-swap keeps the old bank. An abort of the context from the take until the job
+swap keeps the old bank. An abort of the context from the pick until the job
 is handed over flags the job aborted, as the abort would have flagged it in
 the scheduler's queue.
 
@@ -508,6 +523,14 @@ owed carry at it, and reports it in ``ing_sch_carry_wait`` and
 ``ing_sch_carry_seq`` until the carry's last beat is applied or the context is
 aborted. The experiment of a window taken ahead stays open until then, so
 that the carry finds its tag.
+
+Each context holds two experiment entries, and a cursor names the one whose
+windows are formed. Both entries form their next window every cycle (rounds
+present past the window start, the full-window and last-window tests, the
+test that the experiment has finished, and the ring steps of both window
+kinds), and the cursor selects the results. This keeps the cursor and its
+fanout off the subtract and the compares. The ready bits and window shapes
+are registered before the job builder sees them.
 
 lbv_sched
 ~~~~~~~~~
