@@ -48,7 +48,9 @@ module lbv_ingest_chk
     input logic [  CtxIdxW-1:0]              take_ctx,
     input logic [   NumCtx-1:0]              take_hot,
     input logic [   NumCtx-1:0][RingAddrW:0] used,
-    input logic [   NumCtx-1:0][        7:0] room
+    input logic [   NumCtx-1:0][        7:0] room,
+    input logic [     BprW-1:0]              commit_beat,
+    input logic [     BprW-1:0]              commit_bpr
 );
 
   // Checking starts on the first edge after reset. The ports in reset are
@@ -123,6 +125,15 @@ module lbv_ingest_chk
   assert property (@(posedge clk) disable iff (!live) $onehot0(
       {commit_sel, carry_sel, trunc_sel, abort_sel}
   ));
+
+  // ROUND COMMIT
+  // A commit writes the head's beats and no more, and its last beat pops the head.
+  a_commit_beat_in_round :
+  assert property (@(posedge clk) disable iff (!live) commit_sel |-> commit_beat < commit_bpr);
+
+  a_commit_last_pops :
+  assert property (@(posedge clk) disable iff (!live)
+                   commit_sel && (commit_beat == commit_bpr - 1'b1) |-> evt_pop);
 
   // FORMATION EVENTS
   // One event per job, ahead of the job's offer, and the job keeps the event's bank.
@@ -251,5 +262,7 @@ bind lbv_ingest lbv_ingest_chk #(
     .take_ctx           (u_issue.take_ctx_q),
     .take_hot           (u_issue.take_hot_q),
     .used               (u_ring.used_q),
-    .room               (u_ring.room_q)
+    .room               (u_ring.room_q),
+    .commit_beat        (u_ring.beat_q),
+    .commit_bpr         (u_ring.parse_ring_evt.bpr)
 );
