@@ -509,10 +509,10 @@ cursor, start and ring beat) are enabled by the one-hot copy, and its output
 select by the binary one, so the round-robin search ends at a register. A
 ready window keeps its shape until it is taken, and the builder picks again
 only after the take has cleared the ready bit, so the extra cycle only delays
-the job's offer. In the cycle of the take the window gets its sequence number, latches its context's bit of
-``regs_ing_tbl_bank`` into ``job_t.tbl_bank`` and raises
-``ing_regs_form_valid`` with that bank, so a window formed in the cycle of a
-swap keeps the old bank. An abort of the context from the pick until the job
+the job's offer. In the cycle of the take the window gets its sequence
+number, latches its context's bit of ``regs_ing_tbl_bank`` into
+``job_t.tbl_bank`` and raises ``ing_regs_form_valid`` with that bank, so a
+window formed in the cycle of a swap keeps the old bank. An abort of the context from the pick until the job
 is handed over flags the job aborted, as the abort would have flagged it in
 the scheduler's queue.
 
