@@ -2,7 +2,8 @@
 module lbv_ingest_chk
   import lbv_pkg::*;
 #(
-    parameter int unsigned NumCtx = 8
+    parameter  int unsigned NumCtx  = 8,
+    localparam int unsigned CtxIdxW = (NumCtx > 1) ? $clog2(NumCtx) : 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -42,7 +43,14 @@ module lbv_ingest_chk
     input logic [DeadlineW-1:0]              cycle,
     input logic                              info_rd_valid,
     input logic [RoundIdxW-1:0]              info_rd_index,
-    input logic [DeadlineW-1:0]              info_rd_stamp
+    input logic [DeadlineW-1:0]              info_rd_stamp,
+    input logic [   NumCtx-1:0]              win_ready,
+    input logic [  CtxIdxW-1:0]              take_ctx,
+    input logic [   NumCtx-1:0]              take_hot,
+    input logic [   NumCtx-1:0][RingAddrW:0] used,
+    input logic [   NumCtx-1:0][        7:0] room,
+    input logic [     BprW-1:0]              commit_beat,
+    input logic [     BprW-1:0]              commit_bpr
 );
 
   // Checking starts on the first edge after reset. The ports in reset are
@@ -118,6 +126,15 @@ module lbv_ingest_chk
       {commit_sel, carry_sel, trunc_sel, abort_sel}
   ));
 
+  // ROUND COMMIT
+  // A commit writes the head's beats and no more, and its last beat pops the head.
+  a_commit_beat_in_round :
+  assert property (@(posedge clk) disable iff (!live) commit_sel |-> commit_beat < commit_bpr);
+
+  a_commit_last_pops :
+  assert property (@(posedge clk) disable iff (!live)
+                   commit_sel && (commit_beat == commit_bpr - 1'b1) |-> evt_pop);
+
   // FORMATION EVENTS
   // One event per job, ahead of the job's offer, and the job keeps the event's bank.
   logic form_open_q;
@@ -141,6 +158,25 @@ module lbv_ingest_chk
                    ing_regs_form_valid |=> ing_sch_job.tbl_bank == $past(
       ing_regs_form_bank
   ));
+
+  // REGISTERED TAKE
+  // The take comes a cycle after the pick, so the picked window must still be
+  // ready, and the one-hot copy must match the binary context.
+  a_take_hot :
+  assert property (@(posedge clk) disable iff (!live) $onehot0(
+      take_hot
+  ) && ((take_hot != '0) == ing_regs_form_valid));
+
+  a_take_hot_ctx :
+  assert property (@(posedge clk) disable iff (!live) ing_regs_form_valid |-> take_hot[take_ctx]);
+
+  a_take_ready :
+  assert property (@(posedge clk) disable iff (!live) ing_regs_form_valid |-> win_ready[take_ctx]);
+
+  a_take_clears_ready :
+  assert property (@(posedge clk) disable iff (!live) ing_regs_form_valid |=> !win_ready[$past(
+      take_ctx
+  )]);
 
   // ROUND STAMPS
   // A window's rounds are read in order, and each was stamped at its own tlast, after the
@@ -173,6 +209,13 @@ module lbv_ingest_chk
     a_ring_bound :
     assert property (@(posedge clk) disable iff (!live)
                      (wr_ptr[c] - free_ptr[c]) <= (RingAddrW + 1)'(1 << RingAddrW));
+
+    // the room kept for each round length follows the ring's count
+    for (genvar k = 0; k < 8; k++) begin : g_room
+      a_room_of_used :
+      assert property (@(posedge clk) disable iff (!live)
+                       room[c][k] == (used[c] <= (RingAddrW + 1)'((1 << RingAddrW) - k - 1)));
+    end
 
     a_two_experiments :
     assert property (@(posedge clk) disable iff (!live) exps[c] <= 2'd2);
@@ -214,5 +257,12 @@ bind lbv_ingest lbv_ingest_chk #(
     .cycle              (cycle_q),
     .info_rd_valid      (u_issue.rd_pend_q),
     .info_rd_index      (u_issue.rd_index_q),
-    .info_rd_stamp      (u_issue.info_rd_data.stamp)
+    .info_rd_stamp      (u_issue.info_rd_data.stamp),
+    .win_ready          (win_issue_ready),
+    .take_ctx           (u_issue.take_ctx_q),
+    .take_hot           (u_issue.take_hot_q),
+    .used               (u_ring.used_q),
+    .room               (u_ring.room_q),
+    .commit_beat        (u_ring.beat_q),
+    .commit_bpr         (u_ring.parse_ring_evt.bpr)
 );
