@@ -345,8 +345,10 @@ module lbv_graph_store_issue
     return (ptr == PtrW'(FifoDepth - 1)) ? '0 : ptr + 1'b1;
   endfunction
 
+  // A fetch in a leg start's cycle is dropped before the read stage and the sequencer starts
+  // over, so the leg start is left out of the ready, away from the record RAM's enables.
   assign push = p_valid_q && !flush;
-  assign fetch_ready = running_q && !flush && !pool_busy
+  assign fetch_ready = running_q && !finish && !pool_busy
                        && ((count_q + CountW'(r_valid_q) + CountW'(p_valid_q)) < CountW'(FifoDepth));
 
   always_ff @(posedge clk) begin

@@ -133,9 +133,15 @@ module lbv_graph_store_pool
   assign pool_issue_rd_word = tile_rd_word[GraphRecWords-1:0];
 
   // GROUP-LAST COPY
-  // Kept in flops so the sequencer knows a group's length before its records are read.
+  // Kept in flops so the sequencer knows a group's length before its records are read. The
+  // copy is written a cycle after the record, because the lane select and the entry decode do
+  // not fit in one cycle before its write enables. Records are written only while no window
+  // reads them, so the copy is never read in that cycle.
   logic [NumRecords-1:0] group_last_q;
   logic [GraphRecWords*32-1:0] entry_bits;
+  logic gl_commit_q;
+  logic [PoolAddrW-1:0] gl_entry_q;
+  logic gl_bit_q;
 
   always_comb begin
     for (int k = 0; k < GraphRecWords; k++) begin
@@ -143,10 +149,25 @@ module lbv_graph_store_pool
     end
   end
 
-  // Table contents survive a reset like the records themselves.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gl_commit_q <= 1'b0;
+    end else begin
+      gl_commit_q <= tbl_commit;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (tbl_commit) begin
-      group_last_q[tbl_entry] <= entry_bits[GroupLastBit];
+      gl_entry_q <= tbl_entry;
+      gl_bit_q   <= entry_bits[GroupLastBit];
+    end
+  end
+
+  // Table contents survive a reset like the records themselves.
+  always_ff @(posedge clk) begin
+    if (gl_commit_q) begin
+      group_last_q[gl_entry_q] <= gl_bit_q;
     end
   end
 

@@ -38,8 +38,10 @@ module lbv_graph_store_seq
   logic [1:0] phase_q;
   logic [IterW-1:0] iter_q;
   logic [RoundIdxW-1:0] round_q;
+  logic [MaxRounds-1:0] round_onehot_q;  // round_q decoded
   logic second_q;
   logic [MaxRounds-1:0] active_q;
+  logic [MaxRounds-1:0] ahead_q;  // active rounds above round_q
   logic [MaxRounds-1:0][RecW-1:0] cursor_q;
   logic [MaxRounds-1:0] last_q;  // the cursor names the round's last record
   logic [1:0] phases;
@@ -51,7 +53,7 @@ module lbv_graph_store_seq
   // Round j belongs to phase j mod P. The residues are constants per round, so no divider.
   logic [MaxRounds-1:0] round_used;
   logic [MaxRounds-1:0] phase_rounds;
-  logic [MaxRounds-1:0] next_rounds;  // rounds of the phase after this one
+  logic [2:0][MaxRounds-1:0] rounds_of_phase;
   logic [1:0] phase_next;
   logic last_phase;
 
@@ -66,20 +68,59 @@ module lbv_graph_store_seq
         2'd3: residue = 2'(j % 3);
         default: residue = 2'd0;
       endcase
-      round_used[j]   = (j < int'(leg_rounds)) && (leg_rec_end[j] != leg_rec_base[j]);
+      round_used[j] = (j < int'(leg_rounds)) && (leg_rec_end[j] != leg_rec_base[j]);
+      for (int p = 0; p < 3; p++) begin
+        rounds_of_phase[p][j] = round_used[j] && (residue == 2'(p));
+      end
       phase_rounds[j] = round_used[j] && (residue == phase_q);
-      next_rounds[j]  = round_used[j] && (residue == phase_next);
     end
   end
 
-  function automatic logic [RoundIdxW-1:0] lowest(input logic [MaxRounds-1:0] mask);
+  // The bits below each bit are ORed in log steps, so that synthesis keeps a tree and does
+  // not share the terms into a chain.
+  function automatic logic [MaxRounds-1:0] first_set(input logic [MaxRounds-1:0] mask);
+    logic [MaxRounds-1:0] seen;
+    seen = mask;
+    for (int step = 1; step < MaxRounds; step *= 2) begin
+      seen = seen | (seen << step);
+    end
+    return mask & ~(seen << 1);
+  endfunction
+
+  function automatic logic [RoundIdxW-1:0] index_of(input logic [MaxRounds-1:0] onehot);
     logic [RoundIdxW-1:0] index;
     index = '0;
-    for (int j = MaxRounds - 1; j >= 0; j--) begin
-      if (mask[j]) index = RoundIdxW'(j);
+    for (int j = 0; j < MaxRounds; j++) begin
+      if (onehot[j]) index |= RoundIdxW'(j);
     end
     return index;
   endfunction
+
+  // PHASE MASKS
+  // The rounds of every phase and the first of them are registered while the sequencer passes
+  // SeqPhase, which it does at least once before it runs. The leg's layout holds still for the
+  // whole leg, so the next phase's rounds come from flops at a phase end.
+  logic [2:0][MaxRounds-1:0] phase_mask_q;
+  logic [2:0][MaxRounds-1:0] phase_first_q;
+  logic [2:0] phase_any_q;
+
+  always_ff @(posedge clk) begin
+    if (state_q == SeqPhase) begin
+      for (int p = 0; p < 3; p++) begin
+        phase_mask_q[p]  <= rounds_of_phase[p];
+        phase_first_q[p] <= first_set(rounds_of_phase[p]);
+        phase_any_q[p]   <= |rounds_of_phase[p];
+      end
+    end
+  end
+
+  logic [MaxRounds-1:0] next_rounds;  // rounds of the phase after this one
+  logic [MaxRounds-1:0] next_first;
+  logic next_any;
+
+  assign next_rounds = phase_mask_q[phase_next];
+  assign next_first = phase_first_q[phase_next];
+  assign next_any = phase_any_q[phase_next];
 
   // CURRENT RECORD
   // The current round's cursor and end flag are copied into registers of their own, so the
@@ -106,26 +147,32 @@ module lbv_graph_store_seq
 
   // NEXT ROUND
   // After a group the next round is the first active one above the current round, wrapping
-  // to the lowest; the current round comes back only when it is the last one active.
+  // to the lowest; the current round comes back only when it is the last one active. The
+  // rounds above are kept in ahead_q rather than compared with round_q, so the pick starts
+  // at flops.
   logic [MaxRounds-1:0] active_left;
-  logic [MaxRounds-1:0] above;
   logic [MaxRounds-1:0] others;
-  logic [RoundIdxW-1:0] round_after;
+  logic [MaxRounds-1:0] ahead_first;
+  logic [MaxRounds-1:0] others_first;
+  logic [MaxRounds-1:0] target_after;
+  logic [MaxRounds-1:0] ahead_after;
 
+  assign others = active_q & ~round_onehot_q;
+  assign active_left = round_ends ? others : active_q;
+  assign ahead_first = first_set(ahead_q);
+  assign others_first = first_set(others);
+
+  // On a wrap the current round, if it goes on, lies above the new one.
   always_comb begin
-    active_left = active_q;
-    active_left[round_q] = !round_ends;
-    for (int j = 0; j < MaxRounds; j++) begin
-      above[j] = (j > int'(round_q));
-    end
-    others = active_left;
-    others[round_q] = 1'b0;
-    if (|(others & above)) begin
-      round_after = lowest(others & above);
+    if (|ahead_q) begin
+      target_after = ahead_first;
+      ahead_after  = ahead_q & ~ahead_first;
     end else if (|others) begin
-      round_after = lowest(others);
+      target_after = others_first;
+      ahead_after  = active_left & ~others_first;
     end else begin
-      round_after = round_q;
+      target_after = round_onehot_q;
+      ahead_after  = '0;
     end
   end
 
@@ -134,25 +181,31 @@ module lbv_graph_store_seq
   // costs no fetch cycle. An empty phase is skipped through SeqPhase.
   logic phase_ends;
   logic limit_next;
+  logic [MaxRounds-1:0] start_first;
 
   assign phase_ends = emit && group_end && !(|active_left);
   assign limit_next = last_phase && (iter_q + 1'b1 == leg_max_iter);
+  assign start_first = first_set(phase_rounds);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q  <= SeqIdle;
-      phase_q  <= '0;
-      iter_q   <= '0;
-      round_q  <= '0;
-      second_q <= 1'b0;
-      active_q <= '0;
+      state_q        <= SeqIdle;
+      phase_q        <= '0;
+      iter_q         <= '0;
+      round_q        <= '0;
+      round_onehot_q <= MaxRounds'(1);
+      second_q       <= 1'b0;
+      active_q       <= '0;
+      ahead_q        <= '0;
     end else if (leg_start) begin
-      state_q  <= SeqPhase;
-      phase_q  <= '0;
-      iter_q   <= '0;
-      round_q  <= '0;
-      second_q <= 1'b0;
-      active_q <= '0;
+      state_q        <= SeqPhase;
+      phase_q        <= '0;
+      iter_q         <= '0;
+      round_q        <= '0;
+      round_onehot_q <= MaxRounds'(1);
+      second_q       <= 1'b0;
+      active_q       <= '0;
+      ahead_q        <= '0;
     end else if (leg_flush) begin
       state_q <= SeqIdle;
     end else begin
@@ -162,9 +215,11 @@ module lbv_graph_store_seq
           if ((iter_q == leg_max_iter) || !(|round_used)) begin
             state_q <= SeqDone;
           end else if (|phase_rounds) begin
-            state_q  <= SeqRun;
-            active_q <= phase_rounds;
-            round_q  <= lowest(phase_rounds);
+            state_q        <= SeqRun;
+            active_q       <= phase_rounds;
+            round_q        <= index_of(start_first);
+            round_onehot_q <= start_first;
+            ahead_q        <= phase_rounds & ~start_first;
           end else if (last_phase) begin
             phase_q <= '0;
             iter_q  <= iter_q + 1'b1;
@@ -177,17 +232,21 @@ module lbv_graph_store_seq
             if (!group_end) begin
               second_q <= 1'b1;
             end else begin
-              second_q <= 1'b0;
-              active_q <= active_left;
-              round_q  <= round_after;
+              second_q       <= 1'b0;
+              active_q       <= active_left;
+              round_q        <= index_of(target_after);
+              round_onehot_q <= target_after;
+              ahead_q        <= ahead_after;
               if (phase_ends) begin
                 phase_q <= phase_next;
                 if (last_phase) iter_q <= iter_q + 1'b1;
                 if (limit_next) begin
                   state_q <= SeqDone;
-                end else if (|next_rounds) begin
-                  active_q <= next_rounds;
-                  round_q  <= lowest(next_rounds);
+                end else if (next_any) begin
+                  active_q       <= next_rounds;
+                  round_q        <= index_of(next_first);
+                  round_onehot_q <= next_first;
+                  ahead_q        <= next_rounds & ~next_first;
                 end else begin
                   state_q <= SeqPhase;
                 end
@@ -206,15 +265,17 @@ module lbv_graph_store_seq
   // record, to keep the end compare off the path from round_q.
   logic [MaxRounds-1:0][RecW-1:0] cursor_emit;  // cursors after a fetch
   logic [MaxRounds-1:0] last_emit;
+  logic [MaxRounds-1:0] single;  // the round has one record
 
   always_comb begin
     for (int j = 0; j < MaxRounds; j++) begin
+      single[j]      = (leg_rec_base[j] + 1'b1 == leg_rec_end[j]);
       cursor_emit[j] = cursor_q[j];
       last_emit[j]   = last_q[j];
-      if ((round_q == RoundIdxW'(j)) && last_q[j]) begin
+      if (round_onehot_q[j] && last_q[j]) begin
         cursor_emit[j] = leg_rec_base[j];
-        last_emit[j]   = (leg_rec_base[j] + 1'b1 == leg_rec_end[j]);
-      end else if (round_q == RoundIdxW'(j)) begin
+        last_emit[j]   = single[j];
+      end else if (round_onehot_q[j]) begin
         cursor_emit[j] = cursor_q[j] + 1'b1;
         last_emit[j]   = (cursor_q[j] + RecW'(2) == leg_rec_end[j]);
       end
@@ -225,8 +286,8 @@ module lbv_graph_store_seq
     for (int j = 0; j < MaxRounds; j++) begin
       if (state_q == SeqPhase) begin
         cursor_q[j] <= leg_rec_base[j];
-        last_q[j]   <= (leg_rec_base[j] + 1'b1 == leg_rec_end[j]);
-      end else if (emit && (round_q == RoundIdxW'(j))) begin
+        last_q[j]   <= single[j];
+      end else if (emit && round_onehot_q[j]) begin
         cursor_q[j] <= cursor_emit[j];
         last_q[j]   <= last_emit[j];
       end
@@ -237,59 +298,77 @@ module lbv_graph_store_seq
   // The round that follows a group is found without group_last, and group_last only picks
   // between that round's cursor and the next record of this round. The round is picked one-hot
   // so that the cursors meet an AND-OR instead of a 32-way binary select.
-  function automatic logic [MaxRounds-1:0] first_set(input logic [MaxRounds-1:0] mask);
-    logic [MaxRounds-1:0] first;
-    logic seen;
-    seen = 1'b0;
-    for (int j = 0; j < MaxRounds; j++) begin
-      first[j] = mask[j] && !seen;
-      seen = seen || mask[j];
-    end
-    return first;
-  endfunction
-
-  logic [MaxRounds-1:0] round_onehot;
-  logic [MaxRounds-1:0] target_after;
-  logic [MaxRounds-1:0] target_onehot;
+  // Each candidate round meets the cursors on its own, and only the records are selected after
+  // the pick, to keep the pick's select off the 32 cursors.
+  logic [RecW-1:0] record_ahead;
+  logic [RecW-1:0] record_wrap;
+  logic [RecW-1:0] record_stay;
+  logic [RecW-1:0] record_next;
+  logic ends_ahead;
+  logic ends_wrap;
+  logic ends_stay;
+  logic ends_next;
   logic [RecW-1:0] record_target;
   logic ends_target;
-  logic [RoundIdxW-1:0] round_start;
+  logic [RecW-1:0] round_end;
+  logic [RecW-1:0] start_record;
+  logic start_ends;
   logic record_load;
 
   always_comb begin
-    round_onehot = '0;
-    round_onehot[round_q] = 1'b1;
-    if (|(others & above)) begin
-      target_after = first_set(others & above);
-    end else if (|others) begin
-      target_after = first_set(others);
-    end else begin
-      target_after = round_onehot;
-    end
-    target_onehot = !(|active_left) ? first_set(next_rounds) : target_after;
-
-    record_target = '0;
-    ends_target   = 1'b0;
+    record_ahead = '0;
+    record_wrap  = '0;
+    record_stay  = '0;
+    record_next  = '0;
+    ends_ahead   = 1'b0;
+    ends_wrap    = 1'b0;
+    ends_stay    = 1'b0;
+    ends_next    = 1'b0;
+    round_end    = '0;
+    start_record = '0;
+    start_ends   = 1'b0;
     for (int j = 0; j < MaxRounds; j++) begin
-      record_target = record_target | ({RecW{target_onehot[j]}} & cursor_emit[j]);
-      ends_target   = ends_target | (target_onehot[j] & last_emit[j]);
+      record_ahead = record_ahead | ({RecW{ahead_first[j]}} & cursor_q[j]);
+      record_wrap  = record_wrap | ({RecW{others_first[j]}} & cursor_q[j]);
+      record_stay  = record_stay | ({RecW{round_onehot_q[j]}} & cursor_emit[j]);
+      record_next  = record_next | ({RecW{next_first[j]}} & cursor_emit[j]);
+      ends_ahead   = ends_ahead | (ahead_first[j] & last_q[j]);
+      ends_wrap    = ends_wrap | (others_first[j] & last_q[j]);
+      ends_stay    = ends_stay | (round_onehot_q[j] & last_emit[j]);
+      ends_next    = ends_next | (next_first[j] & last_emit[j]);
+      round_end    = round_end | ({RecW{round_onehot_q[j]}} & leg_rec_end[j]);
+      start_record = start_record | ({RecW{start_first[j]}} & leg_rec_base[j]);
+      start_ends   = start_ends | (start_first[j] & single[j]);
+    end
+
+    if (!(|active_left)) begin
+      record_target = record_next;
+      ends_target   = ends_next;
+    end else if (|ahead_q) begin
+      record_target = record_ahead;
+      ends_target   = ends_ahead;
+    end else if (|others) begin
+      record_target = record_wrap;
+      ends_target   = ends_wrap;
+    end else begin
+      record_target = record_stay;
+      ends_target   = ends_stay;
     end
   end
 
-  assign round_start = lowest(phase_rounds);
   assign record_load = (state_q == SeqPhase) || emit;
 
   always_ff @(posedge clk) begin
     if (record_load) begin
       if (state_q == SeqPhase) begin
-        record_q     <= leg_rec_base[round_start];
-        round_ends_q <= (leg_rec_base[round_start] + 1'b1 == leg_rec_end[round_start]);
+        record_q     <= start_record;
+        round_ends_q <= start_ends;
       end else if (group_end) begin
         record_q     <= record_target;
         round_ends_q <= ends_target;
       end else begin
         record_q     <= record_q + 1'b1;
-        round_ends_q <= (record_q + RecW'(2) == leg_rec_end[round_q]);
+        round_ends_q <= (record_q + RecW'(2) == round_end);
       end
     end
   end

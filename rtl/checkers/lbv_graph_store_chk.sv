@@ -50,7 +50,11 @@ module lbv_graph_store_chk
     input logic       [               RecW-1:0] seq_record,
     input logic       [               RecW-1:0] seq_cursor,
     input logic                                 seq_round_ends,
-    input logic                                 seq_cursor_last
+    input logic                                 seq_cursor_last,
+    input logic       [          RoundIdxW-1:0] seq_round,
+    input logic       [          MaxRounds-1:0] seq_round_onehot,
+    input logic       [          MaxRounds-1:0] seq_active,
+    input logic       [          MaxRounds-1:0] seq_ahead
 );
 
   // DETECTOR LOAD
@@ -156,6 +160,15 @@ module lbv_graph_store_chk
       seq_fetch |-> (seq_record == seq_cursor) && (seq_round_ends == seq_cursor_last))
   else $error("graph_store: sequencer record differs from its round's cursor");
 
+  // The one-hot round and the rounds ahead stand for compares with round_q.
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_round_onehot == (MaxRounds'(1) << seq_round))
+  else $error("graph_store: sequencer one-hot round differs from its round");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_fetch |-> seq_ahead == (seq_active & ~((MaxRounds'(2) << seq_round) - 1'b1)))
+  else $error("graph_store: sequencer rounds ahead differ from the active rounds above");
+
   // The rounds that a carry reaches are read only once the carry is applied,
   // and a leg runs only on detectors that were read whole.
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -222,6 +235,10 @@ bind lbv_graph_store lbv_graph_store_chk #(
     .seq_record        (u_issue.u_seq.record_q),
     .seq_cursor        (u_issue.u_seq.cursor_q[u_issue.u_seq.round_q]),
     .seq_round_ends    (u_issue.u_seq.round_ends_q),
-    .seq_cursor_last   (u_issue.u_seq.last_q[u_issue.u_seq.round_q])
+    .seq_cursor_last   (u_issue.u_seq.last_q[u_issue.u_seq.round_q]),
+    .seq_round         (u_issue.u_seq.round_q),
+    .seq_round_onehot  (u_issue.u_seq.round_onehot_q),
+    .seq_active        (u_issue.u_seq.active_q),
+    .seq_ahead         (u_issue.u_seq.ahead_q)
 );
 /* verilator lint_on SYNCASYNCNET */
