@@ -71,6 +71,7 @@ module lbv_bp_engine
   logic                                   eng_gs_buf;
   logic        [   LegW-1:0]              eng_gs_leg;
   logic        [  IterW-1:0]              eng_gs_max_iter;
+  logic        [        1:0]              eng_gs_phases;
   logic                                   eng_gs_issue_hold;
   logic                                   gs_eng_issue_valid;
   logic                                   eng_vnu_leg_load;
@@ -170,6 +171,7 @@ module lbv_bp_engine
       .eng_gs_buf              (eng_gs_buf),
       .eng_gs_leg              (eng_gs_leg),
       .eng_gs_max_iter         (eng_gs_max_iter),
+      .eng_gs_phases           (eng_gs_phases),
       .eng_gs_pass             (eng_gs_pass),
       .eng_gs_pass_parity      (eng_gs_pass_parity),
       .eng_gs_issue_hold       (eng_gs_issue_hold),
@@ -279,6 +281,7 @@ module lbv_bp_engine
       .eng_gs_buf         (eng_gs_buf),
       .eng_gs_leg         (eng_gs_leg),
       .eng_gs_max_iter    (eng_gs_max_iter),
+      .eng_gs_phases      (eng_gs_phases),
       .eng_gs_pass        (eng_gs_pass),
       .eng_gs_pass_parity (eng_gs_pass_parity),
       .eng_gs_issue_hold  (eng_gs_issue_hold),

@@ -41,6 +41,7 @@ module lbv_bp_engine_ctl
     output logic                                   eng_gs_buf,
     output logic        [   LegW-1:0]              eng_gs_leg,
     output logic        [  IterW-1:0]              eng_gs_max_iter,
+    output logic        [        1:0]              eng_gs_phases,
     output osd_pass_e                              eng_gs_pass,
     output logic                                   eng_gs_pass_parity,
     output logic                                   eng_gs_issue_hold,
@@ -141,6 +142,7 @@ module lbv_bp_engine_ctl
     logic               export_zero;
     logic [WinRowW-1:0] rows;
     logic [IterW-1:0]   max_iter;
+    logic [1:0]         phases;
     logic               osd_enable;
     logic               osd_grow;
     dec_sum_t           summary;
@@ -254,6 +256,7 @@ module lbv_bp_engine_ctl
     start_window.decode = !sch_eng_start_job.flags.aborted && !layout_error;
     start_window.rows = gs_eng_rows[sch_eng_start_buf];
     start_window.max_iter = regs_eng_cfg[sch_eng_start_job.ctx].max_iter;
+    start_window.phases = regs_eng_cfg[sch_eng_start_job.ctx].phases;
     start_window.osd_enable = regs_eng_osd_enable;
     start_window.osd_grow = regs_eng_osd_grow;
     if (sch_eng_start_job.flags.aborted) begin
@@ -644,6 +647,7 @@ module lbv_bp_engine_ctl
   // restart sweep starts, so that its gamma feeds the sweep.
   assign eng_gs_job = current.job;
   assign eng_gs_buf = current.buffer;
+  assign eng_gs_phases = current.phases;
   assign eng_gs_leg = relay_ctl_leg;
   always_comb begin
     if (pass_kind_q != PassNone) eng_gs_max_iter = IterW'(1);

@@ -45,6 +45,7 @@ module lbv_graph_store
     input  logic                                    eng_gs_buf,
     input  logic       [        LegW-1:0]           eng_gs_leg,
     input  logic       [       IterW-1:0]           eng_gs_max_iter,
+    input  logic       [             1:0]           eng_gs_phases,
     input  osd_pass_e                               eng_gs_pass,
     input  logic                                    eng_gs_pass_parity,
     input  logic                                    eng_gs_issue_hold,
@@ -145,14 +146,7 @@ module lbv_graph_store
   );
 
   // ISSUE
-  logic [NumCtx-1:0][1:0] regs_gs_phases;
-
-  for (genvar c = 0; c < NumCtx; c++) begin : g_phases
-    assign regs_gs_phases[c] = regs_gs_cfg[c].phases;
-  end
-
   lbv_graph_store_issue #(
-      .NumCtx   (NumCtx),
       .SlotWords(SlotWords),
       .CsWords  (CsWords)
   ) u_issue (
@@ -160,8 +154,7 @@ module lbv_graph_store
       .rst_n              (rst_n),
       .eng_gs_leg_start   (eng_gs_leg_start),
       .eng_gs_buf         (eng_gs_buf),
-      .regs_gs_phases     (regs_gs_phases),
-      .leg_ctx            (eng_gs_job.ctx),
+      .eng_gs_phases      (eng_gs_phases),
       .leg_rounds         (eng_gs_job.rounds),
       .eng_gs_leg         (eng_gs_leg),
       .eng_gs_max_iter    (eng_gs_max_iter),

@@ -2,7 +2,6 @@
 module lbv_graph_store_issue
   import lbv_pkg::*;
 #(
-    parameter  int unsigned NumCtx    = 8,
     parameter  int unsigned SlotWords = 160,
     parameter  int unsigned CsWords   = 512,
     localparam int unsigned StoredW   = 33,   // data and parity
@@ -13,8 +12,7 @@ module lbv_graph_store_issue
     // leg control
     input  logic                                                        eng_gs_leg_start,
     input  logic                                                        eng_gs_buf,
-    input  logic       [       NumCtx-1:0][             1:0]            regs_gs_phases,
-    input  logic       [         CtxW-1:0]                              leg_ctx,
+    input  logic       [              1:0]                              eng_gs_phases,
     input  logic       [    RoundCntW-1:0]                              leg_rounds,
     input  logic       [         LegW-1:0]                              eng_gs_leg,
     input  logic       [        IterW-1:0]                              eng_gs_max_iter,
@@ -85,11 +83,6 @@ module lbv_graph_store_issue
   logic finish;
   logic flush;
 
-  // A context past the build's count reads no phases.
-  logic [1:0] leg_phases;
-
-  assign leg_phases = (int'(leg_ctx) < NumCtx) ? regs_gs_phases[leg_ctx] : 2'd0;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       buf_q         <= 1'b0;
@@ -102,7 +95,7 @@ module lbv_graph_store_issue
     end else if (eng_gs_leg_start) begin
       buf_q         <= eng_gs_buf;
       leg_q         <= eng_gs_leg;
-      phases_q      <= leg_phases;
+      phases_q      <= eng_gs_phases;
       rounds_q      <= leg_rounds;
       max_iter_q    <= eng_gs_max_iter;
       pass_q        <= eng_gs_pass;

@@ -97,6 +97,7 @@ module tb_graph_store;
       .eng_gs_buf         (eng_gs_buf),
       .eng_gs_leg         (eng_gs_leg),
       .eng_gs_max_iter    (eng_gs_max_iter),
+      .eng_gs_phases      (regs_gs_cfg[eng_gs_job.ctx].phases),
       .eng_gs_issue_hold  (1'b0),
       .gs_eng_leg_done    (gs_eng_leg_done),
       .gs_eng_iterations  (gs_eng_iterations),
