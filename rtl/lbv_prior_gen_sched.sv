@@ -331,9 +331,19 @@ module lbv_prior_gen_sched
 
   // STAGE 0: SCHEDULE READ
   // Slots 32c to 32c+31 are 32 consecutive entries, so each bank holds exactly one of them.
+  // The schedule RAMs take their table bank from a copy of bank_q, because bank_q also selects
+  // every PWL and heating entry and its buffer tree would sit at the head of the stage 1 path.
   logic        [   TicksW-1:0] chunk_base;
   logic        [FillLanes-1:0] bank_wrap;  // banks whose slot lies in the next row
   sched_word_t [FillLanes-1:0] sched_rd;
+  logic        [FillLanes-1:0] sched_rd_bad;  // parity of each bank's word
+  logic                        sched_bank_q;
+
+  always_ff @(posedge clk) begin
+    if (job_start) begin
+      sched_bank_q <= job_bank;
+    end
+  end
 
   assign chunk_base = first_q + TicksW'({chunk_q, FillLaneW'(0)});
   assign bank_wrap  = (FillLanes'(1) << chunk_base[FillLaneW-1:0]) - 1'b1;
@@ -377,13 +387,16 @@ module lbv_prior_gen_sched
           .wr_en  (sched_bank_store && (regs_all_tbl.bank == 1'(k))),
           .wr_addr(SchedRowW'(sched_lane.entry >> FillLaneW)),
           .wr_data(sched_wr),
-          .rd_en  (sched_read && (bank_q == 1'(k))),
+          .rd_en  (sched_read && (sched_bank_q == 1'(k))),
           .rd_addr(sched_row),
           .rd_data(sched_bank_rd[k])
       );
     end : g_table_bank
 
-    assign sched_rd[b] = sched_bank_rd[bank_q];
+    // The parity is checked on each bank's word before the slot rotation, so the XOR tree runs
+    // beside the table bank select instead of after it.
+    assign sched_rd[b] = sched_bank_rd[sched_bank_q];
+    assign sched_rd_bad[b] = sched_bank_q ? (^sched_bank_rd[1]) : (^sched_bank_rd[0]);
   end : g_sched_bank
 
   // PIPELINE CONTROL
@@ -437,7 +450,9 @@ module lbv_prior_gen_sched
 
   for (genvar i = 0; i < FillLanes; i++) begin : g_slot
     logic [FillLaneW-1:0] bank;
+    /* verilator lint_off UNUSEDSIGNAL */  // the parity was checked per bank
     sched_word_t word;
+    /* verilator lint_on UNUSEDSIGNAL */
     logic [TicksW-1:0] ticks;
     logic [TicksW-1:0] step;
     logic step_over;
@@ -445,7 +460,7 @@ module lbv_prior_gen_sched
     assign bank = stage1_base_q[FillLaneW-1:0] + FillLaneW'(i);
     assign word = sched_rd[bank];
     assign slot_in[i] = {1'b0, stage_chunk_q[1], FillLaneW'(i)} < count_q;
-    assign sched_bad[i] = slot_in[i] && ((^{word.transports, word.ticks}) != word.parity);
+    assign sched_bad[i] = slot_in[i] && sched_rd_bad[bank];
     assign ticks = slot_in[i] ? word.ticks : '0;
     assign transports[i] = slot_in[i] ? word.transports : '0;
 
