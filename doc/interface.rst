@@ -327,7 +327,8 @@ group issues when a group:
 
 When the blocks of all rounds need more words than the build holds, a
 template's records lie beyond the record pool, or the window needs more than
-64 detector beats, the window is flagged before decode and not decoded. A stopped or undecoded window still
+64 detector beats, the window is flagged ``graph_error`` before decode and not
+decoded. A stopped or undecoded window still
 yields its result, with ``converged`` clear and the hard decisions as they
 stand (all zero for an undecoded one, which also reports zero iterations and
 legs). A graph that breaks a compiler rule other than these (a row half whose
@@ -628,11 +629,18 @@ and flags the window that used the word with ``parity_error``.
 
 A unit reads only the table words that its result depends on under this
 specification, so a bad word elsewhere never raises an error, with one
-exception. For each round of a window the prior generator reads the schedule
-directory entry and the schedule, PWL and heating words of every ion slot of
-the round's schedule, and reports a bad one in ``TBL_ERR`` whether or not a
-mechanism of the window uses that slot. The window's ``parity_error`` flag
-follows only the slots that its mechanisms use. A window that is aborted
+exception. For each round of a window whose template has at least one word,
+the prior generator reads the schedule directory entry and the schedule, PWL
+and heating words of every ion slot of the round's schedule, and reports a bad
+one in ``TBL_ERR`` whether or not a mechanism of the window uses that slot. A
+round whose template has no words has no priors, and its schedule is not read.
+The window's ``parity_error`` flag follows only the slots that its mechanisms
+use. When the blocks of a window need more words than the build holds, the
+prior generator stops once the prior buffer is full, and it works one round
+ahead of the block it writes. It then reads the schedule of round j only when
+``base[j-1]`` is less than the build's column slot words (``BUILD``), and
+always that of round 0. Such a window is flagged ``graph_error`` and not
+decoded (see Graph errors). A window that is aborted
 before its prior generation reads no table word, and one aborted after it
 but before its decode reads none of the engine's and the commit's tables. A
 graph error stops the reads of the engine before the offending group, and a
