@@ -764,12 +764,18 @@ slot fill reads the round's schedule 32 ion slots per cycle into one half of a
 double-buffered slot scratch, forming idle LLRs through the PWL table and
 transport LLRs through the heating table, while the lanes merge the previous
 round from the other half. A fill is skipped when a round has the same
-schedule ID as the last round filled in the same window. Round 0 of every
-window is filled. The fill pipeline has five stages (schedule words, table
-indices, PWL and heating entries, the two halves of the slope product, the
+schedule ID as the last round filled in the same window, and when the
+round's template has no words. A window whose blocks pass ``SlotWords`` ends
+its job once the buffer is full, so it fills only the rounds looked ahead by
+then (see the interface specification, Tables). The fill pipeline has five
+stages (schedule words, table indices, PWL and heating entries, the two halves of the slope product, the
 product shifted by ``PWL_SHIFT``), so a fill of 256 slots takes 13 cycles. A parity error in a
 schedule, PWL or heating word is reported from the stage after the check
-that finds it.
+that finds it. The schedule words are checked per RAM bank as they leave the
+RAM, before the slot rotation of stage 1, and the schedule RAMs take their
+table bank from a copy of the job's bank register (``sched_bank_q``). The
+bank register itself also selects every PWL and heating entry, and its
+buffer tree was the head of the latest path to ``stage2_sched_bad_q``.
 
 The banked tables keep both banks: the schedule table has a RAM of its own for
 each bank in each fill bank, the directory RAMs are twice as deep and take the
@@ -957,6 +963,43 @@ Inside the engine:
   the engine is idle again, and ``window`` counts decoded windows only.
 - ``lbv_bp_engine`` itself holds only these instances and the wiring between
   them, so every gate of the engine is in one of its units.
+
+Issue sequencer
+^^^^^^^^^^^^^^^
+
+The sequencer in the graph store's issue names one record per cycle. It keeps
+a cursor and a last-record flag for each round, and a copy of the current
+round's cursor (``record_q``) so that the pool's ``group_last`` lookup starts
+at a register. After a group it picks the next round of the phase. The pick
+was the latest path of the graph store, so we keep it away from the binary
+round register:
+
+- ``round_onehot_q`` holds the current round one-hot beside ``round_q``, and
+  ``ahead_q`` holds the active rounds above it. The next round is the lowest
+  of ``ahead_q``, or on a wrap the lowest other active round, and both picks
+  are priority trees on flops.
+- Each candidate (the lowest round ahead, the lowest on a wrap, the current
+  round and the next phase's first round) meets the cursors in an AND-OR of
+  its own, and the pick then selects one of the four records.
+- The rounds of each phase, the first of them and whether there is any are
+  registered in ``SeqPhase``, which every leg passes before it runs. The
+  window layout holds still for the leg, so a phase end takes the next phase's
+  rounds from flops.
+- ``round_q`` is encoded from the one-hot pick and only addresses the window
+  layout in the fetch stage.
+
+The leg start does not gate the fetch. A fetch in the leg start's cycle reads
+the pool, is dropped before the read stage and the sequencer restarts, so the
+engine control's state decode reaches only shallow logic in the graph store.
+The pool writes its ``group_last`` copy one cycle after the record, because
+the lane select and the entry decode did not fit before the 768 write enables.
+Records are written only while no window reads them.
+
+The phase count P of a leg comes from the window record of the engine
+control (``eng_gs_phases``), which samples ``CFG0.P`` with the iteration
+limit when the decode start is taken. A host that clears ``enable`` and
+rewrites ``CFG0`` while the window decodes therefore does not change the order
+of its later legs.
 
 Post-processor in the engine
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
