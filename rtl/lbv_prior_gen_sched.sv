@@ -298,9 +298,17 @@ module lbv_prior_gen_sched
   assign dir_bad = fill_start && ((^{dir_rd.count, dir_rd.first}) != dir_rd.parity);
   assign chunk_last = sched_read && (chunk_q == ChunkW'(Chunks - 1));
 
+  // The masks of PWL_SHIFT are formed once per job, to keep a shifter off the stage 1 path.
+  logic [TicksW-1:0] over_mask_q;  // ticks past the table's end
+  logic [TicksW-1:0] frac_mask_q;
+  logic [TicksW-1:0] frac_full_q;  // 2^S
+
   always_ff @(posedge clk) begin
     if (job_start) begin
-      shift_q <= job_pwl_shift;
+      shift_q     <= job_pwl_shift;
+      over_mask_q <= TicksW'(~((32'(PwlEntries) << job_pwl_shift) - 1));
+      frac_mask_q <= (TicksW'(1) << job_pwl_shift) - 1'b1;
+      frac_full_q <= TicksW'(1) << job_pwl_shift;
     end
   end
 
@@ -333,14 +341,17 @@ module lbv_prior_gen_sched
   // Slots 32c to 32c+31 are 32 consecutive entries, so each bank holds exactly one of them.
   // The schedule RAMs take their table bank from a copy of bank_q, because bank_q also selects
   // every PWL and heating entry and its buffer tree would sit at the head of the stage 1 path.
+  // The copy is reset and bank_q is not, so that synthesis does not merge the two.
   logic        [   TicksW-1:0] chunk_base;
   logic        [FillLanes-1:0] bank_wrap;  // banks whose slot lies in the next row
   sched_word_t [FillLanes-1:0] sched_rd;
   logic        [FillLanes-1:0] sched_rd_bad;  // parity of each bank's word
   logic                        sched_bank_q;
 
-  always_ff @(posedge clk) begin
-    if (job_start) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_bank_q <= 1'b0;
+    end else if (job_start) begin
       sched_bank_q <= job_bank;
     end
   end
@@ -437,13 +448,15 @@ module lbv_prior_gen_sched
   assign fill_done = stage_valid_q[Stages] && (stage_chunk_q[Stages] == ChunkW'(Chunks - 1));
 
   // STAGE 1: SLOT ORDER, COUNT AND PWL INDEX
+  // The bad bits stay in RAM bank order here and are turned to slot order in stage 2, so that
+  // stage 1 ends with the parity tree and the table bank select.
   logic [FillLanes-1:0]              slot_in;
-  logic [FillLanes-1:0]              sched_bad;
   logic [FillLanes-1:0][PwlIdxW-1:0] pwl_index;
   logic [FillLanes-1:0][ TicksW-1:0] frac;
   logic [FillLanes-1:0][ TransW-1:0] transports;
 
-  logic [FillLanes-1:0]              stage2_sched_bad_q;
+  logic [FillLanes-1:0]              stage2_slot_in_q;
+  logic [FillLanes-1:0]              stage2_bank_bad_q;  // by RAM bank
   logic [FillLanes-1:0][PwlIdxW-1:0] stage2_pwl_index_q;
   logic [FillLanes-1:0][ TicksW-1:0] stage2_frac_q;
   logic [FillLanes-1:0][ TransW-1:0] stage2_transports_q;
@@ -454,29 +467,30 @@ module lbv_prior_gen_sched
     sched_word_t word;
     /* verilator lint_on UNUSEDSIGNAL */
     logic [TicksW-1:0] ticks;
+    /* verilator lint_off UNUSEDSIGNAL */  // the index takes the low bits
     logic [TicksW-1:0] step;
+    /* verilator lint_on UNUSEDSIGNAL */
     logic step_over;
 
     assign bank = stage1_base_q[FillLaneW-1:0] + FillLaneW'(i);
     assign word = sched_rd[bank];
     assign slot_in[i] = {1'b0, stage_chunk_q[1], FillLaneW'(i)} < count_q;
-    assign sched_bad[i] = slot_in[i] && sched_rd_bad[bank];
     assign ticks = slot_in[i] ? word.ticks : '0;
     assign transports[i] = slot_in[i] ? word.transports : '0;
 
     // Past the table's end the last segment is extended by one whole slope, which is a fraction
     // of exactly 2^S.
     assign step = ticks >> shift_q;
-    assign step_over = step >= TicksW'(PwlEntries);
+    assign step_over = (ticks & over_mask_q) != '0;
     assign pwl_index[i] = step_over ? PwlIdxW'(PwlEntries - 1) : step[PwlIdxW-1:0];
-    assign frac[i] = step_over ? (TicksW'(1) << shift_q) :
-        (ticks & ((TicksW'(1) << shift_q) - 1'b1));
+    assign frac[i] = step_over ? frac_full_q : (ticks & frac_mask_q);
   end : g_slot
 
   always_ff @(posedge clk) begin
     if (stage_valid_q[1]) begin
       stage2_base_q       <= stage1_base_q;
-      stage2_sched_bad_q  <= sched_bad;
+      stage2_slot_in_q    <= slot_in;
+      stage2_bank_bad_q   <= sched_rd_bad;
       stage2_pwl_index_q  <= pwl_index;
       stage2_frac_q       <= frac;
       stage2_transports_q <= transports;
@@ -484,6 +498,15 @@ module lbv_prior_gen_sched
   end
 
   // STAGE 2: PWL AND HEATING LOOKUP
+  logic [FillLanes-1:0]              stage2_sched_bad;
+
+  for (genvar i = 0; i < FillLanes; i++) begin : g_sched_bad
+    logic [FillLaneW-1:0] bank;
+
+    assign bank = stage2_base_q[FillLaneW-1:0] + FillLaneW'(i);
+    assign stage2_sched_bad[i] = stage2_slot_in_q[i] && stage2_bank_bad_q[bank];
+  end : g_sched_bad
+
   logic [FillLanes-1:0]              pwl_bad;
   logic [FillLanes-1:0]              heat_bad;
 
@@ -513,8 +536,8 @@ module lbv_prior_gen_sched
         stage3_slope_q[i]         <= pwl.slope;
         stage3_frac_q[i]          <= stage2_frac_q[i];
         stage3_heat_q[i]          <= heat.llr;
-        stage3_idle_bad_q[i]      <= dir_bad_q || stage2_sched_bad_q[i] || pwl_bad[i];
-        stage3_heat_bad_q[i]      <= dir_bad_q || stage2_sched_bad_q[i] || heat_bad[i];
+        stage3_idle_bad_q[i]      <= dir_bad_q || stage2_sched_bad[i] || pwl_bad[i];
+        stage3_heat_bad_q[i]      <= dir_bad_q || stage2_sched_bad[i] || heat_bad[i];
         stage3_pwl_word_bad_q[i]  <= pwl_bad[i];
         stage3_heat_word_bad_q[i] <= heat_bad[i];
         stage3_pwl_index_q[i]     <= stage2_pwl_index_q[i];
@@ -712,7 +735,7 @@ module lbv_prior_gen_sched
     pwl_bad_lane   = '0;
     heat_bad_lane  = '0;
     for (int i = FillLanes - 1; i >= 0; i--) begin
-      if (stage2_sched_bad_q[i]) begin
+      if (stage2_sched_bad[i]) begin
         sched_bad_lane = FillLaneW'(i);
       end
       if (stage3_pwl_word_bad_q[i]) begin
@@ -730,7 +753,7 @@ module lbv_prior_gen_sched
   logic       dir_report;
 
   assign dir_report   = dir_bad && !reported_q[0];
-  assign sched_report = stage_valid_q[2] && (stage2_sched_bad_q != '0) && !reported_q[1];
+  assign sched_report = stage_valid_q[2] && (stage2_sched_bad != '0) && !reported_q[1];
   assign pwl_report   = stage_valid_q[3] && (stage3_pwl_word_bad_q != '0) && !reported_q[2];
   assign heat_report  = stage_valid_q[3] && (stage3_heat_word_bad_q != '0) && !reported_q[3];
   assign report_count = 2'(dir_report) + 2'(sched_report) + 2'(pwl_report) + 2'(heat_report);
