@@ -771,11 +771,22 @@ then (see the interface specification, Tables). The fill pipeline has five
 stages (schedule words, table indices, PWL and heating entries, the two halves of the slope product, the
 product shifted by ``PWL_SHIFT``), so a fill of 256 slots takes 13 cycles. A parity error in a
 schedule, PWL or heating word is reported from the stage after the check
-that finds it. The schedule words are checked per RAM bank as they leave the
-RAM, before the slot rotation of stage 1, and the schedule RAMs take their
-table bank from a copy of the job's bank register (``sched_bank_q``). The
-bank register itself also selects every PWL and heating entry, and its
-buffer tree was the head of the latest path to ``stage2_sched_bad_q``.
+that finds it.
+
+The latest path of the schedule path ran from the job's bank register through
+the table bank select, the slot rotation and the parity tree of stage 1. The
+bank register also selects every PWL and heating entry, so its buffer tree
+headed that path. We changed three things:
+
+- The schedule RAMs and their read select take a copy of the bank register
+  (``sched_bank_q``). The copy has a reset and the original has none, so
+  synthesis keeps both.
+- Each schedule word is checked as it leaves its RAM, and the bad bits are
+  registered in RAM bank order and turned to slot order in stage 2
+  (``stage2_sched_bad``), in parallel with the PWL lookup.
+- The masks of ``PWL_SHIFT`` that find the end of the PWL table and the
+  fraction are registered at the job start, so stage 1 keeps only the shift
+  of the index.
 
 The banked tables keep both banks: the schedule table has a RAM of its own for
 each bank in each fill bank, the directory RAMs are twice as deep and take the
