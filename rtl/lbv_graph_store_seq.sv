@@ -183,8 +183,8 @@ module lbv_graph_store_seq
   logic limit_next;
   logic [MaxRounds-1:0] start_first;
 
-  assign phase_ends = emit && group_end && !(|active_left);
-  assign limit_next = last_phase && (iter_q + 1'b1 == leg_max_iter);
+  assign phase_ends  = emit && group_end && !(|active_left);
+  assign limit_next  = last_phase && (iter_q + 1'b1 == leg_max_iter);
   assign start_first = first_set(phase_rounds);
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -498,7 +498,7 @@ module lbv_prior_gen_sched
   end
 
   // STAGE 2: PWL AND HEATING LOOKUP
-  logic [FillLanes-1:0]              stage2_sched_bad;
+  logic [FillLanes-1:0] stage2_sched_bad;
 
   for (genvar i = 0; i < FillLanes; i++) begin : g_sched_bad
     logic [FillLaneW-1:0] bank;
