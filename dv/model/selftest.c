@@ -276,6 +276,20 @@ static unsigned predict(unsigned addr, int *known)
   return data;
 }
 
+static void expect_register(unsigned addr, unsigned expected, const char *name)
+{
+  int known;
+  unsigned value = predict(addr, &known);
+  check(known && value == expected, name);
+}
+
+static void expect_open(unsigned addr, const char *name)
+{
+  int known;
+  predict(addr, &known);
+  check(!known, name);
+}
+
 static void send_round(int ctx, int first, int final, unsigned round, uint64_t measurement)
 {
   lbvm_beat((unsigned long long)ctx | ((unsigned long long)first << 3) | ((unsigned long long)final << 4) |
@@ -297,6 +311,18 @@ static uint64_t header(int ctx, int converged, int truncated, int aborted, int i
   return (uint64_t)ctx | ((uint64_t)converged << 3) | ((uint64_t)truncated << 4) | ((uint64_t)aborted << 5) |
          ((uint64_t)iterations << 8) | ((uint64_t)legs << 16) | ((uint64_t)exp_last << 19) |
          ((uint64_t)commit << 20) | ((uint64_t)first_round << 32) | ((uint64_t)seq << 48);
+}
+
+/* Result of a converged one-round window of the tiny graph: two iterations,
+   one leg, column 1 set and observable 5 flipped */
+static int receive_column_one(int exp_last, unsigned first_round, unsigned seq, uint64_t correction, char *message)
+{
+  uint64_t expected[4];
+  expected[0] = header(0, 1, 0, 0, 2, 1, exp_last, 1, first_round, seq);
+  expected[1] = (uint64_t)1 << 5;
+  expected[2] = correction;
+  expected[3] = 0;
+  return receive(expected, 4, message);
 }
 
 /* TINY GRAPH
@@ -353,6 +379,13 @@ static void load_tiny_graph(int gamma)
   table_entry(TBL_LEG, 0, words, 33);
 }
 
+/* The small block with the tiny graph loaded */
+static void init_tiny(int has_corr)
+{
+  lbvm_init(4, 24, 64, 128, 1, 1, has_corr);
+  load_tiny_graph(0);
+}
+
 static void enable_ctx(int ctx, int rounds, int commit, int dets, int limit)
 {
   lbvm_reg_write(ctx_reg(ctx, CTX_CFG1), (unsigned)dets | ((unsigned)limit << 16));
@@ -363,49 +396,34 @@ static void enable_ctx(int ctx, int rounds, int commit, int dets, int limit)
 static void test_tiny_decode(void)
 {
   char message[256];
-  uint64_t expected[4];
-  int known;
-  unsigned value;
 
-  lbvm_init(4, 24, 64, 128, 1, 1, 1);
-  load_tiny_graph(0);
+  init_tiny(1);
   lbvm_reg_write(REG_CTRL, 1);
   enable_ctx(0, 1, 1, 2, 5);
   send_round(0, 1, 1, 0, 0x3);
   check_value(lbvm_outstanding(0), 1, "tiny: one window formed");
 
-  expected[0] = header(0, 1, 0, 0, 2, 1, 1, 1, 0, 0);
-  expected[1] = (uint64_t)1 << 5;
-  expected[2] = 0x2;
-  expected[3] = 0;
-  check_value(receive(expected, 4, message), 0, "tiny: converged in two iterations on column 1");
+  check_value(receive_column_one(1, 0, 0, 0x2, message), 0, "tiny: converged in two iterations on column 1");
   if (message[0]) printf("  %s\n", message);
   check_value(lbvm_outstanding(-1), 0, "tiny: nothing outstanding");
   check_value(lbvm_violations(message), 0, "tiny: no invariant violation");
 
-  value = predict(REG_WINDOWS, &known);
-  check(known && value == 1, "tiny: WINDOWS");
-  value = predict(REG_ITERATIONS, &known);
-  check(known && value == 2, "tiny: ITERATIONS");
-  value = predict(REG_RESULTS, &known);
-  check(known && value == 1, "tiny: RESULTS");
-  value = predict(ctx_reg(0, CTX_SEQ), &known);
-  check(known && value == (1u | (1u << 16)), "tiny: SEQ after one window of experiment 1");
-  value = predict(ctx_reg(0, CTX_STATUS), &known);
-  check(known && value == 0, "tiny: STATUS closed after the final round");
+  expect_register(REG_WINDOWS, 1, "tiny: WINDOWS");
+  expect_register(REG_ITERATIONS, 2, "tiny: ITERATIONS");
+  expect_register(REG_RESULTS, 1, "tiny: RESULTS");
+  expect_register(ctx_reg(0, CTX_SEQ), (1u | (1u << 16)), "tiny: SEQ after one window of experiment 1");
+  expect_register(ctx_reg(0, CTX_STATUS), 0, "tiny: STATUS closed after the final round");
 
   /* the block's reset keeps the tables */
   lbvm_reset();
   lbvm_reg_write(REG_CTRL, 1);
   enable_ctx(0, 1, 1, 2, 5);
   send_round(0, 1, 1, 0, 0x3);
-  check_value(receive(expected, 4, message), 0, "tiny: same result after reset");
+  check_value(receive_column_one(1, 0, 0, 0x2, message), 0, "tiny: same result after reset");
 
   /* a wrong correction vector is a mismatch and breaks H e = s */
   send_round(0, 1, 1, 0, 0x3);
-  expected[0] = header(0, 1, 0, 0, 2, 1, 1, 1, 0, 1);
-  expected[2] = 0x4;
-  check_value(receive(expected, 4, message), 1, "tiny: wrong correction vector is a mismatch");
+  check_value(receive_column_one(1, 0, 1, 0x4, message), 1, "tiny: wrong correction vector is a mismatch");
   check(lbvm_violations(message) > 0, "tiny: wrong correction vector violates H e = s");
 }
 
@@ -458,54 +476,37 @@ static void test_memory_term(void)
 static void test_carry(void)
 {
   char message[256];
-  uint64_t expected[4];
 
-  lbvm_init(4, 24, 64, 128, 1, 1, 1);
-  load_tiny_graph(0);
+  init_tiny(1);
   lbvm_reg_write(REG_CTRL, 1);
   enable_ctx(0, 1, 1, 2, 5);
 
   send_round(0, 1, 0, 0, 0x3);
-  expected[0] = header(0, 1, 0, 0, 2, 1, 0, 1, 0, 0);
-  expected[1] = (uint64_t)1 << 5;
-  expected[2] = 0x2;
-  expected[3] = 0;
-  check_value(receive(expected, 4, message), 0, "carry: first window corrects column 1");
+  check_value(receive_column_one(0, 0, 0, 0x2, message), 0, "carry: first window corrects column 1");
 
   /* round 1 has raw detector 1 only; the carry adds detector 0 */
   send_round(0, 0, 1, 1, 0x1);
   check_value(lbvm.ctx[0].head ? (long)lbvm.ctx[0].head->raw[0][0] : -1, 2, "carry: raw detectors of round 1");
   check_value(lbvm.ctx[0].head ? (long)lbvm.ctx[0].head->syn[0][0] : -1, 3, "carry: toggles detector 0 of round 1");
-  expected[0] = header(0, 1, 0, 0, 2, 1, 1, 1, 1, 1);
-  expected[1] = (uint64_t)1 << 5;
-  expected[2] = 0x2;
-  check_value(receive(expected, 4, message), 0, "carry: second window corrects column 1 again");
+  check_value(receive_column_one(1, 1, 1, 0x2, message), 0, "carry: second window corrects column 1 again");
   if (message[0]) printf("  %s\n", message);
   check_value(lbvm_violations(message), 0, "carry: invariant holds with received corrections");
 
   /* a received correction that drops column 1 breaks H e = s in its own
      window and, through the missing carry, the invariant in the next */
-  lbvm_init(4, 24, 64, 128, 1, 1, 1);
-  load_tiny_graph(0);
+  init_tiny(1);
   lbvm_reg_write(REG_CTRL, 1);
   enable_ctx(0, 1, 1, 2, 5);
   send_round(0, 1, 0, 0, 0x3);
   send_round(0, 0, 1, 1, 0x1);
-  expected[0] = header(0, 1, 0, 0, 2, 1, 0, 1, 0, 0);
-  expected[1] = (uint64_t)1 << 5;
-  expected[2] = 0x1;
-  expected[3] = 0;
-  check_value(receive(expected, 4, message), 1, "carry: wrong correction is a mismatch");
+  check_value(receive_column_one(0, 0, 0, 0x1, message), 1, "carry: wrong correction is a mismatch");
   check_value(lbvm_violations(message), 1, "carry: wrong correction breaks H e = s");
-  expected[0] = header(0, 1, 0, 0, 2, 1, 1, 1, 1, 1);
-  expected[2] = 0x2;
-  check_value(receive(expected, 4, message), 0, "carry: next window matches the model");
+  check_value(receive_column_one(1, 1, 1, 0x2, message), 0, "carry: next window matches the model");
   check_value(lbvm_violations(message), 2, "carry: received carries no longer reproduce the detectors");
 
   /* carry that arrives before its round: W = 2, C = 1 puts a toggle on a
      round that is not yet written */
-  lbvm_init(4, 24, 64, 128, 1, 1, 0);
-  load_tiny_graph(0);
+  init_tiny(0);
   enable_ctx(0, 2, 1, 2, 5);
   send_round(0, 1, 0, 0, 0x3);
   send_round(0, 0, 0, 1, 0x3);
@@ -525,27 +526,21 @@ static void test_bad_packets(void)
   unsigned value;
   uint64_t expected[2];
 
-  lbvm_init(4, 24, 64, 128, 1, 1, 0);
-  load_tiny_graph(0);
+  init_tiny(0);
   lbvm_reg_write(REG_RELAY, 0x014);
   enable_ctx(0, 2, 1, 2, 5);
 
   /* disabled context */
   send_round(1, 1, 0, 0, 0);
-  value = predict(REG_BAD_PACKETS, &known);
-  check(known && value == 1, "bad: disabled context counted");
-  value = predict(ctx_reg(1, CTX_STATUS), &known);
-  check(known && value == (1u << 2), "bad: disabled context cause 1");
-  value = predict(REG_IRQ_STATUS, &known);
-  check(known && value == IRQ_INGEST_ERROR, "bad: ingest_error raised");
+  expect_register(REG_BAD_PACKETS, 1, "bad: disabled context counted");
+  expect_register(ctx_reg(1, CTX_STATUS), (1u << 2), "bad: disabled context cause 1");
+  expect_register(REG_IRQ_STATUS, IRQ_INGEST_ERROR, "bad: ingest_error raised");
   lbvm_reg_write(REG_IRQ_STATUS, IRQ_INGEST_ERROR);
-  value = predict(REG_IRQ_STATUS, &known);
-  check(known && value == 0, "bad: ingest_error cleared");
+  expect_register(REG_IRQ_STATUS, 0, "bad: ingest_error cleared");
 
   /* closed context without first_round */
   send_round(0, 0, 0, 0, 0);
-  value = predict(ctx_reg(0, CTX_STATUS), &known);
-  check(known && value == (2u << 2), "bad: closed context cause 2");
+  expect_register(ctx_reg(0, CTX_STATUS), (2u << 2), "bad: closed context cause 2");
 
   /* first round not 0 */
   send_round(0, 1, 0, 4, 0);
@@ -553,26 +548,22 @@ static void test_bad_packets(void)
 
   /* open, then a round out of sequence truncates one round */
   send_round(0, 1, 0, 0, 0x1);
-  value = predict(ctx_reg(0, CTX_STATUS), &known);
-  check(known && value == (1u | (2u << 2) | (1u << 16)), "bad: open after round 0");
+  expect_register(ctx_reg(0, CTX_STATUS), (1u | (2u << 2) | (1u << 16)), "bad: open after round 0");
   send_round(0, 0, 0, 2, 0x1);
   check_value(lbvm_outstanding(0), 1, "bad: sequence error truncates");
   check(lbvm.ctx[0].head->truncated && lbvm.ctx[0].head->exp_last && lbvm.ctx[0].head->rounds == 1,
         "bad: truncated window of one round");
-  value = predict(ctx_reg(0, CTX_STATUS), &known);
-  check(known && value == (2u << 2), "bad: closed after truncation");
+  expect_register(ctx_reg(0, CTX_STATUS), (2u << 2), "bad: closed after truncation");
 
   /* wrong length: tlast early on the header, then missing on the payload */
   send_round(0, 1, 0, 0, 0x1);
   lbvm_beat(1u << 16, 1);
   check_value(lbvm_outstanding(0), 2, "bad: early tlast truncates");
-  value = predict(ctx_reg(0, CTX_STATUS), &known);
-  check(known && value == (3u << 2), "bad: early tlast cause 3");
+  expect_register(ctx_reg(0, CTX_STATUS), (3u << 2), "bad: early tlast cause 3");
   send_round(0, 1, 0, 0, 0x1);
   lbvm_beat(1u << 16, 0);
   lbvm_beat(0, 0);
-  value = predict(REG_BAD_PACKETS, &known);
-  check(!known, "bad: counter not predicted mid-packet");
+  expect_open(REG_BAD_PACKETS, "bad: counter not predicted mid-packet");
   lbvm_beat(0, 0);
   lbvm_beat(0, 1);
   value = predict(ctx_reg(0, CTX_STATUS), &known);
@@ -584,10 +575,8 @@ static void test_bad_packets(void)
   value = predict(ctx_reg(0, CTX_STATUS), &known);
   check(known && value == (4u << 2) && lbvm_outstanding(0) == 4, "bad: first_round on an open context cause 4");
 
-  value = predict(REG_BAD_PACKETS, &known);
-  check(known && value == 7, "bad: seven packets dropped");
-  value = predict(ctx_reg(0, CTX_SEQ), &known);
-  check(!known, "bad: SEQ not predicted while results are outstanding");
+  expect_register(REG_BAD_PACKETS, 7, "bad: seven packets dropped");
+  expect_open(ctx_reg(0, CTX_SEQ), "bad: SEQ not predicted while results are outstanding");
 
   /* the truncated windows come back flagged */
   expected[0] = header(0, 0, 1, 0, 5, 1, 1, 1, 0, 0);
@@ -604,8 +593,7 @@ static void test_abort(void)
   struct lbvm_window *window;
   int known;
 
-  lbvm_init(4, 24, 64, 128, 1, 1, 0);
-  load_tiny_graph(0);
+  init_tiny(0);
   enable_ctx(0, 1, 1, 2, 5);
   send_round(0, 1, 0, 0, 0x3);
   send_round(0, 0, 0, 1, 0x3);
@@ -640,48 +628,34 @@ static void test_registers(void)
   unsigned value;
 
   lbvm_init(4, 24, 64, 128, 1, 0, 1);
-  value = predict(REG_ID, &known);
-  check(known && value == ID_VALUE, "regs: ID");
-  value = predict(REG_BUILD, &known);
-  check(known && value == (1u | 4u | 8u | (3u << 4) | (24u << 8)), "regs: BUILD with the post-processor");
+  expect_register(REG_ID, ID_VALUE, "regs: ID");
+  expect_register(REG_BUILD, (1u | 4u | 8u | (3u << 4) | (24u << 8)), "regs: BUILD with the post-processor");
   lbvm_reg_write(REG_VERSION, 0);
-  value = predict(REG_VERSION, &known);
-  check(known && value == 0x00010100u, "regs: VERSION reads release 1.1.0 and ignores writes");
-  value = predict(REG_ALPHA_BETA, &known);
-  check(known && value == 0x0C, "regs: ALPHA_BETA reset");
-  value = predict(REG_RELAY, &known);
-  check(known && value == 0x114, "regs: RELAY reset");
-  value = predict(REG_STALLS, &known);
-  check(!known, "regs: STALLS not predicted");
-  value = predict(0x3F0, &known);
-  check(known && value == 0, "regs: unlisted address reads zero");
+  expect_register(REG_VERSION, 0x00010100u, "regs: VERSION reads release 1.1.0 and ignores writes");
+  expect_register(REG_ALPHA_BETA, 0x0C, "regs: ALPHA_BETA reset");
+  expect_register(REG_RELAY, 0x114, "regs: RELAY reset");
+  expect_open(REG_STALLS, "regs: STALLS not predicted");
+  expect_register(0x3F0, 0, "regs: unlisted address reads zero");
 
   /* refused enable */
   lbvm_reg_write(ctx_reg(2, CTX_CFG1), 2u | (5u << 16));
   lbvm_reg_write(ctx_reg(2, CTX_CFG0), 1u | (4u << 8) | (5u << 16) | (2u << 24));
-  value = predict(ctx_reg(2, CTX_CFG0), &known);
-  check(known && value == ((4u << 8) | (5u << 16) | (2u << 24)), "regs: C > W refused, fields kept");
-  value = predict(ctx_reg(2, CTX_STATUS), &known);
-  check(known && value == 2u, "regs: config_error");
-  value = predict(REG_IRQ_STATUS, &known);
-  check(known && value == IRQ_CONFIG_REFUSED, "regs: config_refused");
+  expect_register(ctx_reg(2, CTX_CFG0), ((4u << 8) | (5u << 16) | (2u << 24)), "regs: C > W refused, fields kept");
+  expect_register(ctx_reg(2, CTX_STATUS), 2u, "regs: config_error");
+  expect_register(REG_IRQ_STATUS, IRQ_CONFIG_REFUSED, "regs: config_refused");
   lbvm_reg_write(ctx_reg(2, CTX_CFG0), 1u | (4u << 8) | (4u << 16) | (3u << 24));
-  value = predict(ctx_reg(2, CTX_STATUS), &known);
-  check(known && value == 0, "regs: accepted enable clears config_error");
+  expect_register(ctx_reg(2, CTX_STATUS), 0, "regs: accepted enable clears config_error");
   lbvm_reg_write(ctx_reg(2, CTX_CFG1), 7u);
-  value = predict(ctx_reg(2, CTX_CFG1), &known);
-  check(known && value == (2u | (5u << 16)), "regs: CFG1 ignored while enabled");
+  expect_register(ctx_reg(2, CTX_CFG1), (2u | (5u << 16)), "regs: CFG1 ignored while enabled");
   lbvm_reg_write(ctx_reg(2, CTX_CFG0), 0);
-  value = predict(ctx_reg(2, CTX_CFG0), &known);
-  check(known && value == ((4u << 8) | (4u << 16) | (3u << 24)), "regs: disable keeps fields");
+  expect_register(ctx_reg(2, CTX_CFG0), ((4u << 8) | (4u << 16) | (3u << 24)), "regs: disable keeps fields");
 
   /* table window pointers */
   lbvm_reg_write(REG_TBL_SEL, TBL_TMPL_DIR);
   lbvm_reg_write(REG_TBL_ENTRY, 3);
   lbvm_reg_write(REG_TBL_WORD, 0);
   lbvm_reg_write(REG_TBL_DATA, 0x11);
-  value = predict(REG_TBL_WORD, &known);
-  check(known && value == 1, "regs: TBL_WORD increments");
+  expect_register(REG_TBL_WORD, 1, "regs: TBL_WORD increments");
   lbvm_reg_write(REG_TBL_DATA, 0x22);
   value = predict(REG_TBL_WORD, &known);
   check(known && value == 0 && predict(REG_TBL_ENTRY, &known) == 4, "regs: entry done, TBL_ENTRY increments");
@@ -732,8 +706,7 @@ static void test_graph_errors(void)
   struct lbvm_decode *dec;
 
   /* the last record of the template has group_last clear */
-  lbvm_init(4, 24, 64, 128, 1, 1, 1);
-  load_tiny_graph(0);
+  init_tiny(1);
   set_group_last(1, 0);
   enable_ctx(0, 1, 1, 2, 5);
   send_round(0, 1, 1, 0, 0x3);
@@ -752,8 +725,7 @@ static void test_graph_errors(void)
   check(dec->graph_error && dec->iterations == 0 && dec->legs == 1, "tail: no group issued, no iteration counted");
 
   /* records beyond the pool */
-  lbvm_init(4, 24, 64, 128, 1, 1, 1);
-  load_tiny_graph(0);
+  init_tiny(1);
   set_template(126, 2, 1);
   enable_ctx(0, 1, 1, 2, 5);
   send_round(0, 1, 1, 0, 0x3);
@@ -804,8 +776,7 @@ static void test_relay_solutions(void)
   struct lbvm_decode *dec;
   int word;
 
-  lbvm_init(4, 24, 64, 128, 1, 1, 1);
-  load_tiny_graph(0);
+  init_tiny(1);
   for (word = 0; word < 32; word++) words[word] = 0;
   words[32] = 5;
   table_entry(TBL_LEG, 1, words, 33);
@@ -857,8 +828,7 @@ static void test_schedule_parity(void)
   uint32_t words[2];
   int prior;
 
-  lbvm_init(4, 24, 64, 128, 1, 1, 1);
-  load_tiny_graph(0);
+  init_tiny(1);
   words[1] = 0;
   words[0] = 0u | (1u << 16);
   table_entry(TBL_SCHED_DIR, 0, words, 1);
@@ -942,6 +912,14 @@ static void result_of_tail(int ctx, char *message)
   receive(beats, count, message);
 }
 
+/* One window of the tiny graph on context 0 that reads no bad word */
+static void expect_clean_window(const char *name, char *message)
+{
+  send_round(0, 1, 1, 0, 0x3);
+  check(!lbvm.ctx[0].tail->dec.parity_error && lbvm.ctx[0].tail->parity_events == 0, name);
+  result_of_tail(0, message);
+}
+
 static void test_parity_reads(void)
 {
   char message[256];
@@ -950,11 +928,9 @@ static void test_parity_reads(void)
   int known;
   int word;
 
-  lbvm_init(4, 24, 64, 128, 1, 1, 1);
-  load_tiny_graph(0);
+  init_tiny(1);
   enable_ctx(0, 1, 1, 2, 5);
-  value = predict(REG_TBL_ERR, &known);
-  check(known && value == 0, "parity: TBL_ERR clear after reset");
+  expect_register(REG_TBL_ERR, 0, "parity: TBL_ERR clear after reset");
 
   /* two bad words of one record, both marks dropped by a good rewrite */
   lbvm_parity_arm(TBL_GRAPH, 0, 1, 80);
@@ -964,39 +940,30 @@ static void test_parity_reads(void)
   send_round(0, 1, 1, 0, 0x3);
   check(lbvm.ctx[0].tail->dec.parity_error, "parity: window flagged by its graph record");
   check_value(lbvm.ctx[0].tail->parity_events, 1, "parity: two bad words of one record are one read");
-  value = predict(REG_IRQ_STATUS, &known);
-  check(!known, "parity: IRQ_STATUS open while the window is in flight");
+  expect_open(REG_IRQ_STATUS, "parity: IRQ_STATUS open while the window is in flight");
   check_value(lbvm_parity_tbl_err(0x00010100u, message), 2, "parity: TBL_ERR open while the window is in flight");
   result_of_tail(0, message);
   value = predict(REG_IRQ_STATUS, &known);
   check(known && (value & IRQ_PARITY_ERROR), "parity: IRQ_STATUS.parity_error after the result");
-  value = predict(REG_TBL_ERR, &known);
-  check(known && value == 0x00010100u, "parity: TBL_ERR predicted with one candidate");
+  expect_register(REG_TBL_ERR, 0x00010100u, "parity: TBL_ERR predicted with one candidate");
   check_value(lbvm_parity_tbl_err(0x00010100u, message), 0, "parity: TBL_ERR table 0, entry 1, count 1");
   check_value(lbvm_parity_tbl_err(0x00010300u, message), 1, "parity: TBL_ERR count too high");
   check_value(lbvm_parity_tbl_err(0x00000100u, message), 1, "parity: TBL_ERR wrong entry");
   check_value(lbvm_parity_tbl_err(0x00010101u, message), 1, "parity: TBL_ERR wrong table");
   check_value(lbvm_parity_tbl_err(0u, message), 1, "parity: TBL_ERR without a count");
   lbvm_reg_write(REG_TBL_ERR, 0);
-  value = predict(REG_TBL_ERR, &known);
-  check(known && value == 0, "parity: TBL_ERR cleared by a write");
+  expect_register(REG_TBL_ERR, 0, "parity: TBL_ERR cleared by a write");
   lbvm_reg_write(REG_IRQ_STATUS, IRQ_PARITY_ERROR);
   value = predict(REG_IRQ_STATUS, &known);
   check(known && !(value & IRQ_PARITY_ERROR), "parity: IRQ_STATUS.parity_error cleared");
 
   load_tiny_graph(0);
-  send_round(0, 1, 1, 0, 0x3);
-  check(!lbvm.ctx[0].tail->dec.parity_error && lbvm.ctx[0].tail->parity_events == 0,
-        "parity: rewritten record is good again");
-  result_of_tail(0, message);
+  expect_clean_window("parity: rewritten record is good again", message);
 
   /* the template directory keeps no parity */
   lbvm_parity_arm(TBL_TMPL_DIR, 0, 0, 1);
   load_tiny_graph(0);
-  send_round(0, 1, 1, 0, 0x3);
-  check(!lbvm.ctx[0].tail->dec.parity_error && lbvm.ctx[0].tail->parity_events == 0,
-        "parity: template directory never flags");
-  result_of_tail(0, message);
+  expect_clean_window("parity: template directory never flags", message);
 
   /* commit: column 1 decides 1, so its entry and observable are read, but
      not its boundary list in a window that ends the experiment */
@@ -1022,18 +989,14 @@ static void test_parity_reads(void)
   result_of_tail(0, message);
   send_round(0, 1, 1, 0, 0x3);
   result_of_tail(0, message);
-  value = predict(REG_TBL_ERR, &known);
-  check(known && value == 0x00010400u, "parity: two tables in each of two windows count four");
+  expect_register(REG_TBL_ERR, 0x00010400u, "parity: two tables in each of two windows count four");
   lbvm_reg_write(REG_TBL_ERR, 0);
   load_tiny_graph(0);
 
   /* leg table: leg 0 reads its gamma words only */
   lbvm_parity_arm(TBL_LEG, 0, 0, 32);
   load_tiny_graph(0);
-  send_round(0, 1, 1, 0, 0x3);
-  check(!lbvm.ctx[0].tail->dec.parity_error && lbvm.ctx[0].tail->parity_events == 0,
-        "parity: limit word of leg 0 is not read");
-  result_of_tail(0, message);
+  expect_clean_window("parity: limit word of leg 0 is not read", message);
   lbvm_parity_arm(TBL_LEG, 0, 0, 7);
   load_tiny_graph(0);
   send_round(0, 1, 1, 0, 0x3);
@@ -1049,10 +1012,7 @@ static void test_parity_reads(void)
   lbvm_reg_write(REG_TBL_WORD, 0);
   for (word = 0; word < 33; word++) lbvm_reg_write(REG_TBL_DATA, words[word]);
   check_value(lbvm_parity_armed(), 0, "parity: bank 1 write takes the flip");
-  send_round(0, 1, 1, 0, 0x3);
-  check(!lbvm.ctx[0].tail->dec.parity_error && lbvm.ctx[0].tail->parity_events == 0,
-        "parity: bank 1 is not read by a bank 0 window");
-  result_of_tail(0, message);
+  expect_clean_window("parity: bank 1 is not read by a bank 0 window", message);
   check_value(lbvm_violations(message), 0, "parity: no invariant violation");
 }
 
@@ -1278,8 +1238,7 @@ static void test_swap_reach(void)
 {
   struct lbvm_window *window;
 
-  lbvm_init(4, 24, 64, 128, 1, 1, 0);
-  load_tiny_graph(0);
+  init_tiny(0);
   enable_ctx(0, 1, 1, 2, 5);
   send_round(0, 1, 1, 0, 0x3);
   send_round(0, 1, 1, 0, 0x1);
@@ -1304,8 +1263,7 @@ static void test_abort_unread(void)
   char message[256];
   uint64_t beats[2];
 
-  lbvm_init(4, 24, 64, 128, 1, 1, 0);
-  load_tiny_graph(0);
+  init_tiny(0);
   enable_ctx(0, 1, 1, 2, 5);
   send_round(0, 1, 1, 0, 0x3);
   send_round(0, 1, 1, 0, 0x1);
@@ -1345,19 +1303,15 @@ static void expect_osd_result(uint64_t head, uint64_t flips, uint64_t correction
 static void test_osd_decode(void)
 {
   struct lbvm_decode *dec;
-  unsigned value;
   int known;
 
-  lbvm_init(4, 24, 64, 128, 1, 1, 1);
-  load_tiny_graph(0);
+  init_tiny(1);
   lbvm_reg_write(REG_CTRL, 1);
   lbvm_reg_write(REG_RELAY, 0x014);
   enable_ctx(0, 1, 1, 2, 1);
-  value = predict(REG_OSD, &known);
-  check(known && value == 0, "osd: OSD reset");
+  expect_register(REG_OSD, 0, "osd: OSD reset");
   lbvm_reg_write(REG_OSD, 0xFFFFFFFFu);
-  value = predict(REG_OSD, &known);
-  check(known && value == 3, "osd: OSD holds enable and grow");
+  expect_register(REG_OSD, 3, "osd: OSD holds enable and grow");
 
   /* disabled */
   lbvm_reg_write(REG_OSD, 2);
@@ -1391,16 +1345,11 @@ static void test_osd_decode(void)
   check(dec->converged && dec->osd == OSD_NONE, "osd: BP converged, not run");
   expect_osd_result(osd_header(1, 0, 2, 1, 3), (uint64_t)1 << 5, 0x2, "osd: BP converged result");
 
-  value = predict(REG_OSD_WINDOWS, &known);
-  check(known && value == 2, "osd: OSD_WINDOWS");
-  value = predict(REG_OSD_SOLVED, &known);
-  check(known && value == 2, "osd: OSD_SOLVED");
-  value = predict(REG_OSD_FAILED, &known);
-  check(known && value == 0, "osd: OSD_FAILED");
-  value = predict(REG_OSD_CYCLES, &known);
-  check(!known, "osd: OSD_CYCLES not predicted");
-  value = predict(REG_UNCONVERGED, &known);
-  check(known && value == 1, "osd: UNCONVERGED counts the disabled window only");
+  expect_register(REG_OSD_WINDOWS, 2, "osd: OSD_WINDOWS");
+  expect_register(REG_OSD_SOLVED, 2, "osd: OSD_SOLVED");
+  expect_register(REG_OSD_FAILED, 0, "osd: OSD_FAILED");
+  expect_open(REG_OSD_CYCLES, "osd: OSD_CYCLES not predicted");
+  expect_register(REG_UNCONVERGED, 1, "osd: UNCONVERGED counts the disabled window only");
   send_round(0, 1, 1, 0, 0x3);
   predict(REG_OSD_WINDOWS, &known);
   check(!known, "osd: OSD_WINDOWS open while a window is outstanding");
@@ -1415,8 +1364,7 @@ static void test_osd_relay(void)
   struct lbvm_decode *dec;
   int word;
 
-  lbvm_init(4, 24, 64, 128, 1, 1, 1);
-  load_tiny_graph(0);
+  init_tiny(1);
   for (word = 0; word < 32; word++) words[word] = 0;
   words[32] = 0;
   table_entry(TBL_LEG, 1, words, 33);
