@@ -949,7 +949,12 @@ Inside the engine:
   the converging group.
 - The memory value M is written at t+2, when it is formed. The scoreboard
   keeps the next read of the slot at t+19 or later, so this is exact.
-- ``lbv_bp_engine_ctl`` holds the window and leg control and the relay.
+- ``lbv_bp_engine_ctl`` holds the window and leg control and the relay. It
+  starts each VNU sweep with a ``sweep_cmd_t`` (``eng_vnu_sweep``), taken in
+  the start cycle, and each post-processor step of the VNU with an
+  ``osd_step_t`` (``eng_vnu_osd``). The VNU answers with ``sweep_status_t``
+  and ``osd_step_status_t``, and the outcome of each window reaches the report
+  unit as one ``window_outcome_t``.
 - ``lbv_bp_engine_pipe`` carries each record from issue to the bank write and
   holds the write and convergence registers (see below).
 - ``lbv_bp_engine_report`` reports parity errors and registers the engine
@@ -976,7 +981,7 @@ short names add ``osd`` (``lbv_osd``) and ``rows`` (``lbv_osd_rows``).
    * - tag clear
      - sweep engine rewrites every slot of the window's words with tag 0,
        posterior unchanged
-     - ``vnu_eng_clear_done``
+     - ``vnu_eng_osd.clear_done``
    * - mark pass
      - graph store issues one iteration with ``pass = PassMark``; the VNU's
        lane side writes the marked words
@@ -986,7 +991,7 @@ short names add ``osd`` (``lbv_osd``) and ``rows`` (``lbv_osd_rows``).
      - sweep engine reads the window's words, numbers marked slots of the
        generation one per cycle, writes the index into each, and sends each
        column to ``lbv_osd``
-     - ``vnu_eng_walk_done``, with ``vnu_eng_walk_overflow``
+     - ``vnu_eng_osd.walk_done``, with ``walk_overflow``
    * - gather 0 and 1
      - graph store issues one iteration with ``pass = PassGather``;
        ``lbv_osd_rows`` sends rows to ``lbv_osd``
@@ -1116,16 +1121,16 @@ elimination and the flip list.
    * - ``pipe_vnu_wr_pass``, ``pipe_vnu_wr_keep``
      - pipe to VNU
      - pass kind and per-bank lane valid at the bank write
-   * - ``eng_vnu_walk_start``, ``eng_vnu_walk_gen``, ``eng_vnu_mark_parity``
+   * - ``eng_vnu_osd.walk_start``, ``walk_gen``, ``mark_parity``
      - ctl to VNU
-     - index walk of one generation over ``eng_vnu_export_words`` words
-   * - ``vnu_eng_walk_done``, ``vnu_eng_walk_overflow``
+     - index walk of one generation over ``eng_vnu_sweep.export_words`` words
+   * - ``vnu_eng_osd.walk_done``, ``walk_overflow``
      - VNU to ctl
      - walk ended; a slot found past index 127
-   * - ``eng_vnu_clear_start``, ``vnu_eng_clear_done``
+   * - ``eng_vnu_osd.clear_start``, ``vnu_eng_osd.clear_done``
      - ctl to VNU, VNU to ctl
-     - tag clear over ``eng_vnu_export_words`` words
-   * - ``eng_vnu_flip_start``
+     - tag clear over ``eng_vnu_sweep.export_words`` words
+   * - ``eng_vnu_osd.flip_start``
      - ctl to VNU
      - flip write: the VNU writes each ``osd_vnu_flip`` as it comes
    * - ``events_t.osd_*``
@@ -1295,10 +1300,14 @@ reach the registers. The events leave the unit from its own register.
      - in
      - pulse, 16
      - leg table parity error and its entry
-   * - ``ctl_rpt_busy``, ``ctl_rpt_det_wait``, ``ctl_rpt_window_done``, ``ctl_rpt_window_legs``, ``ctl_rpt_window_unconverged``, ``ctl_rpt_graph_error_done``
+   * - ``ctl_rpt_busy``, ``ctl_rpt_det_wait``, ``ctl_rpt_osd_busy``
      - in
-     - 1, 1, pulse, ``LegW``, 1, pulse
-     - engine control activity and window results
+     - 1, 1, 1
+     - engine control activity
+   * - ``ctl_rpt_window``
+     - in
+     - ``window_outcome_t``
+     - outcome of the window that ended, for one cycle
    * - ``gs_rpt_record``, ``gs_rpt_edges``, ``gs_rpt_stall``, ``gs_rpt_load_owed``
      - in
      - pulse, 8, 1, 1

@@ -76,11 +76,6 @@ module lbv_bp_engine
   logic                                   eng_vnu_leg_load;
   logic                                   eng_vnu_leg_bank;
   logic        [  IterW-1:0]              vnu_eng_max_iter;
-  logic                                   eng_vnu_sweep_leg_end;
-  logic                                   eng_vnu_sweep_restart;
-  logic                                   vnu_eng_weight_valid;
-  logic        [   LegW-1:0]              ctl_window_legs;
-  logic                                   ctl_window_unconverged;
   logic        [WinRowW-1:0]              eng_conv_rows;
   logic                                   gs_eng_leg_done;
   logic        [  IterW-1:0]              gs_eng_iterations;
@@ -90,17 +85,9 @@ module lbv_bp_engine
   logic                                   pipe_eng_iteration;
   logic                                   vnu_eng_parity_event;
   logic        [       15:0]              vnu_eng_parity_entry;
-  logic                                   eng_vnu_sweep_start;
-  logic        [    WordW:0]              eng_vnu_export_words;
-  logic                                   eng_vnu_export_zero;
-  logic        [        1:0]              eng_vnu_export_sol;
-  logic        [    WordW:0]              eng_vnu_load_words;
-  logic                                   eng_vnu_load_half;
-  logic                                   vnu_eng_sweep_done;
-  logic signed [WeightW-1:0]              vnu_eng_weight;
+  sweep_cmd_t                             eng_vnu_sweep;
+  sweep_status_t                          vnu_eng_sweep;
   logic                                   ctl_busy;
-  logic                                   ctl_window_done;
-  logic                                   ctl_graph_error_done;
   logic        [        1:0][    WordW:0] gs_eng_words;
   logic        [        1:0][WinRowW-1:0] gs_eng_rows;
   logic        [        1:0]              gs_eng_layout_error;
@@ -112,14 +99,8 @@ module lbv_bp_engine
   osd_pass_e                              eng_gs_pass;
   logic                                   eng_gs_pass_parity;
   logic                                   pipe_ctl_resid;
-  logic                                   eng_vnu_clear_start;
-  logic                                   vnu_eng_clear_done;
-  logic                                   eng_vnu_walk_start;
-  logic                                   eng_vnu_walk_gen;
-  logic                                   eng_vnu_mark_parity;
-  logic                                   vnu_eng_walk_done;
-  logic                                   vnu_eng_walk_overflow;
-  logic                                   eng_vnu_flip_start;
+  osd_step_t                              eng_vnu_osd;
+  osd_step_status_t                       vnu_eng_osd;
   logic                                   ctl_osd_clear;
   logic                                   ctl_osd_gather;
   logic                                   osd_ctl_row_overflow;
@@ -129,10 +110,7 @@ module lbv_bp_engine
   logic                                   ctl_osd_flip;
   logic                                   osd_ctl_flip_done;
   logic                                   ctl_osd_busy;
-  logic                                   ctl_window_osd;
-  logic                                   ctl_window_osd_solved;
-  logic                                   ctl_window_osd_overflow;
-  logic                                   ctl_window_osd_failed;
+  window_outcome_t                        ctl_rpt_window;
 
   lbv_bp_engine_ctl #(
       .NumCtx   (NumCtx),
@@ -185,25 +163,10 @@ module lbv_bp_engine
       .pipe_ctl_iteration      (pipe_eng_iteration),
       .pipe_ctl_resid          (pipe_ctl_resid),
       .vnu_eng_parity_event    (vnu_eng_parity_event),
-      .eng_vnu_sweep_start     (eng_vnu_sweep_start),
-      .eng_vnu_sweep_leg_end   (eng_vnu_sweep_leg_end),
-      .eng_vnu_sweep_restart   (eng_vnu_sweep_restart),
-      .eng_vnu_export_words    (eng_vnu_export_words),
-      .eng_vnu_export_zero     (eng_vnu_export_zero),
-      .eng_vnu_export_sol      (eng_vnu_export_sol),
-      .eng_vnu_load_words      (eng_vnu_load_words),
-      .eng_vnu_load_half       (eng_vnu_load_half),
-      .vnu_eng_sweep_done      (vnu_eng_sweep_done),
-      .vnu_eng_weight_valid    (vnu_eng_weight_valid),
-      .vnu_eng_weight          (vnu_eng_weight),
-      .eng_vnu_clear_start     (eng_vnu_clear_start),
-      .vnu_eng_clear_done      (vnu_eng_clear_done),
-      .eng_vnu_walk_start      (eng_vnu_walk_start),
-      .eng_vnu_walk_gen        (eng_vnu_walk_gen),
-      .eng_vnu_mark_parity     (eng_vnu_mark_parity),
-      .vnu_eng_walk_done       (vnu_eng_walk_done),
-      .vnu_eng_walk_overflow   (vnu_eng_walk_overflow),
-      .eng_vnu_flip_start      (eng_vnu_flip_start),
+      .eng_vnu_sweep           (eng_vnu_sweep),
+      .vnu_eng_sweep           (vnu_eng_sweep),
+      .eng_vnu_osd             (eng_vnu_osd),
+      .vnu_eng_osd             (vnu_eng_osd),
       .ctl_osd_clear           (ctl_osd_clear),
       .ctl_osd_gather          (ctl_osd_gather),
       .osd_ctl_row_overflow    (osd_ctl_row_overflow),
@@ -215,16 +178,9 @@ module lbv_bp_engine
       .eng_sol_swap_valid      (eng_sol_swap_valid),
       .eng_sol_swap_buf        (eng_sol_swap_buf),
       .ctl_busy                (ctl_busy),
-      .ctl_window_done         (ctl_window_done),
-      .ctl_window_legs         (ctl_window_legs),
-      .ctl_window_unconverged  (ctl_window_unconverged),
-      .ctl_graph_error_done    (ctl_graph_error_done),
       .ctl_det_wait            (ctl_det_wait),
       .ctl_osd_busy            (ctl_osd_busy),
-      .ctl_window_osd          (ctl_window_osd),
-      .ctl_window_osd_solved   (ctl_window_osd_solved),
-      .ctl_window_osd_overflow (ctl_window_osd_overflow),
-      .ctl_window_osd_failed   (ctl_window_osd_failed)
+      .ctl_rpt_window          (ctl_rpt_window)
   );
 
   // GRAPH STORE AND ISSUE
@@ -472,28 +428,13 @@ module lbv_bp_engine
       .eng_vnu_wr_post      (pipe_vnu_wr_post),
       .pipe_vnu_wr_pass     (pipe_vnu_wr_pass),
       .pipe_vnu_wr_keep     (pipe_vnu_wr_keep),
-      .eng_vnu_sweep_start  (eng_vnu_sweep_start),
-      .eng_vnu_sweep_leg_end(eng_vnu_sweep_leg_end),
-      .eng_vnu_sweep_restart(eng_vnu_sweep_restart),
-      .eng_vnu_export_words (eng_vnu_export_words),
-      .eng_vnu_export_zero  (eng_vnu_export_zero),
-      .eng_vnu_export_sol   (eng_vnu_export_sol),
-      .eng_vnu_load_words   (eng_vnu_load_words),
-      .eng_vnu_load_half    (eng_vnu_load_half),
-      .vnu_eng_sweep_done   (vnu_eng_sweep_done),
-      .vnu_eng_weight_valid (vnu_eng_weight_valid),
-      .vnu_eng_weight       (vnu_eng_weight),
-      .eng_vnu_mark_parity  (eng_vnu_mark_parity),
-      .eng_vnu_clear_start  (eng_vnu_clear_start),
-      .vnu_eng_clear_done   (vnu_eng_clear_done),
-      .eng_vnu_walk_start   (eng_vnu_walk_start),
-      .eng_vnu_walk_gen     (eng_vnu_walk_gen),
+      .eng_vnu_sweep        (eng_vnu_sweep),
+      .vnu_eng_sweep        (vnu_eng_sweep),
+      .eng_vnu_osd          (eng_vnu_osd),
+      .vnu_eng_osd          (vnu_eng_osd),
       .osd_vnu_col_count    (osd_vnu_col_count),
       .vnu_osd_col_valid    (vnu_osd_col_valid),
       .vnu_osd_col          (vnu_osd_col),
-      .vnu_eng_walk_done    (vnu_eng_walk_done),
-      .vnu_eng_walk_overflow(vnu_eng_walk_overflow),
-      .eng_vnu_flip_start   (eng_vnu_flip_start),
       .osd_vnu_flip_valid   (osd_vnu_flip_valid),
       .osd_vnu_flip         (osd_vnu_flip),
       .vnu_pg_rd_en         (eng_pg_rd_en),
@@ -604,15 +545,8 @@ module lbv_bp_engine
       .vnu_rpt_parity_entry       (vnu_eng_parity_entry),
       .ctl_rpt_busy               (ctl_busy),
       .ctl_rpt_det_wait           (ctl_det_wait),
-      .ctl_rpt_window_done        (ctl_window_done),
-      .ctl_rpt_window_legs        (ctl_window_legs),
-      .ctl_rpt_window_unconverged (ctl_window_unconverged),
-      .ctl_rpt_graph_error_done   (ctl_graph_error_done),
+      .ctl_rpt_window             (ctl_rpt_window),
       .ctl_rpt_osd_busy           (ctl_osd_busy),
-      .ctl_rpt_window_osd         (ctl_window_osd),
-      .ctl_rpt_window_osd_solved  (ctl_window_osd_solved),
-      .ctl_rpt_window_osd_overflow(ctl_window_osd_overflow),
-      .ctl_rpt_window_osd_failed  (ctl_window_osd_failed),
       .gs_rpt_record              (gs_eng_record),
       .gs_rpt_edges               (gs_eng_edges),
       .gs_rpt_stall               (gs_eng_stall),

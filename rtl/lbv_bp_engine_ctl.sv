@@ -57,26 +57,11 @@ module lbv_bp_engine_ctl
     input  logic                                   pipe_ctl_resid,
     input  logic                                   vnu_eng_parity_event,
     // sweep
-    output logic                                   eng_vnu_sweep_start,
-    output logic                                   eng_vnu_sweep_leg_end,
-    output logic                                   eng_vnu_sweep_restart,
-    output logic        [    WordW:0]              eng_vnu_export_words,
-    output logic                                   eng_vnu_export_zero,
-    output logic        [        1:0]              eng_vnu_export_sol,
-    output logic        [    WordW:0]              eng_vnu_load_words,
-    output logic                                   eng_vnu_load_half,
-    input  logic                                   vnu_eng_sweep_done,
-    input  logic                                   vnu_eng_weight_valid,
-    input  logic signed [WeightW-1:0]              vnu_eng_weight,
+    output sweep_cmd_t                             eng_vnu_sweep,
+    input  sweep_status_t                          vnu_eng_sweep,
     // post-processor
-    output logic                                   eng_vnu_clear_start,
-    input  logic                                   vnu_eng_clear_done,
-    output logic                                   eng_vnu_walk_start,
-    output logic                                   eng_vnu_walk_gen,
-    output logic                                   eng_vnu_mark_parity,
-    input  logic                                   vnu_eng_walk_done,
-    input  logic                                   vnu_eng_walk_overflow,
-    output logic                                   eng_vnu_flip_start,
+    output osd_step_t                              eng_vnu_osd,
+    input  osd_step_status_t                       vnu_eng_osd,
     output logic                                   ctl_osd_clear,
     output logic                                   ctl_osd_gather,
     input  logic                                   osd_ctl_row_overflow,
@@ -90,16 +75,9 @@ module lbv_bp_engine_ctl
     output logic        [        1:0]              eng_sol_swap_buf,
     // state for events
     output logic                                   ctl_busy,
-    output logic                                   ctl_window_done,
-    output logic        [   LegW-1:0]              ctl_window_legs,
-    output logic                                   ctl_window_unconverged,
-    output logic                                   ctl_graph_error_done,
     output logic                                   ctl_det_wait,
     output logic                                   ctl_osd_busy,
-    output logic                                   ctl_window_osd,
-    output logic                                   ctl_window_osd_solved,
-    output logic                                   ctl_window_osd_overflow,
-    output logic                                   ctl_window_osd_failed
+    output window_outcome_t                        ctl_rpt_window
 );
 
   typedef enum logic [4:0] {
@@ -206,8 +184,8 @@ module lbv_bp_engine_ctl
         .relay_ctl_legs            (relay_ctl_legs),
         .relay_ctl_leg             (relay_ctl_leg),
         .relay_ctl_busy            (relay_ctl_busy),
-        .vnu_relay_weight_valid    (vnu_eng_weight_valid),
-        .vnu_relay_weight          (vnu_eng_weight),
+        .vnu_relay_weight_valid    (vnu_eng_sweep.weight_valid),
+        .vnu_relay_weight          (vnu_eng_sweep.weight),
         .relay_ctl_weight          (relay_ctl_weight),
         .relay_sol_swap_valid      (eng_sol_swap_valid),
         .relay_sol_swap_buf        (eng_sol_swap_buf)
@@ -217,7 +195,7 @@ module lbv_bp_engine_ctl
     logic unused_relay;
 
     assign unused_relay = ^{regs_eng_relay_enable, regs_eng_relay_legs, regs_eng_relay_solutions,
-                            vnu_eng_weight_valid, vnu_eng_weight};
+                            vnu_eng_sweep.weight_valid, vnu_eng_sweep.weight};
     assign relay_ctl_leg_sweep = 1'b0;
     assign relay_ctl_restart = 1'b0;
     assign relay_ctl_export = 1'b1;
@@ -276,29 +254,28 @@ module lbv_bp_engine_ctl
   assign export_go = (state == StExport) && !relay_ctl_busy;
   assign export_now = !current.decode || export_q;
 
-  assign eng_vnu_sweep_start = start_accept || export_go || (state == StRestart);
-  assign eng_vnu_sweep_leg_end = (state == StRestart);
-  assign eng_vnu_sweep_restart = restart_q;
-
   always_comb begin
-    eng_vnu_export_words = '0;
-    eng_vnu_load_words   = '0;
-    eng_vnu_load_half    = sch_eng_start_half;
+    eng_vnu_sweep             = '0;
+    eng_vnu_sweep.start       = start_accept || export_go || (state == StRestart);
+    eng_vnu_sweep.leg_end     = (state == StRestart);
+    eng_vnu_sweep.restart     = restart_q;
+    eng_vnu_sweep.export_zero = current.export_zero;
+    eng_vnu_sweep.export_sol  = current.sol;
+    eng_vnu_sweep.load_half   = sch_eng_start_half;
     if (state == StRestart) begin
-      eng_vnu_export_words = current.export_words;
-      eng_vnu_load_words   = current.export_words;
-      eng_vnu_load_half    = current.half;
+      eng_vnu_sweep.export_words = current.export_words;
+      eng_vnu_sweep.load_words   = current.export_words;
+      eng_vnu_sweep.load_half    = current.half;
     end else if (ctl_osd_busy) begin
       // the tag clear and the walks cover the window's words
-      eng_vnu_export_words = current.export_words;
+      eng_vnu_sweep.export_words = current.export_words;
     end else begin
-      if (export_go && export_now) eng_vnu_export_words = current.export_words;
-      if (start_accept && start_window.decode) eng_vnu_load_words = gs_eng_words[sch_eng_start_buf];
+      if (export_go && export_now) eng_vnu_sweep.export_words = current.export_words;
+      if (start_accept && start_window.decode) begin
+        eng_vnu_sweep.load_words = gs_eng_words[sch_eng_start_buf];
+      end
     end
   end
-
-  assign eng_vnu_export_zero = current.export_zero;
-  assign eng_vnu_export_sol  = current.sol;
 
   // DRAIN
   // A leg ends LatPipe - 2 cycles after its last issue, when convergence and
@@ -314,10 +291,10 @@ module lbv_bp_engine_ctl
     end else begin
       if (gs_eng_issue_valid) idle_cycles <= '0;
       else if (!drained) idle_cycles <= idle_cycles + 1'b1;
-      if (eng_vnu_sweep_start) sweep_busy <= 1'b1;
-      else if (vnu_eng_sweep_done) sweep_busy <= 1'b0;
+      if (eng_vnu_sweep.start) sweep_busy <= 1'b1;
+      else if (vnu_eng_sweep.done) sweep_busy <= 1'b0;
       if ((state == StRestart) && (current.export_words != '0)) weight_busy <= 1'b1;
-      else if (vnu_eng_weight_valid) weight_busy <= 1'b0;
+      else if (vnu_eng_sweep.weight_valid) weight_busy <= 1'b0;
     end
   end
 
@@ -370,7 +347,7 @@ module lbv_bp_engine_ctl
   always_comb begin
     osd_solved = (pass_end && !gs_eng_graph_error && (pass_kind_q == PassMark) && !resid_q) ||
         ((state == StFlipWait) && wait_over);
-    osd_overflow = ((state == StWalk) && vnu_eng_walk_done && vnu_eng_walk_overflow) ||
+    osd_overflow = ((state == StWalk) && vnu_eng_osd.walk_done && vnu_eng_osd.walk_overflow) ||
         ((state == StRowWait) && wait_over && osd_ctl_row_overflow);
     osd_failed = ((state == StSolve) && osd_ctl_solve_done && !osd_ctl_consistent && !grow_next) ||
         pass_error;
@@ -390,7 +367,7 @@ module lbv_bp_engine_ctl
           if (start_accept) state <= StSweep;
         end
         StSweep: begin
-          if (vnu_eng_sweep_done) begin
+          if (vnu_eng_sweep.done) begin
             current_valid <= waiting_valid;
             waiting_valid <= 1'b0;
             if (!waiting_valid) state <= StIdle;
@@ -420,7 +397,7 @@ module lbv_bp_engine_ctl
         end
         StLegSweep: begin
           if (restart_q) state <= StLegStart;
-          else if (vnu_eng_sweep_done) state <= StExport;
+          else if (vnu_eng_sweep.done) state <= StExport;
         end
         StExport: begin
           if (!relay_ctl_busy) state <= StSweep;
@@ -432,7 +409,7 @@ module lbv_bp_engine_ctl
           state <= StClear;
         end
         StClear: begin
-          if (vnu_eng_clear_done) state <= StPassStart;
+          if (vnu_eng_osd.clear_done) state <= StPassStart;
         end
         StPassStart: begin
           state <= StPass;
@@ -457,7 +434,7 @@ module lbv_bp_engine_ctl
           state <= StWalk;
         end
         StWalk: begin
-          if (vnu_eng_walk_done) state <= vnu_eng_walk_overflow ? StExport : StPassStart;
+          if (vnu_eng_osd.walk_done) state <= vnu_eng_osd.walk_overflow ? StExport : StPassStart;
         end
         StRowWait: begin
           if (wait_over) state <= osd_ctl_row_overflow ? StExport : StSolveStart;
@@ -502,7 +479,7 @@ module lbv_bp_engine_ctl
         osd_gen_q   <= 1'b0;
       end else if (osd_finish) begin
         pass_kind_q <= PassNone;
-      end else if ((state == StWalk) && vnu_eng_walk_done) begin
+      end else if ((state == StWalk) && vnu_eng_osd.walk_done) begin
         pass_kind_q <= PassGather;
       end else if ((state == StSolve) && osd_ctl_solve_done && !osd_ctl_consistent) begin
         pass_kind_q <= PassGrow;
@@ -521,11 +498,11 @@ module lbv_bp_engine_ctl
   assign eng_gs_pass = pass_kind_q;
   // The tag clear leaves tag 0 in every slot, so marks take tag 1.
   assign eng_gs_pass_parity = 1'b1;
-  assign eng_vnu_mark_parity = 1'b1;
-  assign eng_vnu_clear_start = (state == StClearStart);
-  assign eng_vnu_walk_start = (state == StWalkStart);
-  assign eng_vnu_walk_gen = osd_gen_q;
-  assign eng_vnu_flip_start = (state == StFlipStart);
+  assign eng_vnu_osd.mark_parity = 1'b1;
+  assign eng_vnu_osd.clear_start = (state == StClearStart);
+  assign eng_vnu_osd.walk_start = (state == StWalkStart);
+  assign eng_vnu_osd.walk_gen = osd_gen_q;
+  assign eng_vnu_osd.flip_start = (state == StFlipStart);
   assign ctl_osd_clear = (state == StPassStart) && (pass_kind_q == PassMark);
   assign ctl_osd_gather = (state == StPassStart) && (pass_kind_q == PassGather);
   assign ctl_osd_solve = (state == StSolveStart);
@@ -541,7 +518,7 @@ module lbv_bp_engine_ctl
       if (start_accept) begin
         waiting <= start_window;
       end
-      if (state == StSweep && vnu_eng_sweep_done && waiting_valid) begin
+      if (state == StSweep && vnu_eng_sweep.done && waiting_valid) begin
         current <= waiting;
       end else begin
         if (state == StLeg && gs_eng_leg_done) begin
@@ -595,29 +572,22 @@ module lbv_bp_engine_ctl
   // DONE
   logic done_now;
 
-  assign done_now = (state == StSweep) && vnu_eng_sweep_done && current_valid;
+  assign done_now = (state == StSweep) && vnu_eng_sweep.done && current_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      eng_sch_done_valid     <= 1'b0;
-      ctl_window_done        <= 1'b0;
-      ctl_window_legs        <= '0;
-      ctl_window_unconverged <= 1'b0;
-      ctl_graph_error_done   <= 1'b0;
-      ctl_window_osd          <= 1'b0;
-      ctl_window_osd_solved   <= 1'b0;
-      ctl_window_osd_overflow <= 1'b0;
-      ctl_window_osd_failed   <= 1'b0;
+      eng_sch_done_valid <= 1'b0;
+      ctl_rpt_window     <= '0;
     end else begin
-      eng_sch_done_valid     <= done_now;
-      ctl_window_done        <= done_now && current.decode;
-      ctl_window_legs        <= (done_now && current.decode) ? current.summary.legs : '0;
-      ctl_window_unconverged <= done_now && current.decode && !current.summary.converged;
-      ctl_graph_error_done   <= done_now && current.summary.graph_error;
-      ctl_window_osd_solved   <= done_now && current.summary.osd;
-      ctl_window_osd_overflow <= done_now && current.summary.osd_overflow;
-      ctl_window_osd_failed   <= done_now && current.summary.osd_failed;
-      ctl_window_osd          <= done_now && (current.summary.osd || current.summary.osd_overflow ||
+      eng_sch_done_valid <= done_now;
+      ctl_rpt_window.done <= done_now && current.decode;
+      ctl_rpt_window.legs <= (done_now && current.decode) ? current.summary.legs : '0;
+      ctl_rpt_window.unconverged <= done_now && current.decode && !current.summary.converged;
+      ctl_rpt_window.graph_error <= done_now && current.summary.graph_error;
+      ctl_rpt_window.osd_solved <= done_now && current.summary.osd;
+      ctl_rpt_window.osd_overflow <= done_now && current.summary.osd_overflow;
+      ctl_rpt_window.osd_failed <= done_now && current.summary.osd_failed;
+      ctl_rpt_window.osd <= done_now && (current.summary.osd || current.summary.osd_overflow ||
           current.summary.osd_failed);
     end
   end

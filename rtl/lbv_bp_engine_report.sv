@@ -15,15 +15,8 @@ module lbv_bp_engine_report
     // activity
     input  logic               ctl_rpt_busy,
     input  logic               ctl_rpt_det_wait,
-    input  logic               ctl_rpt_window_done,
-    input  logic    [LegW-1:0] ctl_rpt_window_legs,
-    input  logic               ctl_rpt_window_unconverged,
-    input  logic               ctl_rpt_graph_error_done,
+    input  window_outcome_t    ctl_rpt_window,
     input  logic               ctl_rpt_osd_busy,
-    input  logic               ctl_rpt_window_osd,
-    input  logic               ctl_rpt_window_osd_solved,
-    input  logic               ctl_rpt_window_osd_overflow,
-    input  logic               ctl_rpt_window_osd_failed,
     input  logic               gs_rpt_record,
     input  logic    [     7:0] gs_rpt_edges,
     input  logic               gs_rpt_stall,
@@ -84,15 +77,15 @@ module lbv_bp_engine_report
     events.record       = gs_rpt_record;
     events.edges        = gs_rpt_edges;
     events.stall        = gs_rpt_stall;
-    events.window       = ctl_rpt_window_done;
-    events.legs         = ctl_rpt_window_legs;
-    events.unconverged  = ctl_rpt_window_unconverged;
+    events.window       = ctl_rpt_window.done;
+    events.legs         = ctl_rpt_window.legs;
+    events.unconverged  = ctl_rpt_window.unconverged;
     events.iteration    = pipe_rpt_iteration;
-    events.graph_error  = ctl_rpt_graph_error_done;
-    events.osd_window   = ctl_rpt_window_osd;
-    events.osd_solved   = ctl_rpt_window_osd_solved;
-    events.osd_overflow = ctl_rpt_window_osd_overflow;
-    events.osd_failed   = ctl_rpt_window_osd_failed;
+    events.graph_error  = ctl_rpt_window.graph_error;
+    events.osd_window   = ctl_rpt_window.osd;
+    events.osd_solved   = ctl_rpt_window.osd_solved;
+    events.osd_overflow = ctl_rpt_window.osd_overflow;
+    events.osd_failed   = ctl_rpt_window.osd_failed;
     // A started window that waits for its detectors leaves the engine idle.
     events.idle_carry   = ctl_rpt_det_wait && gs_rpt_load_owed;
     events.idle_ingest  = ctl_rpt_det_wait && !gs_rpt_load_owed;

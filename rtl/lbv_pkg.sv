@@ -229,6 +229,51 @@ package lbv_pkg;
     logic               resid;
   } osd_row_t;
 
+  // ENGINE SEQUENCER TO VNU
+  // A sweep is taken in the cycle of its start, with its ranges
+  typedef struct packed {
+    logic           start;
+    logic           leg_end;
+    logic           restart;
+    logic [WordW:0] export_words;  // also the range of the post-processor steps
+    logic           export_zero;
+    logic [1:0]     export_sol;
+    logic [WordW:0] load_words;
+    logic           load_half;
+  } sweep_cmd_t;
+
+  typedef struct packed {
+    logic                      done;
+    logic                      weight_valid;
+    logic signed [WeightW-1:0] weight;
+  } sweep_status_t;
+
+  typedef struct packed {
+    logic mark_parity;
+    logic clear_start;
+    logic walk_start;
+    logic walk_gen;
+    logic flip_start;
+  } osd_step_t;
+
+  typedef struct packed {
+    logic clear_done;
+    logic walk_done;
+    logic walk_overflow;
+  } osd_step_status_t;
+
+  // WINDOW OUTCOME (engine sequencer to its event report, one cycle)
+  typedef struct packed {
+    logic            done;
+    logic [LegW-1:0] legs;
+    logic            unconverged;
+    logic            graph_error;
+    logic            osd;
+    logic            osd_solved;
+    logic            osd_overflow;
+    logic            osd_failed;
+  } window_outcome_t;
+
   // JOBS
   typedef struct packed {
     logic aborted;

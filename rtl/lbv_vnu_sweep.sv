@@ -6,18 +6,9 @@ module lbv_vnu_sweep
 ) (
     input  logic                       clk,
     input  logic                       rst_n,
-    input  logic                       eng_vnu_sweep_start,
-    input  logic                       eng_vnu_sweep_leg_end,
-    input  logic                       eng_vnu_sweep_restart,
-    input  logic        [     WordW:0] eng_vnu_export_words,
-    input  logic                       eng_vnu_export_zero,
-    input  logic        [         1:0] eng_vnu_export_sol,
-    input  logic        [     WordW:0] eng_vnu_load_words,
-    input  logic                       eng_vnu_load_half,
+    input  sweep_cmd_t                 eng_vnu_sweep,
     input  gamma_t      [NumBanks-1:0] legs_sweep_gamma,
-    output logic                       vnu_eng_sweep_done,
-    output logic                       vnu_eng_weight_valid,
-    output logic signed [ WeightW-1:0] vnu_eng_weight,
+    output sweep_status_t              vnu_eng_sweep,
     output logic                       sweep_active,
     // prior reads
     output logic                       vnu_pg_rd_en,
@@ -39,17 +30,11 @@ module lbv_vnu_sweep
     output post_word_t  [NumBanks-1:0] sweep_wr_data,
     output post_t       [NumBanks-1:0] sweep_wr_memory,
     // post-processor steps
-    input  logic                       eng_vnu_mark_parity,
-    input  logic                       eng_vnu_clear_start,
-    output logic                       vnu_eng_clear_done,
-    input  logic                       eng_vnu_walk_start,
-    input  logic                       eng_vnu_walk_gen,
+    input  osd_step_t                  eng_vnu_osd,
+    output osd_step_status_t           vnu_eng_osd,
     input  logic        [   OsdColW:0] osd_vnu_col_count,
     output logic                       vnu_osd_col_valid,
     output osd_col_t                   vnu_osd_col,
-    output logic                       vnu_eng_walk_done,
-    output logic                       vnu_eng_walk_overflow,
-    input  logic                       eng_vnu_flip_start,
     input  logic                       osd_vnu_flip_valid,
     input  osd_col_t                   osd_vnu_flip,
     output logic                       osd_active,
@@ -97,18 +82,18 @@ module lbv_vnu_sweep
       load_half    <= 1'b0;
       leg_end      <= 1'b0;
       restart      <= 1'b0;
-    end else if (eng_vnu_sweep_start) begin
+    end else if (eng_vnu_sweep.start) begin
       sweep_active <= 1'b1;
       word <= '0;
-      count        <= (eng_vnu_export_words > eng_vnu_load_words) ?
-          eng_vnu_export_words : eng_vnu_load_words;
-      export_words <= eng_vnu_export_words;
-      load_words <= eng_vnu_load_words;
-      export_zero <= eng_vnu_export_zero;
-      export_sol <= eng_vnu_export_sol;
-      load_half <= eng_vnu_load_half;
-      leg_end <= HasRelay && eng_vnu_sweep_leg_end;
-      restart <= HasRelay && eng_vnu_sweep_leg_end && eng_vnu_sweep_restart;
+      count        <= (eng_vnu_sweep.export_words > eng_vnu_sweep.load_words) ?
+          eng_vnu_sweep.export_words : eng_vnu_sweep.load_words;
+      export_words <= eng_vnu_sweep.export_words;
+      load_words <= eng_vnu_sweep.load_words;
+      export_zero <= eng_vnu_sweep.export_zero;
+      export_sol <= eng_vnu_sweep.export_sol;
+      load_half <= eng_vnu_sweep.load_half;
+      leg_end <= HasRelay && eng_vnu_sweep.leg_end;
+      restart <= HasRelay && eng_vnu_sweep.leg_end && eng_vnu_sweep.restart;
     end else if (issue) begin
       word <= word + 1'b1;
       if (issue_last) sweep_active <= 1'b0;
@@ -248,12 +233,15 @@ module lbv_vnu_sweep
   assign vnu_sol_wr_word = word_s2;
   assign vnu_sol_wr_bits = signs_s2;
 
-  assign vnu_eng_sweep_done = valid_s2 && last_s2;
+  assign vnu_eng_sweep.done = valid_s2 && last_s2;
 
   // SOLUTION WEIGHT
   // Sum of the priors whose decision is 1. The masked priors are registered
   // beside the export signs, then summed in balanced trees: groups of eight,
   // the sixteen groups, and the running total.
+  logic                      weight_valid;
+  logic signed [WeightW-1:0] weight;
+
   if (HasRelay) begin : g_weight
     typedef logic signed [GroupSumW-1:0] group_sum_t;
     typedef logic signed [WordSumW-1:0] word_sum_t;
@@ -278,7 +266,7 @@ module lbv_vnu_sweep
         weigh_s4             <= 1'b0;
         first_s4             <= 1'b0;
         last_s4              <= 1'b0;
-        vnu_eng_weight_valid <= 1'b0;
+        weight_valid         <= 1'b0;
       end else begin
         weigh_s1             <= {Groups{do_export && do_load && leg_end && !export_zero}};
         weigh_s3             <= weigh_s2;
@@ -287,7 +275,7 @@ module lbv_vnu_sweep
         weigh_s4             <= weigh_s3;
         first_s4             <= first_s3;
         last_s4              <= last_s3;
-        vnu_eng_weight_valid <= last_s4;
+        weight_valid         <= last_s4;
       end
     end
 
@@ -338,18 +326,21 @@ module lbv_vnu_sweep
     // carry chain.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        vnu_eng_weight <= '0;
+        weight <= '0;
       end else if (weigh_s4) begin
-        vnu_eng_weight <= first_s4 ? WeightW'(word_s4) : vnu_eng_weight + WeightW'(word_s4);
+        weight <= first_s4 ? WeightW'(word_s4) : weight + WeightW'(word_s4);
       end
     end
   end else begin : g_no_weight
     logic unused_weigh;
 
     assign unused_weigh = weigh_s2;
-    assign vnu_eng_weight = '0;
-    assign vnu_eng_weight_valid = 1'b0;
+    assign weight = '0;
+    assign weight_valid = 1'b0;
   end
+
+  assign vnu_eng_sweep.weight_valid = weight_valid;
+  assign vnu_eng_sweep.weight = weight;
 
   // POST-PROCESSOR STEPS
   // The tag clear, the index walks and the flip write own the bank ports while
@@ -367,10 +358,10 @@ module lbv_vnu_sweep
       osd_words   <= '0;
       mark_parity <= 1'b0;
       walk_gen    <= 1'b0;
-    end else if (eng_vnu_clear_start || eng_vnu_walk_start) begin
-      osd_words   <= eng_vnu_export_words;
-      mark_parity <= eng_vnu_mark_parity;
-      walk_gen    <= eng_vnu_walk_gen;
+    end else if (eng_vnu_osd.clear_start || eng_vnu_osd.walk_start) begin
+      osd_words   <= eng_vnu_sweep.export_words;
+      mark_parity <= eng_vnu_osd.mark_parity;
+      walk_gen    <= eng_vnu_osd.walk_gen;
     end
   end
 
@@ -383,6 +374,7 @@ module lbv_vnu_sweep
   logic             clear_last;
   logic             clear_wr;
   logic             clear_wr_last;
+  logic             clear_done;
   logic [WordW-1:0] clear_wr_word;
 
   assign clear_issue = clear_active && (clear_word < osd_words);
@@ -394,20 +386,22 @@ module lbv_vnu_sweep
       clear_word         <= '0;
       clear_wr           <= 1'b0;
       clear_wr_last      <= 1'b0;
-      vnu_eng_clear_done <= 1'b0;
+      clear_done         <= 1'b0;
     end else begin
-      if (eng_vnu_clear_start) begin
+      if (eng_vnu_osd.clear_start) begin
         clear_active <= 1'b1;
         clear_word   <= '0;
       end else if (clear_active) begin
         clear_word <= clear_word + 1'b1;
         if (clear_last) clear_active <= 1'b0;
       end
-      clear_wr           <= clear_issue;
-      clear_wr_last      <= clear_last;
-      vnu_eng_clear_done <= clear_wr_last;
+      clear_wr      <= clear_issue;
+      clear_wr_last <= clear_last;
+      clear_done    <= clear_wr_last;
     end
   end
+
+  assign vnu_eng_osd.clear_done = clear_done;
 
   always_ff @(posedge clk) begin
     if (clear_issue) clear_wr_word <= clear_word[WordW-1:0];
@@ -448,7 +442,7 @@ module lbv_vnu_sweep
     if (!rst_n) begin
       walk_rd_word <= '0;
       data_valid   <= 1'b0;
-    end else if (eng_vnu_walk_start) begin
+    end else if (eng_vnu_osd.walk_start) begin
       walk_rd_word <= '0;
       data_valid   <= 1'b0;
     end else begin
@@ -498,7 +492,7 @@ module lbv_vnu_sweep
       walk_stop   <= 1'b0;
       index_valid <= 1'b0;
     end else begin
-      if (eng_vnu_walk_start) begin
+      if (eng_vnu_osd.walk_start) begin
         hold_mask  <= '0;
         walk_count <= osd_vnu_col_count;
         walk_stop  <= 1'b0;
@@ -557,21 +551,27 @@ module lbv_vnu_sweep
   end
 
   // INDEX WALK, END
+  logic walk_done;
+  logic walk_overflow;
+
   assign walk_end = walk_active && !index_valid && (walk_stop ||
       (!walk_rd_issue && !data_valid && hold_empty));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      walk_active           <= 1'b0;
-      vnu_eng_walk_done     <= 1'b0;
-      vnu_eng_walk_overflow <= 1'b0;
+      walk_active   <= 1'b0;
+      walk_done     <= 1'b0;
+      walk_overflow <= 1'b0;
     end else begin
-      if (eng_vnu_walk_start) walk_active <= 1'b1;
+      if (eng_vnu_osd.walk_start) walk_active <= 1'b1;
       else if (walk_end) walk_active <= 1'b0;
-      vnu_eng_walk_done     <= walk_end;
-      vnu_eng_walk_overflow <= walk_end && walk_stop;
+      walk_done     <= walk_end;
+      walk_overflow <= walk_end && walk_stop;
     end
   end
+
+  assign vnu_eng_osd.walk_done = walk_done;
+  assign vnu_eng_osd.walk_overflow = walk_overflow;
 
   // FLIP WRITE
   // Each column is read in its cycle and written back one cycle later with the
@@ -582,7 +582,7 @@ module lbv_vnu_sweep
   logic [NumBanks-1:0] flip_wr_bank;
   logic [WordW-1:0]    flip_wr_word;
 
-  assign flip_take = (flip_active || eng_vnu_flip_start) && osd_vnu_flip_valid;
+  assign flip_take = (flip_active || eng_vnu_osd.flip_start) && osd_vnu_flip_valid;
 
   // The word is read back, so the column's own fields are not needed.
   logic unused_flip;
@@ -594,8 +594,9 @@ module lbv_vnu_sweep
       flip_active <= 1'b0;
       flip_wr     <= 1'b0;
     end else begin
-      if (eng_vnu_flip_start) flip_active <= 1'b1;
-      else if (eng_vnu_sweep_start || eng_vnu_clear_start || eng_vnu_walk_start) flip_active <= 1'b0;
+      if (eng_vnu_osd.flip_start) flip_active <= 1'b1;
+      else if (eng_vnu_sweep.start || eng_vnu_osd.clear_start || eng_vnu_osd.walk_start)
+        flip_active <= 1'b0;
       flip_wr <= flip_take;
     end
   end

@@ -357,9 +357,9 @@
         osd_span_first = '{-1, -1, -1};
         osd_span_last = '{-1, -1, -1};
       end
-      if (dut.u_bp_engine.eng_vnu_walk_start) osd_step = OsdWalk;
+      if (dut.u_bp_engine.eng_vnu_osd.walk_start) osd_step = OsdWalk;
       else if (dut.u_bp_engine.ctl_osd_solve) osd_step = OsdSolve;
-      else if (dut.u_bp_engine.vnu_eng_walk_done || dut.u_bp_engine.osd_ctl_solve_done) osd_step = OsdPass;
+      else if (dut.u_bp_engine.vnu_eng_osd.walk_done || dut.u_bp_engine.osd_ctl_solve_done) osd_step = OsdPass;
       if (osd_span_first[osd_step-1] < 0) osd_span_first[osd_step-1] = int'(osd_busy_cycles);
       osd_span_last[osd_step-1] = int'(osd_busy_cycles);
       osd_busy_cycles++;

@@ -263,10 +263,10 @@
       end else begin
         gap_idle++;
       end
-      if (dut.u_bp_engine.eng_vnu_sweep_start) begin
-        gap_armed = dut.u_bp_engine.eng_vnu_sweep_leg_end &&
-            dut.u_bp_engine.eng_vnu_sweep_restart && !gap_armed;
-        gap_words = dut.u_bp_engine.eng_vnu_load_words;
+      if (dut.u_bp_engine.eng_vnu_sweep.start) begin
+        gap_armed = dut.u_bp_engine.eng_vnu_sweep.leg_end &&
+            dut.u_bp_engine.eng_vnu_sweep.restart && !gap_armed;
+        gap_words = dut.u_bp_engine.eng_vnu_sweep.load_words;
       end
     end
   end

@@ -17,11 +17,12 @@ module lbv_bp_engine_chk
     /* verilator lint_off UNUSEDSIGNAL */  // only the flags are checked here
     input issue_rec_t                gs_eng_issue,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                      eng_vnu_sweep_start,
-    input logic                      eng_vnu_sweep_leg_end,
-    input logic                      eng_vnu_sweep_restart,
-    input logic       [     WordW:0] eng_vnu_load_words,
-    input logic                      vnu_eng_sweep_done,
+    /* verilator lint_off UNUSEDSIGNAL */  // the export fields are not checked here
+    input sweep_cmd_t                eng_vnu_sweep,
+    input sweep_status_t             vnu_eng_sweep,
+    input osd_step_t                 eng_vnu_osd,
+    input osd_step_status_t          vnu_eng_osd,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic                      pipe_vnu_valid_t14,
     input logic       [  NumCnp-1:0] cnp_vnu_valid,
     input lane_wr_t   [NumBanks-1:0] wnb_bank,
@@ -29,9 +30,6 @@ module lbv_bp_engine_chk
     input bank_addr_t [NumBanks-1:0] pipe_eng_wb_addr,
     input osd_pass_e                 pipe_vnu_wr_pass,
     input logic                      ctl_osd_busy,
-    input logic                      eng_vnu_walk_gen,
-    input logic                      vnu_eng_walk_done,
-    input logic                      vnu_eng_walk_overflow,
     input logic                      osd_ctl_row_overflow,
     input logic                      osd_ctl_solve_done,
     input logic                      osd_ctl_consistent,
@@ -79,9 +77,9 @@ module lbv_bp_engine_chk
     end else begin
       if (gs_eng_issue_valid) idle_cycles <= '0;
       else if (idle_cycles != '1) idle_cycles <= idle_cycles + 1'b1;
-      if (eng_vnu_sweep_start) begin
-        gap_armed <= eng_vnu_sweep_leg_end && eng_vnu_sweep_restart && !gap_armed;
-        gap_words <= eng_vnu_load_words;
+      if (eng_vnu_sweep.start) begin
+        gap_armed <= eng_vnu_sweep.leg_end && eng_vnu_sweep.restart && !gap_armed;
+        gap_words <= eng_vnu_sweep.load_words;
       end else if (gs_eng_issue_valid) begin
         gap_armed <= 1'b0;
       end
@@ -146,7 +144,7 @@ module lbv_bp_engine_chk
       decode_expected <= engine_busy && !detector_wait;
       osd_expected    <= ctl_osd_busy;
       if (detector_phase && gs_eng_filled[detector_buffer]) detector_phase <= 1'b0;
-      if (vnu_eng_sweep_done && load_sweep) begin
+      if (vnu_eng_sweep.done && load_sweep) begin
         load_sweep      <= 1'b0;
         detector_phase  <= load_decode;
         detector_buffer <= load_buffer;
@@ -179,7 +177,7 @@ module lbv_bp_engine_chk
   // A sweep's first read, in the cycle after its start, may share a cycle
   // with the last bank write.
   a_sweep_after_drain :
-  assert property (@(posedge clk) disable iff (!rst_n) eng_vnu_sweep_start |->
+  assert property (@(posedge clk) disable iff (!rst_n) eng_vnu_sweep.start |->
       !gs_eng_issue_valid && (issued == '0));
 
   // PIPELINE ALIGNMENT
@@ -225,14 +223,14 @@ module lbv_bp_engine_chk
   cover property (@(posedge clk) disable iff (!rst_n)
       gs_eng_issue_valid && (gs_eng_issue.flags.pass == PassGrow));
   cover property (@(posedge clk) disable iff (!rst_n)
-      vnu_eng_walk_done && vnu_eng_walk_overflow && !eng_vnu_walk_gen);
+      vnu_eng_osd.walk_done && vnu_eng_osd.walk_overflow && !eng_vnu_osd.walk_gen);
   cover property (@(posedge clk) disable iff (!rst_n)
-      vnu_eng_walk_done && vnu_eng_walk_overflow && eng_vnu_walk_gen);
+      vnu_eng_osd.walk_done && vnu_eng_osd.walk_overflow && eng_vnu_osd.walk_gen);
   cover property (@(posedge clk) disable iff (!rst_n) $rose(osd_ctl_row_overflow));
   cover property (@(posedge clk) disable iff (!rst_n)
-      osd_ctl_solve_done && !osd_ctl_consistent && eng_vnu_walk_gen);
+      osd_ctl_solve_done && !osd_ctl_consistent && eng_vnu_osd.walk_gen);
   cover property (@(posedge clk) disable iff (!rst_n)
-      osd_ctl_solve_done && !osd_ctl_consistent && !eng_vnu_walk_gen);
+      osd_ctl_solve_done && !osd_ctl_consistent && !eng_vnu_osd.walk_gen);
 
   // LEG GAP
   a_leg_gap :

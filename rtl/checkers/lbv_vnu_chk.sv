@@ -9,8 +9,12 @@ module lbv_vnu_chk
     input logic                    eng_vnu_first_iter,
     input osd_pass_e               eng_vnu_pass,
     input logic                    eng_vnu_wr_valid,
-    input logic                    eng_vnu_sweep_start,
-    input logic                    vnu_eng_sweep_done,
+    /* verilator lint_off UNUSEDSIGNAL */  // only the starts and dones are checked
+    input sweep_cmd_t              eng_vnu_sweep,
+    input sweep_status_t           vnu_eng_sweep,
+    input osd_step_t               eng_vnu_osd,
+    input osd_step_status_t        vnu_eng_osd,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic                    sweep_active,
     input logic                    sweep_wr_en,
     input logic                    cnp_vnu_valid,
@@ -23,12 +27,7 @@ module lbv_vnu_chk
     input logic   [NumBanks-1:0]   vnu_pm_wr_en,
     input post_word_t [NumBanks-1:0] vnu_pm_wr_data,
     input logic   [NumBanks-1:0]   osd_wr_en,
-    input logic                    eng_vnu_clear_start,
-    input logic                    vnu_eng_clear_done,
-    input logic                    eng_vnu_walk_start,
-    input logic                    vnu_eng_walk_done,
     input logic                    vnu_osd_col_valid,
-    input logic                    eng_vnu_flip_start,
     input logic                    osd_vnu_flip_valid
 );
 
@@ -41,8 +40,8 @@ module lbv_vnu_chk
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) sweep_busy <= 1'b0;
-    else if (eng_vnu_sweep_start) sweep_busy <= 1'b1;
-    else if (vnu_eng_sweep_done) sweep_busy <= 1'b0;
+    else if (eng_vnu_sweep.start) sweep_busy <= 1'b1;
+    else if (vnu_eng_sweep.done) sweep_busy <= 1'b0;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -52,12 +51,12 @@ module lbv_vnu_chk
       flip_open  <= 1'b0;
       pass_line  <= '0;
     end else begin
-      if (eng_vnu_clear_start) clear_busy <= 1'b1;
-      else if (vnu_eng_clear_done) clear_busy <= 1'b0;
-      if (eng_vnu_walk_start) walk_busy <= 1'b1;
-      else if (vnu_eng_walk_done) walk_busy <= 1'b0;
-      if (eng_vnu_flip_start) flip_open <= 1'b1;
-      else if (eng_vnu_sweep_start || eng_vnu_clear_start || eng_vnu_walk_start) flip_open <= 1'b0;
+      if (eng_vnu_osd.clear_start) clear_busy <= 1'b1;
+      else if (vnu_eng_osd.clear_done) clear_busy <= 1'b0;
+      if (eng_vnu_osd.walk_start) walk_busy <= 1'b1;
+      else if (vnu_eng_osd.walk_done) walk_busy <= 1'b0;
+      if (eng_vnu_osd.flip_start) flip_open <= 1'b1;
+      else if (eng_vnu_sweep.start || eng_vnu_osd.clear_start || eng_vnu_osd.walk_start) flip_open <= 1'b0;
       pass_line <= {pass_line[1:0], eng_vnu_rd_valid && (eng_vnu_pass != PassNone)};
     end
   end
@@ -67,16 +66,16 @@ module lbv_vnu_chk
   // CONTROL KNOWN
   a_control_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {eng_vnu_leg_load, eng_vnu_rd_valid, eng_vnu_wr_valid, eng_vnu_sweep_start, cnp_vnu_valid}
+      {eng_vnu_leg_load, eng_vnu_rd_valid, eng_vnu_wr_valid, eng_vnu_sweep.start, cnp_vnu_valid}
   ));
 
   // SWEEP
   a_start_when_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) eng_vnu_sweep_start |->
-      !sweep_busy || vnu_eng_sweep_done);
+  assert property (@(posedge clk) disable iff (!rst_n) eng_vnu_sweep.start |->
+      !sweep_busy || vnu_eng_sweep.done);
 
   a_done_after_start :
-  assert property (@(posedge clk) disable iff (!rst_n) vnu_eng_sweep_done |-> sweep_busy);
+  assert property (@(posedge clk) disable iff (!rst_n) vnu_eng_sweep.done |-> sweep_busy);
 
   // A sweep's first read may meet the last pipeline write, and its last write
   // the next leg's first read. The bank forwarding path serves both. The
@@ -84,7 +83,7 @@ module lbv_vnu_chk
   // read them.
   a_sweep_reads_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (sweep_active || eng_vnu_sweep_start) |-> !eng_vnu_rd_valid);
+      (sweep_active || eng_vnu_sweep.start) |-> !eng_vnu_rd_valid);
 
   a_no_write_after_sweep_read :
   assert property (@(posedge clk) disable iff (!rst_n) eng_vnu_wr_valid && sweep_active |-> !$past(
@@ -115,7 +114,7 @@ module lbv_vnu_chk
 
   a_steps_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (clear_busy && !vnu_eng_clear_done || walk_busy && !vnu_eng_walk_done)
+      (clear_busy && !vnu_eng_osd.clear_done || walk_busy && !vnu_eng_osd.walk_done)
       |-> !eng_vnu_rd_valid && !eng_vnu_wr_valid && !sweep_busy);
 
   a_steps_one_at_a_time :
@@ -131,7 +130,7 @@ module lbv_vnu_chk
 
   a_flip_after_start :
   assert property (@(posedge clk) disable iff (!rst_n)
-      osd_vnu_flip_valid |-> flip_open || eng_vnu_flip_start);
+      osd_vnu_flip_valid |-> flip_open || eng_vnu_osd.flip_start);
 
   // PIPELINE
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank

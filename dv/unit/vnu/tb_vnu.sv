@@ -85,6 +85,36 @@ module tb_vnu;
   logic                                  flip_valid;
   osd_col_t                              flip;
 
+  // SWEEP AND STEP GROUPS
+  sweep_cmd_t       sweep_cmd;
+  sweep_status_t    sweep_status;
+  osd_step_t        osd_step;
+  osd_step_status_t osd_status;
+
+  assign sweep_cmd = '{
+          start: sweep_start,
+          leg_end: sweep_leg_end,
+          restart: sweep_restart,
+          export_words: export_words,
+          export_zero: export_zero,
+          export_sol: export_sol,
+          load_words: load_words,
+          load_half: load_half
+      };
+  assign osd_step = '{
+          mark_parity: mark_parity,
+          clear_start: clear_start,
+          walk_start: walk_start,
+          walk_gen: walk_gen,
+          flip_start: flip_start
+      };
+  assign sweep_done = sweep_status.done;
+  assign weight_valid = sweep_status.weight_valid;
+  assign weight = sweep_status.weight;
+  assign clear_done = osd_status.clear_done;
+  assign walk_done = osd_status.walk_done;
+  assign walk_overflow = osd_status.walk_overflow;
+
   lbv_post_mem #(
       .SlotWords(SlotWords)
   ) u_post_mem (
@@ -129,17 +159,8 @@ module tb_vnu;
       .eng_vnu_wr_tag       (wr_tag),
       .eng_vnu_wr_bank      (wr_bank),
       .eng_vnu_wr_post      (wr_post),
-      .eng_vnu_sweep_start  (sweep_start),
-      .eng_vnu_sweep_leg_end(sweep_leg_end),
-      .eng_vnu_sweep_restart(sweep_restart),
-      .eng_vnu_export_words (export_words),
-      .eng_vnu_export_zero  (export_zero),
-      .eng_vnu_export_sol   (export_sol),
-      .eng_vnu_load_words   (load_words),
-      .eng_vnu_load_half    (load_half),
-      .vnu_eng_sweep_done   (sweep_done),
-      .vnu_eng_weight_valid (weight_valid),
-      .vnu_eng_weight       (weight),
+      .eng_vnu_sweep        (sweep_cmd),
+      .vnu_eng_sweep        (sweep_status),
       .vnu_pg_rd_en         (pg_rd_en),
       .vnu_pg_rd_half       (pg_rd_half),
       .vnu_pg_rd_word       (pg_rd_word),
@@ -160,17 +181,11 @@ module tb_vnu;
       .pipe_vnu_pass_t14    (lane_pass),
       .pipe_vnu_wr_pass     (wr_pass),
       .pipe_vnu_wr_keep     (wr_keep),
-      .eng_vnu_mark_parity  (mark_parity),
-      .eng_vnu_clear_start  (clear_start),
-      .vnu_eng_clear_done   (clear_done),
-      .eng_vnu_walk_start   (walk_start),
-      .eng_vnu_walk_gen     (walk_gen),
+      .eng_vnu_osd          (osd_step),
+      .vnu_eng_osd          (osd_status),
       .osd_vnu_col_count    (col_count),
       .vnu_osd_col_valid    (col_valid),
       .vnu_osd_col          (col),
-      .vnu_eng_walk_done    (walk_done),
-      .vnu_eng_walk_overflow(walk_overflow),
-      .eng_vnu_flip_start   (flip_start),
       .osd_vnu_flip_valid   (flip_valid),
       .osd_vnu_flip         (flip)
   );
@@ -201,6 +216,15 @@ module tb_vnu;
   logic                                  raw_walk_done;
   logic                                  raw_walk_overflow;
   logic        [        15:0]            raw_parity_entry;
+  sweep_status_t                         raw_sweep_status;
+  osd_step_status_t                      raw_osd_status;
+
+  assign raw_sweep_done = raw_sweep_status.done;
+  assign raw_weight_valid = raw_sweep_status.weight_valid;
+  assign raw_weight = raw_sweep_status.weight;
+  assign raw_clear_done = raw_osd_status.clear_done;
+  assign raw_walk_done = raw_osd_status.walk_done;
+  assign raw_walk_overflow = raw_osd_status.walk_overflow;
 
   lbv_post_mem #(
       .SlotWords(SlotWords)
@@ -246,17 +270,8 @@ module tb_vnu;
       .eng_vnu_wr_tag       (wr_tag),
       .eng_vnu_wr_bank      (wr_bank),
       .eng_vnu_wr_post      (wr_post),
-      .eng_vnu_sweep_start  (sweep_start),
-      .eng_vnu_sweep_leg_end(sweep_leg_end),
-      .eng_vnu_sweep_restart(sweep_restart),
-      .eng_vnu_export_words (export_words),
-      .eng_vnu_export_zero  (export_zero),
-      .eng_vnu_export_sol   (export_sol),
-      .eng_vnu_load_words   (load_words),
-      .eng_vnu_load_half    (load_half),
-      .vnu_eng_sweep_done   (raw_sweep_done),
-      .vnu_eng_weight_valid (raw_weight_valid),
-      .vnu_eng_weight       (raw_weight),
+      .eng_vnu_sweep        (sweep_cmd),
+      .vnu_eng_sweep        (raw_sweep_status),
       .vnu_pg_rd_en         (raw_pg_rd_en),
       .vnu_pg_rd_half       (raw_pg_rd_half),
       .vnu_pg_rd_word       (raw_pg_rd_word),
@@ -277,17 +292,11 @@ module tb_vnu;
       .pipe_vnu_pass_t14    (lane_pass),
       .pipe_vnu_wr_pass     (wr_pass),
       .pipe_vnu_wr_keep     (wr_keep),
-      .eng_vnu_mark_parity  (mark_parity),
-      .eng_vnu_clear_start  (clear_start),
-      .vnu_eng_clear_done   (raw_clear_done),
-      .eng_vnu_walk_start   (walk_start),
-      .eng_vnu_walk_gen     (walk_gen),
+      .eng_vnu_osd          (osd_step),
+      .vnu_eng_osd          (raw_osd_status),
       .osd_vnu_col_count    (col_count),
       .vnu_osd_col_valid    (raw_col_valid),
       .vnu_osd_col          (raw_col),
-      .vnu_eng_walk_done    (raw_walk_done),
-      .vnu_eng_walk_overflow(raw_walk_overflow),
-      .eng_vnu_flip_start   (flip_start),
       .osd_vnu_flip_valid   (flip_valid),
       .osd_vnu_flip         (flip)
   );
