@@ -61,6 +61,7 @@ module tb_engine;
   logic      [       WordW-1:0] sol_wr_word;
   logic      [    NumBanks-1:0] sol_wr_bits;
   events_t                      events;
+  logic                         osd_enable;
 
   lbv_bp_engine #(
       .NumCtx    (NumCtx),
@@ -80,7 +81,7 @@ module tb_engine;
       .regs_eng_relay_enable   (1'b0),
       .regs_eng_relay_legs     ('0),
       .regs_eng_relay_solutions(LegW'(1)),
-      .regs_eng_osd_enable     (1'b0),
+      .regs_eng_osd_enable     (osd_enable),
       .regs_eng_osd_grow       (1'b0),
       .sch_eng_load_valid      (load_valid),
       .sch_eng_load_ready      (load_ready),
@@ -412,6 +413,22 @@ module tb_engine;
     write_leg(-1);
   endtask
 
+  // POOL BACKDOOR
+  // Rewrites a stored record in the record pool's array, with good parity or
+  // with a wrong parity bit on one word. The pool keeps each word beside its
+  // parity bit.
+  localparam int unsigned PoolWordW = 33;
+
+  task automatic poke_record(input int i, input graph_rec_t rec, input int bad_word);
+    logic [GraphRecWords*32-1:0] bits;
+    bits = (GraphRecWords * 32)'(rec);
+    for (int w = 0; w < GraphRecWords; w++) begin
+      u_dut.u_graph_store.u_pool.u_records.g_flops.mem[i][PoolWordW*w+:PoolWordW] = {
+        (^bits[32*w+:32]) ^ (w == bad_word), bits[32*w+:32]
+      };
+    end
+  endtask
+
   // WINDOW LAYOUT
   function automatic int template_of(input int j, input int rounds);
     // round 0 of a window takes template 0, every other round template 1
@@ -457,6 +474,12 @@ module tb_engine;
     int final_post[SlotWords][NumBanks];
     bit final_tag[SlotWords][NumBanks];
     bit parity_error;
+    bit graph_error;  // met by a post-processor pass
+    bit osd_ran;
+    bit osd;
+    bit osd_overflow;
+    bit osd_failed;
+    int osd_flips;
   } window_t;
 
   function automatic int sat(input int value, input int limit);
@@ -649,6 +672,149 @@ module tb_engine;
     end
   endtask
 
+  // POST-PROCESSOR MODEL
+  // OSD-0 without growth, on the decisions and posteriors that the last leg
+  // left. The pivot columns of a consistent system do not depend on the order
+  // of its rows, so the system is formed in window row order.
+  function automatic bit row_residual(input window_t win, input int j, input row_t row);
+    bit residual;
+    residual = win.det[j][row.det];
+    for (int e = 0; e < row.edges; e++) begin
+      residual ^= win.decision[block_base(j - row.offset[e]) + row.word[e]][row.bank[e]];
+    end
+    return residual;
+  endfunction
+
+  task automatic model_osd(ref window_t win);
+    bit                 marked     [SlotWords][NumBanks];
+    int                 index      [SlotWords][NumBanks];
+    int                 reliability[OsdCols];
+    int                 column_word[OsdCols];
+    int                 column_bank[OsdCols];
+    int                 columns;
+    int                 residual_rows;
+    logic [OsdCols-1:0] system_cols[$];
+    bit                 system_residual[$];
+    bit                 is_pivot[$];
+    int                 pivot_row[OsdCols];
+    int                 order[$];
+    bit                 consistent;
+
+    win.osd_ran = 1'b1;
+    for (int w = 0; w < SlotWords; w++) for (int b = 0; b < NumBanks; b++) marked[w][b] = 1'b0;
+
+    // mark pass
+    residual_rows = 0;
+    for (int j = 0; j < Rounds; j++) begin
+      int t;
+      t = template_of(j, Rounds);
+      foreach (rows_of[t][i]) begin
+        row_t row;
+        row = rows_of[t][i];
+        if (!row_residual(win, j, row)) continue;
+        residual_rows++;
+        for (int e = 0; e < row.edges; e++) begin
+          marked[block_base(j - row.offset[e]) + row.word[e]][row.bank[e]] = 1'b1;
+        end
+      end
+    end
+    if (residual_rows == 0) begin
+      win.osd = 1'b1;
+      win.converged = 1'b1;
+      return;
+    end
+
+    // index walk
+    columns = 0;
+    for (int w = 0; w < win.words; w++) begin
+      for (int b = 0; b < NumBanks; b++) begin
+        int magnitude;
+        if (!marked[w][b]) continue;
+        if (columns == OsdCols) begin
+          win.osd_overflow = 1'b1;
+          return;
+        end
+        index[w][b] = columns;
+        magnitude = (win.final_post[w][b] < 0) ? -win.final_post[w][b] : win.final_post[w][b];
+        reliability[columns] = (magnitude > 255) ? 255 : magnitude;
+        column_word[columns] = w;
+        column_bank[columns] = b;
+        columns++;
+      end
+    end
+
+    // gather
+    for (int j = 0; j < Rounds; j++) begin
+      int t;
+      t = template_of(j, Rounds);
+      foreach (rows_of[t][i]) begin
+        row_t               row;
+        logic [OsdCols-1:0] cols;
+        row  = rows_of[t][i];
+        cols = '0;
+        for (int e = 0; e < row.edges; e++) begin
+          int w;
+          w = block_base(j - row.offset[e]) + row.word[e];
+          if (marked[w][row.bank[e]]) cols[index[w][row.bank[e]]] = 1'b1;
+        end
+        if (cols == '0) continue;
+        if (system_cols.size() == OsdRows) begin
+          win.osd_overflow = 1'b1;
+          return;
+        end
+        system_cols.push_back(cols);
+        system_residual.push_back(row_residual(win, j, row));
+        is_pivot.push_back(1'b0);
+      end
+    end
+
+    // solve, columns by ascending reliability, ties by index
+    for (int c = 0; c < columns; c++) begin
+      int at;
+      at = order.size();
+      while (at > 0 && reliability[order[at-1]] > reliability[c]) at--;
+      order.insert(at, c);
+      pivot_row[c] = -1;
+    end
+    foreach (order[k]) begin
+      int c;
+      int pivot;
+      c = order[k];
+      pivot = -1;
+      foreach (system_cols[r]) begin
+        if (!is_pivot[r] && system_cols[r][c]) begin
+          pivot = r;
+          break;
+        end
+      end
+      if (pivot < 0) continue;
+      is_pivot[pivot] = 1'b1;
+      pivot_row[c] = pivot;
+      foreach (system_cols[r]) begin
+        if (r != pivot && system_cols[r][c]) begin
+          system_cols[r] ^= system_cols[pivot];
+          system_residual[r] ^= system_residual[pivot];
+        end
+      end
+    end
+    consistent = 1'b1;
+    foreach (system_cols[r]) if (!is_pivot[r] && system_residual[r]) consistent = 1'b0;
+    if (!consistent) begin
+      win.osd_failed = 1'b1;
+      return;
+    end
+
+    // flips
+    for (int c = 0; c < columns; c++) begin
+      if (pivot_row[c] >= 0 && system_residual[pivot_row[c]]) begin
+        win.decision[column_word[c]][column_bank[c]] ^= 1'b1;
+        win.osd_flips++;
+      end
+    end
+    win.osd = 1'b1;
+    win.converged = 1'b1;
+  endtask
+
   // RING AND PRIOR RESPONDERS
   logic    [63:0] ring         [NumCtx]                                                [RingBeats];
   window_t        windows      [     $];
@@ -697,6 +863,10 @@ module tb_engine;
   int graph_reports = 0;
   int leg_reports = 0;
   int graph_reads_bad = 0;
+  int osd_window_events = 0;
+  int osd_solved_events = 0;
+  int osd_overflow_events = 0;
+  int osd_failed_events = 0;
 
   function automatic job_t make_job(input int n, input bit aborted, input bit big);
     job_t job;
@@ -717,10 +887,17 @@ module tb_engine;
     win.aborted = job.flags.aborted;
     win.layout_error = (job.rounds == BigRounds);
     win.parity_error = 1'b0;
+    win.graph_error = 1'b0;
+    win.osd_ran = 1'b0;
+    win.osd = 1'b0;
+    win.osd_overflow = 1'b0;
+    win.osd_failed = 1'b0;
+    win.osd_flips = 0;
     win.words = win.layout_error ? SlotWords : block_base(Rounds);
     win.alpha = (n % 3 == 0) ? 16 : random_in(8, 31);
     win.beta = (n % 3 == 0) ? 0 : random_in(0, 3);
-    // kind 0: random syndrome; kind 1: all zero; kind 2: syndrome of a sparse error
+    // kind 0: random syndrome; kind 1: all zero; kind 2: syndrome of a sparse error;
+    // kind 3: the same error without weak priors on its columns
     for (int w = 0; w < SlotWords; w++) begin
       for (int b = 0; b < NumBanks; b++) begin
         if (kind == 0) win.prior[w][b] = random_in(-127, 127);
@@ -730,7 +907,7 @@ module tb_engine;
     for (int j = 0; j < Rounds; j++) for (int d = 0; d < Dets; d++) win.det[j][d] = 1'b0;
     if (kind == 0) begin
       for (int j = 0; j < Rounds; j++) for (int d = 0; d < Dets; d++) win.det[j][d] = 1'($urandom);
-    end else if (kind == 2) begin
+    end else if (kind >= 2) begin
       // flip two columns named by rows of round 1 and recompute the syndrome
       for (int e = 0; e < 2; e++) begin
         row_t row;
@@ -754,15 +931,20 @@ module tb_engine;
           end
         end
       end
-      for (int x = 0; x < error_slots.size(); x += 2) begin
-        win.prior[error_slots[x]][error_slots[x+1]] = random_in(2, 10);
+      if (kind == 2) begin
+        for (int x = 0; x < error_slots.size(); x += 2) begin
+          win.prior[error_slots[x]][error_slots[x+1]] = random_in(2, 10);
+        end
       end
     end
     win.converged  = 1'b0;
     win.iterations = 0;
     for (int w = 0; w < SlotWords; w++)
       for (int b = 0; b < NumBanks; b++) win.decision[w][b] = 1'b0;
-    if (!win.aborted && !win.layout_error) model_decode(win);
+    if (!win.aborted && !win.layout_error) begin
+      model_decode(win);
+      if (osd_enable && !win.converged) model_osd(win);
+    end
     windows.push_back(win);
   endtask
 
@@ -851,7 +1033,8 @@ module tb_engine;
   for (genvar b = 0; b < NumBanks; b++) begin : g_probe
     always @(posedge clk) begin
       if (rst_n && u_dut.u_vnu.u_sweep.valid_s1 && u_dut.u_vnu.u_sweep.export_s1 &&
-          !u_dut.u_vnu.u_sweep.zero_s1 && u_dut.u_ctl.current.decode) begin
+          !u_dut.u_vnu.u_sweep.zero_s1 && u_dut.u_ctl.current.decode &&
+          !windows[done_count].osd_ran) begin
         int w;
         post_word_t stored;
         w = int'(u_dut.u_vnu.u_sweep.word_s1);
@@ -921,6 +1104,10 @@ module tb_engine;
       if (events.idle_carry) idle_carry_events++;
       if (events.iteration) iteration_events++;
       if (events.graph_error) graph_events++;
+      if (events.osd_window) osd_window_events++;
+      if (events.osd_solved) osd_solved_events++;
+      if (events.osd_overflow) osd_overflow_events++;
+      if (events.osd_failed) osd_failed_events++;
       if (events.parity_error) begin
         if (!parity_phase) begin
           errors++;
@@ -944,7 +1131,10 @@ module tb_engine;
       win = windows[n];
       expect_sum = '0;
       expect_sum.converged = win.converged;
-      expect_sum.graph_error = win.layout_error;
+      expect_sum.osd = win.osd;
+      expect_sum.osd_overflow = win.osd_overflow;
+      expect_sum.osd_failed = win.osd_failed;
+      expect_sum.graph_error = win.layout_error || win.graph_error;
       expect_sum.iterations = IterW'(win.iterations);
       expect_sum.legs = (win.aborted || win.layout_error) ? LegW'(0) : LegW'(1);
       expect_sum.parity_error = win.parity_error;
@@ -972,6 +1162,9 @@ module tb_engine;
       end
       $display("window %0d done: converged %0d iterations %0d graph error %0d", n,
                done_sum.converged, done_sum.iterations, done_sum.graph_error);
+      if (win.osd_ran)
+        $display("window %0d post-processor: solved %0d overflow %0d failed %0d, %0d flips", n,
+                 done_sum.osd, done_sum.osd_overflow, done_sum.osd_failed, win.osd_flips);
       done_count++;
     end
   end
@@ -1009,6 +1202,7 @@ module tb_engine;
     start_sol = '0;
     alpha = '0;
     beta = '0;
+    osd_enable = 1'b0;
     for (int i = 0; i < 4; i++) sol_writes[i] = 0;
 
     // graph: one-word first round, two-word later rounds with back-offsets
@@ -1209,6 +1403,99 @@ module tb_engine;
     end
     repeat (5) @(posedge clk);
 
+    // POST-PROCESSOR
+    // Legs of one iteration leave the windows of a sparse error unconverged,
+    // so each of them runs the post-processor. Without weak priors on the
+    // error, rows stay unsatisfied and the solve flips columns, and a random
+    // syndrome marks more columns than it indexes. Two windows have a record rewritten in the
+    // pool after their last leg: a round-0 record that names a block before
+    // the window, which stops the mark pass, and a record of the later rounds
+    // with a bad parity bit, which only the passes read.
+    #1;
+    write_leg(-1);
+    osd_enable = 1'b1;
+    MaxIter = 1;
+    cfg[0].max_iter = IterW'(1);
+    begin
+      int         osd_kinds [$];
+      int         osd_faults[$];  // 0 none, 1 graph error, 2 parity error
+      int         fault_record;
+      graph_rec_t fault_rec;
+      osd_kinds  = '{2, 3, 0, 3, 2, 3, 3};
+      osd_faults = '{0, 0, 0, 0, 1, 2, 0};
+
+      fault_record = -1;
+      for (int i = rec_base_of[0]; i < rec_base_of[0] + rec_count_of[0] && fault_record < 0; i++) begin
+        for (int b = 0; b < NumBanks; b++) begin
+          if (records[i].bank[b].valid) begin
+            fault_record = i;
+            fault_rec = records[i];
+            fault_rec.bank[b].offset = OffsetW'(1);
+            break;
+          end
+        end
+      end
+
+      foreach (osd_kinds[k]) begin
+        int n;
+        int fault;
+        fault = osd_faults[k];
+        n = jobs.size();
+        jobs.push_back(make_job(n, 1'b0, 1'b0));
+        prepare_window(n, jobs[n], osd_kinds[k]);
+        if (!windows[n].osd_ran) begin
+          errors++;
+          $error("post-processor: window %0d converged in its leg", n);
+        end
+        if (fault == 1) begin
+          // the pass stops at the record, whatever the solve would give
+          window_t win;
+          win = windows[n];
+          model_decode(win);
+          win.osd_ran      = 1'b1;
+          win.osd          = 1'b0;
+          win.osd_overflow = 1'b0;
+          win.osd_failed   = 1'b1;
+          win.osd_flips    = 0;
+          win.graph_error  = 1'b1;
+          windows[n]       = win;
+        end else if (fault == 2) begin
+          fault_record = rec_base_of[1];
+          fault_rec = records[fault_record];
+          bad_record = fault_record;
+          windows[n].parity_error = 1'b1;
+        end
+        graph_reports = 0;
+        leg_reports = 0;
+        detector_load(jobs[n], n % 2, n);
+        fork
+          offer_start(jobs[n], n);
+          if (fault != 0) begin
+            while (!u_dut.ctl_osd_busy && done_count <= n) @(posedge clk);
+            #1;
+            if (done_count > n) begin
+              errors++;
+              $error("post-processor: window %0d ended before its passes", n);
+            end else begin
+              poke_record(fault_record, fault_rec, (fault == 2) ? 2 : -1);
+            end
+          end
+        join
+        while (done_count <= n) begin
+          @(posedge clk);
+        end
+        #1;
+        if (fault != 0) poke_record(fault_record, records[fault_record], -1);
+        if (graph_reports != int'(fault == 2) || leg_reports != 0) begin
+          errors++;
+          $error("post-processor: %0d graph and %0d leg reports in window %0d, expected %0d and 0",
+                 graph_reports, leg_reports, n, int'(fault == 2));
+        end
+      end
+    end
+    osd_enable = 1'b0;
+    repeat (5) @(posedge clk);
+
     expected_windows = 0;
     expected_iterations = 0;
     expected_graph = 0;
@@ -1216,8 +1503,34 @@ module tb_engine;
     foreach (windows[n]) begin
       if (!windows[n].aborted && !windows[n].layout_error) expected_windows++;
       expected_iterations += windows[n].iterations;
-      if (windows[n].layout_error) expected_graph++;
+      if (windows[n].layout_error || windows[n].graph_error) expected_graph++;
       if (windows[n].converged) converged_windows++;
+    end
+    begin
+      int expected_osd[4];
+      int expected_flips;
+      expected_osd = '{0, 0, 0, 0};
+      expected_flips = 0;
+      foreach (windows[n]) begin
+        expected_osd[0] += int'(windows[n].osd_ran);
+        expected_osd[1] += int'(windows[n].osd);
+        expected_osd[2] += int'(windows[n].osd_overflow);
+        expected_osd[3] += int'(windows[n].osd_failed);
+        expected_flips += windows[n].osd_flips;
+      end
+      $display("post-processor: %0d windows, %0d solved, %0d overflowed, %0d failed",
+               osd_window_events, osd_solved_events, osd_overflow_events, osd_failed_events);
+      if (osd_window_events != expected_osd[0] || osd_solved_events != expected_osd[1] ||
+          osd_overflow_events != expected_osd[2] || osd_failed_events != expected_osd[3]) begin
+        errors++;
+        $error("post-processor events: %0d %0d %0d %0d, expected %0d %0d %0d %0d",
+               osd_window_events, osd_solved_events, osd_overflow_events, osd_failed_events,
+               expected_osd[0], expected_osd[1], expected_osd[2], expected_osd[3]);
+      end
+      if (expected_osd[1] == 0 || expected_osd[2] == 0 || expected_flips == 0) begin
+        errors++;
+        $error("the post-processor windows miss a solve with flips or an overflow");
+      end
     end
     if (window_events != expected_windows || iteration_events != expected_iterations ||
         graph_events != expected_graph) begin
