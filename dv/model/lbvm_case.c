@@ -49,7 +49,10 @@ static void print_legs(FILE *out, const struct lbvm_window *window)
   }
   if (dec->osd != OSD_NONE) {
     static const char *const outcome[] = {"", "solved", "overflow", "failed"};
-    fprintf(out, "# osd %x %04x %s flips %d\n", window->ctx, window->seq, outcome[dec->osd], dec->osd_flips);
+    static const char *const limit[] = {"", " at 128 columns in walk 0", " at 256 rows in gather 0",
+                                        " at 128 columns in walk 1", " at 256 rows in gather 1"};
+    fprintf(out, "# osd %x %04x %s%s flips %d\n", window->ctx, window->seq, outcome[dec->osd], limit[dec->osd_limit],
+            dec->osd_flips);
   }
 }
 

@@ -216,6 +216,13 @@ enum { OSD_NONE, OSD_SOLVED, OSD_OVERFLOW, OSD_FAILED };
 #define OSD_COLUMNS 128
 #define OSD_ROWS 256
 
+/* Step of the post-processor that passed its column or row limit */
+#define OSD_LIMIT_NONE 0
+#define OSD_LIMIT_WALK0 1
+#define OSD_LIMIT_GATHER0 2
+#define OSD_LIMIT_WALK1 3
+#define OSD_LIMIT_GATHER1 4
+
 struct lbvm_decode {
   int decoded;
   int converged;
@@ -226,6 +233,7 @@ struct lbvm_decode {
   double weight;
   int osd;       /* OSD_NONE when the post-processor did not run */
   int osd_flips;
+  int osd_limit; /* the step that passed a limit, for the case runner */
   uint8_t *decision; /* one byte per column slot of the window */
   /* per leg, for the case runner's leg report */
   int leg_iterations[MAX_LEGS];
@@ -540,7 +548,7 @@ void lbvm_decode_window(struct lbvm_window *window, const struct lbvm_legs *legs
 
 /* POST-PROCESSOR */
 int lbvm_osd_solve(const struct lbvm_graph *graph, uint8_t *decision, const int *reliability, int grow,
-                   int *flips);
+                   int *flips, int *limit);
 void lbvm_osd_window(struct lbvm_decode *dec, const struct lbvm_graph *graph, const struct lbvm_engine *engine,
                      int grow);
 

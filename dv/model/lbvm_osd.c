@@ -177,7 +177,7 @@ static int solve(struct osd_work *work, uint8_t *flip)
    decision holds the last leg's hard decisions and is changed only when the
    window is solved. */
 int lbvm_osd_solve(const struct lbvm_graph *graph, uint8_t *decision, const int *reliability, int grow,
-                   int *flips)
+                   int *flips, int *limit)
 {
   struct osd_work *work = (struct osd_work *)calloc(1, sizeof(struct osd_work));
   uint8_t flip[OSD_COLUMNS];
@@ -186,6 +186,7 @@ int lbvm_osd_solve(const struct lbvm_graph *graph, uint8_t *decision, const int 
   int i;
 
   *flips = 0;
+  *limit = OSD_LIMIT_NONE;
   work->graph = graph;
   work->decision = decision;
   work->reliability = reliability;
@@ -201,8 +202,14 @@ int lbvm_osd_solve(const struct lbvm_graph *graph, uint8_t *decision, const int 
 
   if (!residual_pass(work)) goto done;
   mark_pass(work);
-  if (!index_walk(work, 0) || !gather(work)) {
+  if (!index_walk(work, 0)) {
     outcome = OSD_OVERFLOW;
+    *limit = OSD_LIMIT_WALK0;
+    goto done;
+  }
+  if (!gather(work)) {
+    outcome = OSD_OVERFLOW;
+    *limit = OSD_LIMIT_GATHER0;
     goto done;
   }
   if (!solve(work, flip)) {
@@ -211,8 +218,14 @@ int lbvm_osd_solve(const struct lbvm_graph *graph, uint8_t *decision, const int 
       goto done;
     }
     grow_pass(work);
-    if (!index_walk(work, 1) || !gather(work)) {
+    if (!index_walk(work, 1)) {
       outcome = OSD_OVERFLOW;
+      *limit = OSD_LIMIT_WALK1;
+      goto done;
+    }
+    if (!gather(work)) {
+      outcome = OSD_OVERFLOW;
+      *limit = OSD_LIMIT_GATHER1;
       goto done;
     }
     if (!solve(work, flip)) {
@@ -248,7 +261,7 @@ void lbvm_osd_window(struct lbvm_decode *dec, const struct lbvm_graph *graph, co
     double magnitude = fabs(engine->posterior(engine->state, slot));
     reliability[slot] = magnitude >= 255.0 ? 255 : (int)floor(magnitude);
   }
-  dec->osd = lbvm_osd_solve(graph, dec->decision, reliability, grow, &dec->osd_flips);
+  dec->osd = lbvm_osd_solve(graph, dec->decision, reliability, grow, &dec->osd_flips, &dec->osd_limit);
   if (dec->osd == OSD_SOLVED) dec->converged = 1;
   free(reliability);
 }

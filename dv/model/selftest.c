@@ -1488,7 +1488,8 @@ static void osd_row2(struct osd_case *test, int syn, int a, int b)
 
 static int osd_run(struct osd_case *test, int grow, int *flips)
 {
-  return lbvm_osd_solve(&test->graph, test->decision, test->reliability, grow, flips);
+  int limit;
+  return lbvm_osd_solve(&test->graph, test->decision, test->reliability, grow, flips, &limit);
 }
 
 static int rows_hold(const struct osd_case *test)
