@@ -327,6 +327,60 @@ def osd_rows(root):
     write_graph(root, "osd_rows", bench, [context])
 
 
+# ROW LIMIT AFTER GROWTH ON A CODE WITH MORE ROWS THAN COLUMNS
+
+GROW_ROWS_SEED = 3601
+GROW_ROWS_WIDTH = 3
+
+
+def tall_code(seed):
+    """160 rows of weight 2 on 40 columns of weight 8, so a few columns reach many rows."""
+    rng = np.random.default_rng(seed)
+    h = cases.sparse_rows(160, 40, 8, rng)
+    lx = np.zeros((2, 40), dtype=np.uint8)
+    lx[0, 0] = lx[1, 1] = 1
+    return cases.Graph("tall", h, lx)
+
+
+def one_row_per_round(window, rng, wanted, tries):
+    """One unsatisfied row in every round, drawn until the outcome is the one wanted."""
+    for _ in range(tries):
+        syndrome = {}
+        for j in range(window.rounds):
+            dets = [key for key in window.rows if key[0] == j]
+            syndrome[dets[int(rng.integers(len(dets)))]] = 1
+        outcome, stats = osd_outcome(window.rows, syndrome, True)
+        if outcome == wanted:
+            return syndrome, stats
+    raise RuntimeError(f"no set of rows gives {wanted}")
+
+
+def osd_grow_rows(root):
+    bench = Bench(tall_code(GROW_ROWS_SEED), GROW_ROWS_WIDTH, 2, GROW_ROWS_SEED, meas_errors=False)
+    window = Window(bench, GROW_ROWS_WIDTH)
+    rng = np.random.default_rng(GROW_ROWS_SEED)
+    over, over_stats = one_row_per_round(window, rng, "overflow_grow_rows", 200)
+    under, under_stats = one_row_per_round(window, rng, "failed", 200)
+    context = Context(bench, 0, GROW_ROWS_WIDTH, limit=1)
+    context.experiments.append(window.experiment(0, over))
+    context.experiments.append(window.experiment(0, under))
+    stream = interleave(context.packets()) + ["Q"]
+    about = [
+        "The row limit of the post-processor's second system. The code has 160 rows of weight 2 on 40",
+        "columns of weight 8 and no measurement errors, so the columns of a few rows reach many rows and",
+        "growth passes 256 rows well before 128 columns. ALPHA_BETA is 0, so BP keeps the all-zero",
+        "decisions and the residuals equal the syndrome. The relay controller is off, the iteration limit",
+        f"is 1 and OSD has enable and grow set. Each experiment is one window of {GROW_ROWS_WIDTH} rounds with",
+        "one unsatisfied row in every round, whose first system is inconsistent.",
+        "",
+        f"Experiment 0 ends with osd_overflow after growth ({describe(over_stats)}). Experiment 1 stays",
+        f"within both limits after growth and fails ({describe(under_stats)}).",
+    ]
+    write_case(root, "osd_grow_rows", about, bench, [context], stream, relay=(4, 1, 0), corr=True,
+               alpha_beta=INERT_ALPHA_BETA, extra=osd_writes(OSD_ENABLE | OSD_GROW), settings_line="OSD 3")
+    write_graph(root, "osd_grow_rows", bench, [context])
+
+
 # WINDOWS THAT BP FAILS
 
 def leg_gammas(seed, leg0):
@@ -404,4 +458,4 @@ def osd_stop(root):
     write_graph(root, "osd_stop", bench, [context])
 
 
-CASES = [osd_directed, osd_rows, bp_case("osd_bb72"), bp_case("osd_hp"), osd_stop]
+CASES = [osd_directed, osd_rows, bp_case("osd_bb72"), bp_case("osd_hp"), osd_stop, osd_grow_rows]
