@@ -585,6 +585,7 @@ module tb_top #(
     foreach (test_case.cfg_addr[i]) host.write(test_case.cfg_addr[i], test_case.cfg_data[i]);
     if (relay_override) host.write(RegRelay, relay_value);
     if (osd_override) host.write(RegOsd, osd_value);
+    decode_rules_writes();
   endtask
 
   // STREAM
@@ -740,6 +741,7 @@ module tb_top #(
         res_flags[0], res_flags[1], res_flags[2], res_flags[3], res_flags[4]);
     report_counters();
     osd_end();
+    decode_rules_end();
     report_leg_gaps();
     if ($test$plusargs("perf")) report_perf();
     if (control.errors != 0) $fatal(1, "FAIL %s: %0d errors", test_name, control.errors);
@@ -940,6 +942,7 @@ module tb_top #(
   `include "tb_prior_tests.svh"
   `include "tb_ring_tests.svh"
   `include "tb_osd.svh"
+  `include "tb_decode_rules.svh"
 
   // MAIN
   initial begin : main
@@ -990,7 +993,7 @@ module tb_top #(
       default:
       if (!host_test(test_name) && !parity_test(test_name) && !decode_count_test(test_name) &&
           !carry_release_test(test_name) && !prior_test(test_name) && !ring_test(test_name) &&
-          !osd_test(test_name))
+          !osd_test(test_name) && !decode_rules_test(test_name))
         $fatal(1, "unknown test %s", test_name);
     endcase
 
@@ -1013,6 +1016,7 @@ module tb_top #(
     test_case = new(control);
     test_case.load(case_dir);
     if (control.errors != 0) $fatal(1, "cannot load case %s", case_dir);
+    decode_rules_edit_case(test_case);
     stream = test_case.stream;
 
     case (test_name)
@@ -1086,6 +1090,7 @@ module tb_top #(
     end
 
     if (test_name inside {"relay_reset", "relay_abort"}) relay_mid_leg(test_case, stream);
+    if (decode_rules_test(test_name)) run_decode_rules_test(test_case, stream);
 
     run_stream(stream);
     $display("[%0d] stream sent, %0d results outstanding", control.cycle, lbvm_outstanding(-1));
