@@ -325,10 +325,13 @@ group issues when a group:
 - uses a check-state word at or beyond the processor's capacity;
 - would need a second record beyond the end of its template.
 
-When the blocks of all rounds need more words than the build holds, a
-template's records lie beyond the record pool, or the window needs more than
-64 detector beats, the window is flagged ``graph_error`` before decode and not
-decoded. A stopped or undecoded window still
+When the blocks of all rounds need more words than the build holds, the
+check-state words of all rounds (the sum of their templates' ``cs_words``)
+pass the processor's capacity, a template's records lie beyond the record
+pool, or the window needs more than 64 detector beats, the window is flagged
+``graph_error`` before decode and not decoded. The group rule on check-state
+words therefore applies only to a record whose own check-state slot lies
+past its round's ``cs_words`` while the sum fits. A stopped or undecoded window still
 yields its result, with ``converged`` clear and the hard decisions as they
 stand (all zero for an undecoded one, which also reports zero iterations and
 legs). A graph that breaks a compiler rule other than these (a row half whose
