@@ -352,6 +352,17 @@
     return fallback;
   endfunction
 
+  // Each ring test starts from the case's tables and configuration with its
+  // own beats a round, window and commit, which plusargs can change, and
+  // sends without gaps or host delays.
+  task automatic ring_prologue(tb_case test_case, int unsigned beats[MaxCtxTb], int width, int commit);
+    ring_beats_plusarg(beats);
+    host.delay_percent = 0;
+    syn_driver.gap_percent = 0;
+    ring_configure(test_case, beats, ring_int_plusarg("ring_width", width),
+                   ring_int_plusarg("ring_commit", commit));
+  endtask
+
   // FULL RING AND RELEASE
   // Each context in turn fills its ring while admission is held, so nothing
   // is freed. The results are then held and admission released, and results
@@ -360,11 +371,7 @@
   task automatic test_ring_fill(tb_case test_case, tb_item stream[$]);
     int unsigned beats[MaxCtxTb] = '{1, 2, 3, 5, 1, 1, 1, 1};
     int unsigned steps = ring_int_plusarg("ring_steps", 8);
-    ring_beats_plusarg(beats);
-    host.delay_percent = 0;
-    syn_driver.gap_percent = 0;
-    ring_configure(test_case, beats, ring_int_plusarg("ring_width", 4),
-                   ring_int_plusarg("ring_commit", 3));
+    ring_prologue(test_case, beats, 4, 3);
 
     for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
       tb_item sources[$];
@@ -423,13 +430,9 @@
     tb_item mixed[$];
     int unsigned contexts[$];
     int unsigned extra = ring_int_plusarg("ring_extra", 24);
-    ring_beats_plusarg(beats);
-    host.delay_percent = 0;
-    syn_driver.gap_percent = 0;
     res_sink.stall_percent = 5;
     res_sink.stall_max = 3000;
-    ring_configure(test_case, beats, ring_int_plusarg("ring_width", 2),
-                   ring_int_plusarg("ring_commit", 1));
+    ring_prologue(test_case, beats, 2, 1);
 
     for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
       tb_item sources[$];
@@ -475,11 +478,7 @@
     int unsigned beats[MaxCtxTb] = '{3, 1, 2, 5, 1, 1, 1, 1};
     ring_stop_e kinds[4] = '{StopAbortFull, StopTruncateFull, StopTruncateNear, StopAbortNear};
     int unsigned passes = ring_int_plusarg("ring_passes", 1);
-    ring_beats_plusarg(beats);
-    host.delay_percent = 0;
-    syn_driver.gap_percent = 0;
-    ring_configure(test_case, beats, ring_int_plusarg("ring_width", 4),
-                   ring_int_plusarg("ring_commit", 3));
+    ring_prologue(test_case, beats, 4, 3);
 
     for (int unsigned pass = 0; pass < passes; pass++) begin
       for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
