@@ -239,15 +239,20 @@ static void engine_reads(struct lbvm_window *window)
   }
 }
 
-/* Every round reads its directory entry, and the schedule, PWL and heating
-   words of every ion slot below the directory's count, whether or not a
-   mechanism uses the slot (heating only with the heating term). A bad word
+/* Every round with column words reads its directory entry, and the
+   schedule, PWL and heating words of every ion slot below the directory's
+   count, whether or not a mechanism uses the slot (heating only with the
+   heating term). A round without words reads none of them. A bad word
    flags the window only where a mechanism's LLR depends on it: an idle
    mechanism on the slot's schedule and PWL words, a transport mechanism on
    its schedule and heating words. A mechanism whose slot lies at or beyond
    the count takes zero ticks and transports, so PWL entry 0 and heating
    entry 0. The order of the slots is not specified, so every bad read may
-   be the first. */
+   be the first. When the blocks need more words than the build holds, the
+   prior generator stops at a full buffer and works a round ahead of the
+   block it writes: it reads the mechanism entries of the words that fit,
+   and the schedule of round j only while base[j-1] is below the build's
+   words, always that of round 0. */
 #define ION_SLOTS 512
 
 static void prior_reads(struct lbvm_window *window)
@@ -274,11 +279,14 @@ static void prior_reads(struct lbvm_window *window)
     int beyond_idle = 0;
     int beyond_transport = 0;
 
+    if (graph->words[round] == 0) continue;
+    if (round > 0 && graph->base[round - 1] >= lbvm.slot_words) break;
+
     memset(idle_used, 0, sizeof(idle_used));
     memset(transport_used, 0, sizeof(transport_used));
 
     /* mechanism lists */
-    for (word = 0; word < graph->words[round]; word++) {
+    for (word = 0; word < graph->words[round] && graph->base[round] + word < lbvm.slot_words; word++) {
       for (b = 0; b < NUM_BANKS; b++) {
         unsigned entry = (unsigned)(graph->col_base[round] + NUM_BANKS * word + b);
         uint64_t bits = ((uint64_t)word_of(TBL_MECH, entry, 1) << 32) | word_of(TBL_MECH, entry, 0);
@@ -355,10 +363,10 @@ static void commit_reads(struct lbvm_window *window)
   }
 }
 
-/* Called when a window is formed and decoded. A window that is not decoded
-   reads no word. One whose result comes back aborted has read only its
-   prior tables, and only if its prior generation was seen to run before the
-   abort (lbvm_parity_done). */
+/* Called when a window is formed and decoded. A window flagged before
+   decode reads only the prior tables. One whose result comes back aborted
+   has read only its prior tables, and only if its prior generation was seen
+   to run before the abort (lbvm_parity_done). */
 void lbvm_parity_window(struct lbvm_window *window)
 {
   int read_bank = lbvm.read_bank;
@@ -371,6 +379,8 @@ void lbvm_parity_window(struct lbvm_window *window)
     engine_reads(window);
     prior_reads(window);
     commit_reads(window);
+  } else if (bad_count > 0) {
+    prior_reads(window);
   }
 
   /* commit runs on the decisions, so after every other read of the window */
