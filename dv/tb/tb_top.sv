@@ -181,6 +181,23 @@ module tb_top #(
   bit violation_seen;
   longint unsigned res_flags[5];  // converged, truncated, aborted, graph and parity error
 
+  bit syn_in_packet;  // a round's header is taken and its tlast not yet
+  bit header_first;
+
+  function automatic bit closes_context(int unsigned addr, int unsigned data, int unsigned ctx);
+    addr &= 'hFFFC;
+    if (ctx >= NumCtx) return 0;
+    return (addr == ctx_reg(ctx, CtxCmd) && data[0]) || (addr == ctx_reg(ctx, CtxCfg0) && !data[0]);
+  endfunction
+
+  function automatic void syn_beat_taken();
+    stamp_windows(1'b0);
+    lbvm_beat(syn_if.tdata, int'(syn_if.tlast));
+    if (syn_if.tlast) stamp_windows(1'b1);
+    syn_in_packet = !syn_if.tlast;
+    syn_beats++;
+  endfunction
+
   // A SEQ read tells the model which windows the block has formed, so a
   // read that returns before a swap is pushed shows they keep their bank.
   int unsigned read_addr[$];
@@ -199,18 +216,22 @@ module tb_top #(
 
       if (axil_if.awvalid && axil_if.awready) write_addr.push_back(axil_if.awaddr);
       if (axil_if.wvalid && axil_if.wready) write_data.push_back(axil_if.wdata);
+
+      // A round header taken in the cycle of a write that closes its context
+      // belongs to the experiment the write ends, so the model takes it first.
+      header_first = 0;
+      if (syn_if.tvalid && syn_if.tready && !syn_in_packet)
+        for (int k = 0; k < write_addr.size() && k < write_data.size(); k++)
+          if (closes_context(write_addr[k], write_data[k], hdr_ctx(syn_if.tdata))) header_first = 1;
+      if (header_first) syn_beat_taken();
+
       while (write_addr.size() > 0 && write_data.size() > 0) begin
         if (trace_registers)
           $display("[%0d] register write %h: %h", control.cycle, write_addr[0], write_data[0]);
         lbvm_reg_write(write_addr.pop_front(), write_data.pop_front());
       end
 
-      if (syn_if.tvalid && syn_if.tready) begin
-        stamp_windows(1'b0);
-        lbvm_beat(syn_if.tdata, int'(syn_if.tlast));
-        if (syn_if.tlast) stamp_windows(1'b1);
-        syn_beats++;
-      end
+      if (syn_if.tvalid && syn_if.tready && !header_first) syn_beat_taken();
 
       if (res_if.tvalid && res_if.tready) begin
         lbvm_res_beat(res_if.tdata, int'(res_if.tlast));
@@ -411,6 +432,7 @@ module tb_top #(
     write_data.delete();
     read_addr.delete();
     res_packet_beats = 0;
+    syn_in_packet = 0;
     repeat (cycles) @(posedge clk);
     wait (!stream_running);
     @(posedge clk);
