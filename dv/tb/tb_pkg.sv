@@ -623,7 +623,7 @@ package tb_pkg;
 
     // A stop request in mid-transfer drops it: the reset that follows
     // clears both sides.
-    task automatic write(int unsigned addr, int unsigned data, bit check_resp = 1);
+    task automatic write(int unsigned addr, int unsigned data, bit check_resp = 1, logic [3:0] strobe = 4'hF);
       bit aw_done = 0;
       bit w_done = 0;
       int unsigned aw_delay = 0;
@@ -633,7 +633,7 @@ package tb_pkg;
       if (delay_percent > 0 && random.chance(delay_percent)) w_delay = random.range(1, delay_max);
       vif.awaddr  <= 16'(addr);
       vif.wdata   <= data;
-      vif.wstrb   <= 4'hF;
+      vif.wstrb   <= strobe;
       vif.awvalid <= aw_delay == 0;
       vif.wvalid  <= w_delay == 0;
       since = control.cycle;

@@ -962,6 +962,7 @@ module tb_top #(
   `include "tb_prior_tests.svh"
   `include "tb_ring_tests.svh"
   `include "tb_osd.svh"
+  `include "tb_spec_tests.svh"
 
   // MAIN
   initial begin : main
@@ -1012,7 +1013,7 @@ module tb_top #(
       default:
       if (!host_test(test_name) && !parity_test(test_name) && !decode_count_test(test_name) &&
           !carry_release_test(test_name) && !prior_test(test_name) && !ring_test(test_name) &&
-          !osd_test(test_name))
+          !osd_test(test_name) && !spec_test(test_name))
         $fatal(1, "unknown test %s", test_name);
     endcase
 
@@ -1079,6 +1080,11 @@ module tb_top #(
 
     if (osd_test(test_name)) begin
       run_osd_test(test_case, stream);
+      finish_test();
+    end
+
+    if (spec_test(test_name)) begin
+      run_spec_test(test_case, stream);
       finish_test();
     end
 
