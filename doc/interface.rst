@@ -297,7 +297,8 @@ is 128 column slots, one per bank), its rows as cycle records, the check-state
 words it uses per processor, and its column entries. The window places block j
 at base word ``base[j] = words(t[0]) + ... + words(t[j-1])``, so column slot
 ``(base[j] + w) * 128 + b`` is word w, bank b of block j. The check-state base
-of round j is the sum of ``cs_words`` over the earlier rounds in the same way.
+of round j, ``cs_base[j]``, is the sum of ``cs_words`` over the earlier rounds in
+the same way.
 
 A record entry for bank b holds a valid bit, a round back-offset o (0 to 3)
 and a word w. In a record of round j it names slot ``(base[j-o] + w) * 128 + b``.
@@ -327,11 +328,15 @@ group issues when a group:
 
 When the blocks of all rounds need more words than the build holds, the
 check-state words of all rounds (the sum of their templates' ``cs_words``)
-pass the processor's capacity, a template's records lie beyond the record
+exceed a processor's capacity, a template's records lie beyond the record
 pool, or the window needs more than 64 detector beats, the window is flagged
-``graph_error`` before decode and not decoded. The group rule on check-state
-words therefore applies only to a record whose own check-state slot lies
-past its round's ``cs_words`` while the sum fits. A stopped or undecoded window still
+``graph_error`` before decode and not decoded. A processor holds 512
+check-state words and the record pool 768 records at full size. Test builds
+scale both (``CsWords`` and ``NumRecords``), never the lane structure. While
+the sum fits, only a record whose slot lies past its round's ``cs_words`` can
+reach the capacity. It is flagged by the group rule only when
+``cs_base[j] + slot`` does, and a smaller such slot shares a word of a later
+round. A stopped or undecoded window still
 yields its result, with ``converged`` clear and the hard decisions as they
 stand (all zero for an undecoded one, which also reports zero iterations and
 legs). A graph that breaks a compiler rule other than these (a row half whose
@@ -339,8 +344,9 @@ legs). A graph that breaks a compiler rule other than these (a row half whose
 covers, a detector index at or above M) has no defined decoding result, but
 still yields exactly one result packet.
 
-``IRQ_STATUS.graph_error`` is set when the engine stops such a window. It
-stays set when a host abort then gives the window an aborted result.
+``IRQ_STATUS.graph_error`` is set when a window is flagged ``graph_error``,
+whether before decode or when the engine stops it. It stays set when a host
+abort then gives the window an aborted result.
 
 Numbers
 ~~~~~~~
