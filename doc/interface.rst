@@ -336,8 +336,9 @@ legs). A graph that breaks a compiler rule other than these (a row half whose
 covers, a detector index at or above M) has no defined decoding result, but
 still yields exactly one result packet.
 
-``IRQ_STATUS.graph_error`` is set when the engine stops such a window. It
-stays set when a host abort then gives the window an aborted result.
+``IRQ_STATUS.graph_error`` is set when the engine stops such a window or
+flags it before decode. It stays set when a host abort then gives the window
+an aborted result.
 
 Numbers
 ~~~~~~~
@@ -633,18 +634,26 @@ exception. For each round of a window whose template has at least one word,
 the prior generator reads the schedule directory entry and the schedule, PWL
 and heating words of every ion slot of the round's schedule, and reports a bad
 one in ``TBL_ERR`` whether or not a mechanism of the window uses that slot. A
-round whose template has no words has no priors, and its schedule is not read.
-The window's ``parity_error`` flag follows only the slots that its mechanisms
-use. When the blocks of a window need more words than the build holds, the
-prior generator stops once the prior buffer is full, and it works one round
-ahead of the block it writes. It then reads the schedule of round j only when
-``base[j-1]`` is less than the build's column slot words (``BUILD``), and
-always that of round 0. Such a window is flagged ``graph_error`` and not
-decoded (see Graph errors). A window that is aborted
-before its prior generation reads no table word, and one aborted after it
-but before its decode reads none of the engine's and the commit's tables. A
-graph error stops the reads of the engine before the offending group, and a
-build without the heating term never reads the heating table. The count in ``TBL_ERR`` grows by one for
+round whose template has no words has no priors, and none of these words is
+read for it, its directory entry included. Of the prior generator's reads, the
+window's ``parity_error`` flag follows only the mechanism list entries and the
+slots that their mechanisms use.
+
+When the blocks of a window need more words than the build holds, the prior
+generator writes only words 0 to SW-1, where SW is the build's column slot
+words (``BUILD``), and reads only their mechanism list entries. It reads the
+directory entry and the schedule, PWL and heating words of a round j that has
+words only when j is 0 or ``base[j-1]`` is less than SW. Rounds without words
+and rounds that repeat the schedule of the round before do not widen this
+bound. Such a window is flagged ``graph_error`` and not decoded (see Graph
+errors). Its ``parity_error`` flag is set when one of these mechanism list
+entries, or a slot that one of their mechanisms uses, is bad.
+
+A window that is aborted before its prior generation reads no table word, and
+one aborted after it but before its decode reads none of the engine's and the
+commit's tables. An abort never cuts a prior generation short, so a window
+aborted during it makes all of the reads above. A graph error stops the reads
+of the engine before the offending group, and a build without the heating term never reads the heating table. The count in ``TBL_ERR`` grows by one for
 each window, table and reading unit in which the window reads at least one bad
 word, however many reads that takes. When several such first errors meet in
 one cycle, every one of them counts, and ``TBL_ERR`` keeps the first in the
