@@ -557,6 +557,8 @@ module tb_prior_gen;
   endtask
 
   int mech_reports = 0;  // of generator 0 in the last job
+  int dir_reports[NumDut];  // in the last job
+  int job_fills = 0;  // in the last job
   bit fill_held = 0;  // a load holds the fill back, so the latency budget does not apply
 
   task automatic run_job(input job_t job, input bit half, input bit overlap_read);
@@ -657,6 +659,8 @@ module tb_prior_gen;
             (bad_entries.size() != 0) ? 1 : 0);
     end
     mech_reports = parity_named[0][int'(TblMech)];
+    for (int d = 0; d < NumDut; d++) dir_reports[d] = parity_named[d][int'(TblSchedDir)];
+    job_fills = fills;
     if (expect_fills >= 0) begin
       check("slot fills", fills, expect_fills);
       if (!fill_held && (latency - 8 * expect_words > worst_overhead)) begin
@@ -1211,6 +1215,55 @@ module tb_prior_gen;
     random_pos_maps(9);
   endtask
 
+  // Three rounds of templates 11 to 13 whose schedule directory entry of schedule B is bad. The
+  // round after the one that fills the buffer must not be read, also when an empty round or a
+  // repeated schedule lies between them and the lookahead has skipped their fills. The last
+  // shape fits the buffer exactly and must read B, which shows that the check can see the read.
+  task automatic test_lookahead_past_buffer();
+    int shapes  [3][3] = '{'{SlotWords, 0, 1}, '{SlotWords + 1, 1, 1}, '{SlotWords - 1, 0, 1}};
+    int sched_a;
+    int sched_b;
+    sched_a = 1;
+    sched_b = 2;
+    write_dir(sched_b, dir_first[sched_b], dir_count[sched_b], 1);
+    for (int shape = 0; shape < 3; shape++) begin
+      job_t job;
+      int   col;
+      bit   fits;
+      col = 0;
+      for (int j = 0; j < 3; j++) begin
+        tmpl[11+j] = '0;
+        tmpl[11+j].words = 8'(shapes[shape][j]);
+        tmpl[11+j].col_base = 15'(col);
+        tmpl[11+j].rec_count = 10'($urandom);
+        tmpl[11+j].rows = 12'($urandom);
+        col += 128 * shapes[shape][j];
+      end
+      for (int c = 0; c < NumCtx; c++) begin
+        for (int j = 0; j < 3; j++) begin
+          cfg[c].pos_map[4*int'(round_position(RoundIdxW'(j), 3, 0, 0))+:4] = 4'(11 + j);
+        end
+      end
+      job = random_job(1);
+      job.rounds = 3;
+      job.commit = 3;
+      job.flags = '0;
+      job.sched[0] = 8'(sched_a);
+      job.sched[1] = 8'((shape == 1) ? sched_a : sched_b);
+      job.sched[2] = 8'(sched_b);
+      job_and_check(job, 1'(shape % 2), 1);
+      fits = (shape == 2);
+      check($sformatf("lookahead shape %0d schedule fills", shape), job_fills, fits ? 2 : 1);
+      for (int d = 0; d < NumDut; d++) begin
+        check($sformatf("lookahead shape %0d generator %0d directory reports", shape, d),
+              dir_reports[d], fits ? 1 : 0);
+      end
+    end
+    write_dir(sched_b, dir_first[sched_b], dir_count[sched_b], 0);
+    set_templates();
+    random_pos_maps(9);
+  endtask
+
   initial begin
     foreach (expected[d, h, w, b]) expected[d][h][w][b] = -1000;
     repeat (3) @(posedge clk);
@@ -1307,6 +1360,7 @@ module tb_prior_gen;
     end
     set_templates();
     test_last_group_bad_slot();
+    test_lookahead_past_buffer();
 
     // Reset in the middle of a job, then a job in the first cycles after it.
     fork
