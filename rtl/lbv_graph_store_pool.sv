@@ -25,26 +25,12 @@ module lbv_graph_store_pool
   localparam int unsigned GroupLastBit = GraphRecBits - 1;
 
   // TABLE BUS
-  // The bus is registered here, because its lane decode reaches every word of the record
-  // tiles. An entry therefore reaches the pool one cycle after its last word.
-  logic    tbl_valid_q;
-  /* verilator lint_off UNUSEDSIGNAL */  // the graph pool has one bank
-  tbl_wr_t tbl_q;
+  // The lanes are decoded from the incoming bus and the results are registered with it, so that
+  // the record RAM enable and address start at flops. An entry reaches the pool one cycle after
+  // its last word, as before.
+  /* verilator lint_off UNUSEDSIGNAL */  // only the lane words and data are used past the decode
+  tbl_wr_t                                  tbl_q;
   /* verilator lint_on UNUSEDSIGNAL */
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tbl_valid_q <= 1'b0;
-    end else begin
-      tbl_valid_q <= regs_all_tbl_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (regs_all_tbl_valid) begin
-      tbl_q <= regs_all_tbl;
-    end
-  end
 
   // STAGING
   // Words are staged in order and the entry goes to the pool whole with its last word, so an
@@ -52,35 +38,61 @@ module lbv_graph_store_pool
   // longer than a write, so at most one lane ends an entry, and the lanes after it already stage
   // the next entry. The ending entry takes its words from the lanes up to the ending one and from
   // the stage otherwise.
-  logic [GraphRecWords-1:0][StoredW-1:0] stage_q;
-  logic [GraphRecWords-1:0][StoredW-1:0] entry_word;
-  logic [     TblLanes-1:0]              tbl_graph;
-  logic [     TblLanes-1:0]              tbl_end;
-  logic [     TblLanes-1:0]              tbl_ending;  // lane holds a word of the ending entry
-  logic                                  tbl_commit;
-  logic [    PoolAddrW-1:0]              tbl_entry;
+  logic    [GraphRecWords-1:0][StoredW-1:0] stage_q;
+  logic    [GraphRecWords-1:0][StoredW-1:0] entry_word;
+  logic    [     TblLanes-1:0]              bus_graph;
+  logic    [     TblLanes-1:0]              bus_end;
+  logic    [     TblLanes-1:0]              bus_ending;
+  logic                                     bus_commit;
+  logic    [    PoolAddrW-1:0]              bus_entry;
+  logic    [     TblLanes-1:0]              tbl_graph_q;
+  logic    [     TblLanes-1:0]              tbl_ending_q;  // lane holds a word of the ending entry
+  logic                                     tbl_commit_q;
+  logic    [    PoolAddrW-1:0]              tbl_entry_q;
 
   always_comb begin
-    tbl_commit = 1'b0;
-    tbl_entry  = '0;
+    bus_commit = 1'b0;
+    bus_entry  = '0;
     for (int j = 0; j < TblLanes; j++) begin
-      tbl_graph[j] = tbl_valid_q && tbl_q.valid[j] &&
-          (tbl_q.table_id == TblGraph) && (int'(tbl_q.lane[j].word) < GraphRecWords);
-      tbl_end[j] = tbl_graph[j] && tbl_q.lane[j].last && (int'(tbl_q.lane[j].entry) < NumRecords);
-      if (tbl_end[j]) begin
-        tbl_commit = 1'b1;
-        tbl_entry  = PoolAddrW'(tbl_q.lane[j].entry);
+      bus_graph[j] = regs_all_tbl_valid && regs_all_tbl.valid[j] &&
+          (regs_all_tbl.table_id == TblGraph) && (int'(regs_all_tbl.lane[j].word) < GraphRecWords);
+      bus_end[j] = bus_graph[j] && regs_all_tbl.lane[j].last
+                   && (int'(regs_all_tbl.lane[j].entry) < NumRecords);
+      if (bus_end[j]) begin
+        bus_commit = 1'b1;
+        bus_entry  = PoolAddrW'(regs_all_tbl.lane[j].entry);
       end
     end
     for (int j = 0; j < TblLanes; j++) begin
-      tbl_ending[j] = tbl_graph[j] && ((tbl_end >> j) != '0);
+      bus_ending[j] = bus_graph[j] && ((bus_end >> j) != '0);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tbl_graph_q  <= '0;
+      tbl_ending_q <= '0;
+      tbl_commit_q <= 1'b0;
+    end else begin
+      tbl_graph_q  <= bus_graph;
+      tbl_ending_q <= bus_ending;
+      tbl_commit_q <= bus_commit;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (regs_all_tbl_valid) begin
+      tbl_q <= regs_all_tbl;
+    end
+    if (bus_commit) begin
+      tbl_entry_q <= bus_entry;
     end
   end
 
   always_ff @(posedge clk) begin
     for (int k = 0; k < GraphRecWords; k++) begin
       for (int j = 0; j < TblLanes; j++) begin
-        if (tbl_graph[j] && (int'(tbl_q.lane[j].word) == k)) begin
+        if (tbl_graph_q[j] && (int'(tbl_q.lane[j].word) == k)) begin
           stage_q[k] <= {tbl_q.lane[j].parity, tbl_q.lane[j].data};
         end
       end
@@ -91,7 +103,7 @@ module lbv_graph_store_pool
     for (int k = 0; k < GraphRecWords; k++) begin
       entry_word[k] = stage_q[k];
       for (int j = 0; j < TblLanes; j++) begin
-        if (tbl_ending[j] && (int'(tbl_q.lane[j].word) == k)) begin
+        if (tbl_ending_q[j] && (int'(tbl_q.lane[j].word) == k)) begin
           entry_word[k] = {tbl_q.lane[j].parity, tbl_q.lane[j].data};
         end
       end
@@ -106,9 +118,9 @@ module lbv_graph_store_pool
 
   logic read_in_range;
 
-  assign pool_busy = tbl_commit;
+  assign pool_busy = tbl_commit_q;
   assign read_in_range = int'(issue_pool_rd_addr) < NumRecords;
-  assign tile_addr = tbl_commit ? tbl_entry : PoolAddrW'(issue_pool_rd_addr);
+  assign tile_addr = tbl_commit_q ? tbl_entry_q : PoolAddrW'(issue_pool_rd_addr);
 
   always_comb begin
     tile_wr_word = '0;
@@ -123,8 +135,8 @@ module lbv_graph_store_pool
       .Width(NumTiles * TileWords * StoredW)
   ) u_records (
       .clk    (clk),
-      .en     (tbl_commit || (issue_pool_rd_en && read_in_range)),
-      .wr     (tbl_commit),
+      .en     (tbl_commit_q || (issue_pool_rd_en && read_in_range)),
+      .wr     (tbl_commit_q),
       .addr   (tile_addr),
       .wr_data(tile_wr_word),
       .rd_data(tile_rd_word)
@@ -153,13 +165,13 @@ module lbv_graph_store_pool
     if (!rst_n) begin
       gl_commit_q <= 1'b0;
     end else begin
-      gl_commit_q <= tbl_commit;
+      gl_commit_q <= tbl_commit_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (tbl_commit) begin
-      gl_entry_q <= tbl_entry;
+    if (tbl_commit_q) begin
+      gl_entry_q <= tbl_entry_q;
       gl_bit_q   <= entry_bits[GroupLastBit];
     end
   end
