@@ -185,19 +185,20 @@ module lbv_graph_store_issue
   // READ STAGE: PARITY, STITCHING AND RANGE CHECKS
   graph_rec_t r_rec;
   logic [GraphRecBits-1:0] r_bits;
-  logic r_parity_bad;
+  logic [GraphRecWords-1:0] r_word_bad;
   logic r_group_mismatch;
   bank_addr_t [NumBanks-1:0] r_bank;
-  logic r_bank_error;
+  logic [NumBanks-1:0] r_bank_bad;
   cnp_ctl_t [NumCnp-1:0] r_cnp;
   logic r_cs_error;
   logic [NumCnp-1:0][1:0][WinDetW-1:0] r_det_addr;
-  logic [7:0] r_edges;
 
+  // The parity, the bank range check and the edge count are split at the resolve register, each
+  // word's parity and each bank's check before it, the ORs and the count after it, because the
+  // whole trees do not fit behind the RAM read with the layout's wires.
   always_comb begin
-    r_parity_bad = 1'b0;
     for (int k = 0; k < GraphRecWords; k++) begin
-      r_parity_bad |= ^pool_issue_rd_word[k];
+      r_word_bad[k] = ^pool_issue_rd_word[k];
     end
     for (int i = 0; i < GraphRecBits; i++) begin
       r_bits[i] = pool_issue_rd_word[i/32][i%32];
@@ -207,16 +208,13 @@ module lbv_graph_store_issue
     // was rewritten under the decode and is treated as breaking the graph rules.
     r_group_mismatch = !r_second_q && !r_incomplete_q && (r_rec.group_last != r_group_end_q);
 
-    r_bank_error = 1'b0;
-    r_edges = '0;
     for (int b = 0; b < NumBanks; b++) begin
       rec_bank_t entry;
       entry = r_rec.bank[b];
       r_bank[b].valid = entry.valid;
       r_bank[b].word = r_base_q[entry.offset] + entry.word;
-      r_bank_error |= entry.valid
+      r_bank_bad[b] = entry.valid
                       && (r_before_q[entry.offset] || (entry.word >= r_words_q[entry.offset]));
-      r_edges += 8'(entry.valid);
     end
 
     r_cs_error = 1'b0;
@@ -246,14 +244,13 @@ module lbv_graph_store_issue
   logic p_incomplete_q;
   logic p_mismatch_q;
   logic [IterW-1:0] p_iter_q;
-  logic p_parity_bad_q;
+  logic [GraphRecWords-1:0] p_word_bad_q;
   bank_addr_t [NumBanks-1:0] p_bank_q;
-  logic p_bank_error_q;
+  logic [NumBanks-1:0] p_bank_bad_q;
   cnp_ctl_t [NumCnp-1:0] p_cnp_q;
   logic p_cs_error_q;
   logic [NumCnp-1:0][1:0][WinDetW-1:0] p_det_addr_q;
   logic [BenesBits-1:0] p_benes_q;
-  logic [7:0] p_edges_q;
   bank_addr_t [NumBanks-1:0] prior_bank_q;  // stitched banks of the record before
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -272,14 +269,13 @@ module lbv_graph_store_issue
       p_incomplete_q <= r_incomplete_q;
       p_mismatch_q   <= r_group_mismatch;
       p_iter_q       <= r_iter_q;
-      p_parity_bad_q <= r_parity_bad;
+      p_word_bad_q   <= r_word_bad;
       p_bank_q       <= r_bank;
-      p_bank_error_q <= r_bank_error;
+      p_bank_bad_q   <= r_bank_bad;
       p_cnp_q        <= r_cnp;
       p_cs_error_q   <= r_cs_error;
       p_det_addr_q   <= r_det_addr;
       p_benes_q      <= r_rec.benes;
-      p_edges_q      <= r_edges;
     end
     if (p_valid_q) begin
       prior_bank_q <= p_bank_q;
@@ -301,10 +297,13 @@ module lbv_graph_store_issue
 
     p_entry.iter = p_iter_q;
     p_entry.record = p_record_q;
-    p_entry.parity_bad = p_parity_bad_q;
-    p_entry.error = p_bank_error_q || p_cs_error_q || p_incomplete_q || p_mismatch_q
+    p_entry.parity_bad = |p_word_bad_q;
+    p_entry.error = (p_bank_bad_q != '0) || p_cs_error_q || p_incomplete_q || p_mismatch_q
                     || p_pair_error;
-    p_entry.edges = p_edges_q;
+    p_entry.edges = '0;
+    for (int b = 0; b < NumBanks; b++) begin
+      p_entry.edges += 8'(p_bank_q[b].valid);
+    end
     p_entry.rec.flags.pass = pass_q;
     p_entry.rec.flags.first_iter = (p_iter_q == '0);
     p_entry.rec.flags.iter_parity = in_pass ? pass_parity_q : p_iter_q[0];
