@@ -1029,6 +1029,17 @@ The pool writes its ``group_last`` copy one cycle after the record, because
 the lane select and the entry decode did not fit before the 768 write enables.
 Records are written only while no window reads them.
 
+Two paths into and out of the record RAM are cut at flops:
+
+- The pool decodes the table bus lanes at its input and registers the lane
+  flags, the commit and the entry beside the bus register. The RAM enable,
+  write and address then start at flops, and a record is still written one
+  cycle after its last word.
+- The read stage registers the parity of each record word, and the
+  resolve stage ORs them on the way to the record FIFO. A record's
+  ``parity_bad`` enters the FIFO in the same cycle as before, so the order of
+  first errors is unchanged.
+
 The phase count P of a leg comes from the window record of the engine
 control (``eng_gs_phases``), which samples ``CFG0.P`` with the iteration
 limit when the decode start is taken. A host that clears ``enable`` and
