@@ -655,7 +655,11 @@ words only when j is 0 or ``base[j-1]`` is less than SW. Rounds without words
 and rounds that repeat the schedule of the round before do not widen this
 bound. Such a window is flagged ``graph_error`` and not decoded (see Graph
 errors). Its ``parity_error`` flag is set when one of these mechanism list
-entries, or a slot that one of their mechanisms uses, is bad.
+entries, or a slot that one of their mechanisms uses, is bad. A window
+flagged ``graph_error`` before decode for any other reason (check-state
+words, records or detector beats) has its priors generated as if it were
+decoded, with the reads and the ``parity_error`` flag above. The engine and
+the commit read none of the words of a window flagged before decode.
 
 A window that is aborted before its prior generation reads no table word, and
 one aborted after it but before its decode reads none of the engine's and the
