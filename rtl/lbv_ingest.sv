@@ -95,8 +95,9 @@ module lbv_ingest
   logic                                            win_ring_qry_in_range;
   logic                                            win_ring_qry_present;
   logic                                            win_ring_qry_ended;
-  logic       [                  1:0]              win_ring_qry_offset;
-  logic       [        RingAddrW-1:0]              win_ring_qry_base;
+  logic                                            ring_win_qry_hold;
+  logic                                            win_ring_qry_fresh;
+  logic       [        RingAddrW-1:0]              win_ring_qry_beat;
   logic       [             BprW-1:0]              win_ring_qry_bpr;
 
   logic                                            ring_issue_info_wr_en;
@@ -190,8 +191,9 @@ module lbv_ingest
       .win_ring_qry_in_range    (win_ring_qry_in_range),
       .win_ring_qry_present     (win_ring_qry_present),
       .win_ring_qry_ended       (win_ring_qry_ended),
-      .win_ring_qry_offset      (win_ring_qry_offset),
-      .win_ring_qry_base        (win_ring_qry_base),
+      .ring_win_qry_hold        (ring_win_qry_hold),
+      .win_ring_qry_fresh       (win_ring_qry_fresh),
+      .win_ring_qry_beat        (win_ring_qry_beat),
       .win_ring_qry_bpr         (win_ring_qry_bpr),
       .ring_issue_info_wr_en    (ring_issue_info_wr_en),
       .ring_issue_info_wr_addr  (ring_issue_info_wr_addr),
@@ -226,8 +228,9 @@ module lbv_ingest
       .win_ring_qry_in_range    (win_ring_qry_in_range),
       .win_ring_qry_present     (win_ring_qry_present),
       .win_ring_qry_ended       (win_ring_qry_ended),
-      .win_ring_qry_offset      (win_ring_qry_offset),
-      .win_ring_qry_base        (win_ring_qry_base),
+      .ring_win_qry_hold        (ring_win_qry_hold),
+      .win_ring_qry_fresh       (win_ring_qry_fresh),
+      .win_ring_qry_beat        (win_ring_qry_beat),
       .win_ring_qry_bpr         (win_ring_qry_bpr),
       .win_issue_ready          (win_issue_ready),
       .issue_win_take_ctx       (issue_win_take_ctx),

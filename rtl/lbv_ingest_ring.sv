@@ -55,12 +55,13 @@ module lbv_ingest_ring
     output logic [ExpTagW-1:0] ring_win_qry_tag,
     output logic [RoundW-1:0] ring_win_qry_round,
     output logic [2:1][RoundW-1:0] ring_win_qry_round_back,  // the carry's round less 1 and 2
+    output logic ring_win_qry_hold,  // the carry keeps its context, tag and round into the next cycle
+    input logic win_ring_qry_fresh,
     input logic win_ring_qry_live,
     input logic win_ring_qry_in_range,
     input logic win_ring_qry_present,
     input logic win_ring_qry_ended,
-    input logic [1:0] win_ring_qry_offset,
-    input logic [RingAddrW-1:0] win_ring_qry_base,
+    input logic [RingAddrW-1:0] win_ring_qry_beat,  // ring beat of the carry's round
     input logic [BprW-1:0] win_ring_qry_bpr,
 
     // round info (schedule ID and arrival cycle) for the job builder
@@ -89,8 +90,12 @@ module lbv_ingest_ring
   logic                                    carry_valid_q;
   carry_t                                  carry_q;
   logic   [       2:1][   RoundW-1:0]      carry_round_back_q;
+  logic                                    carry_seen_q;  // carry_q has held a carry since reset
+  logic                                    carry_take;
+  logic                                    carry_same;
 
   assign cmt_ing_carry_ready = rst_n && !carry_valid_q;
+  assign carry_take = cmt_ing_carry_valid && cmt_ing_carry_ready;
 
   // OPERATION SELECT
   logic [CtxIdxW-1:0] evt_idx;
@@ -120,8 +125,9 @@ module lbv_ingest_ring
 
   // The loader owns the ring read port, so a carry waits while it reads. A
   // carry also waits while the window is a cycle behind the ring, because its
-  // lookup must see the rounds, truncations and aborts already taken, and no
-  // round starts in that cycle, so the carry keeps its priority.
+  // lookup must see the rounds, truncations and aborts already taken, and
+  // while the registered lookup is not fresh. No round starts in those
+  // cycles, so the carry keeps its priority.
   logic win_evt_q;
 
   always_comb begin
@@ -132,7 +138,7 @@ module lbv_ingest_ring
     if (commit_busy) begin
       sel_commit = 1'b1;
     end else if (carry_valid_q && !eng_ing_rd_valid) begin
-      sel_carry = !win_evt_q;
+      sel_carry = !win_evt_q && win_ring_qry_fresh;
     end else if (parse_ring_evt_valid) begin
       if (parse_ring_evt.aborted) begin
         sel_abort = 1'b1;
@@ -198,24 +204,37 @@ module lbv_ingest_ring
   assign carry_slot = carry_q.round[1:0];
   assign carry_cbuf_rmw = carry_to_cbuf && cbuf_valid_q[carry_idx][carry_slot][carry_q.beat];
   assign carry_done = sel_carry && win_ring_qry_live && carry_q.done;
-  assign carry_ring_beat = win_ring_qry_base +
-                           RingAddrW'(win_ring_qry_offset * win_ring_qry_bpr) +
-                           RingAddrW'(carry_q.beat);
+  assign carry_ring_beat = win_ring_qry_beat + RingAddrW'(carry_q.beat);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       carry_valid_q <= 1'b0;
-    end else if (cmt_ing_carry_valid && cmt_ing_carry_ready) begin
+    end else if (carry_take) begin
       carry_valid_q <= 1'b1;
     end else if (sel_carry) begin
       carry_valid_q <= 1'b0;
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      carry_seen_q <= 1'b0;
+    end else if (carry_take) begin
+      carry_seen_q <= 1'b1;
+    end
+  end
+
+  // The beats of one round share a lookup, so a carry that follows one of the
+  // same context, tag and round finds the registered answer fresh.
+  assign carry_same = carry_seen_q && (cmt_ing_carry.ctx == carry_q.ctx) &&
+                      (cmt_ing_carry.exp_tag == carry_q.exp_tag) &&
+                      (cmt_ing_carry.round == carry_q.round);
+  assign ring_win_qry_hold = !carry_take || carry_same;
+
   // The two rounds before the carry's are formed on arrival, so the window's range check is
   // made of equality compares.
   always_ff @(posedge clk) begin
-    if (cmt_ing_carry_valid && cmt_ing_carry_ready) begin
+    if (carry_take) begin
       carry_q               <= cmt_ing_carry;
       carry_round_back_q[1] <= cmt_ing_carry.round - RoundW'(1);
       carry_round_back_q[2] <= cmt_ing_carry.round - RoundW'(2);

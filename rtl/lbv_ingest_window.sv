@@ -29,12 +29,13 @@ module lbv_ingest_window
     input logic [ExpTagW-1:0] ring_win_qry_tag,
     input logic [RoundW-1:0] ring_win_qry_round,
     input logic [2:1][RoundW-1:0] ring_win_qry_round_back,  // the carry's round less 1 and 2
+    input logic ring_win_qry_hold,  // the carry keeps its context, tag and round into the next cycle
+    output logic win_ring_qry_fresh,
     output logic win_ring_qry_live,
     output logic win_ring_qry_in_range,
     output logic win_ring_qry_present,
     output logic win_ring_qry_ended,
-    output logic [1:0] win_ring_qry_offset,
-    output logic [RingAddrW-1:0] win_ring_qry_base,
+    output logic [RingAddrW-1:0] win_ring_qry_beat,  // ring beat of the carry's round
     output logic [BprW-1:0] win_ring_qry_bpr,
 
     // windows to the job builder
@@ -216,11 +217,11 @@ module lbv_ingest_window
   // at the window still to be formed otherwise. Its round is in range when the
   // window starts at it or at one of the two rounds before it, so every test is
   // an equality compare of registers. The compares are made for both starts
-  // and both entries, and the selects come after them.
+  // and both entries, and the selects come after them. The ring beats of the
+  // three rounds are summed beside the compares.
   logic [CtxIdxW-1:0]                qry_idx;
-  logic [ NumCtx-1:0][RingAddrW-1:0] qry_base;
   logic [ NumCtx-1:0][          2:0] qry_at;  // one-hot, window start k rounds back
-  logic [ NumCtx-1:0][          1:0] qry_offset;
+  logic [ NumCtx-1:0][RingAddrW-1:0] qry_beat;
   logic [ NumCtx-1:0]                qry_in_range;
   logic [ NumCtx-1:0]                qry_present;
   logic [        2:0][   RoundW-1:0] qry_back;
@@ -233,6 +234,8 @@ module lbv_ingest_window
       logic [2:0] cur_at;
       logic [1:0][2:0] arrived_at;
       logic [2:0] arrived_back;
+      logic [RingAddrW-1:0] base;
+      logic [RingAddrW-1:0] bpr;
       for (int k = 0; k < 3; k++) begin
         ahead_at[k] = (ahead_start_q[c] == qry_back[k]);
         cur_at[k]   = (cur_start_q[c] == qry_back[k]);
@@ -242,9 +245,11 @@ module lbv_ingest_window
       end
       arrived_back = cur_idx_q[c] ? arrived_at[1] : arrived_at[0];
       qry_at[c] = ahead_q[c] ? ahead_at : cur_at;
-      qry_base[c] = ahead_q[c] ? ahead_base_q[c] : cur_base_q[c];
       qry_in_range[c] = (qry_at[c] != '0);
-      qry_offset[c] = {qry_at[c][2], qry_at[c][1]};
+
+      base = ahead_q[c] ? ahead_base_q[c] : cur_base_q[c];
+      bpr = RingAddrW'(cur_exp[c].bpr);
+      qry_beat[c] = qry_at[c][2] ? (base + (bpr << 1)) : qry_at[c][1] ? (base + bpr) : base;
 
       // In range, the carry's round has arrived unless the arrival count lies
       // between the window start and the carry's round.
@@ -267,14 +272,54 @@ module lbv_ingest_window
     end
   end
 
-  assign win_ring_qry_live = qry_live[qry_idx];
-  assign win_ring_qry_in_range = qry_in_range[qry_idx];
-  assign win_ring_qry_present = qry_present[qry_idx];
-  assign win_ring_qry_ended = cur_exp[qry_idx].final_seen || cur_exp[qry_idx].trunc ||
-                              cur_exp[qry_idx].aborted;
-  assign win_ring_qry_offset = qry_offset[qry_idx][1:0];
-  assign win_ring_qry_base = qry_base[qry_idx];
-  assign win_ring_qry_bpr = cur_exp[qry_idx].bpr;
+  // LOOKUP REGISTER
+  // The answer is registered every cycle and the ring writer uses it in the
+  // next, to keep the compares off the ring read address. It is fresh only when
+  // the carry kept its context, tag and round and none of the fields above
+  // changed for its context at the edge, so a stale answer is never used.
+  logic [   NumCtx-1:0] ctx_moves;
+  logic                 qry_fresh_q;
+  logic                 qry_live_q;
+  logic                 qry_in_range_q;
+  logic                 qry_present_q;
+  logic                 qry_ended_q;
+  logic [RingAddrW-1:0] qry_beat_q;
+  logic [     BprW-1:0] qry_bpr_q;
+
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      ctx_moves[c] = issue_win_take_hot[c] || exp_switch[c] || exp_finished[c] ||
+                     ((ring_win_round_valid || ring_win_trunc_valid || ring_win_abort_valid) &&
+                      (ring_win_evt_ctx == CtxIdxW'(c))) ||
+                     (ring_win_carry_done_valid && (ring_win_carry_done_ctx == CtxIdxW'(c)));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      qry_fresh_q <= 1'b0;
+    end else begin
+      qry_fresh_q <= ring_win_qry_hold && !ctx_moves[qry_idx];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    qry_live_q <= qry_live[qry_idx];
+    qry_in_range_q <= qry_in_range[qry_idx];
+    qry_present_q <= qry_present[qry_idx];
+    qry_ended_q    <= cur_exp[qry_idx].final_seen || cur_exp[qry_idx].trunc ||
+                      cur_exp[qry_idx].aborted;
+    qry_beat_q <= qry_beat[qry_idx];
+    qry_bpr_q <= cur_exp[qry_idx].bpr;
+  end
+
+  assign win_ring_qry_fresh = qry_fresh_q;
+  assign win_ring_qry_live = qry_live_q;
+  assign win_ring_qry_in_range = qry_in_range_q;
+  assign win_ring_qry_present = qry_present_q;
+  assign win_ring_qry_ended = qry_ended_q;
+  assign win_ring_qry_beat = qry_beat_q;
+  assign win_ring_qry_bpr = qry_bpr_q;
 
   // CONTEXT UPDATES
   logic [CtxIdxW-1:0] evt_idx;

@@ -29,28 +29,37 @@ module lbv_ingest_chk
     input logic ing_regs_form_bank,
 
     // internal state
-    input logic [          2:0]              evt_count,
-    input logic                              evt_push,
-    input logic                              evt_pop,
-    input logic [          1:0]              bufs_used,
-    input logic [   NumCtx-1:0][        1:0] exps,
-    input logic [   NumCtx-1:0][RingAddrW:0] wr_ptr,
-    input logic [   NumCtx-1:0][RingAddrW:0] free_ptr,
-    input logic                              commit_sel,
-    input logic                              carry_sel,
-    input logic                              trunc_sel,
-    input logic                              abort_sel,
-    input logic [DeadlineW-1:0]              cycle,
-    input logic                              info_rd_valid,
-    input logic [RoundIdxW-1:0]              info_rd_index,
-    input logic [DeadlineW-1:0]              info_rd_stamp,
-    input logic [   NumCtx-1:0]              win_ready,
-    input logic [  CtxIdxW-1:0]              take_ctx,
-    input logic [   NumCtx-1:0]              take_hot,
-    input logic [   NumCtx-1:0][RingAddrW:0] used,
-    input logic [   NumCtx-1:0][        7:0] room,
-    input logic [     BprW-1:0]              commit_beat,
-    input logic [     BprW-1:0]              commit_bpr
+    input logic [          2:0]                evt_count,
+    input logic                                evt_push,
+    input logic                                evt_pop,
+    input logic [          1:0]                bufs_used,
+    input logic [   NumCtx-1:0][          1:0] exps,
+    input logic [   NumCtx-1:0][  RingAddrW:0] wr_ptr,
+    input logic [   NumCtx-1:0][  RingAddrW:0] free_ptr,
+    input logic                                commit_sel,
+    input logic                                carry_sel,
+    input logic                                trunc_sel,
+    input logic                                abort_sel,
+    input logic [DeadlineW-1:0]                cycle,
+    input logic                                info_rd_valid,
+    input logic [RoundIdxW-1:0]                info_rd_index,
+    input logic [DeadlineW-1:0]                info_rd_stamp,
+    input logic [   NumCtx-1:0]                win_ready,
+    input logic [  CtxIdxW-1:0]                take_ctx,
+    input logic [   NumCtx-1:0]                take_hot,
+    input logic [   NumCtx-1:0][  RingAddrW:0] used,
+    input logic [   NumCtx-1:0][          7:0] room,
+    input logic [     BprW-1:0]                commit_beat,
+    input logic [     BprW-1:0]                commit_bpr,
+    input logic [  CtxIdxW-1:0]                qry_ctx,
+    input logic [   NumCtx-1:0]                qry_live_now,
+    input logic [   NumCtx-1:0]                qry_in_range_now,
+    input logic [   NumCtx-1:0]                qry_present_now,
+    input logic [   NumCtx-1:0][RingAddrW-1:0] qry_beat_now,
+    input logic                                qry_live,
+    input logic                                qry_in_range,
+    input logic                                qry_present,
+    input logic [RingAddrW-1:0]                qry_beat
 );
 
   // Checking starts on the first edge after reset. The ports in reset are
@@ -204,6 +213,17 @@ module lbv_ingest_chk
                    info_rd_valid && (info_rd_index != '0) |->
                    (stamp_step != '0) && !stamp_step[DeadlineW-1]);
 
+  // CARRY LOOKUP
+  // A carry uses the lookup registered in the cycle before, which must still
+  // be the window's answer in the cycle of the carry.
+  a_carry_lookup_fresh :
+  assert property (@(posedge clk) disable iff (!live)
+                   carry_sel |-> (qry_live == qry_live_now[qry_ctx]) &&
+                   (!qry_live || (qry_in_range == qry_in_range_now[qry_ctx])) &&
+                   (!qry_live || !qry_in_range ||
+                    ((qry_present == qry_present_now[qry_ctx]) &&
+                     (qry_beat == qry_beat_now[qry_ctx]))));
+
   // PER-CONTEXT INVARIANTS
   for (genvar c = 0; c < NumCtx; c++) begin : g_ctx
     a_ring_bound :
@@ -264,5 +284,14 @@ bind lbv_ingest lbv_ingest_chk #(
     .used               (u_ring.used_q),
     .room               (u_ring.room_q),
     .commit_beat        (u_ring.beat_q),
-    .commit_bpr         (u_ring.parse_ring_evt.bpr)
+    .commit_bpr         (u_ring.parse_ring_evt.bpr),
+    .qry_ctx            (u_window.qry_idx),
+    .qry_live_now       (u_window.qry_live),
+    .qry_in_range_now   (u_window.qry_in_range),
+    .qry_present_now    (u_window.qry_present),
+    .qry_beat_now       (u_window.qry_beat),
+    .qry_live           (u_window.qry_live_q),
+    .qry_in_range       (u_window.qry_in_range_q),
+    .qry_present        (u_window.qry_present_q),
+    .qry_beat           (u_window.qry_beat_q)
 );
