@@ -60,7 +60,9 @@ it arrives.
 Inside the ingest, the ring writer passes each committed round, truncation and
 abort to the window bookkeeping a cycle after it takes effect in the ring. A
 waiting carry is held back for that cycle, so that its window lookup sees the
-event, and no new round starts in its place.
+event, and for one more cycle after an event of its own context, while its
+registered lookup catches up (see lbv_ingest). No new round starts in its
+place.
 
 A job flagged ``aborted`` passes every stage as a no-op, so a context's results
 stay in order. The scheduler flags a job aborted when the context was aborted
@@ -523,6 +525,19 @@ owed carry at it, and reports it in ``ing_sch_carry_wait`` and
 ``ing_sch_carry_seq`` until the carry's last beat is applied or the context is
 aborted. The experiment of a window taken ahead stays open until then, so
 that the carry finds its tag.
+
+The carry lookup (tag, range, presence, end of experiment and the ring beat of
+the carry's round) is registered, and the ring writer uses the answer of the
+cycle before. The carry register keeps the rounds one and two before the
+carry's round, so the range and presence tests are equality compares, and the
+ring beat of each of the three rounds is summed beside them. The answer is
+fresh when the carry kept its context, tag and round and no field of that
+context that the lookup reads changed at the edge (a take, an experiment
+switch or end, a ring event or a carry end). A carry waits for a fresh answer
+and keeps its priority over new rounds while it waits. The beats of one round
+share a lookup, so only the first beat of a round, and a beat after a change
+of its context, waits the extra cycle. The ingest checker asserts that the
+answer a carry uses is the window's answer in the cycle of the carry.
 
 Each context holds two experiment entries, and a cursor names the one whose
 windows are formed. Both entries form their next window every cycle (rounds
