@@ -866,6 +866,49 @@ outside the unit, so the constraints keep the input budget of ``rd_slot`` at
 the RAM's clock to output plus wire. The slot value outputs leave flops and
 keep the default budget.
 
+Proposal: slot numbers registered in the mechanism path
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+With the port budgets counted from the clock tree, the slot numbers reach the
+schedule path's ``rd_slot`` some 495 ps after the mechanism RAM's clock at WC,
+through the RAM wrapper's read select. The 256:1 scratch select behind the
+``rd_half`` select does not fit in the rest of that cycle, and the layout of
+the schedule path was already at +27.2 ps with the older budget of 250 ps.
+
+We propose to send the slot numbers from the stage 2 register of the
+mechanism path instead of its stage 1 read data:
+
+- ``mech_sched_rd_slot`` is taken from the registered mechanism words
+  (``stage2_entry_q``), which exist already for the decode, so no flop is
+  added for the slot numbers themselves.
+- ``mech_sched_rd_en`` and ``mech_sched_rd_half`` move with them to the
+  stage 2 valid and half. The schedule path selects in stage 2 and registers
+  the slot values at its end.
+- The mechanism words gain one register (stage 3), and the decode moves to
+  stage 3. The merge lanes become stages 5 to 8 and the buffer write moves to
+  stage 8. The bad-slot gathering moves with the decode (per lane at stage 4,
+  for the word at stage 5).
+- The parity check of the mechanism words and their report stay at stage 1,
+  so the order of the reports at ``pg_regs_parity_*`` is unchanged.
+
+The merge pipeline grows from seven to eight stages after the address. It
+still takes one group of 16 mechanism words a cycle, so the rate of 16 priors
+per cycle is kept. Every job's done comes one cycle later, and
+``FIRST_PRIOR`` grows by one cycle. A window's prior generation overlaps the
+decode of the window before it, so the cycles per window are not expected to
+change.
+
+The scratch is then read in stage 2, one cycle later than before. A fill of
+the other half can start no earlier than the cycle after the last issue of
+the round that reads it, and writes the scratch six cycles after its start,
+so the last read of a half still comes before the first write into it. The
+checker's rule on the half being filled follows ``mech_sched_rd_en`` and
+``mech_sched_rd_half`` and keeps its meaning.
+
+Both ports of the pair then leave or reach a register. The constraints give
+``rd_slot`` and ``mech_sched_rd_slot`` the register pair budget of 250 ps,
+like ``rd_half``, with the usual minimum of 40 ps.
+
 Each table read counts once per cycle however many of its words are bad: the
 mechanism read, the directory, the schedule read, the PWL and the heating
 lookups. So up to four reports meet in one cycle, and ``pg_regs_parity_count``
