@@ -9,6 +9,9 @@ export DESIGN_NICKNAME = lbv_$(LBV_UNIT)
 # NETLIST AND CONSTRAINTS
 export SYNTH_NETLIST_FILES = $(LBV_NETLIST)
 export SDC_FILE = $(LBV_REPO)/syn/lbv.sdc
+# The constraints capture a unit's outputs at a register's clock pin in
+# layout only
+export LBV_LAYOUT = 1
 
 # CORNERS
 export CORNER = WC
