@@ -18,20 +18,25 @@ def read(path, misses):
 
 
 def sdc_port_delays(text):
-    """Ports named by set_input_delay and set_output_delay, split by -min and -max."""
+    """Ports named by set_input_delay and set_output_delay, split by -min and -max,
+    and the statements whose ports could not be read."""
     delays = {"min": [], "max": []}
+    unparsed = []
     statements = text.replace("\\\n", " ").splitlines()
     for line in statements:
         if not re.match(r"\s*set_(input|output)_delay\b", line):
             continue
-        ports = re.search(r"get_ports\s+\{([^}]*)\}", line) or re.search(r"get_ports\s+(\S+?)\]", line)
-        if not ports:
+        line = re.sub(r"-reference_pin\s+\[get_pins\s+\{[^}]*\}\]", "", line)
+        lists = re.findall(r"get_ports\s+(?:\{([^}]*)\}|([^\s\[\]{}$]+)\])", line)
+        others = re.search(r"\$|all_inputs|all_outputs|get_pins|get_nets", line)
+        if not lists or others or len(lists) != line.count("get_ports"):
+            unparsed.append(line.strip())
             continue
-        names = ports.group(1).split()
+        names = [name for braced, bare in lists for name in (braced or bare).split()]
         sides = [side for side in ("min", "max") if f"-{side}" in line.split()]
         for side in sides or ["min", "max"]:
             delays[side].extend(names)
-    return delays
+    return delays, unparsed
 
 
 def covered(port, patterns):
@@ -90,7 +95,9 @@ def main():
     if not ports:
         misses.append("no port list")
     if sdc is not None:
-        delays = sdc_port_delays(sdc)
+        delays, unparsed = sdc_port_delays(sdc)
+        for statement in unparsed:
+            misses.append(f"port delay not understood: {statement[:120]}")
         clocks = set(re.findall(r"create_clock\b.*get_ports\s+\{?([^}\]\s]+)", sdc))
         if not clocks:
             misses.append("no clock port")
