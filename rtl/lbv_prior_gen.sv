@@ -160,7 +160,7 @@ module lbv_prior_gen
       .parity_entry      (sched_mech_parity_entry)
   );
 
-  // MERGE LANES (stages 4 to 7)
+  // MERGE LANES (stages 5 to 8)
   llr_t [PriorLanes-1:0] lane_buffer_prior;
 
   for (genvar l = 0; l < PriorLanes; l++) begin : g_lane

@@ -360,9 +360,9 @@ module lbv_prior_gen_mech
   end : g_mech
 
   // PIPELINE CONTROL
-  // Stage 1 has the RAM data, stage 2 the mechanism word and its slot values, stage 3 the decoded
-  // mechanisms, stages 4 to 7 the merge lanes.
-  localparam int unsigned Stages = 7;
+  // Stage 1 has the RAM data, stage 2 the registered mechanism word, stage 3 the word and its slot
+  // values, stage 4 the decoded mechanisms, stages 5 to 8 the merge lanes.
+  localparam int unsigned Stages = 8;
 
   typedef struct packed {
     logic [WordW-1:0]  word;
@@ -402,13 +402,14 @@ module lbv_prior_gen_mech
   assign mech_sched_dir_rd_en = look;
   assign mech_sched_dir_rd_sched = SchedIdW'(look_sched);
   assign mech_sched_fill_half = next_half_q;
-  assign mech_sched_rd_en = stage_valid_q[1];
-  assign mech_sched_rd_half = stage_meta_q[1].half;
+  assign mech_sched_rd_en = stage_valid_q[2];
+  assign mech_sched_rd_half = stage_meta_q[2].half;
 
-  // PARITY CHECK AND SLOT NUMBERS (stage 1)
+  // PARITY CHECK (stage 1)
   logic        [PriorLanes-1:0] parity_bad;
   mech_entry_t [PriorLanes-1:0] stage1_entry;
   mech_entry_t [PriorLanes-1:0] stage2_entry_q;
+  mech_entry_t [PriorLanes-1:0] stage3_entry_q;
   logic                         parity_valid_q;
   logic        [          15:0] parity_entry_q;
   logic        [     LaneW-1:0] parity_lane;
@@ -417,10 +418,6 @@ module lbv_prior_gen_mech
     assign stage1_entry[l] = mech_entry_t'(MechBits'({rd_word[l].high, rd_word[l].low}));
     assign parity_bad[l] = ((^rd_word[l].low) != rd_word[l].parity_low) ||
         ((^rd_word[l].high) != rd_word[l].parity_high);
-
-    for (genvar m = 0; m < MechPerCol; m++) begin : g_slot
-      assign mech_sched_rd_slot[l][m] = stage1_entry[l].mech[m].arg;
-    end : g_slot
   end : g_read
 
   always_ff @(posedge clk) begin
@@ -429,7 +426,22 @@ module lbv_prior_gen_mech
     end
   end
 
-  // DECODE (stage 2 to 3)
+  // SLOT NUMBERS (stage 2)
+  // The slot numbers leave from the stage 2 register rather than the RAM's read data, because
+  // the RAM, its read select and the schedule path's 256:1 scratch select do not fit in a cycle.
+  for (genvar l = 0; l < PriorLanes; l++) begin : g_slot_lane
+    for (genvar m = 0; m < MechPerCol; m++) begin : g_slot
+      assign mech_sched_rd_slot[l][m] = stage2_entry_q[l].mech[m].arg;
+    end : g_slot
+  end : g_slot_lane
+
+  always_ff @(posedge clk) begin
+    if (stage_valid_q[2]) begin
+      stage3_entry_q <= stage2_entry_q;
+    end
+  end
+
+  // DECODE (stage 3 to 4)
   logic [PriorLanes-1:0][MechPerCol-1:0] slot_bad;
   logic [PriorLanes-1:0][MechPerCol-1:0] mech_valid_q;
   logic [PriorLanes-1:0][MechPerCol-1:0] mech_sign_q;
@@ -446,7 +458,7 @@ module lbv_prior_gen_mech
       logic  sign;
       mag_t  mag;
 
-      assign mech = stage2_entry_q[l].mech[m];
+      assign mech = stage3_entry_q[l].mech[m];
       assign static_sign = mech.arg[LlrW-1];
 
       // A table value of -128 is read as -127.
@@ -489,7 +501,7 @@ module lbv_prior_gen_mech
       end
 
       always_ff @(posedge clk) begin
-        if (stage_valid_q[2]) begin
+        if (stage_valid_q[3]) begin
           mech_valid_q[l][m] <= valid;
           mech_sign_q[l][m]  <= sign;
           mech_mag_q[l][m]   <= mag;
@@ -529,10 +541,10 @@ module lbv_prior_gen_mech
     end
   end
 
-  // A bad slot is gathered per lane at stage 3 and for the word at stage 4, to keep the OR over
+  // A bad slot is gathered per lane at stage 4 and for the word at stage 5, to keep the OR over
   // every mechanism out of the kind select's cycle. It is only marked in the job's done, long after.
   always_ff @(posedge clk) begin
-    if (stage_valid_q[2]) begin
+    if (stage_valid_q[3]) begin
       for (int l = 0; l < PriorLanes; l++) begin
         lane_slot_bad_q[l] <= (slot_bad[l] != '0);
       end
@@ -542,8 +554,8 @@ module lbv_prior_gen_mech
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_bad_q <= 1'b0;
-    end else if (stage_valid_q[3] || slot_bad_q) begin
-      slot_bad_q <= stage_valid_q[3] && (lane_slot_bad_q != '0);
+    end else if (stage_valid_q[4] || slot_bad_q) begin
+      slot_bad_q <= stage_valid_q[4] && (lane_slot_bad_q != '0);
     end
   end
 
@@ -562,7 +574,7 @@ module lbv_prior_gen_mech
   assign pg_regs_parity_entry = parity_valid_q ? parity_entry_q : sched_mech_parity_entry;
 
   // MERGE LANES AND PRIOR BUFFER
-  assign mech_lane_stage_en = stage_valid_q[6:3];
+  assign mech_lane_stage_en = stage_valid_q[7:4];
   assign mech_lane_valid = mech_valid_q;
   assign mech_lane_sign = mech_sign_q;
   assign mech_lane_mag = mech_mag_q;

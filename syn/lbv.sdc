@@ -84,13 +84,9 @@ set_port_pair {eng_gs_issue_hold} {eng_gs_issue_hold} $register_budget
 # Gathered rows, from the row former
 set_port_pair {rows_osd_valid[*] rows_osd_row[*]} {rows_osd_valid[*] rows_osd_row[*]} $register_budget
 
-# Slot half of the schedule path, from the prior generator's stage 1 register
-set_port_pair {rd_half} {mech_sched_rd_half} $register_budget
-
-# Slot numbers of the schedule path. They leave the mechanism RAM's macros
-# through the wrapper's read select in the mechanism path, some 500 ps after
-# the clock at WC.
-set_port_pair {rd_slot[*]} {mech_sched_rd_slot[*]} 650
+# Slot half and slot numbers of the schedule path, from the mechanism path's
+# stage 2 registers
+set_port_pair {rd_half rd_slot[*]} {mech_sched_rd_half mech_sched_rd_slot[*]} $register_budget
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 [all_outputs]

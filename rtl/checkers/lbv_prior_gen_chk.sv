@@ -19,8 +19,8 @@ module lbv_prior_gen_chk
     input llr_t [PriorLanes-1:0] prior,
     input logic pg_regs_parity_valid,
     input tbl_id_e pg_regs_parity_table,
-    input logic stage1_valid,
-    input logic stage1_half,
+    input logic read_valid,
+    input logic read_half,
     input logic next_valid_q,
     input logic next_fill_q,
     input logic next_filled_q,
@@ -69,9 +69,21 @@ module lbv_prior_gen_chk
   assert property (@(posedge clk) disable iff (!rst_n) fill_done |-> fill_busy)
   else $error("fill done outside a fill");
 
-  // The half being filled is never read, so rounds of the older schedule keep their slots.
+  // The half being filled is never read, so rounds of the older schedule keep their slots. The
+  // last group of the round before may still read it in the fill's first cycle, because the
+  // fill writes its first slots five cycles later.
+  logic fill_first_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_first_q <= 1'b0;
+    end else begin
+      fill_first_q <= fill_start;
+    end
+  end
+
   assert property (@(posedge clk) disable iff (!rst_n)
-                   fill_busy && stage1_valid |-> stage1_half != next_half_q)
+                   fill_busy && !fill_first_q && read_valid |-> read_half != next_half_q)
   else $error("slot scratch half read while it is filled");
 
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -106,8 +118,8 @@ bind lbv_prior_gen lbv_prior_gen_chk #(
     .prior(lane_buffer_prior),
     .pg_regs_parity_valid(pg_regs_parity_valid),
     .pg_regs_parity_table(pg_regs_parity_table),
-    .stage1_valid(mech_sched_rd_en),
-    .stage1_half(mech_sched_rd_half),
+    .read_valid(mech_sched_rd_en),
+    .read_half(mech_sched_rd_half),
     .next_valid_q(u_mech.next_valid_q),
     .next_fill_q(u_mech.next_fill_q),
     .next_filled_q(u_mech.next_filled_q),
