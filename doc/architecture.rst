@@ -804,20 +804,20 @@ holds only their instances and the wiring between them:
 - ``lbv_prior_gen_mech``, the mechanism path, holds the job, the round
   lookahead, the address walk, the slot fill control, the mechanism lists with
   their table writes, the merge pipeline's valids and the stages up to the
-  decode (stages 0 to 3). It also gathers the parity reports and raises the
+  decode (stages 0 to 4). It also gathers the parity reports and raises the
   done.
 - ``lbv_prior_gen_sched``, the schedule path, holds the schedule tables, the
   directory, the PWL and heating tables and the slot scratch.
-- ``lbv_prior_gen_lane`` merges the mechanisms of one lane (stages 4 to 7),
+- ``lbv_prior_gen_lane`` merges the mechanisms of one lane (stages 5 to 8),
   and is instantiated 16 times.
 - ``lbv_prior_gen_buffer`` holds the two halves, the flops that stage groups
   0 to 6 of a word, and the engine's read.
 
 We kept the done with the job state. The busy flag gates the start, the
 lookahead, the issue and the fill start, and the done waits for the walk, all
-seven stages and the fill, so a done in the buffer would have taken the busy
+eight stages and the fill, so a done in the buffer would have taken the busy
 flag and each of those conditions across ports. The buffer takes only the
-valid, word and group of stage 7, the job's prior half and the lanes'
+valid, word and group of stage 8, the job's prior half and the lanes'
 priors.
 
 Four paths cross the mechanism path without a register, each a few gates
@@ -831,83 +831,60 @@ deep:
   drives ``mech_sched_dir_rd_en``, the enable of the directory RAM. This path
   leaves the schedule path from a register and returns to it.
 
-Slot values registered in the schedule path
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+Slot reads between the two paths
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 The merge pipeline reads one group of 16 mechanism words a cycle. After the
-address (stage 0) it has seven stages:
+address (stage 0) it has eight stages:
 
 - Stage 1 has the words from the lane RAMs. Their parity is checked, and the
-  first bad word of a job is reported from here. Their slot numbers go to the
-  schedule path with the scratch half of the group (``mech_sched_rd_half``).
-- Stage 2 has the slot values and the mechanism words. The schedule path
-  selects each slot from the named half and registers the sign, magnitude and
-  bad bit of its idle and transport values, enabled by the stage 1 valid. The
-  mechanism words are registered beside them in the prior generator.
-- Stage 3 has the decoded mechanisms, after the kind select and the static
+  first bad word of a job is reported from here.
+- Stage 2 has the registered mechanism words. Their slot numbers go to the
+  schedule path with the scratch half of the group (``mech_sched_rd_slot``,
+  ``mech_sched_rd_half``), and the schedule path selects each slot from the
+  named half.
+- Stage 3 has the slot values and the mechanism words. The schedule path
+  registers the sign, magnitude and bad bit of the idle and transport values
+  of each slot, enabled by the stage 2 valid, and the mechanism words are
+  registered beside them in the mechanism path.
+- Stage 4 has the decoded mechanisms, after the kind select and the static
   decode.
-- Stages 4 to 7 are the merge lanes. A word is written to the prior buffer
-  with its group 7 at stage 7.
+- Stages 5 to 8 are the merge lanes. A word is written to the prior buffer
+  with its group 7 at stage 8.
 
-Bad slots are gathered per lane at stage 3 and for the word at stage 4, and
-only mark the job's done. The scratch is read in stage 1, so the checker's
-rule that the half being filled is never read covers the read, and the swap
-of halves at a round boundary and the fill skip do not depend on the later
-stages. The schedule, PWL and heating reports come from the fill, not from
-the read.
+Bad slots are gathered per lane at stage 4 and for the word at stage 5, and
+only mark the job's done. The schedule, PWL and heating reports come from
+the fill, not from the read.
 
-We register the slot values inside the schedule path because the path from
-the mechanism RAM through the 256:1 scratch select and the kind select did
-not fit in one cycle once the schedule path was laid out alone, with
-``rd_slot`` and the slot value outputs on pins at opposite edges. The extra
-stage makes every job's priors done one cycle later, and ``FIRST_PRIOR`` one
-cycle longer. The slot numbers still come straight from the mechanism RAM
-outside the unit, so the constraints keep the input budget of ``rd_slot`` at
-the RAM's clock to output plus wire. The slot value outputs leave flops and
-keep the default budget.
+The scratch is read in stage 2. A fill of a half starts no earlier than the
+cycle after the last issue of the round that reads it, and its first write
+comes six cycles after its start, so the last read of a half is always done
+before the half is written again. That last read can fall in the fill's
+first busy cycle. The checker's rule that the half being filled is never read
+therefore starts in the fill's second cycle, and it is taken at
+``mech_sched_rd_en``, so it covers the read itself. The swap of halves at a
+round boundary and the fill skip do not depend on the later stages.
 
-Proposal: slot numbers registered in the mechanism path
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+Two registers split the path from the mechanism RAM to the decode:
 
-With the port budgets counted from the clock tree, the slot numbers reach the
-schedule path's ``rd_slot`` some 495 ps after the mechanism RAM's clock at WC,
-through the RAM wrapper's read select. The 256:1 scratch select behind the
-``rd_half`` select does not fit in the rest of that cycle, and the layout of
-the schedule path was already at +27.2 ps with the older budget of 250 ps.
+- The slot values are registered inside the schedule path, so that the
+  256:1 scratch select ends in flops beside the scratch and not in the
+  mechanism path's kind select at the opposite edge of the unit.
+- The slot numbers leave the mechanism path from its stage 2 register rather
+  than from the RAM's read data. Counted from the clock tree, they reached
+  ``rd_slot`` some 495 ps after the macro's clock at WC, through the RAM
+  wrapper's read select, and the 256:1 select behind the ``rd_half`` select
+  did not fit in the rest of the cycle. The stage 2 register already held the
+  words for the decode, so only the stage 3 copy of the words was added.
 
-We propose to send the slot numbers from the stage 2 register of the
-mechanism path instead of its stage 1 read data:
-
-- ``mech_sched_rd_slot`` is taken from the registered mechanism words
-  (``stage2_entry_q``), which exist already for the decode, so no flop is
-  added for the slot numbers themselves.
-- ``mech_sched_rd_en`` and ``mech_sched_rd_half`` move with them to the
-  stage 2 valid and half. The schedule path selects in stage 2 and registers
-  the slot values at its end.
-- The mechanism words gain one register (stage 3), and the decode moves to
-  stage 3. The merge lanes become stages 5 to 8 and the buffer write moves to
-  stage 8. The bad-slot gathering moves with the decode (per lane at stage 4,
-  for the word at stage 5).
-- The parity check of the mechanism words and their report stay at stage 1,
-  so the order of the reports at ``pg_regs_parity_*`` is unchanged.
-
-The merge pipeline grows from seven to eight stages after the address. It
-still takes one group of 16 mechanism words a cycle, so the rate of 16 priors
-per cycle is kept. Every job's done comes one cycle later, and
-``FIRST_PRIOR`` grows by one cycle. A window's prior generation overlaps the
-decode of the window before it, so the cycles per window are not expected to
-change.
-
-The scratch is then read in stage 2, one cycle later than before. A fill of
-the other half can start no earlier than the cycle after the last issue of
-the round that reads it, and writes the scratch six cycles after its start,
-so the last read of a half still comes before the first write into it. The
-checker's rule on the half being filled follows ``mech_sched_rd_en`` and
-``mech_sched_rd_half`` and keeps its meaning.
-
-Both ports of the pair then leave or reach a register. The constraints give
-``rd_slot`` and ``mech_sched_rd_slot`` the register pair budget of 250 ps,
-like ``rd_half``, with the usual minimum of 40 ps.
+Each of the two registers made every job's priors done one cycle later and
+``FIRST_PRIOR`` one cycle longer. The pipeline still takes one group a cycle,
+so the rate of 16 priors per cycle is kept, and a window's prior generation
+overlaps the decode before it. Both ports of the slot pair
+(``mech_sched_rd_slot`` and ``rd_slot``, and likewise ``mech_sched_rd_half``
+and ``rd_half``) leave or reach a register, so the constraints give them the
+register pair budget. The slot value outputs leave flops and keep the
+default budget.
 
 Each table read counts once per cycle however many of its words are bad: the
 mechanism read, the directory, the schedule read, the PWL and the heating
