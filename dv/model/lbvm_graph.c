@@ -206,6 +206,7 @@ void lbvm_graph_build(struct lbvm_graph *graph, const struct lbvm_context *conte
   }
   graph->total_words = graph->base[window->rounds];
   if (graph->total_words > lbvm.slot_words) graph->overflow = 1;
+  if (graph->cs_base[window->rounds] > lbvm.cs_words) graph->overflow = 1;
   for (round = 0; round < window->rounds; round++)
     if (tmpl[round].rec_base + tmpl[round].rec_count > lbvm.num_records) graph->overflow = 1;
   if (window->rounds * ((window->dets + 63) / 64) > MAX_DET_BEATS) graph->overflow = 1;

@@ -667,7 +667,7 @@ static void test_registers(void)
 }
 
 /* GRAPH ERRORS */
-static void set_group_last(int index, int group_last)
+static void set_record(int index, int slot, int group_last)
 {
   uint32_t record[GRAPH_REC_WORDS];
   int bank;
@@ -675,7 +675,7 @@ static void set_group_last(int index, int group_last)
   memset(record, 0, sizeof(record));
   for (bank = index; bank < index + 2; bank++) set_bits(record, 11 * bank + 10, 1, 1);
   set_bits(record, 2240 + 0, 9, (uint32_t)index);
-  set_bits(record, 2240 + 9, 9, (uint32_t)index);
+  set_bits(record, 2240 + 9, 9, (uint32_t)slot);
   set_bits(record, 2240 + 18, 1, 1);
   set_bits(record, 2240 + 19, 1, 1);
   set_bits(record, 2240 + 20, 1, 1);
@@ -683,11 +683,16 @@ static void set_group_last(int index, int group_last)
   table_entry(TBL_GRAPH, index, record, GRAPH_REC_WORDS);
 }
 
-static void set_template(int rec_base, int rec_count, int words)
+static void set_group_last(int index, int group_last)
+{
+  set_record(index, index, group_last);
+}
+
+static void set_template(int rec_base, int rec_count, int words, int cs_words)
 {
   uint32_t entry[2];
   entry[0] = (uint32_t)rec_base | ((uint32_t)rec_count << 10) | ((uint32_t)words << 20) | (2u << 28);
-  entry[1] = 2u << 8;
+  entry[1] = (uint32_t)cs_words << 8;
   table_entry(TBL_TMPL_DIR, 0, entry, 2);
 }
 
@@ -719,19 +724,19 @@ static void test_graph_errors(void)
         "tail: decisions of row 0 as they stand");
 
   /* a one-record template whose record opens a group issues nothing */
-  set_template(1, 1, 1);
+  set_template(1, 1, 1, 2);
   send_round(0, 1, 1, 0, 0x3);
   dec = &lbvm.ctx[0].tail->dec;
   check(dec->graph_error && dec->iterations == 0 && dec->legs == 1, "tail: no group issued, no iteration counted");
 
   /* records beyond the pool */
   init_tiny(1);
-  set_template(126, 2, 1);
+  set_template(126, 2, 1, 2);
   enable_ctx(0, 1, 1, 2, 5);
   send_round(0, 1, 1, 0, 0x3);
   dec = &lbvm.ctx[0].head->dec;
   check(!dec->graph_error && dec->decoded, "pool: records up to the last of the pool decode");
-  set_template(127, 2, 1);
+  set_template(127, 2, 1, 2);
   send_round(0, 1, 1, 0, 0x3);
   dec = &lbvm.ctx[0].tail->dec;
   check(dec->graph_error && !dec->decoded && !dec->converged, "pool: record beyond the pool, not decoded");
@@ -739,14 +744,25 @@ static void test_graph_errors(void)
   check(all_zero(dec->decision, NUM_BANKS), "pool: all-zero decisions");
 
   /* blocks beyond the build's words */
-  set_template(0, 2, 25);
+  set_template(0, 2, 25, 2);
   send_round(0, 1, 1, 0, 0x3);
   dec = &lbvm.ctx[0].tail->dec;
   check(dec->graph_error && !dec->decoded && dec->iterations == 0 && dec->legs == 0, "words: 25 of 24, not decoded");
   check(all_zero(dec->decision, 25 * NUM_BANKS), "words: all-zero decisions");
 
+  /* check-state words of all rounds past the capacity */
+  set_template(0, 2, 1, 64);
+  send_round(0, 1, 1, 0, 0x3);
+  dec = &lbvm.ctx[0].tail->dec;
+  check(!dec->graph_error && dec->decoded, "cs: 64 check-state words decode");
+  set_template(0, 2, 1, 65);
+  send_round(0, 1, 1, 0, 0x3);
+  dec = &lbvm.ctx[0].tail->dec;
+  check(dec->graph_error && !dec->decoded && dec->iterations == 0 && dec->legs == 0,
+        "cs: 65 check-state words, not decoded");
+
   /* more than 64 detector beats */
-  set_template(0, 2, 1);
+  set_template(0, 2, 1, 2);
   window = (struct lbvm_window *)calloc(1, sizeof(struct lbvm_window));
   lbvm.ctx[1].cfg0 = (8u << 8) | (8u << 16) | (2u << 24);
   lbvm.ctx[1].cfg1 = 512u | (5u << 16);
@@ -767,6 +783,18 @@ static void test_graph_errors(void)
   check(window->graph.overflow && window->dec.graph_error && !window->dec.decoded, "beats: 72 detector beats refused");
   check(window->dec.iterations == 0 && window->dec.legs == 0, "beats: zero iterations and legs");
   lbvm_window_free(window);
+
+  /* a record's own slot past its round's cs_words while the sum fits */
+  set_record(1, 63, 1);
+  send_round(0, 1, 1, 0, 0x3);
+  dec = &lbvm.ctx[0].tail->dec;
+  check(!dec->graph_error && dec->decoded, "cs: slot 63 of 2 words, under the capacity, decodes");
+  set_record(1, 64, 1);
+  send_round(0, 1, 1, 0, 0x3);
+  window = lbvm.ctx[0].tail;
+  check(window->dec.graph_error && window->dec.decoded && !window->dec.converged,
+        "cs: slot 64 of 2 words stops before its group");
+  check_value(window->graph.num_groups, 1, "cs: the group before it issues");
 }
 
 /* RELAY LEGS */
