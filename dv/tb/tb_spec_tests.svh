@@ -301,7 +301,10 @@
   // Every window after an experiment's first then passes the prior buffer,
   // and its rounds from 2 on lie beyond a full buffer, so the final round's
   // schedule is not read. With +skip=control the maps are kept and the same
-  // words are read, which shows that the flips are live.
+  // words are read, which shows that the flips are live. With +skip=over and
+  // +skip_mech_flip the first mechanism list entry of the oversized template
+  // is stored bad too. It lies below the build's words, so every window past
+  // the buffer reads it and must come back with parity_error set.
   localparam int unsigned SkipTemplate = 15;
   localparam int unsigned SkipSchedule = 77;
   localparam int unsigned SkipFirst = 60000;  // ion slots no case schedule reaches
@@ -388,6 +391,12 @@
     for (int unsigned slot = 0; slot < SkipSlots; slot++) begin
       flip.table_id = 7;
       flip.entry = SkipFirst + slot;
+      parity_arm(flip);
+    end
+    if ($test$plusargs("skip_mech_flip")) begin
+      if (skip != "over") $fatal(1, "prior_skip: +skip_mech_flip needs +skip=over");
+      flip.table_id = 2;
+      flip.entry = SkipColumns;
       parity_arm(flip);
     end
 
