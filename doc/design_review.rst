@@ -9,8 +9,11 @@ known-issues list says otherwise. Rows M1 to M4 come from the review of the
 mapping of the large arrays onto the RAM macros, rows S1 to S9 from the
 review of the decode start ahead of the detector load, rows C1 to C5
 from the review of the proposed commit start with the export sweep, which
-is not built, and row P1 from the review of the slot values registered in
-the prior generator's schedule path.
+is not built, row P1 from the review of the slot values registered in
+the prior generator's schedule path, rows T1 to T8 from the review of the
+prior generator's table reads, rows K1 to K5 from the review of the
+check-state capacity, and rows L1 to L3 from the review of the slot numbers
+registered in the mechanism path.
 
 .. list-table::
    :header-rows: 1
@@ -525,7 +528,8 @@ at decode start.
        and the assertion fires on a correct design.
      - medium
      - The check skips pass records.
-     - none at the top level (see the known issues)
+     - ``top_spec_osd_leg_zero`` and ``top_spec_osd_leg_zero_110`` (a last
+       relay leg with a limit of 0 before the post-processor)
    * - R2
      - A graph record corrupted after the last leg breaks a group rule as
        read. The pass stops before that group, the control took the pass as
@@ -534,8 +538,8 @@ at decode start.
      - medium
      - The specification and the control end the post-processor with
        ``osd_failed`` and flag the window ``graph_error``.
-     - none, because a record that every BP iteration read cannot first fail
-       in a pass from the ports (see the known issues)
+     - ``tb_engine`` (a record rewritten in the pool after the last leg,
+       and a record given bad parity that only a pass reads)
    * - R3
      - ``DECODE_CYCLES`` counted "sweeps and issue" while the post-processor
        section left its sweeps and passes out of it.
@@ -543,3 +547,140 @@ at decode start.
      - The register row says that the post-processor's cycles count in
        ``OSD_CYCLES`` only.
      - the engine checker's ``osd_cycle`` assertion
+
+Prior generator's table reads
+-----------------------------
+
+The specification was brought to the block where the prior generator reads
+fewer schedule words than it said: a round whose template has no words reads
+none, and a window whose blocks pass the build's column slot words reads only
+up to the prior buffer. One reviewer read the requirements and the new text
+(Tables) and worked cases through it. Cases that showed no fault and have no
+row: a one-round window with an empty template, an empty round 0 before a
+window that fits, the first round past the buffer, round 0 alone past the
+buffer, a bad word in a skipped schedule, a schedule change at an empty round,
+the count in ``TBL_ERR`` and the order of first errors.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - A bad mechanism list word in block 0 of a window past the buffer.
+       The text did not say whether the prior generator reads it.
+     - medium
+     - The text says that the prior generator writes words 0 to SW-1 and
+       reads only their mechanism list entries.
+     - ``tb_prior_gen`` (the window past the buffer and its lookahead cases)
+   * - T2
+     - A bad slot of round 0 used by a mechanism of block 0 of a window past
+       the buffer. The window's ``parity_error`` flag had no defined value.
+     - medium
+     - The flag is set by those entries and the slots their mechanisms use,
+       as the block does.
+     - ``tb_prior_gen`` (its done parity), ``top_prior_skip_control``
+   * - T3
+     - Round 0 without words in a window past the buffer. The rule that
+       reads round 0 always met the rule that reads no empty round.
+     - medium
+     - Only a round that has words is read, when j is 0 or ``base[j-1]`` is
+       below SW.
+     - ``tb_prior_gen`` (fill counts with a template of no words)
+   * - T4
+     - A bad directory entry of an empty round's schedule. "Its schedule is
+       not read" left the directory entry open.
+     - low
+     - None of the words is read for such a round, its directory entry
+       included.
+     - ``tb_prior_gen`` (lookahead case shape 0), ``top_prior_skip_empty``
+   * - T5
+     - The reference model read every round's schedule and nothing for a
+       window flagged before decode, against both rules.
+     - medium
+     - The model follows the text.
+     - ``top_prior_skip_empty``, ``top_prior_skip_over``,
+       ``top_prior_skip_control`` and their builds 101 and 000
+   * - T6
+     - An abort during a window's prior generation had no stated outcome for
+       the reads after it.
+     - low
+     - An abort never cuts a prior generation short, so the window makes
+       every read.
+     - none
+   * - T7
+     - ``IRQ_STATUS.graph_error`` was set "when the engine stops such a
+       window", which a window flagged before decode never is.
+     - low
+     - The bit is set when a window is flagged ``graph_error``, before decode
+       or by the engine.
+     - ``top_spec_graph_words``, ``top_spec_graph_pool`` (the model sets the
+       bit for undecoded windows)
+   * - T8
+     - Rounds (A, SW words), (no words), (B, 1 word). A lookahead that
+       counted fills rather than rounds would read B past the bound.
+     - low
+     - The bound is in rounds. Empty rounds and rounds that repeat the
+       schedule before do not widen it.
+     - ``tb_prior_gen`` (lookahead cases shapes 0 to 2, a bad directory
+       entry on B)
+
+Check-state capacity
+--------------------
+
+A window whose rounds need more check-state words than a processor holds was
+found flagged before decode, where the specification stopped decode before the
+first group that used such a word. The specification was brought to the
+block. One reviewer worked cases through the new text (Graph errors): the sum
+exactly at the capacity and one past it, a template with ``cs_words`` of 0 and
+rows, a window of one round, relay legs and the post-processor on such a
+window, an abort and its result header.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - K1
+     - A one-round window with ``cs_words`` of 65 against a capacity of 64.
+       The reference model decoded it.
+     - high
+     - The model flags the window before decode when the sum exceeds the
+       capacity.
+     - ``top_spec_graph_cs``, ``top_spec_graph_cs_000``
+   * - K2
+     - The capacity of a processor and of the record pool could not be read
+       from the text, and differ between the default and the test builds.
+     - high
+     - The text gives 512 check-state words and 768 records at full size,
+       and names the parameters that test builds scale.
+     - specification (Graph errors)
+   * - K3
+     - ``IRQ_STATUS.graph_error`` had no defined value for a window flagged
+       before decode.
+     - medium
+     - As T7.
+     - as T7
+   * - K4
+     - A window flagged before decode whose blocks fit, with a bad
+       mechanism entry. Whether its priors are read was open.
+     - medium
+     - Its priors are generated as if it were decoded, with the same reads
+       and ``parity_error`` flag, and the engine and the commit read none of
+       its words.
+     - none at the top level
+   * - K5
+     - Two rounds of 8 ``cs_words`` and a round-0 row at slot 10, capacity
+       64. The text read as if such a record were always flagged.
+     - low
+     - Such a record is flagged only when ``cs_base[j] + slot`` reaches the
+       capacity, and a smaller slot shares a word of a later round.
+     - specification (Graph errors)

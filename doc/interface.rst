@@ -1203,7 +1203,10 @@ is refused (the bit stays clear, ``STATUS.config_error`` and
 1 <= M <= 512, ``W * ceil(M/64) <= 64``, P is 2 or 3 and the iteration limit is
 at least 1. Clearing enable closes the context as an abort does. ``ALPHA_BETA``,
 ``RELAY`` and ``OSD`` are sampled at the start of each window's decode, and
-``PWL_SHIFT`` at the start of its prior generation.
+``PWL_SHIFT`` at the start of its prior generation. A window also takes its
+context's P and iteration limit at the start of its decode and keeps them for
+every leg, so a ``CFG0`` rewritten after enable is cleared applies only to
+later windows.
 
 Descriptor queue
 ~~~~~~~~~~~~~~~~

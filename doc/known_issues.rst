@@ -278,80 +278,77 @@ Weaknesses
   the ports do not show, while the model takes it when the window is formed.
   The tests therefore change it only with no window in flight
   (``top_prior_mix``), and a write that meets a formed window is not checked.
-- A round whose template has no words starts no slot fill, so a bad word of
-  its schedule is never read or reported, while the specification says that
-  every ion slot of each round's schedule is read. The unit test's model
-  agrees with the RTL. Found in review, and neither the specification nor
-  the RTL was changed.
-- Once a window's blocks pass the prior buffer's words, the prior generator
-  ends the job and the rounds not yet looked ahead get no directory read and
-  no fill, so a bad word in their schedules is not reported. The window is
-  not decoded and its result is unaffected. The specification does not name
-  this limit on reads. Found in review and not changed.
-- The graph store reads a context's phase count from the live register at
-  each relay leg start. A host that clears ``enable``, rewrites ``CFG0.P``
-  and leaves a window of that context decoding could give its later legs the
-  new count. This was found by reading the graph store only. Whether the
-  register block lets the write through while that window decodes was not
-  traced, and no test places it.
-- The maximum input delays of 150 ps and 250 ps that stand for a
-  neighbouring unit's register or the mechanism RAM are set against the
-  clock edge at the port, while the unit's own registers see the clock some
-  300 to 400 ps later after the clock tree is built. Inside the block the
-  launching register sits under the same tree, so these inputs of a unit
-  alone are timed optimistically by about the tree's insertion delay. The
-  +27.2 ps of the schedule path on ``rd_slot`` is therefore not a bound.
-  Found in review, and the constraints were not changed.
-- ``rd_slot`` reaches the schedule path through the RAM wrapper's read
-  select and hold register, not straight from the macro, and the mechanism
-  path's ``rd_slot`` outputs keep the default output budget, so the two
-  layouts do not bound that path between them. Found in review.
-
+- The rule that rounds without words, or rounds that repeat the schedule of
+  the round before, do not widen the bound on the prior reads of a window
+  past the prior buffer is checked only by ``tb_prior_gen``. No top-level
+  case sets it up. The rule that an abort never cuts a prior generation short
+  has no test, because the model cannot tell from the ports whether the
+  prior generation had started when the abort came.
+- A window aborted after the scheduler has taken its job but before its
+  prior generation starts still runs that prior generation and makes its
+  reads, while the specification's sentence on a window "aborted before its
+  prior generation" reads as if it made none. The ports cannot show the
+  difference. Found in design work on the graph store, not traced to a test.
+- The specification does not say what ``RELAY`` values of legs 5 to 7 or of
+  0, 6 or 7 solutions do. The model clamps the legs to 4 and takes 0
+  solutions as 1, and ``top_spec_relay_clamp`` passes on that reading.
+- Rules that no test checks: round numbers counted modulo 2^16, a first round
+  held behind two earlier experiments, ``OSD`` sampled at decode start (the
+  model takes it when the window is formed, so no test writes it under
+  traffic), one result for a graph that breaks another compiler rule, and
+  the counters' wrap at 2^32. A swap in the exact cycle of a window's
+  formation, a write-one-to-clear meeting its event and a ``TBL_ERR`` write
+  meeting a parity error are never placed at the top level, and are left to
+  the ingest's and the registers' unit tests. The testbench's specification
+  map (``dv/tb/README.rst``) lists each rule with its test or its reason.
+- ``top_spec_rewrite_relay`` runs windows of five legs across a table bank
+  swap, but the ports do not show that a leg restart landed after the swap
+  itself. ``top_relay_bank`` checks that every leg of a window uses the bank
+  that the window latched.
+- ``tb_engine`` with ``+graph_seed=77`` fails its older coverage check
+  ("missed the kill or the idle start"), a check of the stimulus and not of
+  the design. CI runs the default seed, which passes.
+- A unit laid out alone takes its input maximums against a virtual clock
+  with the latest arrival of its own tree at WC as its late latency, and its
+  outputs are captured at the clock pin of one of its registers. The input
+  maximums are therefore pessimistic at BC by the difference between the
+  corners and at WC by the tree's skew, and the output capture is off by up
+  to the tree's skew. The default budget of a third of the cycle still does
+  not bound a path with logic on both sides of a port (for example
+  ``eng_ing_rd_valid``, formed by logic in the graph store's loader and the
+  scheduler).
+- The delay line (``bp_engine_pipe``) now keeps its Benes control and bank
+  addresses in flip-flop stages. Its 2,000 or so paths from the inputs to
+  the first stage meet hold only after the hold repair, which adds some
+  15,000 buffers, because a unit alone sees its inputs from a virtual clock
+  with one latency for both corners.
 Post-processor
 --------------
 
-- Layout of the delay line, after two attempts: ``make
-  pnr-bp_engine_pipe`` at commit 31745c1 misses hold by -80.8 ps at WC and
-  -17.1 ps at BC at the write-data pins of its bank-address register files,
-  where the hold repair reached its buffer limit (see the synthesis note).
-  The post-processor's new units and the other units it changed are laid
-  out and proved at that commit. The units whose logic it did not change
-  keep their layouts of the release RTL.
-- ``make synth`` at commit 31745c1 misses the clock in its netlist timing by
-  -169.7 ps at 18 endpoints in the ingest's window unit, the path of the
-  release's missed target above, which the post-processor did not change.
-  ``make synth-test`` meets with +70.5 ps.
-- ``make perf-full PERF_ARGS=+osd=3`` (commit c633c77) keeps 90.3% and 88.3%
-  edge utilization with the post-processor and growth enabled, but only one
-  of its 30 windows ran the post-processor (past the column limit, 2,524
-  cycles). Its cycles per window were otherwise measured only on the small
-  cases of the top-level tests (README, Measured results).
-- ``make ler`` shows no change of the logical failures with the
-  post-processor (17 fixed point, 18 double, with it off, on and with
-  growth), because the windows of its case commit 3 of 6 rounds and every
-  flip that the post-processor made landed in the 3 rounds not committed.
-  A run outside the Makefile that committed all 6 rounds (6,000 windows)
-  took the failures from 42 to 18 in fixed point and from 42 to 22 in double
-  precision, 18% apart, which a case set of that size cannot tell from noise.
-- Design-review row R1 (a last relay leg with an iteration limit of 0 before
-  the post-processor) has no top-level test. The reference model's self-test
-  runs that case in the model only.
-- Design-review row R2 (a graph error met by a pass) has no test. A record
-  that every BP iteration has read cannot first fail in a pass from the
-  ports, so only a backdoor write into the record pool could reach it, and
-  the engine's unit testbench does not run the post-processor.
-- The engine's unit testbench ties the post-processor off. Its steps are
-  tested at the top level and in the unit tests of ``lbv_osd``, the CNP
-  (with the row former) and the VNU.
+- At full size the post-processor solves only the windows whose decisions
+  already satisfy every row. On ``full_size_osd`` (``make perf-full``,
+  commit 8f7b4bd) one wrong column leaves its 8 rows unsatisfied, and those
+  rows read 211 to 231 columns, past the limit of 128. Of the 20 windows, 8
+  ran the post-processor: 1 was solved by the mark pass and 7 overflowed in
+  the first index walk, with and without growth. Growth and the solver
+  never run at that size, so the plan's figures of about 3,000 and 6,000
+  cycles per window cover a path that cannot occur there. The run measured
+  1,351 cycles per window, not split by outcome.
+- ``make ler`` with the post-processor: on ``bb72_logical``, which commits 3
+  of 6 rounds, it changes no failure, because none of its 1,158 flips lands
+  in a committed round. On ``bb72_commit_all`` (C = W) it takes the failures
+  from 223 to 98 in fixed point and from 213 to 95 in double precision.
+  Growth solves more windows but removes no further failure (commit
+  a9cda76, 4,000 experiments a case).
 - ``top_osd_parity`` flags a graph record that fails parity in every read.
-  A parity error seen only by a pass cannot be set up, for the reason of R2.
+  A parity error seen only by a pass is set up only in ``tb_engine``, by a
+  write into the record pool, because a record that every BP iteration has
+  read cannot first fail in a pass at the ports. The same holds for a graph
+  error met by a pass (design-review row R2).
+- ``tb_engine``'s own model of the post-processor leaves out growth, and its
+  posterior check skips the windows that ran the post-processor, whose marks
+  rewrite those words by design.
 - The testbench checks H e = s of a converged window on the rows of its
   committed rounds, and on the whole window when it ends its experiment,
   because the decisions of the other rounds never reach the ports. Builds
   without the correction vector skip the check.
-- No case makes growth pass the row limit. Growth past the limit is seen at
-  the column limit only.
-- ``lbv_osd_rows`` has no bound checker; its unit test compares every row
-  with a row model.
-- The gate-level run (``make gatesim``) decodes no window with the
-  post-processor enabled.

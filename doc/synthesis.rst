@@ -122,19 +122,18 @@ The macros of the full-size block:
    check state, 128 x 64 register file, 64
    graph records, 256 x 256 RAM, 33
    prior generator mechanisms, "2,048 x 39 RAM", 32
-   bank address delay, 32 x 46 register file, 26
    solution buffers, 128 x 64 register file, 20
-   Benes delay, 32 x 46 register file, 19
    "ingest ring, job information and carries", 128 x 64 register file, 18
    commit columns, "2,048 x 39 RAM", 16
    prior halves, 256 x 256 RAM, 8
    commit observables and boundaries, "2,048 x 39 RAM", 8
    scheduler jobs, 32 x 46 register file, 8
 
-The counts follow from the tiling of the wrappers, which gives 316 macros (120
+The counts follow from the tiling of the wrappers, which gives 271 macros (120
 RAMs of 2,048 x 39, 41 RAMs of 256 x 256, 102 register files of 128 x 64 and
-53 of 32 x 46). ``make synth`` at commit 10c45f7 measured 316 macros of
-547,727 square micrometres.
+8 of 32 x 46). The engine's delay line keeps its Benes control and bank
+addresses in flip-flop stages of at most 4,096 bits each. ``make synth`` at
+commit 0b9d1bf measured 271 macros of 544,018.5 square micrometres.
 
 Where an index of n bits names an array of fewer than 2^n entries, the RTL
 selects among the entries that exist, and the record FIFO of the issue reads a
