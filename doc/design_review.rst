@@ -684,3 +684,53 @@ window, an abort and its result header.
      - Such a record is flagged only when ``cs_base[j] + slot`` reaches the
        capacity, and a smaller slot shares a word of a later round.
      - specification (Graph errors)
+
+Slot numbers registered in the mechanism path
+---------------------------------------------
+
+With the unit ports timed against the clock tree, the slot numbers of the
+prior generator no longer reach the schedule path's scratch select in the
+cycle of the mechanism RAM's read. The proposal registers them at the end of
+the mechanism path's stage 1, so that the schedule path selects from a
+register in the next stage, and the merge pipeline grows from seven to eight
+stages. One reviewer worked cases through the proposal and the RTL built
+from it: the half swap at a round's last group, a repeated schedule, a
+schedule and a mechanism parity error in one group, an abort or a reset
+between the new register and its use, the last word and the prior buffer's
+half swap, and throughput. ``FIRST_PRIOR`` grows from 156 to 157 cycles and
+``make perf`` keeps 0, 0 and 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L1
+     - The proposal rested on the schedule path's +27.2 ps, measured with
+       its inputs launched at the ideal edge. Launched after the tree's
+       latency, the register pair's 250 ps leaves the 256-way scratch
+       select short of the cycle.
+     - high
+     - None built. The reviewer proposed to capture the slot numbers and the
+       half in flops of the schedule path instead, so that the select starts
+       at local flops with no port budget, at the same stage count.
+     - ``make pnr-prior_gen_sched``, which misses (see the known issues)
+   * - L2
+     - Round R-1 issues its last group at t and the fill of round R+1 into
+       the same half starts at t+1. The read, now at t+2, meets the fill's
+       first busy cycle, and the checker's rule that the filled half is
+       never read fires, although the fill's first write lands at t+8.
+     - low
+     - The rule starts at the fill's second cycle.
+     - ``tb_prior_gen``
+   * - L3
+     - The synthesis note, the known issues and the README still gave the
+       slot numbers from the mechanism RAM, 250 and 200 ps budgets, the
+       +27.2 ps and ``FIRST_PRIOR`` 156.
+     - low
+     - The documents were brought to the change.
+     - the documents

@@ -25,30 +25,19 @@ alone; CI has not yet run them in a whole ``make ci``.
 Missed targets
 --------------
 
-- Clock of the full-size block, after two attempts: ``make synth`` at
-  commit 10c45f7 (the release RTL) misses the clock in its netlist timing by
-  -145.3 ps at 32 endpoints and meets it in its layout estimate with 7 ps.
-  The path runs inside the ingest's window unit from the experiment cursor
-  (``u_ingest.u_window.cur_idx_q``, 49 loads, unbuffered in the netlist
-  timing) through the select of the current experiment, the subtract of the
-  rounds present and the full-window compare to an experiment's valid bit.
-  The second attempt formed the subtract and compare for
-  both experiment entries ahead of the select, which cleared that path, but
-  both builds then missed on the graph store's sequencer, from its round
-  register through the pick of the next round to the current record
-  (``u_bp_engine.u_graph_store.u_issue.u_seq``): ``make synth`` by -235.0 ps
-  and ``make synth-test`` by -129.5 ps. That change was taken back
-  before the release, so the best figure of the release RTL is the first. A one-hot
-  copy of the sequencer's round register, kept beside it, would take the
-  decode and its fanout off that path, and was not built. ``make
-  synth-test`` at commit 10c45f7 meets with +119.1 ps.
-- ``make synth-graph_store`` at commit 10c45f7 misses its netlist timing at
-  90 endpoints (worst -279.9 ps) and meets its layout estimate with 25 ps.
-  The worst path starts at the input ``eng_gs_leg_start``, which a unit
-  alone takes a third of the cycle after the edge although the engine
-  control forms it from its state register, and the worst path between
-  registers (-31.9 ps) is the sequencer's path above. The netlist of that
-  run is proved equal to its RTL.
+- Margin of the ring's path, after two attempts: ``make synth`` at commit
+  0b9d1bf meets the clock, and every path that missed in earlier runs has at
+  least 296 ps in its netlist timing except the one into the ingest ring's
+  room bits (``u_ingest.u_ring.room_q``), which has +55.2 ps against the
+  100 ps asked of it. The path starts at the scheduler's ``ld_ctx_q`` and
+  runs through the graph store loader's logic that forms ``eng_ing_rd_valid``
+  into the ring's choice between a waiting carry and a new round. The first
+  attempt replaced the ring's used-count compare with room bits per round
+  length (the path had missed in the test build before). The second made that
+  choice on the loader's read of the cycle before, which gave 654 ps in
+  ``make synth-ingest``, but ``tb_ingest`` then tripped the checker assertion
+  ``a_job_hold`` (see Weaknesses) and the change was taken out. ``make
+  synth-test`` has +657.9 ps on the same path.
 - Carry wait with one context, after two attempts: ``make perf-one``
   (``cols2048_one``) on commit 10c45f7 counts ``IDLE_PRIOR`` 0 and
   ``IDLE_INGEST`` 0, as targeted, and ``IDLE_CARRY`` 555. The decode start
@@ -67,19 +56,30 @@ Missed targets
   with the export sweep) and not built. At full size, on
   ``full_size_tiles`` (``make perf-full``, commit 10c45f7), ``IDLE_PRIOR``
   and ``IDLE_INGEST`` are 0 and ``IDLE_CARRY`` is 1,772 over 10 windows.
+  The carry lookup is now registered for the clock, so a carry's first beat
+  of a round, and any beat after a change in its context, waits one cycle
+  more: ``make perf-one`` counts ``IDLE_CARRY`` 568 at commit 7d9490c.
 
 Weaknesses
 ----------
 
-- Clock margin: the layout estimates of ``make synth`` and ``make
-  synth-test`` at commit 10c45f7 meet the clock with only 7 ps and 8 ps, and
-  that of ``make synth-ingest`` with 22 ps. Runs move paths by tens to
-  hundreds of picoseconds without a change of their logic (the test build
-  missed by -293.5 ps at commit c830c22 and meets by +119.1 ps at commit
-  10c45f7, on paths that did not change), so any later run can fail. The
-  ring's used count, the latest path of commit c830c22, now starts from
-  decoded head fields and no longer shows among the worst paths. The
-  synthesis note has the figures.
+- Clock margin: ``make synth`` at commit 0b9d1bf meets the clock with
+  +9.5 ps in its netlist timing and +5 ps in its layout estimate, and ``make
+  synth-test`` with +29.8 ps and +14 ps. The latest paths are new: the
+  register block's table bus into the write data of the schedule RAMs
+  (through the table decode and the parity of the written word), the box-plus
+  merge of a prior generator lane, the VNU sweep's hold mask and, in the
+  test build's estimate, the schedule bank register into the PWL word check.
+  Runs move paths by tens to hundreds of picoseconds without a change of
+  their logic, so any later run can fail on these. The synthesis note has
+  the figures.
+- ``tb_ingest`` holds the job offered to the scheduler with the checker
+  assertion ``a_job_hold``, while the issue marks an offered job aborted when
+  an abort meets it before the handover, as the microarchitecture note asks.
+  With the ring's arbitration one cycle later (the second attempt above) the
+  random test of seed 1 reached that case and the assertion fired. The
+  released RTL does not reach it in any test, and which side is to change
+  was not decided.
 - The fix of design-review row C3 (the commit of a window stopped by a graph
   error waits while the loader still holds its job) is checked by
   ``tb_sched`` and the scheduler's checker. ``top_abort_fill`` places aborts

@@ -312,38 +312,47 @@ Synthesis
    :header-rows: 1
 
    Target, Commit, Cells, Registers, Macros, Area, Macro area, Netlist slack, Layout estimate, Failing endpoints, Peak memory
-   ``make synth``, 31745c1, "3,067,593", "675,213", 316, "988,565", "547,727", -169.7, +8, 18, 9.4 GB
-   ``make synth-test``, 31745c1, "1,764,768", "346,194", 165, "574,224", "321,347", +70.5, +5, 0, 5.6 GB
+   ``make synth``, 0b9d1bf, "3,131,970", "702,309", 271, "997,273", "544,018", +9.5, +5, 0, 9.3 GB
+   ``make synth-test``, 0b9d1bf, "1,831,079", "373,726", 120, "582,645", "317,638", +29.8, +14, 0, 5.8 GB
 
-Both runs are of the RTL with the post-processor, which adds some 240,000
-cells and 49,000 registers (``lbv_osd`` and ``lbv_osd_rows``) to either build.
-``make synth`` took 4 minutes and ``make synth-test`` 3. The test build meets
-the clock. The full-size block meets it in the layout estimate but misses in
-the netlist timing by -169.7 ps at 18 endpoints, all in the ingest's window
-unit (``u_ingest.u_window.seq_q`` and ``cur_base_q``, from the issue's
-round-robin pointer ``u_ingest.u_issue.rr_q``), whose RTL the post-processor
-did not change. The same RTL there met with +28.0 ps at commit c10f8d4 and
-missed by -24.7 ps at commit d0c6c68, so this path moves by some 200 ps from
-run to run. At the release RTL (commit 10c45f7) the block missed by -145.3 ps
-at 32 endpoints, on a path inside the ingest's window unit from the
-experiment cursor (``u_ingest.u_window.cur_idx_q``) through the select of
-the current experiment, the subtract of the rounds present and the
-full-window compare to the enable of an experiment's valid bit
-(``u_ingest.u_window.exp_q``, 29 cells). Its cursor drives 49 loads unbuffered
-in the netlist timing, which takes 680 ps of the path. At commit c830c22 the
-same block met with +10.7 ps, its latest path then in the ring's used count,
-which the ring now forms from decoded head fields.
+Both builds meet the clock, alone on the machine, in 3 minutes 25 seconds and
+2 minutes 17 seconds. The engine's delay line now keeps its Benes control and
+bank addresses in flops, which took 45 register files out of the full-size
+block and 45 out of the test build, and added about 34,000 registers to each.
 
-A second attempt formed the rounds present and the
-full-window test for both experiment entries ahead of the cursor select.
-``make synth-ingest`` then met with +233.7 ps and +106 ps in the layout
-estimate, but both builds of the block missed in the netlist timing on the
-graph store's sequencer instead, from its round register
-(``u_bp_engine.u_graph_store.u_issue.u_seq.round_q``) through the pick of
-the next round to the current record: ``make synth`` by -235.0 ps at 11
-endpoints and ``make synth-test`` by -129.5 ps at 8 endpoints, with +9 ps and
-+19 ps in the layout estimates. That change was taken back before
-the release. Known issues lists the miss.
+The paths that missed in earlier runs were restructured, and the netlists of
+both runs were timed again for them by name:
+
+.. csv-table::
+   :header-rows: 1
+
+   Path, ``make synth``, ``make synth-test``
+   "ingest issue's pick (``rr_q``) onward", +296.7, "+1,292.2"
+   "taken window into the sequence numbers (``seq_q``)", "+1,418.0", "+1,480.4"
+   "experiment cursor (``cur_idx_q``) onward", +845.2, +870.0
+   "into the experiments (``exp_q``)", +350.9, +360.4
+   "into the carry lookup register (``qry_*``)", +303.5, +318.1
+   "ring's used count (``used_q``) onward", +733.5, +789.3
+   "into the ring's room bits (``room_q``)", +55.2, +657.9
+   "sequencer's round registers onward", +608.0, +675.6
+   "into the sequencer's current record", +576.8, +459.9
+   "schedule bank register (``bank_q``) onward", +548.8, +580.5
+   "into the schedule path's stage 2 and 3 checks", +319.5, +345.8
+
+Every one has more than the 100 ps asked but the path into the ring's room
+bits of the full-size block, which starts at the scheduler's ``ld_ctx_q`` and
+runs through the graph store loader's logic that forms ``eng_ing_rd_valid``.
+Known issues lists it with its two attempts.
+
+The latest paths of both builds are new and have little margin:
+
+- ``make synth``: the register block's table bus (``bus_q``) through the
+  table decode and the parity of the written word into the write data of
+  the schedule RAMs (+9.5 ps, depth 17). The layout estimate's latest path
+  is the box-plus merge of a prior generator lane (+5 ps).
+- ``make synth-test``: the VNU sweep's hold mask (+29.8 ps, depth 33). The
+  layout estimate's latest path runs from the schedule bank register into
+  the PWL word check (+14 ps).
 
 The units alone, at their default sizes. Area counts the macros, which only
 the check-node processor (its check state) and the graph store (its record
@@ -358,29 +367,21 @@ pool) hold when synthesized alone.
    ``make synth-hazard_sb``, 10c45f7, "124,605", "20,482", "18,602", +257.9, +262, 0, 0.8 GB
    ``make synth-post_mem``, ae2b7ff, "850,082", "229,504", "123,724", +310.3, +594, 0, not recorded
    ``make synth-vnu``, c68f9f5, "920,326", not recorded, not recorded, +117.6, +21, 0, 2.8 GB
-   ``make synth-graph_store``, 10c45f7, "346,651", "61,698", "140,954", -279.9, +25, 90, 2.1 GB
+   ``make synth-graph_store``, d980959, "347,175", "62,063", "141,111", +98.0, +4, 0, 2.5 GB
    ``make synth-dma``, 10c45f7, "2,633", 614, 372, +562.2, +619, 0, 0.1 GB
    ``make synth-sched``, 0e477c0, "15,517", not recorded, not recorded, +150.9, +154, 0, 0.1 GB
-   ``make synth-ingest``, 10c45f7, "41,747", "9,629", "11,222", +232.8, +22, 0, 0.3 GB
+   ``make synth-ingest``, 7d9490c, "42,586", not recorded, "11,344", +252.5, +37, 0, 0.3 GB
    ``make synth-osd``, 31745c1, "216,774", "41,418", "32,525", +284.5, +129, 0, 1.5 GB
    ``make synth-osd_rows``, c10f8d4, "31,060", "5,209", "4,136", +731.0, +207, 0, 0.3 GB
 
-Two attempts brought ``lbv_osd`` to the clock. The first run missed by
--307.0 ps at the gathered rows' write (the slot compare and port select
-feeding 33,000 matrix flops, with the gather pulse on the path) and by -25.1 ps
-at the rank of an appended column. The row slots now count from the register
-alone, the rows are written a cycle after their bank select, and the rank is
-summed a cycle after its comparisons, with the solve waiting for the last
-rank.
-
-``make synth-graph_store`` misses in its netlist timing at 90 endpoints and
-meets in its layout estimate with 25 ps. Its worst path (-279.9 ps) runs from
-the input ``eng_gs_leg_start``, which takes the default third of the cycle
-although the engine control forms it from its state register, to the enables
-of the record pool's RAMs. Its worst path between registers (-31.9 ps) is
-the sequencer's path from ``round_q`` to the current record, the one that
-the second attempt above made the block's latest. At commit a78a05c it met
-with +50.7 ps.
+The graph store's worst paths alone are an input (``conv_gs_stop``, +98.0 ps,
+at a third of the cycle) and the scoreboard's ``ahead_blocked_q`` (+100.0 ps),
+and its layout estimate meets by 4 ps on the same scoreboard path. The
+pool's table bus now decodes at the input and registers the commit, and the
+issue splits the record parity, the bank range check and the edge count at
+its resolve register. The ingest's worst path alone is the input
+``regs_ing_abort`` (+252.5 ps), and its layout estimate meets by 37 ps from
+``eng_ing_rd_valid``, which a unit alone takes at a third of the cycle.
 
 Layout
 ~~~~~~
