@@ -70,14 +70,36 @@ syn_summary = { cat $(1)/results.rpt && grep -h "FLOW-040" $(1)/synth.log && \
       $(1)/path_reg2reg.rpt $(1)/path_in2reg.rpt $(1)/path_reg2out.rpt $(1)/path_in2out.rpt && \
   echo "failing endpoints $$(grep -c '^Endpoint' $(1)/failing.rpt)"; }
 
+# Watched paths of the whole block, one report each. A path that names no
+# register of the netlist fails the run.
+# $(1): run folder
+SYN_WATCH := syn/watched_paths.txt
+syn_watch_script = awk -v dir=$(abspath $(1)) '!/^\#/ && NF == 3 { \
+	  from = ($$2 == "-") ? "" : $$2; to = ($$3 == "-") ? "" : $$3; \
+	  gsub(",", " ", from); gsub(",", " ", to); \
+	  printf "set missing {}\nforeach pattern {%s %s} { if {[llength [get_cells $$pattern]] == 0} { lappend missing $$pattern } }\n", from, to; \
+	  printf "if {[llength $$missing]} { set file [open %s/watch_%s.rpt w]; puts $$file \"nothing named $$missing\"; close $$file } else {\n", dir, $$1; \
+	  printf "  report_checks -path_delay max%s%s -format end > %s/watch_%s.rpt\n}\n", \
+	    (from == "") ? "" : " -from [get_cells {" from "}]", (to == "") ? "" : " -to [get_cells {" to "}]", dir, $$1 }' \
+	  $(SYN_WATCH) > $(1)/watch.tcl
+syn_watch_summary = for name in $$(awk '!/^\#/ && NF == 3 { print $$1 }' $(SYN_WATCH)); do \
+	  awk -v name=$$name '/^Endpoint/ { end = $$2; sub(/,$$/, "", end); \
+	    slack = $$4; sub(/,$$/, "", slack); \
+	    printf "watch %-18s slack %10s  %s -> %s\n", name, slack, $$NF, end; found = 1 } \
+	    /^nothing named/ { print "watch " name ": " $$0 } \
+	    END { if (!found) { printf "watch %-18s no path\n", name; exit 1 } }' $(1)/watch_$$name.rpt || exit 1; \
+	done
+
 # One synthesis run. $(1): top module, $(2): sources, $(3): parameters, $(4): run folder,
-# $(5): stages folder that guides the equivalence check, or empty.
+# $(5): stages folder that guides the equivalence check, or empty, $(6): watch the
+# paths of SYN_WATCH when not empty.
 # The layout estimate passes only on note FLOW-040 saying that the clock is
 # met, so a missing note or any other wording fails the run.
 define SYN_RUN
 	@mkdir -p $(4)
 	$(if $(5),@rm -rf $(5))
 	printf '%s\n' $(2) > $(4)/files.f
+	$(if $(6),$(call syn_watch_script,$(4)))
 	$(GATESYN) -e "set_thread_count $(SYN_THREADS)" \
 	  "read_liberty {$(SYN_LIBS) $(SYN_MACRO_LIBS)}" \
 	  "set_dont_use {$(SYN_DONT_USE)}" \
@@ -98,11 +120,13 @@ define SYN_RUN
 	  $(call syn_group,[all_inputs -no_clocks],[all_registers],in2reg,$(4)) \
 	  $(call syn_group,[all_registers],[all_outputs],reg2out,$(4)) \
 	  $(call syn_group,[all_inputs -no_clocks],[all_outputs],in2out,$(4)) \
+	  $(if $(6),"source $(abspath $(4))/watch.tcl") \
 	  "puts \"worst setup slack [worst_slack -max] ps\"" \
 	  "if {[worst_slack -max] < 0} { puts {negative setup slack}; exit 1 }" \
 	  > $(4)/synth.log 2>&1; \
 	status=$$?; \
 	$(call syn_summary,$(4)) > $(4)/timing.txt || status=1; \
+	$(if $(6),( $(call syn_watch_summary,$(4)) ) >> $(4)/timing.txt || status=1;) \
 	cat $(4)/timing.txt; \
 	estimate=$$(grep -h "\[FLOW-040\]" $(4)/synth.log); \
 	if test -z "$$estimate" || echo "$$estimate" | grep -vq "the clock of [0-9.]* ps is met with [0-9.]* ps to spare"; then \
@@ -115,12 +139,12 @@ endef
 # Full-size block
 synth:
 	@test -f rtl/lbv.f || { echo "synth: rtl/lbv.f is missing"; exit 1; }
-	$(call SYN_RUN,lbv_top,$(syn_top_files),,$(SYN_DIR)/top)
+	$(call SYN_RUN,lbv_top,$(syn_top_files),,$(SYN_DIR)/top,,watch)
 
 # Block at the test build sizes
 synth-test:
 	@test -f rtl/lbv.f || { echo "synth-test: rtl/lbv.f is missing"; exit 1; }
-	$(call SYN_RUN,lbv_top,$(syn_top_files),$(SYN_TEST_PARAMS),$(SYN_DIR)/top_test)
+	$(call SYN_RUN,lbv_top,$(syn_top_files),$(SYN_TEST_PARAMS),$(SYN_DIR)/top_test,,watch)
 
 # Engine units alone. Every unit runs, and the target fails if any of them failed.
 synth-units:
