@@ -44,6 +44,7 @@ class PhenomenologicalDem:
         self.code = code
         self.meas_errors = meas_errors
         self.static = static  # one fixed LLR per column of the full block, replacing the mechanisms
+        self.mechanism_edit = None  # (pos, column, mechanisms) to the column's own list
         self.h = code.hx
         self.obs = code.lx
         self.checks, self.n = self.h.shape
@@ -88,6 +89,8 @@ class PhenomenologicalDem:
                 observables.append([])
                 boundary.append([(1, check)])
                 kinds.append("meas")
+            if self.mechanism_edit is not None:
+                mech = self.mechanism_edit(pos, column, mech)
             if self.static is not None:
                 mech = [(MECH_STATIC, int(self.static[column]))]
             mechanisms.append(mech)

@@ -36,10 +36,11 @@ class Bench:
     """Code, compiled templates, table images and schedules shared by every context of a case."""
 
     def __init__(self, code, width, phases, seed, priors="static", meas_errors=True, idle=None,
-                 transport=None, sched_slots=None):
+                 transport=None, sched_slots=None, mechanisms=None):
         self.code = cases.build_code(code, seed) if isinstance(code, str) else code
         self.physical = dem.PhenomenologicalDem(
             self.code, meas_llr=int(noise.quantize(noise.llr(noise.READOUT_P))), meas_errors=meas_errors)
+        self.physical.mechanism_edit = mechanisms
         self.ion_slots = self.physical.n + (self.physical.checks if meas_errors else 0)
         if idle is None:
             idle, transport = noise.synthetic_schedules(cases.NUM_SCHEDULES, seed + 1, self.ion_slots)
@@ -848,6 +849,147 @@ def sched_change(root):
     write_case(root, "sched_change", SCHED_ABOUT, bench, contexts, stream, relay=(0, 1, 0), corr=True)
 
 
+# SLOT SPREAD
+
+SPREAD_SEED = 1801
+SPREAD_LAST_SLOT = noise.NUM_SLOTS - 1
+SPREAD_EXPERIMENTS = ((0, 4, 3, (1, 1, 1, 5, 9)), (1, 3, 2, (7, 2, 1, 6)))  # ctx, C, P, experiment lengths
+SPREAD_SHORT = {3: 160, 20: 200}  # schedules whose directory count stops short of the last slot
+SPREAD_MAX_TICKS = 64 * 63  # below the saturated end of the PWL table
+SPREAD_SCALE = 0.5
+
+
+class SlotSpread:
+    """Mechanism lists whose slots run through every ion slot in each template, in random order."""
+
+    def __init__(self, seed):
+        self.seed = seed
+        self.lists = {}
+
+    def __call__(self, pos, column, mechanisms):
+        if pos not in self.lists:
+            self.lists[pos] = {}
+            self.rng = np.random.default_rng(self.seed + pos)
+            self.draws = []
+        if column not in self.lists[pos]:
+            self.lists[pos][column] = self.spread(mechanisms)
+        return self.lists[pos][column]
+
+    def slot(self, taken):
+        while True:
+            if not self.draws:
+                order = list(self.rng.permutation(noise.NUM_SLOTS))
+                # Slots 0 and 255 come early, so even a short block reads both.
+                for end in (0, SPREAD_LAST_SLOT):
+                    order.remove(end)
+                    order.insert(int(self.rng.integers(0, 48)), end)
+                self.draws = order
+            for i, slot in enumerate(self.draws):
+                if slot not in taken:
+                    return int(self.draws.pop(i))
+            self.draws = []
+
+    def spread(self, mechanisms):
+        static = [m for m in mechanisms if m[0] == dem.MECH_STATIC]
+        count = int(self.rng.integers(2, 5 - len(static)))
+        kinds = [dem.MECH_IDLE] + [int(k) for k in self.rng.choice([dem.MECH_IDLE, dem.MECH_TRANSPORT],
+                                                                   size=count - 1)]
+        self.rng.shuffle(kinds)
+        taken = set()
+        result = list(static)
+        for kind in kinds:
+            slot = self.slot(taken)
+            taken.add(slot)
+            result.append((kind, slot))
+        return result
+
+
+def spread_schedules(count, seed):
+    rng = np.random.default_rng(seed)
+    idle = np.zeros((count, noise.NUM_SLOTS), dtype=np.int64)
+    transport = np.zeros((count, noise.NUM_SLOTS), dtype=np.int64)
+    for schedule in range(count):
+        idle[schedule] = rng.choice(SPREAD_MAX_TICKS, size=noise.NUM_SLOTS, replace=False)
+        transport[schedule] = rng.permutation(noise.NUM_SLOTS)
+    return idle, transport
+
+
+def spread_llr_tables(seed):
+    rng = np.random.default_rng(seed)
+    values = [int(v) for v in rng.choice(np.arange(-120, 121), size=64, replace=False)]
+    slopes = [int(v) for v in rng.integers(-40, 41, size=64)]
+    heat = [int(v) for v in rng.permutation(np.arange(-127, 128))] + [int(rng.integers(-127, 128))]
+    return values, slopes, heat
+
+
+SPREAD_ABOUT = [
+    "Idle and transport mechanisms that read every ion slot, with each round on its own schedule. In",
+    "every template the mechanisms of the column block run through all 256 ion slots in a random",
+    "order, slots 0 and 255 included, with two to four mechanisms per column, idle and transport in",
+    "random places of the list and never two on one slot. Every round of the stream names a schedule",
+    "of its own. Each schedule gives its slots distinct idle ticks (below 4,032, so that none reads",
+    "the saturated end of the PWL table) and a permutation of 0 to 255 as transport counts. The directory",
+    " and that of ".join(f"{'of ' if i == 0 else ''}schedule {s} stops at {c} slots"
+                         for i, (s, c) in enumerate(SPREAD_SHORT.items())) + ",",
+    "and the entries past the count must read as zero ticks and zero transports.",
+    "The PWL table holds distinct LLRs of both signs with random slopes, and the heating table",
+    "distinct LLRs of both signs, so a value taken from another slot, round or mechanism changes the",
+    "column's prior.",
+    "",
+    "Context 0 (C = W = 4) sends three one-round experiments back to back, then experiments of 5 and",
+    "9 rounds whose last windows hold one round. Context 1 (C = 3) sends experiments of 7, 2, 1 and",
+    "6 rounds, so its windows hold 4, 3, 2 or 1 rounds. The two streams interleave packet by packet.",
+    "",
+    "How the slots matter, from the reference model's results of the 14 windows: every window changes",
+    "when each mechanism reads the slot one above or one below its own, or the slot of the mechanism",
+    "read before it, and in every build option set. Reading slot 1 for slot 0 changes 11 windows (10",
+    "without the heating term), and reading slot 254 for slot 255 changes 13 (9). Giving every round",
+    "the schedule of the context's next round changes all 14, and that of its previous round 13 (all",
+    "but the context's first window, which keeps its own). Reading the entries past the short counts",
+    "as stored changes the 3 windows that hold those rounds, with or without the heating term.",
+]
+
+
+def prior_slot_spread(root):
+    code = cases.build_code("bb72", SPREAD_SEED)
+    rounds = sum(sum(lengths) for _, _, _, lengths in SPREAD_EXPERIMENTS)
+    idle, transport = spread_schedules(rounds, SPREAD_SEED)
+    bench = Bench(code, 4, 2, SPREAD_SEED, priors="schedule", idle=idle, transport=transport,
+                  mechanisms=SlotSpread(SPREAD_SEED))
+
+    images = bench.images
+    tables.schedule_images(idle, transport, noise.NUM_SLOTS, images)
+    rng = np.random.default_rng(SPREAD_SEED + 2)
+    for schedule, count in SPREAD_SHORT.items():
+        first = schedule * noise.NUM_SLOTS
+        images.put(tables.SCHED_DIR, schedule, [first | (count << 16)])
+        idle[schedule, count:] = 0
+        transport[schedule, count:] = 0
+        for i in range(count, noise.NUM_SLOTS):
+            images.put(tables.SCHED, first + i, [int(rng.integers(1, 1 << 16)) | (int(rng.integers(1, 256)) << 16)])
+    values, slopes, heat = spread_llr_tables(SPREAD_SEED + 3)
+    bench.pwl, bench.heat = (values, slopes), heat
+    tables.pwl_images(values, slopes, images)
+    tables.heat_images(heat, images)
+    for pos in range(dem.NUM_POSITIONS):
+        used = {slot for mechs in bench.decoder.template(pos).mechanisms for kind, slot in mechs
+                if kind != dem.MECH_STATIC}
+        if not {0, SPREAD_LAST_SLOT} <= used:
+            raise RuntimeError(f"prior_slot_spread: position {pos} does not read slots 0 and {SPREAD_LAST_SLOT}")
+
+    contexts = []
+    schedule = 0
+    for ctx, commit, phases, lengths in SPREAD_EXPERIMENTS:
+        context = Context(bench, ctx, commit, phases=phases)
+        for number, length in enumerate(lengths):
+            context.add(length, SPREAD_SEED + 10 * ctx + number, sched_ids=range(schedule, schedule + length),
+                        scale=SPREAD_SCALE)
+            schedule += length
+        contexts.append(context)
+    stream = interleave(*[c.packets() for c in contexts]) + ["Q"]
+    write_case(root, "prior_slot_spread", SPREAD_ABOUT, bench, contexts, stream, relay=(0, 1, 0), corr=True)
+
+
 # EQUAL WEIGHTS
 
 EQUAL_SEED = 2401
@@ -898,7 +1040,7 @@ def relay_equal_weight(root):
 
 CASES = [graph_error, graph_error_tail, memory_sign, last_row_flip, one_round_windows, stale_carry,
          relay_all_fail, sched_change, relay_late_leg, relay_register, relay_long_legs, long_leg0,
-         relay_two_solutions, relay_lighter, relay_equal_weight]
+         relay_two_solutions, relay_lighter, relay_equal_weight, prior_slot_spread]
 
 
 def generate(root, only=None):
