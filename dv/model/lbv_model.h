@@ -23,6 +23,9 @@ void lbvm_beat(unsigned long long data, int last);
 void lbvm_res_beat(unsigned long long data, int last);
 int lbvm_res_check(char *msg_out_256);
 int lbvm_outstanding(int ctx);
+/* Most iterations of one normal result checked so far, before the header's
+   modulo 256 */
+int lbvm_most_iterations(void);
 int lbvm_violations(char *msg_out_256);
 
 /* TABLE PARITY

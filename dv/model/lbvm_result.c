@@ -234,6 +234,10 @@ static void check_received(struct lbvm_window *window, int converged, int corr_b
 }
 
 /* VERDICT */
+static int most_iterations;
+
+int lbvm_most_iterations(void) { return most_iterations; }
+
 int lbvm_res_check(char *msg_out_256)
 {
   static uint64_t normal[MAX_RESULT_BEATS];
@@ -322,6 +326,7 @@ int lbvm_res_check(char *msg_out_256)
       lbvm.windows++;
     }
     lbvm.iterations += (uint32_t)decoded->dec.iterations;
+    if (decoded->dec.iterations > most_iterations) most_iterations = decoded->dec.iterations;
     lbvm.legs += (uint32_t)decoded->dec.legs;
     if (decoded->dec.decoded && !decoded->dec.converged) lbvm.unconverged++;
     if (decoded->dec.osd != OSD_NONE) {

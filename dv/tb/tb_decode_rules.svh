@@ -81,16 +81,25 @@
   // +min_legs=<n>, +min_graph_errors=<n> and +min_undecoded=<n> ask for a
   // result of that many legs and that many results with graph_error, all or
   // not decoded, so a test cannot pass without reaching what it is for.
+  // +min_iterations=<n> asks for a result of that many iterations in the
+  // model, which the header shows only modulo 256.
   task automatic decode_rules_end();
     int unsigned min_legs = 0;
     int unsigned min_graph_errors = 0;
     int unsigned min_undecoded = 0;
+    int unsigned min_iterations;
     int unsigned legs_seen = 0;
     int unsigned undecoded = 0;
     int unsigned graph_errors = 0;
     void'($value$plusargs("min_legs=%d", min_legs));
     void'($value$plusargs("min_graph_errors=%d", min_graph_errors));
     void'($value$plusargs("min_undecoded=%d", min_undecoded));
+    if ($value$plusargs("min_iterations=%d", min_iterations)) begin
+      $display("decode rules: most iterations of one result %0d (model)", lbvm_most_iterations());
+      if (lbvm_most_iterations() < int'(min_iterations))
+        control.fail($sformatf("no result ran %0d iterations (most %0d)", min_iterations,
+                               lbvm_most_iterations()));
+    end
     foreach (relay_headers[i]) begin
       logic [63:0] header = relay_headers[i];
       if (header[5]) continue;
@@ -115,9 +124,10 @@
   // PHASE COUNT CHANGED UNDER A DECODING WINDOW
   // Context 0's first experiment is sent, and inside the decode of the window
   // after result relay_target the host clears CFG0.enable and writes CFG0
-  // with the other phase count (or +new_phases=<n>). That window must finish
-  // normally with every leg on the count it started with, which the model
-  // predicts. The context is then enabled again with the new count for the
+  // with the other phase count (or +new_phases=<n>), and with +new_limit=<n>
+  // also CFG1 with that iteration limit. That window must finish normally
+  // with every leg on the count and limit it started with, which the model
+  // predicts. The context is then enabled again with the new values for the
   // rest of the stream.
   function automatic bit decode_rules_test(string name);
     return name == "phase_change";
@@ -134,6 +144,8 @@
     int unsigned header_index;
     int unsigned min_legs = 3;
     int unsigned new_phases;
+    int unsigned new_limit;
+    int unsigned cfg1;
 
     void'($value$plusargs("relay_target=%d", relay_target));
     void'($value$plusargs("relay_steps=%d", relay_steps));
@@ -167,6 +179,14 @@
     host.write(ctx_reg(0, CtxCfg0), changed);
     $display("[%0d] CFG0 of context 0 from %h to %h with RECORDS grown by %0d, %0d results outstanding",
              control.cycle, cfg0, changed, value - start_value, lbvm_outstanding(-1));
+
+    // Iteration limit rewritten too
+    if ($value$plusargs("new_limit=%d", new_limit)) begin
+      void'(lbvm_reg_predict(ctx_reg(0, CtxCfg1), cfg1));
+      host.write(ctx_reg(0, CtxCfg1), (cfg1 & ~32'h00FF_0000) | ((new_limit & 'hFF) << 16));
+      $display("[%0d] iteration limit of context 0 from %0d to %0d", control.cycle, cfg1[23:16],
+               new_limit);
+    end
     wait (!stream_running);
     wait_results("phase change");
 

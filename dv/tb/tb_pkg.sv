@@ -29,6 +29,7 @@ package tb_pkg;
   );
   import "DPI-C" function int lbvm_res_check(output byte message[256]);
   import "DPI-C" function int lbvm_outstanding(int ctx);
+  import "DPI-C" function int lbvm_most_iterations();
   import "DPI-C" function int lbvm_violations(output byte message[256]);
   import "DPI-C" function void lbvm_host_init(
     int mech_entries,

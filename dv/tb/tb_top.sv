@@ -198,6 +198,17 @@ module tb_top #(
     syn_beats++;
   endfunction
 
+  // With +abort_hold the round port must stay low for the three cycles after
+  // each CMD.abort write of a built context.
+  bit abort_hold_check;
+  int unsigned abort_hold_left;
+  int unsigned abort_holds;
+
+  function automatic bit is_abort(int unsigned addr, int unsigned data);
+    addr &= 'hFFFC;
+    return addr >= CtxBase && addr < CtxBase + CtxStride * NumCtx && addr % CtxStride == CtxCmd && data[0];
+  endfunction
+
   // A SEQ read tells the model which windows the block has formed, so a
   // read that returns before a swap is pushed shows they keep their bank.
   int unsigned read_addr[$];
@@ -225,9 +236,21 @@ module tb_top #(
           if (closes_context(write_addr[k], write_data[k], hdr_ctx(syn_if.tdata))) header_first = 1;
       if (header_first) syn_beat_taken();
 
+      // Round port held after an abort
+      if (abort_hold_left > 0) begin
+        if (syn_if.tready)
+          control.fail($sformatf("s_axis_syn_tready high %0d cycles after a CMD.abort write",
+                                 4 - abort_hold_left));
+        abort_hold_left--;
+      end
+
       while (write_addr.size() > 0 && write_data.size() > 0) begin
         if (trace_registers)
           $display("[%0d] register write %h: %h", control.cycle, write_addr[0], write_data[0]);
+        if (abort_hold_check && is_abort(write_addr[0], write_data[0])) begin
+          abort_hold_left = 3;
+          abort_holds++;
+        end
         lbvm_reg_write(write_addr.pop_front(), write_data.pop_front());
       end
 
@@ -263,6 +286,8 @@ module tb_top #(
           end
         end
       end
+    end else begin
+      abort_hold_left = 0;
     end
   end
 
@@ -704,6 +729,10 @@ module tb_top #(
     writable.push_back(RegTblEntry);
     writable.push_back(RegTblWord);
     writable.push_back(RegTblErr);
+    writable.push_back('h03C);  // OSD
+    writable.push_back('h080);  // DESC0
+    writable.push_back('h084);  // DESC1
+    writable.push_back('h088);  // DESC2
     writable.push_back(RegId);
     writable.push_back(RegBuild);
     writable.push_back(RegVersion);
@@ -762,6 +791,10 @@ module tb_top #(
         "results: %0d converged, %0d truncated, %0d aborted, %0d graph error, %0d parity error",
         res_flags[0], res_flags[1], res_flags[2], res_flags[3], res_flags[4]);
     report_counters();
+    if (abort_hold_check) begin
+      $display("round port held after %0d CMD.abort writes", abort_holds);
+      if (abort_holds == 0) control.fail("+abort_hold: no CMD.abort write was made");
+    end
     osd_end();
     decode_rules_end();
     report_leg_gaps();
@@ -983,6 +1016,7 @@ module tb_top #(
     if ($value$plusargs("relay=%h", relay_value)) relay_override = 1;
     if ($value$plusargs("osd=%h", osd_value)) osd_override = 1;
     trace_registers = $test$plusargs("trace_registers");
+    abort_hold_check = $test$plusargs("abort_hold");
     $display("test %s case %s seed %0d build relay %0d heat %0d corr %0d", test_name, case_dir,
              seed, HasRelay, HasHeat, HasCorr);
 
