@@ -292,15 +292,42 @@ Weaknesses
 - The specification does not say what ``RELAY`` values of legs 5 to 7 or of
   0, 6 or 7 solutions do. The model clamps the legs to 4 and takes 0
   solutions as 1, and ``top_spec_relay_clamp`` passes on that reading.
-- Rules that no test checks: round numbers counted modulo 2^16, a first round
-  held behind two earlier experiments, ``OSD`` sampled at decode start (the
-  model takes it when the window is formed, so no test writes it under
-  traffic), one result for a graph that breaks another compiler rule, and
-  the counters' wrap at 2^32. A swap in the exact cycle of a window's
-  formation, a write-one-to-clear meeting its event and a ``TBL_ERR`` write
-  meeting a parity error are never placed at the top level, and are left to
-  the ingest's and the registers' unit tests. The testbench's specification
-  map (``dv/tb/README.rst``) lists each rule with its test or its reason.
+- Rules that no test checks:
+
+  - round numbers counted modulo 2^16, because an experiment of 65,536
+    rounds is too long to simulate;
+  - ``ALPHA_BETA`` and ``OSD`` sampled at decode start, because the model
+    takes both when the window is formed, so no test writes them under
+    traffic;
+  - that P of 2 and of 3 would decode the target window of
+    ``top_spec_phase_change`` differently, so that test could pass on a block
+    that ignored the write;
+  - one result for a graph that breaks another compiler rule, because such a
+    graph has no defined result for the model to predict;
+  - that only the detector reads of a carry-waiting window's first three
+    rounds wait for the carry, because the ports show neither, and no unit
+    test requires the later rounds to be read during the wait;
+  - what ``DECODE_CYCLES``, ``RECORDS``, ``EDGES``, ``STALLS``,
+    ``IDLE_PRIOR``, ``IDLE_INGEST``, ``IDLE_CARRY`` and ``FIRST_PRIOR``
+    count, that post-processor passes count in none of them, and that the
+    engine is not idle while the post-processor runs, because the model does
+    not predict these counters. ``top_decode_hold`` checks only that
+    ``DECODE_CYCLES`` stays put during a carry wait, ``OSD_CYCLES`` is
+    checked only to be nonzero exactly with ``OSD_WINDOWS``, and
+    ``IDLE_CARRY`` is checked in the scheduler's unit test;
+  - that the commit reads no word of a window flagged before decode, because
+    no test stores a bad commit word that only such windows read (the
+    engine's side is checked by ``top_spec_graph_cs_engine``);
+  - the counters' wrap at 2^32.
+
+  A first round held behind two earlier experiments is checked only in the
+  ingest's unit test, and a graph error met by a post-processor pass only in
+  the engine's, as neither can be told apart or set up at the ports. A swap
+  in the exact cycle of a window's formation, a write-one-to-clear meeting
+  its event and a ``TBL_ERR`` write meeting a parity error are never placed
+  at the top level, and are left to the ingest's and the registers' unit
+  tests. The testbench's specification map lists each rule with its test or
+  its reason.
 - ``top_spec_rewrite_relay`` runs windows of five legs across a table bank
   swap, but the ports do not show that a leg restart landed after the swap
   itself. ``top_relay_bank`` checks that every leg of a window uses the bank
