@@ -493,6 +493,12 @@ beats, updated from the same sums as the count. The head's length and context
 then pick one register bit, and no compare of the count lies ahead of the
 commit select.
 
+A waiting carry holds back new rounds, except while the loader read the ring
+in the cycle before. The loader's read valid arrives late, so we keep it off
+the commit select and the used counts, and use it only to hold the carry off
+the shared read port. A carry may therefore wait one more cycle, or one
+round, after a load ends. Frees are not affected.
+
 The parser keeps the free-running cycle count of the clean ``tlast`` beat of
 every round with the round's event. At the round's commit the ring writer
 writes it beside the schedule ID into the job information RAM, which holds 128

@@ -127,8 +127,12 @@ module lbv_ingest_ring
   // carry also waits while the window is a cycle behind the ring, because its
   // lookup must see the rounds, truncations and aborts already taken, and
   // while the registered lookup is not fresh. No round starts in those
-  // cycles, so the carry keeps its priority.
+  // cycles, so the carry keeps its priority. During a load, rounds pass the
+  // carry while the loader read in the cycle before. The read valid itself
+  // arrives too late for the used counts and room bits, so a carry may wait
+  // one more cycle, or one round, after a load ends.
   logic win_evt_q;
+  logic loader_s1;
 
   always_comb begin
     sel_commit = 1'b0;
@@ -137,8 +141,8 @@ module lbv_ingest_ring
     sel_abort  = 1'b0;
     if (commit_busy) begin
       sel_commit = 1'b1;
-    end else if (carry_valid_q && !eng_ing_rd_valid) begin
-      sel_carry = !win_evt_q && win_ring_qry_fresh;
+    end else if (carry_valid_q && !loader_s1) begin
+      sel_carry = !win_evt_q && win_ring_qry_fresh && !eng_ing_rd_valid;
     end else if (parse_ring_evt_valid) begin
       if (parse_ring_evt.aborted) begin
         sel_abort = 1'b1;
@@ -282,7 +286,6 @@ module lbv_ingest_ring
   logic [ PrevAw-1:0] prev_addr_s1;
   logic [CarryAw-1:0] cbuf_addr_s1;
   logic [       63:0] bits_s1;
-  logic               loader_s1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
