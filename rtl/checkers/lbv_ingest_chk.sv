@@ -16,6 +16,7 @@ module lbv_ingest_chk
     input logic ing_sch_job_valid,
     input logic ing_sch_job_ready,
     input job_t ing_sch_job,
+    input logic [NumCtx-1:0] regs_ing_abort,
 
     input logic eng_ing_rd_valid,
     input logic eng_ing_rd_ready,
@@ -78,12 +79,37 @@ module lbv_ingest_chk
   end
 
   // HANDSHAKES
+  // An abort of the job's context may flag an offered job aborted before the
+  // take, so the aborted flag is held apart from the other fields.
+  job_t job_kept;
+
+  always_comb begin
+    job_kept = ing_sch_job;
+    job_kept.flags.aborted = 1'b0;
+  end
+
   a_job_hold :
   assert property (@(posedge clk) disable iff (!live)
                    ing_sch_job_valid && !ing_sch_job_ready |=>
                    ing_sch_job_valid && $stable(
-      ing_sch_job
+      job_kept
   ));
+
+  a_job_aborted_hold :
+  assert property (@(posedge clk) disable iff (!live)
+                   ing_sch_job_valid && !ing_sch_job_ready && ing_sch_job.flags.aborted |=>
+                   ing_sch_job.flags.aborted);
+
+  a_job_aborted_by_abort :
+  assert property (@(posedge clk) disable iff (!live)
+                   ing_sch_job_valid && !ing_sch_job_ready && !ing_sch_job.flags.aborted &&
+                   !regs_ing_abort[ing_sch_job.ctx[CtxIdxW-1:0]] |=>
+                   !ing_sch_job.flags.aborted);
+
+  c_job_aborted_offered :
+  cover property (@(posedge clk) disable iff (!live)
+                  ing_sch_job_valid && !ing_sch_job_ready && !ing_sch_job.flags.aborted ##1
+                  ing_sch_job.flags.aborted);
 
   a_job_shape :
   assert property (@(posedge clk) disable iff (!live)
@@ -255,6 +281,7 @@ bind lbv_ingest lbv_ingest_chk #(
     .ing_sch_job_valid  (ing_sch_job_valid),
     .ing_sch_job_ready  (ing_sch_job_ready),
     .ing_sch_job        (ing_sch_job),
+    .regs_ing_abort     (regs_ing_abort),
     .eng_ing_rd_valid   (eng_ing_rd_valid),
     .eng_ing_rd_ready   (eng_ing_rd_ready),
     .ing_eng_rd_valid   (ing_eng_rd_valid),
