@@ -208,21 +208,39 @@ module fv_sched
     job.tbl_bank = job_bank;
   end
 
+  // A held job keeps every field but the aborted flag, which an abort of its context may
+  // raise before the take, as the ingest does.
   logic job_hold_q;
+  logic job_hold_abort_q;
   job_t job_held_q;
+  job_t job_kept;
+  job_t job_held_kept;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      job_hold_q <= 1'b0;
-      job_held_q <= '0;
+      job_hold_q       <= 1'b0;
+      job_hold_abort_q <= 1'b0;
+      job_held_q       <= '0;
     end else begin
-      job_hold_q <= job_valid && !job_ready;
-      job_held_q <= job;
+      job_hold_q       <= job_valid && !job_ready;
+      job_hold_abort_q <= abort[job_ctx];
+      job_held_q       <= job;
     end
   end
 
   always @(*) begin
-    if (started && rst_n && job_hold_q) assume (job_valid && (job == job_held_q));
+    job_kept = job;
+    job_kept.flags.aborted = 1'b0;
+    job_held_kept = job_held_q;
+    job_held_kept.flags.aborted = 1'b0;
+  end
+
+  always @(*) begin
+    if (started && rst_n && job_hold_q) begin
+      assume (job_valid && (job_kept == job_held_kept));
+      assume (job_aborted || !job_held_q.flags.aborted);
+      assume (!job_aborted || job_held_q.flags.aborted || job_hold_abort_q);
+    end
   end
 
   // CARRY WAITS

@@ -110,6 +110,7 @@ module tb_sched;
   int job_rate = 30;  // percent of free cycles that offer a job
   int ing_abort_rate = 0;  // percent of jobs the ingest forms already aborted
   int abort_rate = 0;  // host aborts per 10,000 cycles and context
+  bit offer_abort = 0;  // an abort of an offered job's context flags it aborted, as the ingest does
   int pg_min = 3, pg_max = 40;
   int ld_min = 2, ld_max = 30;
   int dec_min = 5, dec_max = 80;
@@ -180,6 +181,7 @@ module tb_sched;
   int wrapped_picks = 0;  // picks whose deadline is past 2^32 from a later one
   int carry_passes = 0;  // picks past an earlier head that waited for its carry
   int carry_holds = 0;  // cycles a prepared job's detector load waited for its carry
+  int offer_aborts = 0;  // offered jobs flagged aborted before their take
   int late_cancels = 0;  // windows ended early by a layout error whose fill an abort then cancelled
   int held_loads = 0;  // cycles the loader's head was held
   localparam int HeldHistory = 5;
@@ -775,6 +777,9 @@ module tb_sched;
       end else begin
         job_valid <= 0;
       end
+    end else if (offer_abort && abort[job_data.ctx] && !job_data.flags.aborted) begin
+      job_data.flags.aborted <= 1;
+      offer_aborts++;
     end
     for (int c = 0; c < NumCtx; c++) abort[c] <= (rnd(0, 9999) < abort_rate);
     for (int i = HeldHistory - 1; i > 0; i--) begin
@@ -1100,6 +1105,23 @@ module tb_sched;
     run_phase("aborts", 300);
     abort_rate = 800;
     run_phase("abort bursts", 200);
+
+    // Aborts that meet a job offered and not yet taken, which the ingest flags aborted
+    // before the take and the scheduler must report aborted.
+    ing_abort_rate = 0;
+    offer_abort = 1;
+    job_rate = 90;
+    dec_min = 40;
+    dec_max = 200;
+    abort_rate = 30;
+    run_phase("aborts of offered jobs", 200);
+    $display("%0d offered jobs flagged aborted before their take", offer_aborts);
+    if (offer_aborts == 0) fail("no abort met a job offered and not taken");
+    offer_abort = 0;
+    dec_min = 5;
+    dec_max = 80;
+    job_rate = 60;
+    ing_abort_rate = 5;
 
     // Windows stopped by a layout error finish before their fill, which context 0 holds for its
     // carry, and aborts land in that fill after the decode summary is in.
