@@ -28,16 +28,16 @@ Missed targets
 - Margin of the ring's path, after two attempts: ``make synth`` at commit
   0b9d1bf meets the clock, and every path that missed in earlier runs has at
   least 296 ps in its netlist timing except the one into the ingest ring's
-  room bits (``u_ingest.u_ring.room_q``), which has +55.2 ps against the
-  100 ps asked of it. The path starts at the scheduler's ``ld_ctx_q`` and
-  runs through the graph store loader's logic that forms ``eng_ing_rd_valid``
-  into the ring's choice between a waiting carry and a new round. The first
+  room bits (``u_ingest.u_ring.room_q``), which had +55.2 ps against the
+  100 ps asked of it. The path started at the scheduler's ``ld_ctx_q`` and ran
+  through the graph store loader's logic that forms ``eng_ing_rd_valid`` into
+  the ring's choice between a waiting carry and a new round. The first
   attempt replaced the ring's used-count compare with room bits per round
-  length (the path had missed in the test build before). The second made that
-  choice on the loader's read of the cycle before, which gave 654 ps in
-  ``make synth-ingest``, but ``tb_ingest`` then tripped the checker assertion
-  ``a_job_hold`` (see Weaknesses) and the change was taken out. ``make
-  synth-test`` has +657.9 ps on the same path.
+  length. The second, now in the block, makes that choice on the loader's
+  read of the cycle before, and the current read valid only holds the carry
+  off the read port. It gave 654 ps on that path in ``make synth-ingest``.
+  The full-size slack with this change is not yet measured by ``make synth``,
+  so the item stays open until it is.
 - Carry wait with one context, after two attempts: ``make perf-one``
   (``cols2048_one``) on commit 10c45f7 counts ``IDLE_PRIOR`` 0 and
   ``IDLE_INGEST`` 0, as targeted, and ``IDLE_CARRY`` 555. The decode start
@@ -73,13 +73,16 @@ Weaknesses
   Runs move paths by tens to hundreds of picoseconds without a change of
   their logic, so any later run can fail on these. The synthesis note has
   the figures.
-- ``tb_ingest`` holds the job offered to the scheduler with the checker
-  assertion ``a_job_hold``, while the issue marks an offered job aborted when
-  an abort meets it before the handover, as the microarchitecture note asks.
-  With the ring's arbitration one cycle later (the second attempt above) the
-  random test of seed 1 reached that case and the assertion fired. The
-  released RTL does not reach it in any test, and which side is to change
-  was not decided.
+- An abort that meets a job offered to the scheduler and not yet taken flags
+  the job aborted before the take, as the microarchitecture note asks. The
+  ingest checker therefore holds every field of an offered job except the
+  aborted flag (``a_job_hold``), lets that flag rise only on an abort of the
+  job's context (``a_job_aborted_by_abort``) and never fall while the job is
+  offered (``a_job_aborted_hold``). The cover point ``c_job_aborted_offered``
+  is reached once in each of the ``tb_ingest`` seeds 1 to 20. ``tb_sched``
+  raises the flag in the same way in its phase of aborts of offered jobs, and
+  the scheduler's formal proof allows it in its assumptions. No top-level
+  test is known to reach the case.
 - The fix of design-review row C3 (the commit of a window stopped by a graph
   error waits while the loader still holds its job) is checked by
   ``tb_sched`` and the scheduler's checker. ``top_abort_fill`` places aborts
