@@ -1,0 +1,283 @@
+  // ABORT AGAINST WINDOWS HELD BEFORE THE QUEUE
+  // A filler context forms every window of an experiment first, so the
+  // scheduler's queue is full and later windows wait to enter it. The
+  // aborted context then forms windows behind them, and the round that forms
+  // its last one takes its tlast at a planned offset from the CMD.abort
+  // write. With admission held by the structural update no window of the
+  // aborted context can have been offered, so every one of them must come
+  // back aborted. With only the results held the engine runs until the
+  // commit stops, and the model takes a normal or an aborted result. In the
+  // two-context test a second context is aborted in the cycle after the
+  // first, or the cycle before it. The filler's windows must come back
+  // normal, and every aborted context then decodes a whole experiment.
+  localparam int unsigned HeldWindows = 4;  // windows of the aborted context
+  localparam int unsigned HeldSecondWindows = 3;
+  localparam int HeldOffsets[12] = '{-3, -2, -1, 0, 1, 2, 3, 4, 5, 6, 8, 12};
+
+  function automatic bit abort_held_test(string name);
+    return name inside {"abort_held", "abort_held_two"};
+  endfunction
+
+  // MONITOR
+  // Edge counts of the last tlast taken per context and of the last
+  // CMD.abort write taken per context, both from this block's own count
+  longint unsigned held_edge;
+  longint unsigned held_tlast_edge[MaxCtxTb];
+  longint unsigned held_abort_edge[MaxCtxTb];
+  int unsigned held_results[MaxCtxTb];
+  int unsigned held_aborted[MaxCtxTb];
+  int unsigned held_b_count;
+  int unsigned held_aw[$];
+  int unsigned held_w[$];
+  bit held_in_packet;
+  int unsigned held_pkt_ctx;
+  int unsigned held_res_beat;
+
+  always @(posedge clk) begin
+    held_edge++;
+    if (!rst_n) begin
+      held_aw.delete();
+      held_w.delete();
+      held_in_packet = 0;
+      held_res_beat  = 0;
+    end else begin
+      if (syn_if.tvalid && syn_if.tready) begin
+        if (!held_in_packet) held_pkt_ctx = hdr_ctx(syn_if.tdata) % MaxCtxTb;
+        if (syn_if.tlast) held_tlast_edge[held_pkt_ctx] = held_edge;
+        held_in_packet = !syn_if.tlast;
+      end
+
+      if (axil_if.awvalid && axil_if.awready) held_aw.push_back(axil_if.awaddr);
+      if (axil_if.wvalid && axil_if.wready) held_w.push_back(axil_if.wdata);
+      while (held_aw.size() > 0 && held_w.size() > 0) begin
+        int unsigned addr;
+        int unsigned data;
+        addr = held_aw.pop_front() & 'hFFFC;
+        data = held_w.pop_front();
+        if (addr >= CtxBase && addr < CtxBase + CtxStride * NumCtx && addr % CtxStride == CtxCmd && data[0])
+          held_abort_edge[(addr - CtxBase) / CtxStride] = held_edge;
+      end
+      if (axil_if.bvalid && axil_if.bready) held_b_count++;
+
+      if (res_if.tvalid && res_if.tready) begin
+        if (held_res_beat == 0) begin
+          held_results[res_if.tdata[2:0]]++;
+          held_aborted[res_if.tdata[2:0]] += int'(res_if.tdata[5]);
+        end
+        held_res_beat = res_if.tlast ? 0 : held_res_beat + 1;
+      end
+    end
+  end
+
+  // TIMED ACCESSES
+  // Two CMD.abort writes offered back to back, the second in the cycle after
+  // the first is taken, with bready held high. The edges come from the
+  // monitor.
+  task automatic held_abort_pair(int unsigned first_ctx, int unsigned second_ctx);
+    int unsigned responses = held_b_count + 2;
+    longint unsigned since = control.cycle;
+
+    axil_if.bready <= 1'b1;
+    for (int k = 0; k < 2; k++) begin
+      int unsigned ctx = k == 0 ? first_ctx : second_ctx;
+      bit aw_done = 0;
+      bit w_done = 0;
+      axil_if.awaddr  <= 16'(ctx_reg(ctx, CtxCmd));
+      axil_if.wdata   <= 32'd1;
+      axil_if.wstrb   <= 4'hF;
+      axil_if.awvalid <= 1'b1;
+      axil_if.wvalid  <= 1'b1;
+      while (!(aw_done && w_done)) begin
+        @(posedge clk);
+        control.check_wait(since, "abort pair awready and wready");
+        if (axil_if.awvalid && axil_if.awready) aw_done = 1;
+        if (axil_if.wvalid && axil_if.wready) w_done = 1;
+        axil_if.awvalid <= !aw_done;
+        axil_if.wvalid  <= !w_done;
+      end
+    end
+    while (held_b_count < responses) begin
+      @(posedge clk);
+      control.check_wait(since, "abort pair bvalid");
+    end
+    axil_if.bready <= 1'b0;
+  endtask
+
+  // The header of the forming round goes first, then its tlast beat and the
+  // abort are offered so that the abort is taken about offset edges after
+  // the tlast (before it when negative).
+  task automatic held_timed_abort(tb_item round, int offset, int unsigned ctx, int second);
+    int unsigned tlast_wait = offset < 0 ? -offset : 0;
+    int unsigned write_wait = offset > 0 ? offset : 0;
+    tb_item tail = new(ItemPacket);
+
+    if (round.data.size() != 2) $fatal(1, "%s: rounds of %0d beats, the test needs one payload beat", test_name,
+                                       round.data.size());
+    tail.add_beat(round.data[1], 1'b1);
+    syn_driver.send_beat(round.data[0], 1'b0);
+    fork
+      begin
+        repeat (tlast_wait) @(posedge clk);
+        syn_driver.send_beat(tail.data[0], 1'b1);
+      end
+      begin
+        repeat (write_wait) @(posedge clk);
+        if (second < 0) host.write(ctx_reg(ctx, CtxCmd), 1);
+        else if (offset % 2 == 0) held_abort_pair(ctx, second);
+        else held_abort_pair(second, ctx);
+      end
+    join
+  endtask
+
+  // RUN
+  task automatic run_abort_held_test(tb_case test_case, tb_item stream[$]);
+    bit two = test_name == "abort_held_two";
+    packet_list_t experiments[$];
+    int unsigned contexts[$];
+    packet_list_t first_experiment[MaxCtxTb];
+    int unsigned width;
+    int unsigned commit;
+    int unsigned placements = 0;
+    int unsigned strict = 0;
+    int unsigned held_seen = 0;
+    int unsigned formed_seen = 0;
+    int unsigned adjacent = 0;
+    int unsigned normal_total = 0;
+
+    syn_driver.gap_percent = 0;
+    host.delay_percent = 0;
+    load_tables(test_case);
+    apply_config(test_case);
+
+    // Contexts with the same window shape and an experiment long enough
+    for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
+      int unsigned cfg = case_cfg(test_case, ctx_reg(ctx, CtxCfg0));
+      if (!cfg[0]) continue;
+      if (contexts.size() == 0) begin
+        width  = (cfg >> 8) & 'h3F;
+        commit = (cfg >> 16) & 'h3F;
+      end else if (((cfg >> 8) & 'h3F) != width || ((cfg >> 16) & 'h3F) != commit) continue;
+      experiments_of(stream, ctx, experiments);
+      if (experiments.size() == 0) continue;
+      if (experiments[0].size() < (HeldWindows - 1) * commit + width + 1) continue;
+      first_experiment[ctx] = experiments[0];
+      contexts.push_back(ctx);
+    end
+    if (contexts.size() < (two ? 3 : 2))
+      $fatal(1, "%s: %0d contexts of one window shape with %0d windows, %0d needed", test_name, contexts.size(),
+             HeldWindows, two ? 3 : 2);
+    $display("%s: W %0d, C %0d, contexts %p", test_name, width, commit, contexts);
+
+    for (int mode = 0; mode < 2; mode++) begin
+      foreach (HeldOffsets[o]) begin
+        int offset = HeldOffsets[o];
+        int unsigned rotate = placements % contexts.size();
+        int unsigned filler = contexts[rotate];
+        int unsigned target = contexts[(rotate + 1) % contexts.size()];
+        int second = two ? int'(contexts[(rotate + 2) % contexts.size()]) : -1;
+        bit admission = mode == 0;
+        string where = $sformatf("%s placement %0d", test_name, placements);
+        packet_list_t filler_rounds = first_experiment[filler];
+        packet_list_t target_rounds;
+        packet_list_t second_rounds;
+        int unsigned forming = (HeldWindows - 1) * commit + width - 1;
+        int unsigned results_before[MaxCtxTb];
+        int unsigned aborted_before[MaxCtxTb];
+        int unsigned due[MaxCtxTb];
+        int unsigned seq_read;
+        int unsigned held_now;
+        longint signed measured;
+        longint signed measured_second = 0;
+        int unsigned expect_aborted = 0;
+        int unsigned got_aborted = 0;
+
+        foreach (held_results[c]) begin
+          results_before[c] = held_results[c];
+          aborted_before[c] = held_aborted[c];
+        end
+        for (int unsigned k = 0; k < forming; k++) target_rounds.push_back(first_experiment[target][k]);
+        if (second >= 0)
+          for (int unsigned k = 0; k < (HeldSecondWindows - 1) * commit + width + 1; k++)
+            second_rounds.push_back(first_experiment[second][k]);
+
+        // Queue filled
+        res_sink.always_ready = 0;
+        res_sink.ready_percent = 0;
+        if (admission) struct_update_begin();
+        run_stream(filler_rounds);
+        if (second >= 0) run_stream(second_rounds);
+        run_stream(target_rounds);
+        host.read(ctx_reg(target, CtxSeq), seq_read);
+        held_now = (lbvm_ctx_seq(target) - seq_read) & 'hFFFF;
+        if (held_now != 0) held_seen++;
+        formed_seen += lbvm_outstanding(target);
+
+        // Abort met by the forming round
+        held_timed_abort(first_experiment[target][forming], offset, target, second);
+        measured = longint'(held_abort_edge[target]) - longint'(held_tlast_edge[target]);
+        if (second >= 0) begin
+          measured_second = longint'(held_abort_edge[second]) - longint'(held_abort_edge[target]);
+          if (measured_second == 1 || measured_second == -1) adjacent++;
+        end
+        for (int unsigned c = 0; c < MaxCtxTb; c++) due[c] = c < NumCtx ? lbvm_outstanding(c) : 0;
+
+        // Windows that no decode can have reached
+        if (admission) begin
+          int unsigned aborted_contexts[$] = {target};
+          if (second >= 0) aborted_contexts.push_back(second);
+          foreach (aborted_contexts[a]) begin
+            int unsigned ctx = aborted_contexts[a];
+            int seq_next = lbvm_ctx_seq(ctx);
+            for (int k = 0; k < int'(due[ctx]); k++)
+              if (lbvm_abort_unread(ctx, seq_next - int'(due[ctx]) + k) == 0)
+                control.fail($sformatf("%s: the model holds no window %0d of context %0d", where,
+                                       seq_next - int'(due[ctx]) + k, ctx));
+            expect_aborted += due[ctx];
+          end
+          strict++;
+        end
+
+        // Results let out
+        repeat (test_random.range(0, 200)) @(posedge clk);
+        if (admission) struct_update_end();
+        res_sink.ready_percent = 80;
+        wait_results(where);
+        for (int unsigned c = 0; c < NumCtx; c++) got_aborted += held_aborted[c] - aborted_before[c];
+
+        if (held_results[filler] - results_before[filler] != due[filler])
+          control.fail($sformatf("%s: filler context %0d gave %0d results, %0d windows were formed", where, filler,
+                                 held_results[filler] - results_before[filler], due[filler]));
+        if (held_aborted[filler] != aborted_before[filler])
+          control.fail($sformatf("%s: a window of filler context %0d came back aborted", where, filler));
+        if (admission && got_aborted != expect_aborted)
+          control.fail($sformatf("%s: %0d aborted results, %0d windows waited with admission held", where,
+                                 got_aborted, expect_aborted));
+        normal_total += held_results[filler] - results_before[filler];
+        $display("[%0d] %s: %s, offset %0d, abort %0d edges after the tlast%s, %0d waiting unnumbered, windows %0d of context %0d%s, %0d aborted",
+                 control.cycle, where, admission ? "admission held" : "results held", offset, measured,
+                 second >= 0 ? $sformatf(", context %0d %0d edges after", second, measured_second) : "",
+                 held_now, due[target], target, second >= 0 ? $sformatf(" and %0d of context %0d", due[second], second) : "",
+                 got_aborted);
+
+        // Aborted contexts decode a whole experiment again
+        begin
+          int unsigned aborted_mark = 0;
+          for (int unsigned c = 0; c < NumCtx; c++) aborted_mark += held_aborted[c];
+          run_stream(first_experiment[target]);
+          if (second >= 0) run_stream(first_experiment[second]);
+          wait_results($sformatf("%s replay", where));
+          for (int unsigned c = 0; c < NumCtx; c++) aborted_mark -= held_aborted[c];
+          if (aborted_mark != 0) control.fail($sformatf("%s replay: a window came back aborted", where));
+        end
+        check_registers(where);
+        placements++;
+        if (control.stop) break;
+      end
+    end
+
+    $display("%s: %0d placements, %0d with admission held, %0d with windows waiting unnumbered before the forming round, %0d windows formed ahead of it, %0d filler results%s",
+             test_name, placements, strict, held_seen, formed_seen, normal_total,
+             two ? $sformatf(", %0d abort pairs in adjacent cycles", adjacent) : "");
+    if (held_seen == 0) control.fail($sformatf("%s: no placement found a window held before the queue", test_name));
+    if (two && adjacent == 0) control.fail($sformatf("%s: no two aborts were taken in adjacent cycles", test_name));
+  endtask
