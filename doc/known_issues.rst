@@ -15,12 +15,27 @@ dephasing) is not.
 Failing tests
 -------------
 
-None known. ``.ci/run`` on a clean clone of commit 31745c1 passed every
+Apart from the held-offer abort tests below, none known. ``.ci/run`` on a clean clone of commit 31745c1 passed every
 step but the mutant rows, with all 165 top-level tests passing. Rows m76,
 m81 and m84 named lines that the post-processor's edits had moved or
 changed, so m84 found no line and m76 and m81 mutated a copy of their line
 elsewhere. Their rows were corrected, and each was then killed when run
 alone; CI has not yet run them in a whole ``make ci``.
+
+The held-offer abort tests fail in the 111 and 000 builds
+(``top_abort_held_offer``, ``top_abort_held_offer_two`` and their ``_000``
+runs). With admission held by the structural update, context 3 holds all
+eight windows of an experiment and context 0 three windows, and the round that
+forms context 0's fourth window (rounds 6 to 9) is offered with the
+``CMD.abort`` of context 0. The model takes the abort ahead of that round's
+``tlast`` and discards the round, so it expects three aborted results for
+context 0. The block sends a fourth aborted result, ``win_seq`` 11 and
+``first_round`` 6, about 280,000 cycles after the placement started, which the
+model rejects as a result with no window. The first three placements, with the
+abort ahead of the ``tlast``, pass. The two-context test fails in the same
+way on context 0 (``win_seq`` 22). We have not yet told whether the block
+takes that ``tlast`` before the abort or forms the window from a discarded
+round.
 
 Missed targets
 --------------
