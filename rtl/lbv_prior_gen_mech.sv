@@ -402,8 +402,8 @@ module lbv_prior_gen_mech
   assign mech_sched_dir_rd_en = look;
   assign mech_sched_dir_rd_sched = SchedIdW'(look_sched);
   assign mech_sched_fill_half = next_half_q;
-  assign mech_sched_rd_en = stage_valid_q[2];
-  assign mech_sched_rd_half = stage_meta_q[2].half;
+  assign mech_sched_rd_en = stage_valid_q[1];
+  assign mech_sched_rd_half = stage_meta_q[1].half;
 
   // PARITY CHECK (stage 1)
   logic        [PriorLanes-1:0] parity_bad;
@@ -426,12 +426,13 @@ module lbv_prior_gen_mech
     end
   end
 
-  // SLOT NUMBERS (stage 2)
-  // The slot numbers leave from the stage 2 register rather than the RAM's read data, because
-  // the RAM, its read select and the schedule path's 256:1 scratch select do not fit in a cycle.
+  // SLOT NUMBERS (stage 1)
+  // The slot numbers leave straight from the RAM's read data. The schedule path registers them
+  // before its 256:1 scratch select, because the RAM, its read select and the scratch select do
+  // not fit in a cycle.
   for (genvar l = 0; l < PriorLanes; l++) begin : g_slot_lane
     for (genvar m = 0; m < MechPerCol; m++) begin : g_slot
-      assign mech_sched_rd_slot[l][m] = stage2_entry_q[l].mech[m].arg;
+      assign mech_sched_rd_slot[l][m] = stage1_entry[l].mech[m].arg;
     end : g_slot
   end : g_slot_lane
 

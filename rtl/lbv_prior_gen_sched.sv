@@ -29,7 +29,7 @@ module lbv_prior_gen_sched
     output logic fill_busy,
     output logic fill_done,
 
-    // slot reads, one per mechanism, values a cycle later
+    // slot reads, one per mechanism, values two cycles after rd_en
     input  logic                                              rd_en,
     input  logic                                              rd_half,
     input  logic [PriorLanes-1:0][MechPerCol-1:0][SchedW-1:0] rd_slot,
@@ -624,6 +624,29 @@ module lbv_prior_gen_sched
     assign heat_fill[i] = to_sign_mag(stage5_heat_bad_q[i], stage5_heat_q[i]);
   end : g_interp
 
+  // SLOT READ REQUEST
+  // The slot numbers arrive from the mechanism RAM's read data, and the half and the enable from
+  // registers. All three are registered here, so that the 256:1 scratch select starts at flops
+  // beside the scratch and carries no port budget.
+  logic                                              read_en_q;
+  logic                                              read_half_q;
+  logic [PriorLanes-1:0][MechPerCol-1:0][SchedW-1:0] read_slot_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_en_q <= 1'b0;
+    end else begin
+      read_en_q <= rd_en;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rd_en) begin
+      read_half_q <= rd_half;
+      read_slot_q <= rd_slot;
+    end
+  end
+
   // SLOT SCRATCH
   // Two halves of 256 slots held in flops, so that all 64 mechanism reads of a cycle are served.
   // Every mechanism of a group reads the same half, so the half is selected once for all of them.
@@ -652,7 +675,7 @@ module lbv_prior_gen_sched
 
   always_comb begin
     for (int s = 0; s < IonSlots; s++) begin
-      idle_view[s] = rd_half ? idle_high_q[s] : idle_low_q[s];
+      idle_view[s] = read_half_q ? idle_high_q[s] : idle_low_q[s];
     end
   end
 
@@ -675,7 +698,7 @@ module lbv_prior_gen_sched
 
     always_comb begin
       for (int s = 0; s < IonSlots; s++) begin
-        heat_view[s] = rd_half ? heat_high_q[s] : heat_low_q[s];
+        heat_view[s] = read_half_q ? heat_high_q[s] : heat_low_q[s];
       end
     end
   end : g_heat_scratch
@@ -688,17 +711,17 @@ module lbv_prior_gen_sched
   end : g_no_heat_scratch
 
   // SLOT READS
-  // The selected values are registered here, so that the select ends in flops beside the scratch
-  // rather than in the prior generator's decode.
+  // The selected values are registered here too, so that the select ends in flops beside the
+  // scratch rather than in the prior generator's decode.
   for (genvar l = 0; l < PriorLanes; l++) begin : g_read_lane
     for (genvar m = 0; m < MechPerCol; m++) begin : g_read_mech
       slot_llr_t idle_q;
       slot_llr_t heat_q;
 
       always_ff @(posedge clk) begin
-        if (rd_en) begin
-          idle_q <= idle_view[rd_slot[l][m]];
-          heat_q <= heat_view[rd_slot[l][m]];
+        if (read_en_q) begin
+          idle_q <= idle_view[read_slot_q[l][m]];
+          heat_q <= heat_view[read_slot_q[l][m]];
         end
       end
 
