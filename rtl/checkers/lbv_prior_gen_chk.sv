@@ -118,8 +118,8 @@ bind lbv_prior_gen lbv_prior_gen_chk #(
     .prior(lane_buffer_prior),
     .pg_regs_parity_valid(pg_regs_parity_valid),
     .pg_regs_parity_table(pg_regs_parity_table),
-    .read_valid(mech_sched_rd_en),
-    .read_half(mech_sched_rd_half),
+    .read_valid(u_sched.read_en_q),  // the scratch read itself, a cycle after mech_sched_rd_en
+    .read_half(u_sched.read_half_q),
     .next_valid_q(u_mech.next_valid_q),
     .next_fill_q(u_mech.next_fill_q),
     .next_filled_q(u_mech.next_filled_q),
