@@ -876,14 +876,15 @@ The merge pipeline reads one group of 16 mechanism words a cycle. After the
 address (stage 0) it has eight stages:
 
 - Stage 1 has the words from the lane RAMs. Their parity is checked, and the
-  first bad word of a job is reported from here.
-- Stage 2 has the registered mechanism words. Their slot numbers go to the
-  schedule path with the scratch half of the group (``mech_sched_rd_slot``,
-  ``mech_sched_rd_half``), and the schedule path selects each slot from the
-  named half.
+  first bad word of a job is reported from here. Their slot numbers go to the
+  schedule path with the scratch half of the group and the stage 1 valid
+  (``mech_sched_rd_slot``, ``mech_sched_rd_half``, ``mech_sched_rd_en``).
+- Stage 2 has the registered mechanism words in the mechanism path and the
+  registered slot numbers, half and valid in the schedule path, which selects
+  each slot from the named half.
 - Stage 3 has the slot values and the mechanism words. The schedule path
   registers the sign, magnitude and bad bit of the idle and transport values
-  of each slot, enabled by the stage 2 valid, and the mechanism words are
+  of each slot, enabled by its stage 2 valid, and the mechanism words are
   registered beside them in the mechanism path.
 - Stage 4 has the decoded mechanisms, after the kind select and the static
   decode.
@@ -899,30 +900,30 @@ cycle after the last issue of the round that reads it, and its first write
 comes six cycles after its start, so the last read of a half is always done
 before the half is written again. That last read can fall in the fill's
 first busy cycle. The checker's rule that the half being filled is never read
-therefore starts in the fill's second cycle, and it is taken at
-``mech_sched_rd_en``, so it covers the read itself. The swap of halves at a
+therefore starts in the fill's second cycle, and it is taken at the schedule
+path's registered valid and half, so it covers the read itself. The swap of halves at a
 round boundary and the fill skip do not depend on the later stages.
 
 Two registers split the path from the mechanism RAM to the decode:
 
+- The schedule path registers the slot numbers, the half and the valid as
+  they arrive, so that the 256:1 scratch select starts at its own flops and
+  carries no port budget. The slot numbers leave the RAM's read data and,
+  counted from the clock tree, reach ``rd_slot`` some 495 ps after the
+  macro's clock at WC through the RAM wrapper's read select. The select
+  behind the ``rd_half`` select does not fit in the rest of that cycle. The
+  mechanism path keeps its stage 2 register of the words for the decode.
 - The slot values are registered inside the schedule path, so that the
-  256:1 scratch select ends in flops beside the scratch and not in the
-  mechanism path's kind select at the opposite edge of the unit.
-- The slot numbers leave the mechanism path from its stage 2 register rather
-  than from the RAM's read data. Counted from the clock tree, they reached
-  ``rd_slot`` some 495 ps after the macro's clock at WC, through the RAM
-  wrapper's read select, and the 256:1 select behind the ``rd_half`` select
-  did not fit in the rest of the cycle. The stage 2 register already held the
-  words for the decode, so only the stage 3 copy of the words was added.
+  select ends in flops beside the scratch and not in the mechanism path's
+  kind select at the opposite edge of the unit.
 
-Each of the two registers made every job's priors done one cycle later and
-``FIRST_PRIOR`` one cycle longer. The pipeline still takes one group a cycle,
-so the rate of 16 priors per cycle is kept, and a window's prior generation
-overlaps the decode before it. Both ports of the slot pair
-(``mech_sched_rd_slot`` and ``rd_slot``, and likewise ``mech_sched_rd_half``
-and ``rd_half``) leave or reach a register, so the constraints give them the
-register pair budget. The slot value outputs leave flops and keep the
-default budget.
+Each of the two registers adds a cycle to every job's priors done and to
+``FIRST_PRIOR``. The pipeline still takes one group a cycle, so the rate of
+16 priors per cycle is kept, and a window's prior generation overlaps the
+decode before it. The valid and the half leave registers of the mechanism
+path, so the constraints give them the register pair budget. The slot
+numbers take the budget of a pair driven by the mechanism RAM. The slot
+value outputs leave flops and keep the default budget.
 
 Each table read counts once per cycle however many of its words are bad: the
 mechanism read, the directory, the schedule read, the PWL and the heating

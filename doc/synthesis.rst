@@ -227,7 +227,7 @@ together bound the path to one cycle.
    ``regs_gs_tmpl``, ``regs_all_tmpl``, 250, the register block's directory registers
    ``eng_gs_issue_hold``, same name, 250, the engine control's hold register
    "``rows_osd_valid``, ``rows_osd_row``", same names, 250, the row former's output register
-   ``rd_half``, ``mech_sched_rd_half``, 250, the prior generator's stage 1 register
+   "``rd_en``, ``rd_half``", "``mech_sched_rd_en``, ``mech_sched_rd_half``", 250, the mechanism path's stage 1 registers
    ``rd_slot``, ``mech_sched_rd_slot``, 650, the mechanism RAM's macros through the wrapper's read select
 
 A register reached its port 138 ps after its clock at WC in the register
@@ -235,7 +235,9 @@ block and 140 ps in the mechanism path, whose die is wide for its macros.
 The earlier budget of 150 ps held only the register's clock-to-output. The
 slot numbers left the mechanism path 495 ps after the clock reached the
 macro at WC, 218 ps of it the macro's clock-to-output and the rest the
-wrapper's read select and the wire to the port.
+wrapper's read select and the wire to the port. The schedule path registers
+them at the port, so the rest of the cycle needs to hold only the wire to
+those flops.
 
 The slot numbers take the usual minimum of 40 ps. Their driver reaches the
 port 71 to 101 ps after the wrapper's hold register sees the clock at BC, so
