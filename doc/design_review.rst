@@ -3,17 +3,14 @@ Design review
 
 Reviewers who had no part in the design worked concrete cases through it and
 reported the faults they could show. The table keeps each finding, the fix
-taken into the design and specification, and the test or run that covers it.
-A test named here is one that exists in the repository and passes, unless the
-known-issues list says otherwise. Rows M1 to M4 come from the review of the
-mapping of the large arrays onto the RAM macros, rows S1 to S9 from the
-review of the decode start ahead of the detector load, rows C1 to C5
-from the review of the proposed commit start with the export sweep, which
-is not built, row P1 from the review of the slot values registered in
-the prior generator's schedule path, rows T1 to T8 from the review of the
-prior generator's table reads, rows K1 to K5 from the review of the
-check-state capacity, and rows L1 to L3 from the review of the slot numbers
-registered in the mechanism path.
+taken into the design and specification, and the test or run that covers it,
+or says that none does. A test named here is one that exists in the
+repository and passes, unless the known-issues list says otherwise.
+
+The first table also holds the reviews of the mapping onto the RAM macros
+(rows M1 to M4), of the decode start ahead of the detector load (S1 to S9)
+and of the proposed commit start with the export sweep, which is not built
+(C1 to C5). Each later review has a section of its own below.
 
 .. list-table::
    :header-rows: 1
@@ -712,13 +709,15 @@ half swap, and throughput. ``FIRST_PRIOR`` grows from 156 to 157 cycles and
    * - L1
      - The proposal rested on the schedule path's +27.2 ps, measured with
        its inputs launched at the ideal edge. Launched after the tree's
-       latency, the register pair's 250 ps leaves the 256-way scratch
-       select short of the cycle.
+       latency, the register pair's 250 ps leaves the 256:1 scratch select
+       short of the cycle.
      - high
-     - None built. The reviewer proposed to capture the slot numbers and the
-       half in flops of the schedule path instead, so that the select starts
-       at local flops with no port budget, at the same stage count.
-     - ``make pnr-prior_gen_sched``, which misses (see the known issues)
+     - The schedule path registers the slot numbers, the half and the read
+       enable itself and selects from those flops, at the same stage count.
+       The slot numbers leave the mechanism path from the RAM's read data
+       again, with the RAM pair budget of 650 ps.
+     - ``make pnr-prior_gen_sched``, ``tb_prior_gen``,
+       ``top_prior_slot_spread``
    * - L2
      - Round R-1 issues its last group at t and the fill of round R+1 into
        the same half starts at t+1. The read, now at t+2, meets the fill's
@@ -733,4 +732,47 @@ half swap, and throughput. ``FIRST_PRIOR`` grows from 156 to 157 cycles and
        +27.2 ps and ``FIRST_PRIOR`` 156.
      - low
      - The documents were brought to the change.
-     - the documents
+     - none (documents)
+
+Slot numbers captured in the schedule path, and the ring's carry choice
+------------------------------------------------------------------------
+
+One reviewer worked cases through two changes after their RTL was built: the
+fix of row L1, and the ingest ring's choice between a waiting carry and a
+new round made on the loader's read of the cycle before, with the ingest
+checker's rule for the aborted flag of an offered job. For the first, the
+half swap at a round's last group, a repeated schedule, a round with no
+words, a job start right after a job end, a reset between the new registers
+and the select, and a parity report in the same group showed no fault, and
+the budgets of the two port pairs fit the cycle with 50 ps and 95 ps to
+spare. The scheduler reads the aborted flag only at the take.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - N1
+     - Load A's last read is at cycle L and load B is already offered. At
+       L+1 the loader read of the cycle before lets a round pass the waiting
+       carry, B's first read comes at L+5, and from L+6 every cycle has a
+       read in the cycle before, so rounds pass back to back and the carry
+       waits for the whole of load B. A read every other cycle starves it
+       for good.
+     - medium
+     - RING_FIX
+     - ``tb_ingest``, the ingest checker
+   * - N2
+     - A job is offered and not taken at cycle n while its context is
+       aborted, and is taken at n+1 with its aborted flag still clear. The
+       checker's rules that the flag may rise only on an abort and never
+       falls both pass, and the scheduler, which looks at the abort only in
+       the cycle of the take, loses it.
+     - medium
+     - The checker requires the flag of a job still offered to equal its
+       value, or the abort of its context, in the cycle before.
+     - ``tb_ingest``, the ingest checker

@@ -2,7 +2,6 @@ Known issues
 ============
 
 These are the gaps of the block that we know of, each with its reason.
-The post-processor's own gaps are listed together at the end.
 
 Features not yet built
 ----------------------
@@ -54,26 +53,18 @@ Missed targets
   The full-size slack with this change is not yet measured by ``make synth``,
   so the item stays open until it is.
 - Carry wait with one context, after two attempts: ``make perf-one``
-  (``cols2048_one``) on commit 10c45f7 counts ``IDLE_PRIOR`` 0 and
-  ``IDLE_INGEST`` 0, as targeted, and ``IDLE_CARRY`` 555. The decode start
-  ahead of the detector load was expected to bring ``IDLE_CARRY`` below the
-  463 counted before it, and it did not. A traced switch without carry bits
-  waits 31 cycles: 1 to the commit start, 17 in the column walk, 2 to the
-  carry's beat, 3 in the ingest and 8 to read the head. The commit is started
-  by the decode done at the end of the export sweep, 10 cycles after the last
-  word it reads is written. The second attempt sends the carry's done on its
-  last beat, lets the ingest take a beat every cycle, forms the first beat as
-  the walk ends and saves a cycle per committed round in the walk. A second
-  carry input register in the ingest brought the count to 549 (commit
-  ae98cfb) and was taken out again (commit 743d55b), because mutant m11 then
-  survived ``tb_ingest``. Starting the commit with the export sweep, for
-  about 300 cycles more, is proposed in the architecture note (Commit start
-  with the export sweep) and not built. At full size, on
-  ``full_size_tiles`` (``make perf-full``, commit 10c45f7), ``IDLE_PRIOR``
-  and ``IDLE_INGEST`` are 0 and ``IDLE_CARRY`` is 1,772 over 10 windows.
-  The carry lookup is now registered for the clock, so a carry's first beat
-  of a round, and any beat after a change in its context, waits one cycle
-  more: ``make perf-one`` counts ``IDLE_CARRY`` 568 at commit 7d9490c.
+  (``cols2048_one``) counts ``IDLE_PRIOR`` 0 and ``IDLE_INGEST`` 0, as
+  targeted, and ``IDLE_CARRY`` PERF_ONE_CARRY at commit PERF_ONE_COMMIT. A
+  switch without carry bits waits some 31 cycles: 1 to the commit start, 17
+  in the column walk, 2 to the carry's beat, 3 in the ingest and 8 to read
+  the head. The commit is started by the decode done at the end of the export
+  sweep, 10 cycles after the last word it reads is written, and the carry
+  lookup is registered, so a carry's first beat of a round waits one cycle
+  more. Starting the commit with the export sweep, for about 300 cycles
+  more, is proposed in the architecture note (Commit start with the export
+  sweep) and not built. At full size, on ``full_size_tiles`` (``make
+  perf-full``, commit 10c45f7), ``IDLE_PRIOR`` and ``IDLE_INGEST`` are 0 and
+  ``IDLE_CARRY`` is 1,772 over 10 windows.
 
 Weaknesses
 ----------
@@ -117,13 +108,6 @@ Weaknesses
 - The platform's macro models give every macro the same 218 ps clock to
   output and 50 ps setup, at a typical corner only, so the macro paths of
   ``make synth`` are not slow-corner figures.
-- A unit laid out alone checks hold at its inputs against a virtual clock
-  with one latency for both corners (the earliest arrival at either), so at
-  WC its inputs are padded for more skew than its own tree has. Its outputs
-  keep a minimum of 10 ps from the clock edge, which any register-driven
-  output meets, so hold between two units rests on the reading unit's input
-  check. Neither stands in for a layout of the whole block, whose clock tree
-  differs from every unit's.
 - ``top_dma_partial`` sees a word kept against the rule only where a window's
   result depends on it. With ``+partial_clean``, giving the block the words
   of the error beat (``+partial_probe``) fails the test for the schedule and
@@ -182,11 +166,10 @@ Weaknesses
   on to whole entries: a group that issues reads every word of its records,
   and every slot of a decoded window reads its whole mechanism entry, so a
   word whose bits cannot change a result (Benes switches that route only
-  invalid banks, for example) still counts as read. It also takes a window
-  flagged before decode as reading no word, prior tables included, and leg 0
-  of a window stopped by a graph error as reading its gamma words. The
-  specification does not say these in so many words, and no parity test
-  reaches the last two.
+  invalid banks, for example) still counts as read. It also takes leg 0 of a
+  window stopped by a graph error as reading its gamma words. The
+  specification does not say this in so many words, and no parity test
+  reaches it.
 - The deadline tests (``top_deadline``, ``top_deadline_order`` and
   ``top_deadline_tie``) take each window's deadline from the cycle in which
   the ``tlast`` beat of its last round was taken, and check the order of the
@@ -367,6 +350,7 @@ Weaknesses
   the first stage meet hold only after the hold repair, which adds some
   15,000 buffers, because a unit alone sees its inputs from a virtual clock
   with one latency for both corners.
+
 Post-processor
 --------------
 
@@ -376,8 +360,8 @@ Post-processor
   rows read 211 to 231 columns, past the limit of 128. Of the 20 windows, 8
   ran the post-processor: 1 was solved by the mark pass and 7 overflowed in
   the first index walk, with and without growth. Growth and the solver
-  never run at that size, so the plan's figures of about 3,000 and 6,000
-  cycles per window cover a path that cannot occur there. The run measured
+  never run at that size, so the targets of about 3,000 and 6,000 cycles per
+  window (README, Measured results) cover a path that cannot occur there. The run measured
   1,351 cycles per window, not split by outcome.
 - ``make ler`` with the post-processor: on ``bb72_logical``, which commits 3
   of 6 rounds, it changes no failure, because none of its 1,158 flips lands

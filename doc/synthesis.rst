@@ -27,12 +27,18 @@ Flow
 - Equivalence (``make eqcheck``) proves each routed netlist (the flow's
   ``6_final.v``) and each netlist of ``make synth-<unit>`` equal to the RTL of
   its unit at the same sizes.
-- Gate-level simulation (``make gatesim``) runs three top-level tests on the
+- Gate-level simulation (``make gatesim``) runs four top-level tests on the
   whole netlist of ``make synth-test``, and ``make gatesim-units`` runs the
   RTL test build with some units taken from their netlists.
 
 Registers keep the polarity of their RTL signals in every netlist, so that the
 equivalence proof can match them register by register.
+
+Every path that missed the clock in an earlier run of the whole block is
+listed in ``syn/watched_paths.txt``. ``make synth`` and ``make synth-test``
+time each of them by name and print its slack, and each must keep at least
+100 ps, because runs move paths by tens to hundreds of picoseconds without a
+change of their logic. A pattern that names no register fails the run.
 
 A synthesis run reports two setup figures. The netlist timing uses an ideal
 clock and leaves wide nets unbuffered, except that synthesis builds buffer
@@ -174,9 +180,9 @@ against a virtual clock ``clk_neighbour`` of the same period, which the
 router aligns to the arrival of the clock at the unit's own registers from
 the floorplan on (a hook of the flow does this, see Tools, section Layout).
 Before the tree exists the virtual clock has no latency, so synthesis sees
-the ideal edge. Against the ideal edge an input maximum gained the whole
-insertion delay of the tree (up to 790 ps at WC in the mechanism path), so
-the earlier input slacks of a unit were no bound.
+the ideal edge. Against the ideal edge an input maximum would gain the whole
+insertion delay of the tree, several hundred picoseconds at WC in the larger
+units, so it would be no bound.
 
 The virtual clock has one latency for both corners. Its early value is the
 earliest arrival at BC and its late value the latest arrival at WC. This has
@@ -190,7 +196,7 @@ the following effects:
 - Output maximums against the virtual clock would be captured at the
   earliest BC arrival, pessimistic at WC by the difference between the
   corners. A path from an input to an output would lose the whole spread
-  between the two values (307 ps in the mechanism path).
+  between the two values.
 
 In layout the output maximums of a unit are therefore captured at the clock
 pin of one of its registers (``-reference_pin``), which gives the tree's
@@ -269,7 +275,7 @@ outputs at a register's clock pin.
    every other unit, 45%, the default of the configuration
    ``reset_sync``, "fixed die of 30 x 30 um", the power grid needs a core of some 20 um across
    ``sol_store``, 18%, "macros in pairs with a channel between them, placed by our script"
-   "``ingest``, ``commit``, ``cnp``, ``bp_engine_pipe``, ``prior_gen_mech``, ``prior_gen_buffer``", 30%, "macros in pairs with a channel between them, placed by our script"
+   "``ingest``, ``commit``, ``cnp``, ``prior_gen_mech``, ``prior_gen_buffer``", 30%, "macros in pairs with a channel between them, placed by our script"
    ``graph_store_load``, 30%, its ports need a longer die edge
    ``bp_engine_ctl``, 25%, "it has more ports than the die edge holds at 45%"
 
@@ -281,8 +287,8 @@ Every RAM and register file of the platform has its signal pins on its left
 edge, on M4, and its own M4 supply straps start 24 nm inside that edge. Where
 the router drops a via onto such a pin or just inside it, the via's M4 end
 comes too close to the strap or to the macro's M4 obstruction. The macros of
-``sol_store``, ``ingest``, ``commit``, ``cnp``, ``bp_engine_pipe``,
-``prior_gen_mech`` and ``prior_gen_buffer`` are therefore placed by our own script (``syn/pnr/macro_place.tcl``), which the macro placer then finds fixed:
+``sol_store``, ``ingest``, ``commit``, ``cnp``, ``prior_gen_mech`` and
+``prior_gen_buffer`` are therefore placed by our own script (``syn/pnr/macro_place.tcl``), which the macro placer then finds fixed:
 
 - Macros stand in pairs of columns whose pin edges face a 20 um channel, with
   the back edges of neighbouring pairs 1 um apart, and the arrangement is
@@ -531,10 +537,4 @@ channel field known while its valid was high.
 Open items
 ----------
 
-The full-size block misses the clock in its netlist timing, on the ingest
-window's cursor path at the release RTL and on the graph store's sequencer
-once that path was moved, and ``make synth-graph_store`` misses on its leg
-start input and the same sequencer path. Every layout estimate meets, some
-by only a few picoseconds. The macro paths rest on typical-corner models,
-and the gate-level run has no delays. Known issues lists these with their
-reasons.
+OPEN_ITEMS
