@@ -13,15 +13,17 @@
   localparam int unsigned HeldWindows = 4;  // windows of the aborted context
   localparam int unsigned HeldSecondWindows = 3;
   localparam int HeldOffsets[12] = '{-3, -2, -1, 0, 1, 2, 3, 4, 5, 6, 8, 12};
+  localparam int unsigned HeldSettle = 256;  // cycles between SEQ reads that must agree
 
   function automatic bit abort_held_test(string name);
     return name inside {"abort_held", "abort_held_two"};
   endfunction
 
   // MONITOR
-  // Edge counts of the last tlast taken per context and of the last
-  // CMD.abort write taken per context, both from this block's own count
+  // Edge counts of the last header and tlast taken per context and of the
+  // last CMD.abort write taken per context, both from this block's own count
   longint unsigned held_edge;
+  longint unsigned held_header_edge[MaxCtxTb];
   longint unsigned held_tlast_edge[MaxCtxTb];
   longint unsigned held_abort_edge[MaxCtxTb];
   int unsigned held_results[MaxCtxTb];
@@ -42,7 +44,10 @@
       held_res_beat  = 0;
     end else begin
       if (syn_if.tvalid && syn_if.tready) begin
-        if (!held_in_packet) held_pkt_ctx = hdr_ctx(syn_if.tdata) % MaxCtxTb;
+        if (!held_in_packet) begin
+          held_pkt_ctx = hdr_ctx(syn_if.tdata) % MaxCtxTb;
+          held_header_edge[held_pkt_ctx] = held_edge;
+        end
         if (syn_if.tlast) held_tlast_edge[held_pkt_ctx] = held_edge;
         held_in_packet = !syn_if.tlast;
       end
@@ -127,6 +132,30 @@
         else held_abort_pair(second, ctx);
       end
     join
+
+    // The monitor runs on the same edge as the drivers and may not yet have
+    // counted the last transfer, so its edges are read one edge later.
+    @(posedge clk);
+  endtask
+
+  // SEQ read until two reads HeldSettle cycles apart agree, so a window still
+  // on its way through the ingest is not counted as held before the queue.
+  task automatic held_settled_seq(int unsigned ctx, output int unsigned seq);
+    int unsigned previous;
+    longint unsigned since = control.cycle;
+
+    host.read(ctx_reg(ctx, CtxSeq), seq);
+    do begin
+      previous = seq;
+      repeat (HeldSettle) @(posedge clk);
+      if (control.stop) return;
+      host.read(ctx_reg(ctx, CtxSeq), seq);
+      if (control.cycle - since > stall_cycles) begin
+        control.fail($sformatf("%s: SEQ of context %0d still changing after %0d cycles", test_name, ctx,
+                               stall_cycles));
+        return;
+      end
+    end while (seq != previous);
   endtask
 
   // RUN
@@ -187,6 +216,7 @@
         int unsigned seq_read;
         int unsigned held_now;
         longint signed measured;
+        longint unsigned header_edge;
         longint signed measured_second = 0;
         int unsigned expect_aborted = 0;
         int unsigned got_aborted = 0;
@@ -207,19 +237,25 @@
         run_stream(filler_rounds);
         if (second >= 0) run_stream(second_rounds);
         run_stream(target_rounds);
-        host.read(ctx_reg(target, CtxSeq), seq_read);
+        held_settled_seq(target, seq_read);
         held_now = (lbvm_ctx_seq(target) - seq_read) & 'hFFFF;
         if (held_now != 0) held_seen++;
         formed_seen += lbvm_outstanding(target);
 
         // Abort met by the forming round
         held_timed_abort(first_experiment[target][forming], offset, target, second);
+        header_edge = held_header_edge[target];
         measured = longint'(held_abort_edge[target]) - longint'(held_tlast_edge[target]);
         if (second >= 0) begin
           measured_second = longint'(held_abort_edge[second]) - longint'(held_abort_edge[target]);
           if (measured_second == 1 || measured_second == -1) adjacent++;
         end
         for (int unsigned c = 0; c < MaxCtxTb; c++) due[c] = c < NumCtx ? lbvm_outstanding(c) : 0;
+        $display("[%0d] %s: %s, offset %0d, header at edge %0d, tlast at edge %0d, abort at edge %0d, abort %0d edges after the tlast%s, %0d waiting unnumbered, windows %0d of context %0d%s",
+                 control.cycle, where, admission ? "admission held" : "results held", offset, header_edge,
+                 held_tlast_edge[target], held_abort_edge[target], measured,
+                 second >= 0 ? $sformatf(", context %0d %0d edges after", second, measured_second) : "",
+                 held_now, due[target], target, second >= 0 ? $sformatf(" and %0d of context %0d", due[second], second) : "");
 
         // Windows that no decode can have reached
         if (admission) begin
@@ -253,11 +289,7 @@
           control.fail($sformatf("%s: %0d aborted results, %0d windows waited with admission held", where,
                                  got_aborted, expect_aborted));
         normal_total += held_results[filler] - results_before[filler];
-        $display("[%0d] %s: %s, offset %0d, abort %0d edges after the tlast%s, %0d waiting unnumbered, windows %0d of context %0d%s, %0d aborted",
-                 control.cycle, where, admission ? "admission held" : "results held", offset, measured,
-                 second >= 0 ? $sformatf(", context %0d %0d edges after", second, measured_second) : "",
-                 held_now, due[target], target, second >= 0 ? $sformatf(" and %0d of context %0d", due[second], second) : "",
-                 got_aborted);
+        $display("[%0d] %s: %0d aborted", control.cycle, where, got_aborted);
 
         // Aborted contexts decode a whole experiment again
         begin
