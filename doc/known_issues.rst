@@ -24,18 +24,15 @@ alone; CI has not yet run them in a whole ``make ci``.
 
 The held-offer abort tests fail in the 111 and 000 builds
 (``top_abort_held_offer``, ``top_abort_held_offer_two`` and their ``_000``
-runs). With admission held by the structural update, context 3 holds all
-eight windows of an experiment and context 0 three windows, and the round that
-forms context 0's fourth window (rounds 6 to 9) is offered with the
-``CMD.abort`` of context 0. The model takes the abort ahead of that round's
-``tlast`` and discards the round, so it expects three aborted results for
-context 0. The block sends a fourth aborted result, ``win_seq`` 11 and
-``first_round`` 6, about 280,000 cycles after the placement started, which the
-model rejects as a result with no window. The first three placements, with the
-abort ahead of the ``tlast``, pass. The two-context test fails in the same
-way on context 0 (``win_seq`` 22). We have not yet told whether the block
-takes that ``tlast`` before the abort or forms the window from a discarded
-round.
+runs) because the block keeps a round whose ``tlast`` is taken in the cycle of
+a ``CMD.abort`` write of its context. The specification (Host abort) closes the
+context in the write's cycle and drops such a round, but the parser sees the
+abort two cycles after the port takes the write and queues the round first.
+It forms a fourth window that the model does not hold (``win_seq`` 11 and 22,
+``first_round`` 6), and the fix needs the write decoded in the cycle of the
+port's handshake, so it is not yet made. In the two-context test the second
+abort is taken three edges from the first, not in the adjacent cycle, because
+the register block takes no write while a response is pending.
 
 Missed targets
 --------------
