@@ -127,12 +127,15 @@ module lbv_ingest_ring
   // carry also waits while the window is a cycle behind the ring, because its
   // lookup must see the rounds, truncations and aborts already taken, and
   // while the registered lookup is not fresh. No round starts in those
-  // cycles, so the carry keeps its priority. During a load, rounds pass the
-  // carry while the loader read in the cycle before. The read valid itself
-  // arrives too late for the used counts and room bits, so a carry may wait
-  // one more cycle, or one round, after a load ends.
+  // cycles, so the carry keeps its priority.
+  // The loader's read valid arrives too late for the used counts and room
+  // bits, so the select looks only at the read of the cycle before. On that
+  // read one round, truncation or abort may pass a waiting carry. The carry
+  // then holds back every later one and starts in the first cycle with no
+  // loader read.
   logic win_evt_q;
   logic loader_s1;
+  logic carry_passed_q;  // an event has passed the waiting carry
 
   always_comb begin
     sel_commit = 1'b0;
@@ -141,7 +144,7 @@ module lbv_ingest_ring
     sel_abort  = 1'b0;
     if (commit_busy) begin
       sel_commit = 1'b1;
-    end else if (carry_valid_q && !loader_s1) begin
+    end else if (carry_valid_q && (!loader_s1 || carry_passed_q)) begin
       sel_carry = !win_evt_q && win_ring_qry_fresh && !eng_ing_rd_valid;
     end else if (parse_ring_evt_valid) begin
       if (parse_ring_evt.aborted) begin
@@ -151,6 +154,16 @@ module lbv_ingest_ring
       end else if (evt_room) begin
         sel_commit = 1'b1;
       end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      carry_passed_q <= 1'b0;
+    end else if (sel_carry) begin
+      carry_passed_q <= 1'b0;
+    end else if (carry_valid_q && !commit_busy && (sel_commit || sel_trunc || sel_abort)) begin
+      carry_passed_q <= 1'b1;
     end
   end
 
