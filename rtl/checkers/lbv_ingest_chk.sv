@@ -39,6 +39,7 @@ module lbv_ingest_chk
     input logic [   NumCtx-1:0][  RingAddrW:0] free_ptr,
     input logic                                commit_sel,
     input logic                                carry_sel,
+    input logic                                carry_wait,
     input logic                                trunc_sel,
     input logic                                abort_sel,
     input logic [DeadlineW-1:0]                cycle,
@@ -79,14 +80,17 @@ module lbv_ingest_chk
   end
 
   // HANDSHAKES
-  // An abort of the job's context may flag an offered job aborted before the
+  // An abort of the job's context flags an offered job aborted before the
   // take, so the aborted flag is held apart from the other fields.
   job_t job_kept;
+  logic job_abort;  // abort of the offered job's context
 
   always_comb begin
     job_kept = ing_sch_job;
     job_kept.flags.aborted = 1'b0;
   end
+
+  assign job_abort = regs_ing_abort[ing_sch_job.ctx[CtxIdxW-1:0]];
 
   a_job_hold :
   assert property (@(posedge clk) disable iff (!live)
@@ -95,16 +99,14 @@ module lbv_ingest_chk
       job_kept
   ));
 
-  a_job_aborted_hold :
-  assert property (@(posedge clk) disable iff (!live)
-                   ing_sch_job_valid && !ing_sch_job_ready && ing_sch_job.flags.aborted |=>
-                   ing_sch_job.flags.aborted);
-
+  // An abort of the context in a cycle of the offer flags the job aborted in
+  // the next, because the scheduler's queue would miss it after the take.
   a_job_aborted_by_abort :
   assert property (@(posedge clk) disable iff (!live)
-                   ing_sch_job_valid && !ing_sch_job_ready && !ing_sch_job.flags.aborted &&
-                   !regs_ing_abort[ing_sch_job.ctx[CtxIdxW-1:0]] |=>
-                   !ing_sch_job.flags.aborted);
+                   ing_sch_job_valid && !ing_sch_job_ready |=>
+                   ing_sch_job.flags.aborted == $past(
+      ing_sch_job.flags.aborted || job_abort
+  ));
 
   c_job_aborted_offered :
   cover property (@(posedge clk) disable iff (!live)
@@ -239,6 +241,30 @@ module lbv_ingest_chk
                    info_rd_valid && (info_rd_index != '0) |->
                    (stamp_step != '0) && !stamp_step[DeadlineW-1]);
 
+  // CARRY WAIT
+  // At most one round, truncation or abort is taken ahead of a waiting carry.
+  logic ring_pass;
+  logic ring_passed_q;
+
+  assign ring_pass = carry_wait && ((commit_sel && (commit_beat == '0)) || trunc_sel || abort_sel);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_passed_q <= 1'b0;
+    end else if (!carry_wait || carry_sel) begin
+      ring_passed_q <= 1'b0;
+    end else if (ring_pass) begin
+      ring_passed_q <= 1'b1;
+    end
+  end
+
+  a_carry_passed_once :
+  assert property (@(posedge clk) disable iff (!live) ring_pass |-> !ring_passed_q);
+
+  c_round_passes_carry :
+  cover property (@(posedge clk) disable iff (!live)
+                  carry_wait && commit_sel && (commit_beat == '0));
+
   // CARRY LOOKUP
   // A carry uses the lookup registered in the cycle before, which must still
   // be the window's answer in the cycle of the carry.
@@ -299,6 +325,7 @@ bind lbv_ingest lbv_ingest_chk #(
     .free_ptr           (u_ring.free_ptr_q),
     .commit_sel         (u_ring.sel_commit),
     .carry_sel          (u_ring.sel_carry),
+    .carry_wait         (u_ring.carry_valid_q),
     .trunc_sel          (u_ring.sel_trunc),
     .abort_sel          (u_ring.sel_abort),
     .cycle              (cycle_q),
