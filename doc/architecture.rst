@@ -493,12 +493,15 @@ beats, updated from the same sums as the count. The head's length and context
 then pick one register bit, and no compare of the count lies ahead of the
 commit select.
 
-A waiting carry holds back new rounds, except while the loader read the ring
-in the cycle before. The loader's read valid arrives late, so we keep it off
-the commit select and the used counts, and use it only to hold the carry off
-the shared read port. In the first cycle of a load a waiting carry neither
-starts nor lets a round pass, and after a load ends it may wait one more
-cycle, or one round. Frees are not affected.
+A waiting carry holds back new rounds, truncations and aborts. The loader's
+read valid arrives late, so we keep it off the commit select and the used
+counts, and use it only to hold the carry off the shared read port. The
+select sees the loader's read of the cycle before instead, and on that read
+one round, truncation or abort may pass a waiting carry. The carry then holds
+back every later one and takes the first cycle with no loader read, once the
+window is no longer a cycle behind the ring and the lookup is fresh. During a
+load that reads every cycle the carry and the rounds behind it wait for the
+load to end. Frees are not affected.
 
 The parser keeps the free-running cycle count of the clean ``tlast`` beat of
 every round with the round's event. At the round's commit the ring writer
@@ -523,10 +526,11 @@ number, latches its context's bit of ``regs_ing_tbl_bank`` into
 ``job_t.tbl_bank`` and raises ``ing_regs_form_valid`` with that bank, so a
 window formed in the cycle of a swap keeps the old bank. An abort of the context from the pick until the job
 is handed over flags the job aborted, as the abort would have flagged it in
-the scheduler's queue. The offered job keeps every other field until the
-take, and its aborted flag never falls. The scheduler reads the flag as it
-stands at the take, and an abort in the cycle of the take is caught by the
-scheduler's queue instead.
+the scheduler's queue. While the job is offered, an abort in a cycle without
+the take sets the flag in the next cycle, and the flag never falls. The
+offered job keeps every other field until the take. The scheduler reads the
+flag as it stands at the take, and an abort in the cycle of the take is
+caught by the scheduler's queue instead.
 
 A window is taken while the carry of the window before it is still owed, but
 the next one waits until that carry has ended. The window bookkeeping keeps
