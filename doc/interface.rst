@@ -612,8 +612,13 @@ decode had been offered to the engine before the abort, otherwise a result
 flagged ``aborted``. A window whose decode was offered before its detectors
 were read also yields an aborted result when the abort comes before the last
 of them is read.
-A round whose header is taken in the same cycle as the ``CMD.abort`` write
-(the later of its address and data) belongs to the aborted experiment. From the
+A round beat taken in the same cycle as a write that closes its context
+(``CMD.abort``, or ``CFG0`` with enable clear) is taken before the write. A
+write is taken in the cycle of the later of its address and data. A header
+taken in that cycle belongs to the closed experiment, and a round whose
+``tlast`` is taken in that cycle completes. It forms its window if it
+completes one, and that window then yields an aborted result like any other
+window queued at the abort. From the
 next cycle ``s_axis_syn_tready`` stays low for at least three cycles, until the
 context is closed, and a first round taken after that opens the next
 experiment.
