@@ -622,6 +622,55 @@ static void test_abort(void)
   check_value(lbvm.ctx[0].head->abort_epoch, 0, "abort: new window is not abortable");
 }
 
+/* A round beat taken in the cycle of a closing write goes ahead of it, so a
+   tlast there forms a window that the write then aborts. */
+static void test_abort_tlast(void)
+{
+  char message[256];
+  uint64_t beats[2];
+  int window;
+
+  init_tiny(0);
+  enable_ctx(0, 1, 1, 2, 5);
+  send_round(0, 1, 0, 0, 0x3);
+  send_round(0, 0, 0, 1, 0x3);
+  send_round(0, 0, 0, 2, 0x3);
+  lbvm_reg_write(ctx_reg(0, CTX_CMD), 1);
+  check_value(lbvm_outstanding(0), 3, "abort tlast: three windows formed, the last at the abort");
+  check_value(lbvm.bad_packets, 0, "abort tlast: no bad packet");
+  for (window = 0; window < 2; window++) {
+    lbvm_result_beats(lbvm.ctx[0].head, 0, 0, beats);
+    check_value(receive(beats, 2, message), 0, "abort tlast: windows before the last may finish normally");
+  }
+  check(lbvm.ctx[0].head->abort_epoch != 0, "abort tlast: the window formed at the abort is flagged by it");
+  lbvm_result_beats(lbvm.ctx[0].head, 1, 0, beats);
+  check_value(receive(beats, 2, message), 0, "abort tlast: the window formed at the abort comes back aborted");
+  check_value(lbvm_outstanding(-1), 0, "abort tlast: all results taken");
+
+  /* a tlast after the write drops its round */
+  init_tiny(0);
+  enable_ctx(0, 1, 1, 2, 5);
+  send_round(0, 1, 0, 0, 0x3);
+  lbvm_beat((1ull << 16), 0);
+  lbvm_reg_write(ctx_reg(0, CTX_CMD), 1);
+  lbvm_beat(0x3, 1);
+  check_value(lbvm_outstanding(0), 1, "abort tlast: a round still received at the abort forms no window");
+  check_value(lbvm.bad_packets, 0, "abort tlast: the dropped round is no bad packet");
+
+  /* enable clear takes the same order */
+  init_tiny(0);
+  enable_ctx(0, 1, 1, 2, 5);
+  send_round(0, 1, 0, 0, 0x3);
+  send_round(0, 0, 0, 1, 0x3);
+  lbvm_reg_write(ctx_reg(0, CTX_CFG0), 0);
+  check_value(lbvm_outstanding(0), 2, "enable clear tlast: two windows formed");
+  for (window = 0; window < 2; window++) {
+    lbvm_result_beats(lbvm.ctx[0].head, 1, 0, beats);
+    check_value(receive(beats, 2, message), 0, "enable clear tlast: windows aborted");
+  }
+  check_value(lbvm_outstanding(-1), 0, "enable clear tlast: all results taken");
+}
+
 static void test_registers(void)
 {
   int known;
@@ -1698,6 +1747,7 @@ int main(void)
   test_carry();
   test_bad_packets();
   test_abort();
+  test_abort_tlast();
   test_registers();
   test_graph_errors();
   test_relay_solutions();

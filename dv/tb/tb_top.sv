@@ -182,7 +182,8 @@ module tb_top #(
   longint unsigned res_flags[5];  // converged, truncated, aborted, graph and parity error
 
   bit syn_in_packet;  // a round's header is taken and its tlast not yet
-  bit header_first;
+  int unsigned syn_ctx;  // context of the round being taken
+  bit beat_first;
 
   function automatic bit closes_context(int unsigned addr, int unsigned data, int unsigned ctx);
     addr &= 'hFFFC;
@@ -192,6 +193,7 @@ module tb_top #(
 
   function automatic void syn_beat_taken();
     stamp_windows(1'b0);
+    if (!syn_in_packet) syn_ctx = hdr_ctx(syn_if.tdata);
     lbvm_beat(syn_if.tdata, int'(syn_if.tlast));
     if (syn_if.tlast) stamp_windows(1'b1);
     syn_in_packet = !syn_if.tlast;
@@ -228,13 +230,17 @@ module tb_top #(
       if (axil_if.awvalid && axil_if.awready) write_addr.push_back(axil_if.awaddr);
       if (axil_if.wvalid && axil_if.wready) write_data.push_back(axil_if.wdata);
 
-      // A round header taken in the cycle of a write that closes its context
+      // A round beat taken in the cycle of a write that closes its context
       // belongs to the experiment the write ends, so the model takes it first.
-      header_first = 0;
-      if (syn_if.tvalid && syn_if.tready && !syn_in_packet)
+      // A tlast taken there completes its round and may form a window.
+      beat_first = 0;
+      if (syn_if.tvalid && syn_if.tready) begin
+        int unsigned beat_ctx;
+        beat_ctx = syn_in_packet ? syn_ctx : hdr_ctx(syn_if.tdata);
         for (int k = 0; k < write_addr.size() && k < write_data.size(); k++)
-          if (closes_context(write_addr[k], write_data[k], hdr_ctx(syn_if.tdata))) header_first = 1;
-      if (header_first) syn_beat_taken();
+          if (closes_context(write_addr[k], write_data[k], beat_ctx)) beat_first = 1;
+      end
+      if (beat_first) syn_beat_taken();
 
       // Round port held after an abort
       if (abort_hold_left > 0) begin
@@ -254,7 +260,7 @@ module tb_top #(
         lbvm_reg_write(write_addr.pop_front(), write_data.pop_front());
       end
 
-      if (syn_if.tvalid && syn_if.tready && !header_first) syn_beat_taken();
+      if (syn_if.tvalid && syn_if.tready && !beat_first) syn_beat_taken();
 
       if (res_if.tvalid && res_if.tready) begin
         lbvm_res_beat(res_if.tdata, int'(res_if.tlast));
