@@ -3,13 +3,15 @@
   // scheduler's queue is full and later windows wait to enter it. The
   // aborted context then forms windows behind them, and the round that forms
   // its last one takes its tlast at a planned offset from the CMD.abort
-  // write. With admission held by the structural update no window of the
+  // write. A tlast taken at the edge of the write goes ahead of it, so that
+  // round forms its window and the window is counted with those the abort
+  // meets. With admission held by the structural update no window of the
   // aborted context can have been offered, so every one of them must come
   // back aborted. With only the results held the engine runs until the
   // commit stops, and the model takes a normal or an aborted result. In the
-  // two-context test a second context is aborted in the cycle after the
-  // first, or the cycle before it. The filler's windows must come back
-  // normal, and every aborted context then decodes a whole experiment.
+  // two-context test a second context is aborted right after the first, or
+  // right before it. The filler's windows must come back normal, and every
+  // aborted context then decodes a whole experiment.
   localparam int unsigned HeldWindows = 4;  // windows of the aborted context
   localparam int unsigned HeldSecondWindows = 3;
   localparam int HeldOffsets[12] = '{-3, -2, -1, 0, 1, 2, 3, 4, 5, 6, 8, 12};
@@ -29,6 +31,7 @@
   int unsigned held_results[MaxCtxTb];
   int unsigned held_aborted[MaxCtxTb];
   int unsigned held_b_count;
+  int unsigned held_pair_edges;  // the second write of a pair waited on awready and wready
   int unsigned held_aw[$];
   int unsigned held_w[$];
   bit held_in_packet;
@@ -75,14 +78,16 @@
   end
 
   // TIMED ACCESSES
-  // Two CMD.abort writes offered back to back, the second in the cycle after
-  // the first is taken, with bready held high. The edges come from the
-  // monitor.
+  // Two CMD.abort writes offered back to back, the second from the cycle
+  // after the first is taken and held until taken, with bready held high.
+  // The register block takes no write while a response is pending, so the
+  // second is taken a few edges after the first, not in the adjacent cycle.
   task automatic held_abort_pair(int unsigned first_ctx, int unsigned second_ctx);
     int unsigned responses = held_b_count + 2;
     longint unsigned since = control.cycle;
 
     axil_if.bready <= 1'b1;
+    held_pair_edges = 0;
     for (int k = 0; k < 2; k++) begin
       int unsigned ctx = k == 0 ? first_ctx : second_ctx;
       bit aw_done = 0;
@@ -95,6 +100,7 @@
       while (!(aw_done && w_done)) begin
         @(posedge clk);
         control.check_wait(since, "abort pair awready and wready");
+        if (k == 1) held_pair_edges++;
         if (axil_if.awvalid && axil_if.awready) aw_done = 1;
         if (axil_if.wvalid && axil_if.wready) w_done = 1;
         axil_if.awvalid <= !aw_done;
@@ -170,7 +176,7 @@
     int unsigned strict = 0;
     int unsigned held_seen = 0;
     int unsigned formed_seen = 0;
-    int unsigned adjacent = 0;
+    int unsigned back_to_back = 0;
     int unsigned normal_total = 0;
 
     syn_driver.gap_percent = 0;
@@ -248,7 +254,10 @@
         measured = longint'(held_abort_edge[target]) - longint'(held_tlast_edge[target]);
         if (second >= 0) begin
           measured_second = longint'(held_abort_edge[second]) - longint'(held_abort_edge[target]);
-          if (measured_second == 1 || measured_second == -1) adjacent++;
+          if (measured_second == longint'(held_pair_edges) || -measured_second == longint'(held_pair_edges)) back_to_back++;
+          else
+            control.fail($sformatf("%s: the aborts of contexts %0d and %0d were taken %0d edges apart, the second offered for %0d",
+                                   where, target, second, measured_second, held_pair_edges));
         end
         for (int unsigned c = 0; c < MaxCtxTb; c++) due[c] = c < NumCtx ? lbvm_outstanding(c) : 0;
         $display("[%0d] %s: %s, offset %0d, header at edge %0d, tlast at edge %0d, abort at edge %0d, abort %0d edges after the tlast%s, %0d waiting unnumbered, windows %0d of context %0d%s",
@@ -309,7 +318,8 @@
 
     $display("%s: %0d placements, %0d with admission held, %0d with windows waiting unnumbered before the forming round, %0d windows formed ahead of it, %0d filler results%s",
              test_name, placements, strict, held_seen, formed_seen, normal_total,
-             two ? $sformatf(", %0d abort pairs in adjacent cycles", adjacent) : "");
+             two ? $sformatf(", %0d abort pairs back to back", back_to_back) : "");
     if (held_seen == 0) control.fail($sformatf("%s: no placement found a window held before the queue", test_name));
-    if (two && adjacent == 0) control.fail($sformatf("%s: no two aborts were taken in adjacent cycles", test_name));
+    if (two && back_to_back != placements)
+      control.fail($sformatf("%s: %0d of %0d abort pairs were taken back to back", test_name, back_to_back, placements));
   endtask

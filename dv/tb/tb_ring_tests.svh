@@ -109,7 +109,9 @@
     for (int ctx = 0; ctx < int'(NumCtx); ctx++) begin
       if (!ring_abort_mask[ctx]) continue;
       // The round in reception, its header taken in this cycle included,
-      // belongs to the aborted experiment and is dropped at its tlast.
+      // belongs to the aborted experiment and adds nothing to the held
+      // rounds. One whose tlast is taken in this cycle completes ahead of the
+      // abort, and its window is counted with the old ones.
       if ((ring_pkt_beats > 0 && ring_pkt_ctx == ctx)
           || (ring_syn_take && ring_pkt_beats == 0 && hdr_ctx(ring_syn_data) == ctx))
         ring_pkt_discard = 1;
