@@ -14,24 +14,12 @@ dephasing) is not.
 Failing tests
 -------------
 
-Apart from the held-offer abort tests below, none known. ``.ci/run`` on a clean clone of commit 31745c1 passed every
+None known. ``.ci/run`` on a clean clone of commit 31745c1 passed every
 step but the mutant rows, with all 165 top-level tests passing. Rows m76,
 m81 and m84 named lines that the post-processor's edits had moved or
 changed, so m84 found no line and m76 and m81 mutated a copy of their line
 elsewhere. Their rows were corrected, and each was then killed when run
 alone; CI has not yet run them in a whole ``make ci``.
-
-The held-offer abort tests fail in the 111 and 000 builds
-(``top_abort_held_offer``, ``top_abort_held_offer_two`` and their ``_000``
-runs) because the block keeps a round whose ``tlast`` is taken in the cycle of
-a ``CMD.abort`` write of its context. The specification (Host abort) closes the
-context in the write's cycle and drops such a round, but the parser sees the
-abort two cycles after the port takes the write and queues the round first.
-It forms a fourth window that the model does not hold (``win_seq`` 11 and 22,
-``first_round`` 6), and the fix needs the write decoded in the cycle of the
-port's handshake, so it is not yet made. In the two-context test the second
-abort is taken three edges from the first, not in the adjacent cycle, because
-the register block takes no write while a response is pending.
 
 Missed targets
 --------------
