@@ -605,23 +605,25 @@ Host abort
 
 Writing 1 to a context's ``CMD.abort`` closes the context at once. Buffered
 rounds that do not yet form a window are discarded, and so is a round of the
-context still being received, at its ``tlast`` and without counting as a bad
-packet. Each formed window that has
+context still being received, at its ``tlast``. Such a round counts as a bad
+packet only when it breaks a packet rule of its own (a wrong length, for
+example), and it then closes nothing. Each formed window that has
 not yet sent its result still sends exactly one: its normal result when its
 decode had been offered to the engine before the abort, otherwise a result
 flagged ``aborted``. A window whose decode was offered before its detectors
 were read also yields an aborted result when the abort comes before the last
 of them is read.
 A round beat taken in the same cycle as a write that closes its context
-(``CMD.abort``, or ``CFG0`` with enable clear) is taken before the write. A
-write is taken in the cycle of the later of its address and data. A header
-taken in that cycle belongs to the closed experiment, and a round whose
-``tlast`` is taken in that cycle completes. It forms its window if it
-completes one, and that window then yields an aborted result like any other
-window queued at the abort. From the
-next cycle ``s_axis_syn_tready`` stays low for at least three cycles, until the
-context is closed, and a first round taken after that opens the next
-experiment.
+(``CMD.abort``, or a ``CFG0`` write that clears a set enable) is taken before
+the write. A write is taken in the cycle of the later of its address and
+data. A header taken in that cycle belongs to the closed experiment, and a
+round whose ``tlast`` is taken in that cycle completes. It forms its window
+if it completes one, and that window then yields an aborted result like any
+other window queued at the abort. From the cycle after a ``CMD.abort`` write
+``s_axis_syn_tready`` stays low for at least three cycles, until the context
+is closed, and a first round taken after that opens the next experiment.
+After enable is cleared, a round of the context is a bad packet (context
+disabled) until enable is set again.
 The order of a context's results is kept, so once one window is reported
 aborted every later window of that context is too. An aborted result keeps the
 window's ``ctx``, ``truncated``, ``exp_last``, ``commit``, ``first_round`` and
