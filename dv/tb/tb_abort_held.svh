@@ -16,6 +16,9 @@
   localparam int unsigned HeldSecondWindows = 3;
   localparam int HeldOffsets[12] = '{-3, -2, -1, 0, 1, 2, 3, 4, 5, 6, 8, 12};
   localparam int unsigned HeldSettle = 256;  // cycles between SEQ reads that must agree
+  // A write, its response two edges later and the next write: the register
+  // block takes no write while a response is pending.
+  localparam int unsigned HeldPairEdgesMax = 3;
 
   function automatic bit abort_held_test(string name);
     return name inside {"abort_held", "abort_held_two"};
@@ -177,6 +180,7 @@
     int unsigned held_seen = 0;
     int unsigned formed_seen = 0;
     int unsigned back_to_back = 0;
+    int unsigned same_edge = 0;
     int unsigned normal_total = 0;
 
     syn_driver.gap_percent = 0;
@@ -254,11 +258,14 @@
         measured = longint'(held_abort_edge[target]) - longint'(held_tlast_edge[target]);
         if (second >= 0) begin
           measured_second = longint'(held_abort_edge[second]) - longint'(held_abort_edge[target]);
-          if (measured_second == longint'(held_pair_edges) || -measured_second == longint'(held_pair_edges)) back_to_back++;
+          if ((measured_second == longint'(held_pair_edges) || -measured_second == longint'(held_pair_edges)) &&
+              held_pair_edges <= HeldPairEdgesMax)
+            back_to_back++;
           else
             control.fail($sformatf("%s: the aborts of contexts %0d and %0d were taken %0d edges apart, the second offered for %0d",
                                    where, target, second, measured_second, held_pair_edges));
         end
+        if (admission && measured == 0) same_edge++;
         for (int unsigned c = 0; c < MaxCtxTb; c++) due[c] = c < NumCtx ? lbvm_outstanding(c) : 0;
         $display("[%0d] %s: %s, offset %0d, header at edge %0d, tlast at edge %0d, abort at edge %0d, abort %0d edges after the tlast%s, %0d waiting unnumbered, windows %0d of context %0d%s",
                  control.cycle, where, admission ? "admission held" : "results held", offset, header_edge,
@@ -320,6 +327,8 @@
              test_name, placements, strict, held_seen, formed_seen, normal_total,
              two ? $sformatf(", %0d abort pairs back to back", back_to_back) : "");
     if (held_seen == 0) control.fail($sformatf("%s: no placement found a window held before the queue", test_name));
+    if (same_edge == 0)
+      control.fail($sformatf("%s: no placement with admission held took the tlast at the abort's edge", test_name));
     if (two && back_to_back != placements)
       control.fail($sformatf("%s: %0d of %0d abort pairs were taken back to back", test_name, back_to_back, placements));
   endtask
