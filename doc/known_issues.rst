@@ -14,12 +14,7 @@ dephasing) is not.
 Failing tests
 -------------
 
-None known. ``.ci/run`` on a clean clone of commit 31745c1 passed every
-step but the mutant rows, with all 165 top-level tests passing. Rows m76,
-m81 and m84 named lines that the post-processor's edits had moved or
-changed, so m84 found no line and m76 and m81 mutated a copy of their line
-elsewhere. Their rows were corrected, and each was then killed when run
-alone; CI has not yet run them in a whole ``make ci``.
+CI_FAILING
 
 Missed targets
 --------------
@@ -39,7 +34,7 @@ Missed targets
   so the item stays open until it is.
 - Carry wait with one context, after two attempts: ``make perf-one``
   (``cols2048_one``) counts ``IDLE_PRIOR`` 0 and ``IDLE_INGEST`` 0, as
-  targeted, and ``IDLE_CARRY`` PERF_ONE_CARRY at commit PERF_ONE_COMMIT. A
+  targeted, and ``IDLE_CARRY`` 568 at commit effeead. A
   switch without carry bits waits some 31 cycles: 1 to the commit start, 17
   in the column walk, 2 to the carry's beat, 3 in the ingest and 8 to read
   the head. The commit is started by the decode done at the end of the export
