@@ -725,95 +725,112 @@ module lbv_regs
     end
   end
 
+  // READ DECODE
+  // The address is decoded as it is taken, so that the read select of the next
+  // cycle starts at registered selects and not at the address compares, the
+  // context subtract and the counter range checks.
+  localparam int unsigned CountIdxW = $clog2(NumCounters);
+
+  logic [        13:0] ar_word;
+  logic [         3:0] ar_ctx_index;
+  logic                ar_main_count;
+  logic                ar_osd_count;
+  logic                rd_global_q;
+  logic                rd_context_q;
+  logic [ CtxSelW-1:0] rd_ctx_q;
+  logic                rd_count_q;
+  logic [CountIdxW-1:0] rd_count_idx_q;
+
+  assign ar_word = s_axil_araddr[15:2];
+  assign ar_ctx_index = ar_word[7:4] - AddrCtxBase[7:4];
+  assign ar_main_count = (ar_word >= AddrCountBase) && (ar_word < AddrCountBase + 14'(NumMainCounters));
+  assign ar_osd_count = (ar_word >= AddrOsdCountBase) &&
+      (ar_word < AddrOsdCountBase + 14'(NumOsdCounters));
+
   always_ff @(posedge clk) begin
     if (ar_take) begin
-      ar_addr_q <= s_axil_araddr[15:2];
+      ar_addr_q      <= ar_word;
+      rd_global_q    <= (ar_word[13:6] == '0);
+      rd_context_q   <= (ar_word[13:8] == '0) && (ar_word[7:4] >= AddrCtxBase[7:4]) &&
+          (ar_ctx_index < 4'(NumCtx));
+      rd_ctx_q       <= CtxSelW'(ar_ctx_index);
+      rd_count_q     <= ar_main_count || ar_osd_count;
+      rd_count_idx_q <= ar_osd_count ? CountIdxW'(ar_word - AddrOsdCountBase + 14'(NumMainCounters)) :
+          CountIdxW'(ar_word - AddrCountBase);
     end
   end
 
-  logic [3:0] rd_ctx_index;
-  logic [CtxSelW-1:0] rd_ctx;
-  logic rd_global;
-  logic rd_context;
-
-  assign rd_ctx_index = ar_addr_q[7:4] - AddrCtxBase[7:4];
-  assign rd_ctx = CtxSelW'(rd_ctx_index);
-  assign rd_global = (ar_addr_q[13:6] == '0);
-  assign rd_context = (ar_addr_q[13:8] == '0) && (ar_addr_q[7:4] >= AddrCtxBase[7:4]) &&
-      (rd_ctx_index < 4'(NumCtx));
+  // READ SELECT
+  logic [31:0] rd_global_value;
+  logic [31:0] rd_context_value;
 
   always_comb begin
-    rd_value = '0;
-    if (rd_global) begin
-      case (ar_addr_q)
-        AddrId: rd_value = IdValue;
-        AddrBuild: rd_value = BuildValue;
-        AddrCtrl: rd_value = {30'd0, struct_update_q, corr_out_q};
-        AddrAlphaBeta: rd_value = {20'd0, beta_q, 3'd0, alpha_q};
-        AddrIrqStatus: rd_value = {24'd0, irq_status_q};
-        AddrIrqEnable: rd_value = {24'd0, irq_enable_q};
-        AddrRelay: rd_value = {23'd0, relay_enable_q, 1'b0, relay_solutions_q, 1'b0, relay_legs_q};
-        AddrPwlShift: rd_value = {28'd0, pwl_shift_q};
-        AddrTblSel: rd_value = tbl_sel_value;
-        AddrTblEntry: rd_value = tbl_entry_value;
-        AddrTblWord: rd_value = tbl_word_value;
-        AddrTblErr: rd_value = tbl_err_value;
-        AddrGStatus: begin
-          rd_value = {
-            11'd0, desc_completions, 3'd0, desc_waiting, 6'd0, desc_running, struct_grant
-          };
-        end
-        AddrVersion: rd_value = VersionValue;
-        AddrOsd: rd_value = {30'd0, osd_grow_q, osd_enable_q};
-        AddrDesc0: rd_value = desc0_value;
-        AddrDesc1: rd_value = desc1_value;
-        AddrDesc2: rd_value = desc2_value;
-        AddrDescDone: rd_value = desc_done_value;
-        default: begin
-          for (int i = 0; i < NumMainCounters; i++) begin
-            if (ar_addr_q == AddrCountBase + 14'(i)) rd_value = count_q[i];
-          end
-          for (int i = 0; i < NumOsdCounters; i++) begin
-            if (ar_addr_q == AddrOsdCountBase + 14'(i)) rd_value = count_q[NumMainCounters+i];
-          end
-        end
-      endcase
-    end else if (rd_context) begin
-      case (ar_addr_q[3:0])
-        CtxCfg0: begin
-          rd_value = {
-            6'd0,
-            ctx_q[rd_ctx].phases,
-            2'd0,
-            ctx_q[rd_ctx].commit,
-            2'd0,
-            ctx_q[rd_ctx].rounds,
-            7'd0,
-            ctx_q[rd_ctx].enable
-          };
-        end
-        CtxCfg1:    rd_value = {8'd0, ctx_q[rd_ctx].max_iter, 6'd0, ctx_q[rd_ctx].dets};
-        CtxBudget:  rd_value = ctx_q[rd_ctx].budget;
-        CtxPosMap0: rd_value = ctx_q[rd_ctx].pos_map0;
-        CtxPosMap1: rd_value = ctx_q[rd_ctx].pos_map1;
-        CtxPosMap2: rd_value = 32'(ctx_q[rd_ctx].pos_map2);
-        CtxStatus: begin
-          rd_value = {
-            ing_regs_status[rd_ctx].expected_round,
-            11'd0,
-            ing_regs_status[rd_ctx].last_error,
-            ctx_q[rd_ctx].config_error,
-            ing_regs_status[rd_ctx].open
-          };
-        end
-        CtxSeq: begin
-          rd_value = {12'd0, ing_regs_status[rd_ctx].exp_tag, ing_regs_status[rd_ctx].win_seq};
-        end
-        CtxTblBank: rd_value = {31'd0, regs_ing_tbl_bank[rd_ctx]};
-        default: rd_value = '0;
-      endcase
-    end
+    rd_global_value = '0;
+    case (ar_addr_q)
+      AddrId: rd_global_value = IdValue;
+      AddrBuild: rd_global_value = BuildValue;
+      AddrCtrl: rd_global_value = {30'd0, struct_update_q, corr_out_q};
+      AddrAlphaBeta: rd_global_value = {20'd0, beta_q, 3'd0, alpha_q};
+      AddrIrqStatus: rd_global_value = {24'd0, irq_status_q};
+      AddrIrqEnable: rd_global_value = {24'd0, irq_enable_q};
+      AddrRelay: rd_global_value = {23'd0, relay_enable_q, 1'b0, relay_solutions_q, 1'b0, relay_legs_q};
+      AddrPwlShift: rd_global_value = {28'd0, pwl_shift_q};
+      AddrTblSel: rd_global_value = tbl_sel_value;
+      AddrTblEntry: rd_global_value = tbl_entry_value;
+      AddrTblWord: rd_global_value = tbl_word_value;
+      AddrTblErr: rd_global_value = tbl_err_value;
+      AddrGStatus: begin
+        rd_global_value = {
+          11'd0, desc_completions, 3'd0, desc_waiting, 6'd0, desc_running, struct_grant
+        };
+      end
+      AddrVersion: rd_global_value = VersionValue;
+      AddrOsd: rd_global_value = {30'd0, osd_grow_q, osd_enable_q};
+      AddrDesc0: rd_global_value = desc0_value;
+      AddrDesc1: rd_global_value = desc1_value;
+      AddrDesc2: rd_global_value = desc2_value;
+      AddrDescDone: rd_global_value = desc_done_value;
+      default: rd_global_value = rd_count_q ? count_q[rd_count_idx_q] : '0;
+    endcase
   end
+
+  always_comb begin
+    case (ar_addr_q[3:0])
+      CtxCfg0: begin
+        rd_context_value = {
+          6'd0,
+          ctx_q[rd_ctx_q].phases,
+          2'd0,
+          ctx_q[rd_ctx_q].commit,
+          2'd0,
+          ctx_q[rd_ctx_q].rounds,
+          7'd0,
+          ctx_q[rd_ctx_q].enable
+        };
+      end
+      CtxCfg1:    rd_context_value = {8'd0, ctx_q[rd_ctx_q].max_iter, 6'd0, ctx_q[rd_ctx_q].dets};
+      CtxBudget:  rd_context_value = ctx_q[rd_ctx_q].budget;
+      CtxPosMap0: rd_context_value = ctx_q[rd_ctx_q].pos_map0;
+      CtxPosMap1: rd_context_value = ctx_q[rd_ctx_q].pos_map1;
+      CtxPosMap2: rd_context_value = 32'(ctx_q[rd_ctx_q].pos_map2);
+      CtxStatus: begin
+        rd_context_value = {
+          ing_regs_status[rd_ctx_q].expected_round,
+          11'd0,
+          ing_regs_status[rd_ctx_q].last_error,
+          ctx_q[rd_ctx_q].config_error,
+          ing_regs_status[rd_ctx_q].open
+        };
+      end
+      CtxSeq: begin
+        rd_context_value = {12'd0, ing_regs_status[rd_ctx_q].exp_tag, ing_regs_status[rd_ctx_q].win_seq};
+      end
+      CtxTblBank: rd_context_value = {31'd0, regs_ing_tbl_bank[rd_ctx_q]};
+      default: rd_context_value = '0;
+    endcase
+  end
+
+  assign rd_value = rd_global_q ? rd_global_value : (rd_context_q ? rd_context_value : '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
