@@ -764,7 +764,9 @@ spare. The scheduler reads the aborted flag only at the take.
        waits for the whole of load B. A read every other cycle starves it
        for good.
      - medium
-     - RING_FIX
+     - A flag records that an event has passed the waiting carry, and the
+       carry then takes the first cycle with no loader read, so at most one
+       round, truncation or abort passes it. The checker asserts that bound.
      - ``tb_ingest``, the ingest checker
    * - N2
      - A job is offered and not taken at cycle n while its context is
@@ -776,3 +778,69 @@ spare. The scheduler reads the aborted flag only at the take.
      - The checker requires the flag of a job still offered to equal its
        value, or the abort of its context, in the cycle before.
      - ``tb_ingest``, the ingest checker
+
+Same-cycle order of a round beat and a closing write
+----------------------------------------------------
+
+The specification was changed so that a round beat taken in the cycle of a
+write that closes its context goes before the write, which lets a round whose
+``tlast`` meets a ``CMD.abort`` complete and form its window, which is then
+aborted. Before the change only a header went first, and the block, which
+sees the abort a cycle after the port takes the write, kept such a round
+while the model dropped it (``top_abort_held_offer``). One reviewer who had
+no part in the change worked cases through it at the ports: a header, a
+``tlast`` that completes a window and one that does not, a middle beat, a bad
+packet's ``tlast``, an abort of another context and a ``tlast`` at the write
+that clears enable followed by enable set again. The core rule held, and the
+testbench order follows it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A1
+     - A ``tlast`` meets a ``CFG0`` write that clears enable, and a first
+       round of the context comes four cycles later. The paragraph ended
+       with the round port held low and the next first round opening an
+       experiment, which contradicts the rule that a round of a disabled
+       context is a bad packet.
+     - medium
+     - The hold is stated for ``CMD.abort``, and after enable is cleared a
+       round of the context is a bad packet until enable is set again.
+     - specification (Host abort), ``top_enable_clear``
+   * - A2
+     - A ``CFG0`` write to a context that is already disabled reads as a
+       write that closes it.
+     - low
+     - The specification names a write that clears a set enable. The
+       testbench still orders a beat before any ``CFG0`` write with enable
+       clear, which gives the same outcome for a disabled context.
+     - specification (Host abort)
+   * - A3
+     - The pair check of ``top_abort_held_offer_two`` compared two counts
+       of the same interval, so a register block that took 40 cycles per
+       write would pass.
+     - low
+     - The second write must be taken within three edges of the first, a
+       write, its response and the next write.
+     - ``top_abort_held_offer_two``
+   * - A4
+     - Nothing required a placement with the ``tlast`` at the abort's edge.
+     - low
+     - The test fails when no placement with admission held takes the
+       ``tlast`` at the abort's edge. No test places a ``tlast`` at a write
+       that clears enable, and the round port's hold is checked only after
+       ``CMD.abort``.
+     - ``top_abort_held_offer``
+   * - A5
+     - A round cut by the abort whose length is wrong counts as a bad packet
+       in the block and the model, while the specification said such a
+       round never counts.
+     - low
+     - The specification says the round counts only for a fault of its own.
+     - specification (Host abort)
