@@ -812,7 +812,7 @@ testbench order follows it.
      - medium
      - The hold is stated for ``CMD.abort``, and after enable is cleared a
        round of the context is a bad packet until enable is set again.
-     - specification (Host abort), ``top_enable_clear``
+     - specification (Host abort)
    * - A2
      - A ``CFG0`` write to a context that is already disabled reads as a
        write that closes it.

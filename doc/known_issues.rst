@@ -299,7 +299,10 @@ Weaknesses
   - that the commit reads no word of a window flagged before decode, because
     no test stores a bad commit word that only such windows read (the
     engine's side is checked by ``top_spec_graph_cs_engine``);
-  - the counters' wrap at 2^32.
+  - the counters' wrap at 2^32;
+  - a round beat taken in the cycle of a ``CFG0`` write that clears enable,
+    because no test places a beat at that write (``top_abort_held_offer``
+    places a ``tlast`` at a ``CMD.abort`` write only).
 
   A first round held behind two earlier experiments is checked only in the
   ingest's unit test, and a graph error met by a post-processor pass only in
