@@ -84,13 +84,12 @@ set_port_pair {eng_gs_issue_hold} {eng_gs_issue_hold} $register_budget
 # Gathered rows, from the row former
 set_port_pair {rows_osd_valid[*] rows_osd_row[*]} {rows_osd_valid[*] rows_osd_row[*]} $register_budget
 
-# Read enable and slot half of the schedule path, from the mechanism path's
-# stage 1 registers
-set_port_pair {rd_en rd_half} {mech_sched_rd_en mech_sched_rd_half} $register_budget
-
-# Slot numbers of the schedule path. They leave the mechanism RAM's macros
-# through the wrapper's read select, some 495 ps after the macro's clock at WC.
-set_port_pair {rd_slot[*]} {mech_sched_rd_slot[*]} 650
+# Read enable, slot half and slot numbers of the schedule path. The schedule
+# path takes all three straight into flops, so most of the cycle is left to
+# the mechanism path, whose slot numbers leave its RAM's macros through the
+# wrapper's read select some 495 ps after the macro's clock at WC, and whose
+# enable fans out from its stage 1 valid.
+set_port_pair {rd_en rd_half rd_slot[*]} {mech_sched_rd_en mech_sched_rd_half mech_sched_rd_slot[*]} 900
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 [all_outputs]
