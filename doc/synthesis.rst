@@ -233,22 +233,19 @@ together bound the path to one cycle.
    ``regs_gs_tmpl``, ``regs_all_tmpl``, 250, the register block's directory registers
    ``eng_gs_issue_hold``, same name, 250, the engine control's hold register
    "``rows_osd_valid``, ``rows_osd_row``", same names, 250, the row former's output register
-   "``rd_en``, ``rd_half``", "``mech_sched_rd_en``, ``mech_sched_rd_half``", 250, the mechanism path's stage 1 registers
-   ``rd_slot``, ``mech_sched_rd_slot``, 650, the mechanism RAM's macros through the wrapper's read select
+   "``rd_en``, ``rd_half``, ``rd_slot``", "``mech_sched_rd_en``, ``mech_sched_rd_half``, ``mech_sched_rd_slot``", 900, "the mechanism path's stage 1 valid and half registers, and its RAM's macros through the wrapper's read select"
 
-A register reached its port 138 ps after its clock at WC in the register
-block and 140 ps in the mechanism path, whose die is wide for its macros.
-The earlier budget of 150 ps held only the register's clock-to-output. The
-slot numbers left the mechanism path 495 ps after the clock reached the
-macro at WC, 218 ps of it the macro's clock-to-output and the rest the
-wrapper's read select and the wire to the port. The schedule path registers
-them at the port, so the rest of the cycle needs to hold only the wire to
-those flops.
+A register reaches its port some 140 ps after its clock at WC in the
+register block and in the mechanism path, whose die is wide for its macros.
+The mechanism path's read enable fans out from its stage 1 valid and reached
+its port 277 ps after its clock in the layout of ``make pnr-prior_gen_mech``,
+and its slot numbers leave the RAM's macros through the wrapper's read
+select, 218 ps of the macro's clock-to-output and the select and the wire
+after it. The schedule path takes all three straight into flops, so the pair
+leaves most of the cycle to the driver.
 
 The slot numbers take the usual minimum of 40 ps. Their driver reaches the
-port 71 to 101 ps after the wrapper's hold register sees the clock at BC, so
-the earlier minimum of 200 ps, taken from the macro's clock-to-output, did
-not hold.
+port 71 to 101 ps after the wrapper's hold register sees the clock at BC.
 
 Every other port of a unit keeps the default budgets, which are pessimistic
 where another unit drives it from a register. They do not bound a path with
