@@ -19,19 +19,6 @@ CI_FAILING
 Missed targets
 --------------
 
-- Margin of the ring's path, after two attempts: ``make synth`` at commit
-  0b9d1bf meets the clock, and every path that missed in earlier runs has at
-  least 296 ps in its netlist timing except the one into the ingest ring's
-  room bits (``u_ingest.u_ring.room_q``), which had +55.2 ps against the
-  100 ps asked of it. The path started at the scheduler's ``ld_ctx_q`` and ran
-  through the graph store loader's logic that forms ``eng_ing_rd_valid`` into
-  the ring's choice between a waiting carry and a new round. The first
-  attempt replaced the ring's used-count compare with room bits per round
-  length. The second, now in the block, makes that choice on the loader's
-  read of the cycle before, and the current read valid only holds the carry
-  off the read port. It gave 654 ps on that path in ``make synth-ingest``.
-  The full-size slack with this change is not yet measured by ``make synth``,
-  so the item stays open until it is.
 - Carry wait with one context, after two attempts: ``make perf-one``
   (``cols2048_one``) counts ``IDLE_PRIOR`` 0 and ``IDLE_INGEST`` 0, as
   targeted, and ``IDLE_CARRY`` 568 at commit effeead. A
@@ -49,26 +36,15 @@ Missed targets
 Weaknesses
 ----------
 
-- Clock margin: ``make synth`` at commit 0b9d1bf meets the clock with
-  +9.5 ps in its netlist timing and +5 ps in its layout estimate, and ``make
-  synth-test`` with +29.8 ps and +14 ps. The latest paths are new: the
-  register block's table bus into the write data of the schedule RAMs
-  (through the table decode and the parity of the written word), the box-plus
-  merge of a prior generator lane, the VNU sweep's hold mask and, in the
-  test build's estimate, the schedule bank register into the PWL word check.
-  Runs move paths by tens to hundreds of picoseconds without a change of
-  their logic, so any later run can fail on these. The synthesis note has
-  the figures.
+- Clock margin: CLOCK_MARGIN
 - An abort that meets a job offered to the scheduler and not yet taken flags
-  the job aborted before the take, as the microarchitecture note asks. The
-  ingest checker therefore holds every field of an offered job except the
-  aborted flag (``a_job_hold``), lets that flag rise only on an abort of the
-  job's context (``a_job_aborted_by_abort``) and never fall while the job is
-  offered (``a_job_aborted_hold``). The cover point ``c_job_aborted_offered``
-  is reached once in each of the ``tb_ingest`` seeds 1 to 20. ``tb_sched``
-  raises the flag in the same way in its phase of aborts of offered jobs, and
-  the scheduler's formal proof allows it in its assumptions. No top-level
-  test is known to reach the case.
+  the job aborted before the take, as the microarchitecture note asks, and
+  the ingest checker requires exactly that (``a_job_aborted_by_abort``). Its
+  cover point ``c_job_aborted_offered`` is reached by none of the
+  ``tb_ingest`` seeds 1 to 20, so the case is checked only in the top-level
+  runs that reach it (COVER_NOTE). The unit tests of the Makefile pass
+  ``+verilator+seed``, which ``tb_ingest`` does not read, so its runs of
+  different seeds are the same run.
 - The fix of design-review row C3 (the commit of a window stopped by a graph
   error waits while the loader still holds its job) is checked by
   ``tb_sched`` and the scheduler's checker. ``top_abort_fill`` places aborts
