@@ -80,8 +80,15 @@ export CORE_UTILIZATION = 30
 endif
 
 # The hold repair aims a little above zero, so that the routed netlist keeps
-# its margin at the fast corner.
+# its margin at the fast corner. The schedule path's table write data reaches
+# its RAM macros over long wires, whose hold slack at WC fell by some 25 ps
+# from global to detailed routing, after the last repair, so its repair aims
+# higher.
+ifneq ($(filter $(LBV_UNIT),prior_gen_sched),)
+export HOLD_SLACK_MARGIN ?= 40
+else
 export HOLD_SLACK_MARGIN ?= 10
+endif
 export SETUP_SLACK_MARGIN ?= 0
 
 # HOOKS
