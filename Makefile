@@ -31,6 +31,9 @@ split3 = $(shell echo $(1) | sed 's/./& /g')
 opt_gparams = -GHasRelay=$(word 1,$(call split3,$(1))) -GHasHeat=$(word 2,$(call split3,$(1))) -GHasCorr=$(word 3,$(call split3,$(1)))
 
 VERILATOR ?= verilator
+# The RTL is linted with every warning in its own target, so the simulation
+# builds do not stop on lint or style warnings, most of which are the
+# testbench's.
 VFLAGS_SIM := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) -O2 \
               --x-assign unique --x-initial unique
 
@@ -75,7 +78,7 @@ lint: $(addprefix $(BUILD)/lint/ok.,$(OPTIONS)) $(BUILD)/lint/ok.macros
 
 $(BUILD)/lint/ok.%: $(RTL_F) FORCE
 	@mkdir -p $(dir $@)
-	$(VERILATOR) --lint-only -Wall -Wno-DECLFILENAME $(call opt_gparams,$*) -f $(RTL_F) --top-module lbv_top
+	$(VERILATOR) --lint-only -Wall $(call opt_gparams,$*) -f $(RTL_F) --top-module lbv_top
 	slang --top lbv_top $(call opt_gparams,$*) -f $(RTL_F)
 	@touch $@
 
@@ -84,7 +87,7 @@ MACRO_FLAGS := +define+LBV_ASAP7_MACROS -f rtl/lbv_asap7.f -f dv/asap7/macros.f
 
 $(BUILD)/lint/ok.macros: $(RTL_F) FORCE
 	@mkdir -p $(dir $@)
-	$(VERILATOR) --lint-only -Wall -Wno-DECLFILENAME $(MACRO_FLAGS) -f $(RTL_F) --top-module lbv_top
+	$(VERILATOR) --lint-only -Wall $(MACRO_FLAGS) -f $(RTL_F) --top-module lbv_top
 	slang --top lbv_top -DLBV_ASAP7_MACROS -f $(RTL_F) -f rtl/lbv_asap7.f -f dv/asap7/macros.f
 	@touch $@
 
