@@ -185,7 +185,7 @@ def write_graph(root, name, bench, contexts):
         for experiment in context.experiments:
             for start, count, _, last, _ in experiment.windows(bench.width, context.commit):
                 shapes.add((count, start == 0, last))
-    lines = []
+    lines = [directed.MARK]
     for count, first, last in sorted(shapes):
         positions = dem.window_positions(count, first, last)
         rows, bases = tables.window_graph(bench.images, bench.position_map(), positions, bench.tset.parity_split)
