@@ -10,7 +10,7 @@ failed=0
 killed=0
 equivalent=0
 
-rows=$(awk -F'\t' 'NR > 1' "$table" | wc -l)
+rows=$(awk -F'\t' '!/^#/ && $1 != "id"' "$table" | wc -l)
 if [ $# -eq 0 ]; then
   echo "mutants: none of the $rows rows is enabled (dv/mutants/enabled.txt), so nothing ran"
   exit 1
@@ -26,7 +26,7 @@ fi
 while read -r wid reason; do
   [ -n "$wid" ] || continue
   [ -n "$reason" ] || { echo "mutants: waiver of $wid has no reason"; failed=1; }
-  awk -F'\t' -v id="$wid" 'NR > 1 && $1 == id { found = 1 } END { exit !found }' "$table" \
+  awk -F'\t' -v id="$wid" '!/^#/ && $1 != "id" && $1 == id { found = 1 } END { exit !found }' "$table" \
     || { echo "mutants: waiver of $wid names no row"; failed=1; }
 done <<<"$waivers"
 

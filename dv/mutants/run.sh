@@ -30,7 +30,7 @@ verdict() {
 mkdir -p "$out"
 rm -f "$result"
 : >"$log"
-row=$(awk -F'\t' -v id="$id" 'NR > 1 && $1 == id' "$table")
+row=$(awk -F'\t' -v id="$id" '!/^#/ && $1 != "id" && $1 == id' "$table")
 [ -n "$row" ] || verdict ERROR "no row $id in $table"
 IFS=$'\t' read -r _ file line old new class test <<<"$row"
 
