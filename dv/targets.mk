@@ -10,7 +10,7 @@ MUTANTS_TABLE := dv/mutants/mutants.tsv
 MUTANTS_ENABLED ?= dv/mutants/enabled.txt
 
 mutant_rows = $(shell awk -F'\t' 'FILENAME == ARGV[1] { if ($$1 ~ /^[a-z0-9_]+$$/) on[$$1] = 1; next } \
-                !/^#/ && $$1 != "id" && ($$7 in on || $$7 == "eqy" || ($$7 ~ /^top[.]/ && "top" in on)) { print $$1 ":" $$7 }' \
+                $$1 ~ /^m[0-9]+$$/ && ($$7 in on || $$7 == "eqy" || ($$7 ~ /^top[.]/ && "top" in on)) { print $$1 ":" $$7 }' \
                 $(MUTANTS_ENABLED) $(MUTANTS_TABLE))
 MUTANT_ROWS := $(mutant_rows)
 MUTANT_IDS := $(foreach r,$(MUTANT_ROWS),$(word 1,$(subst :, ,$(r))))
