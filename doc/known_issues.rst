@@ -116,8 +116,8 @@ Weaknesses
   ``top_parity_pwl_heat`` stores bad words in a PWL entry and a heating
   entry that the same slots use, and checks that both tables count in every
   window that reads them. Whether the two reports meet in one cycle cannot be
-  seen at the ports, so that rule is checked only in the registers' unit
-  test.
+  seen at the ports, so the count of such reports is checked only in the
+  registers' unit test, and their order is not checked.
 - The model applies the rule that a unit reads only what its result depends
   on to whole entries: a group that issues reads every word of its records,
   and every slot of a decoded window reads its whole mechanism entry, so a
@@ -277,8 +277,24 @@ Weaknesses
     engine's side is checked by ``top_spec_graph_cs_engine``);
   - the counters' wrap at 2^32;
   - a round beat taken in the cycle of a ``CFG0`` write that clears enable,
-    because no test places a beat at that write (``top_abort_held_offer``
-    places a ``tlast`` at a ``CMD.abort`` write only).
+    and a header taken in the cycle of any write that closes its context,
+    because no test places a beat at those writes (``top_abort_held_offer``
+    places a ``tlast`` at a ``CMD.abort`` write only);
+  - the cycle in which a write is taken when its address and data arrive in
+    different cycles, because no test places a round beat or an event between
+    the two, and the registers' unit test checks each handshake order by
+    value only;
+  - that a graph error ends the window in the leg that meets it, so that no
+    later leg runs and an earlier converged leg is not committed, because no
+    graph-error case enables the relay;
+  - the order in which ``TBL_ERR`` keeps first errors of one cycle inside the
+    prior generator (mechanism list, schedule directory, schedule, PWL,
+    heating) and inside commit (table order), because the unit tests of both
+    accept a report of any bad word read, and the ports cannot show two of
+    their reads meeting in one cycle;
+  - the cycle in which ``PWL_SHIFT`` is sampled, because the model takes it
+    when the window is formed and the prior generator's unit test changes it
+    only between jobs.
 
   A first round held behind two earlier experiments is checked only in the
   ingest's unit test, and a graph error met by a post-processor pass only in
