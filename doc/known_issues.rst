@@ -22,7 +22,8 @@ Missed targets
 - Carry wait with one context, after two attempts: ``make perf-one``
   (``cols2048_one``) counts ``IDLE_PRIOR`` 0 and ``IDLE_INGEST`` 0, as
   targeted, and ``IDLE_CARRY`` 568 at commit effeead. A
-  switch without carry bits waits some 31 cycles: 1 to the commit start, 17
+  switch without carry bits waited some 31 cycles in a trace of commit
+  ba2e8e8, before the carry lookup was registered: 1 to the commit start, 17
   in the column walk, 2 to the carry's beat, 3 in the ingest and 8 to read
   the head. The commit is started by the decode done at the end of the export
   sweep, 10 cycles after the last word it reads is written, and the carry
@@ -30,8 +31,9 @@ Missed targets
   more. Starting the commit with the export sweep, for about 300 cycles
   more, is proposed in the architecture note (Commit start with the export
   sweep) and not built. At full size, on ``full_size_tiles`` (``make
-  perf-full``, commit 10c45f7), ``IDLE_PRIOR`` and ``IDLE_INGEST`` are 0 and
-  ``IDLE_CARRY`` is 1,772 over 10 windows.
+  perf-full``, commit 10c45f7, before the carry lookup was registered),
+  ``IDLE_PRIOR`` and ``IDLE_INGEST`` were 0 and ``IDLE_CARRY`` 1,772 over 10
+  windows.
 
 Weaknesses
 ----------
@@ -39,27 +41,23 @@ Weaknesses
 - Clock margin: CLOCK_MARGIN
 - An abort that meets a job offered to the scheduler and not yet taken flags
   the job aborted before the take, as the microarchitecture note asks, and
-  the ingest checker requires exactly that (``a_job_aborted_by_abort``). Its
-  cover point ``c_job_aborted_offered`` is reached by none of the
-  ``tb_ingest`` seeds 1 to 20, so the case is checked only in the top-level
-  runs that reach it (COVER_NOTE). The unit tests of the Makefile pass
-  ``+verilator+seed``, which ``tb_ingest`` does not read, so its runs of
-  different seeds are the same run.
+  the ingest checker requires exactly that (``a_job_aborted_by_abort``).
+  ``tb_ingest`` does not reach its cover point ``c_job_aborted_offered``, so
+  the case is checked only in the top-level runs that reach it (COVER_NOTE).
+  ``make unit`` passes ``SEED`` as ``+verilator+seed``, and ``tb_ingest``
+  reads only ``+seed=``, so every ``SEED`` gives it the same run.
 - The fix of design-review row C3 (the commit of a window stopped by a graph
   error waits while the loader still holds its job) is checked by
-  ``tb_sched`` and the scheduler's checker. ``top_abort_fill`` places aborts
-  around that fill and passes, but the ports cannot show that an abort landed
-  inside the fill: on the block of commit b6f8f2f, window 1 came back
-  ``graph_error`` for every abort 2 to 32 cycles after the first beat of
-  window 0's result, and aborted where ``RECORDS`` still grew after the
-  abort (three placements of 14, seeds 119 and 120). Window 1's wait for its
-  carry had always ended by the first read after the abort, and the
-  specification bounds neither the fill nor the detector reads after the
-  carry.
+  ``tb_sched`` and the scheduler's checker. ``top_abort_fill`` places 14
+  aborts around that fill, but the ports cannot show that an abort landed
+  inside it. The test requires window 1 back aborted only where
+  ``RECORDS``, ``IDLE_CARRY`` or ``IDLE_INGEST`` still grows after the abort,
+  and at least one placement must show that. Elsewhere either result is
+  accepted, because the specification bounds neither the fill nor the
+  detector reads after the carry.
 - The gate-level run (``make gatesim``) has no delays, so it checks the
-  logic that synthesis built (the test build of commit 10c45f7) and not its
-  timing. Its testbench
-  leaves out the relay leg gap and the parity flips, which reach inside the
+  logic of the test-build netlist and not its timing. Its testbench leaves
+  out the relay leg gap and the parity flips, which reach inside the
   RTL, so no parity test and no relay gap measurement runs on a netlist.
 - The platform's macro models give every macro the same 218 ps clock to
   output and 50 ps setup, at a typical corner only, so the macro paths of
@@ -84,10 +82,8 @@ Weaknesses
   banks, and ``top_swap_race`` accepts either result, with a context's
   windows moving to the new bank in order. The block assigns a window's
   sequence number some cycles after the ``tlast`` of its last round (about
-  110 cycles for one window of ``top_swap_race_sched`` in a run that read
-  ``SEQ`` after the push, on the block of commit b6f8f2f, while its context
-  held many one-round windows),
-  and the specification bounds neither that delay nor the cycle of the
+  110 cycles in ``top_swap_race_sched``, at commit b6f8f2f), and the
+  specification bounds neither that delay nor the cycle of the
   swap. A swap that may run therefore meets every held
   window of its contexts that no ``SEQ`` read has shown formed, and only
   the windows shown formed before the push are held to the old bank. The
@@ -161,15 +157,13 @@ Weaknesses
   translates on a lift that it can tile onto the banks, as for the team's
   bivariate-bicycle code. With its general placement the same graph takes
   1,072 records, so a full-degree code without that structure does not fit
-  the pool of 768. Two placements were tried. The general one gives rows
-  about 32 distinct banks, and too few rows share no column for greedy
+  the pool of 768. The general placement gives rows about 32 distinct banks, and too few rows share no column for greedy
   grouping.
 - A window's bank is free from the cycle after the last beat of its result.
   ``top_bank_release`` takes a ``TBL_DATA`` write into such a bank one edge
   before that beat, at the same edge and one or two edges after it, and the
   write must be refused up to the beat's edge and stored after it, which
-  the block does on seeds 125 to 128. A
-  descriptor load cannot be placed in that cycle. The ports show neither the
+  the block does. A descriptor load cannot be placed in that cycle. The ports show neither the
   cycle in which a load starts nor a bound on it after the completion or the
   ``DESC_DONE`` read that lets it start, and the model reports a load whose
   refusal may change while it may run unseen as a violation. The test
@@ -204,6 +198,13 @@ Weaknesses
   a decode while its detector load is still held. The block's engine holds
   the decode until the detectors are read, so progress while the engine
   waits for a held load is checked only by simulation.
+- Mutants m02 (``pg_done_q`` of the scheduler) and m37 (``ahead_valid_q``
+  of the hazard scoreboard) survive and are waived as equivalent by argument
+  in ``dv/mutants/waived.txt``, because their reset values cannot be seen.
+  Unlike m68, no proof backs them.
+- The macro-mapped build runs only in ``make macro-sim``, outside CI, and
+  its RAM macro wrappers are left out of coverage
+  (``dv/coverage/exclusions.txt``).
 - Mutant m68 (the reset value of ``last_s1`` in the VNU sweep) is proved
   equivalent by eqy inside ``make mutants``, with six reset-cleared stage
   flops left unmatched and each partition proved by k-induction at depth 3.
@@ -217,11 +218,9 @@ Weaknesses
   perf-full`` and ``make perf-relay`` take about 17 and 5 minutes with
   ``-j4`` after a build of some 10 minutes, and stay outside CI.
 - The specification does not say whether a bad heating word of a slot that
-  only idle mechanisms use flags the windows that read it, or whether a bad
-  word in an ion slot that no mechanism uses raises
-  ``IRQ_STATUS.parity_error``. The model flags a window only where a
-  mechanism's LLR depends on the word and raises the interrupt for every
-  word read, and the block agrees in the tests that reach these words.
+  only idle mechanisms use flags the windows that read it. The model flags a
+  window only where a mechanism's LLR depends on the word, and the block
+  agrees in the tests that reach these words.
 - The ring tests (``top_ring_fill``, ``top_ring_mix`` and ``top_ring_stop``)
   count each context's rounds from the ports and check the ring's 128 beats
   exactly only while admission is held, when nothing is freed. The ports do
@@ -245,10 +244,10 @@ Weaknesses
   prior generation starts still runs that prior generation and makes its
   reads, while the specification's sentence on a window "aborted before its
   prior generation" reads as if it made none. The ports cannot show the
-  difference. Found in design work on the graph store, not traced to a test.
-- The specification does not say what ``RELAY`` values of legs 5 to 7 or of
-  0, 6 or 7 solutions do. The model clamps the legs to 4 and takes 0
-  solutions as 1, and ``top_spec_relay_clamp`` passes on that reading.
+  difference.
+- The specification does not say what ``RELAY.solutions`` of 6 or 7 does.
+  The model then runs every leg, because no window can find that many
+  converged legs.
 - Rules that no test checks:
 
   - round numbers counted modulo 2^16, because an experiment of 65,536
@@ -308,7 +307,7 @@ Weaknesses
   swap, but the ports do not show that a leg restart landed after the swap
   itself. ``top_relay_bank`` checks that every leg of a window uses the bank
   that the window latched.
-- ``tb_engine`` with ``+graph_seed=77`` fails its older coverage check
+- ``tb_engine`` with ``+graph_seed=77`` fails its stimulus coverage check
   ("missed the kill or the idle start"), a check of the stimulus and not of
   the design. CI runs the default seed, which passes.
 - A unit laid out alone takes its input maximums against a virtual clock
@@ -348,7 +347,7 @@ Post-processor
   A parity error seen only by a pass is set up only in ``tb_engine``, by a
   write into the record pool, because a record that every BP iteration has
   read cannot first fail in a pass at the ports. The same holds for a graph
-  error met by a pass (design-review row R2).
+  error met by a pass (row R2 of the post-processor's design review).
 - ``tb_engine``'s own model of the post-processor leaves out growth, and its
   posterior check skips the windows that ran the post-processor, whose marks
   rewrite those words by design.
