@@ -844,3 +844,59 @@ testbench order follows it.
      - low
      - The specification says the round counts only for a fault of its own.
      - specification (Host abort)
+
+Windows that wait for a carry
+-----------------------------
+
+Commit 4045843 rewrote the sentence of the specification (Windows) that says
+which windows wait for a carry, as a change of wording only. One reviewer who
+had no part in the change read the whole of Windows, the rounds and experiment
+rules before it, Scheduling, Carries and Host abort, the architecture note on
+the window life, the decode start ahead of the detector load, ``lbv_ingest``
+and ``lbv_sched``, the carry wait in ``lbv_ingest_window``, the reference
+model's window formation and result check, and the test plan's Windows,
+Scheduling and Carries rows with the tests they name. The rule did not change.
+Only a window that does not end its experiment returns a carry, so only a
+window after the first of its experiment can wait for one. The ingest clears
+its wait at an experiment switch, and the model restarts its carry chain at a
+window that starts at round 0. ``top_stale_carry``, which the test plan also
+names for this rule, checks the experiment tag of a carry rather than the wait.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - W1
+     - The old text, "a window of an experiment after the first", also reads
+       as any window of the second or a later experiment. Read that way, the
+       first experiment after reset would never wait for its carries, and the
+       first window of every later experiment would wait for the last window
+       before it, which sends no carry, so the context would hang. Carries
+       and the architecture note rule this reading out, and neither the block
+       nor the model follows it.
+     - low
+     - The new text names every window after the first of its experiment,
+       which is the rule the architecture note, the block and the model
+       already follow. No RTL or model change.
+     - ``top_decode_hold`` (``DECODE_CYCLES`` stays put while a later window
+       waits for its carry), ``top_abort_carry`` (window 2 waits for window
+       1's carry, and the experiment sent after the abort comes back normal
+       although its first window follows an aborted window),
+       ``top_bb72_c_eq_w`` (a second experiment after a last window)
+   * - W2
+     - The sentence says that such a window "is issued for decode" only once
+       the carry is applied. Scheduling holds only the read of the detectors
+       of its first three rounds, and the architecture note starts its priors
+       and the rest of its load at once. Read as the pick or the decode start,
+       the phrase is stricter than the block. The commit kept the phrase.
+     - low
+     - None yet. We propose the sentence "A window after the first of its
+       experiment waits for the carry of the window before it." in Windows,
+       with Scheduling and Carries giving what waits and when the carry is
+       applied, so the rule is given once.
+     - none (the ports show neither the detector reads nor the carry)
