@@ -895,8 +895,9 @@ names for this rule, checks the experiment tag of a carry rather than the wait.
        and the rest of its load at once. Read as the pick or the decode start,
        the phrase is stricter than the block. The commit kept the phrase.
      - low
-     - None yet. We propose the sentence "A window after the first of its
-       experiment waits for the carry of the window before it." in Windows,
-       with Scheduling and Carries giving what waits and when the carry is
-       applied, so the rule is given once.
-     - none (the ports show neither the detector reads nor the carry)
+     - Windows now says only that such a window waits for the carry of the
+       window before it, and points to Scheduling for what waits and to
+       Carries for when the carry is applied, so the rule is given once. The
+       sentence is the reviewer's. No RTL or model change.
+     - ``top_decode_hold`` and ``top_abort_carry`` for the wait; the ports
+       show neither the detector reads nor the carry

@@ -168,8 +168,8 @@ rounds remain at that point, so there is exactly one last window.
 Every window carries a window sequence number, counted per context from reset
 over every window the context forms, and an experiment tag that increments
 when a first-round packet commits. A window after the first of its
-experiment is issued for decode only once the carry of the window before it has
-been applied (see Carries).
+experiment waits for the carry of the window before it. Scheduling gives what
+waits, and Carries when the carry is applied.
 
 Scheduling
 ~~~~~~~~~~
