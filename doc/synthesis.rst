@@ -238,7 +238,8 @@ together bound the path to one cycle.
 A register reaches its port some 140 ps after its clock at WC in the
 register block and in the mechanism path, whose die is wide for its macros.
 The mechanism path's read enable fans out from its stage 1 valid and reached
-its port 277 ps after its clock in the layout of ``make pnr-prior_gen_mech``,
+its port 277 ps after its clock in the layout of ``make pnr-prior_gen_mech``
+at commit 4d0cd2f,
 and its slot numbers leave the RAM's macros through the wrapper's read
 select, 218 ps of the macro's clock-to-output and the select and the wire
 after it. The schedule path takes all three straight into flops, so the pair
@@ -260,7 +261,8 @@ Layout settings
 Every unit runs from ``syn/pnr/config.mk`` with the constraints above, the
 platform's six RAM and register-file macros, a placement density of 0.60 and
 a square core. The hold repair aims at 10 ps (``HOLD_SLACK_MARGIN``), so that
-the routed netlist keeps some margin at BC, and the setup repair at 0 ps.
+the routed netlist keeps some margin at BC, and at 40 ps in the schedule path
+(see Layout). The setup repair aims at 0 ps.
 They also set ``LBV_LAYOUT``, so that the constraints capture a unit's
 outputs at a register's clock pin.
 
@@ -306,9 +308,8 @@ Results
 
 Each table holds the latest run of each target, with the commit it measured.
 Slacks are in ps at the slow corner, area in square micrometres and times in
-seconds. A figure that the run did not record is given as such. The machine
-was shared with other jobs in many of these runs, so run times are only a
-guide.
+seconds. A figure that the run did not record is given as such. Run times
+are only a guide.
 
 Synthesis
 ~~~~~~~~~
@@ -317,51 +318,50 @@ Synthesis
    :header-rows: 1
 
    Target, Commit, Cells, Registers, Macros, Area, Macro area, Netlist slack, Layout estimate, Failing endpoints, Peak memory
-   ``make synth``, 0b9d1bf, "3,131,970", "702,309", 271, "997,273", "544,018", +9.5, +5, 0, 9.3 GB
-   ``make synth-test``, 0b9d1bf, "1,831,079", "373,726", 120, "582,645", "317,638", +29.8, +14, 0, 5.8 GB
+   ``make synth``, 0ebd921, "3,129,016", "702,319", 271, "997,100", "544,018", +121.0, +14, 0, 9.1 GB
+   ``make synth-test``, 0ebd921, "1,829,817", "373,736", 120, "582,874", "317,638", +59.0, +6, 0, 5.5 GB
 
-Both builds meet the clock, alone on the machine, in 3 minutes 25 seconds and
-2 minutes 17 seconds. The engine's delay line now keeps its Benes control and
-bank addresses in flops, which took 45 register files out of the full-size
-block and 45 out of the test build, and added about 34,000 registers to each.
+Both builds meet the clock in the netlist timing and in the layout estimate,
+alone on the machine, in 5 minutes 16 seconds and 3 minutes 7 seconds with
+four threads. Their latest paths:
 
-The paths that missed in earlier runs were restructured, and the netlists of
-both runs were timed again for them by name:
+- ``make synth``: in the netlist, the schedule path's stage 2 base
+  (``stage2_base_q``) into its parity entry register (+121.0 ps, depth 29).
+  In the layout estimate, the graph store issue's record copy (``copy_q``)
+  into the scoreboard's ``ahead_blocked_q`` (+14 ps).
+- ``make synth-test``: in the netlist, the VNU sweep's hold mask
+  (+59.0 ps, depth 35). In the layout estimate, the register block's table
+  bus (``bus_q``) into the read data register of a commit observable RAM
+  (+6 ps).
+
+The layout estimate's margins are thin, and Known issues lists them. The
+layouts of the units that hold these paths meet with more (see Layout).
+
+Every path that missed the clock in an earlier run of the whole block is
+timed by name in both runs (``syn/watched_paths.txt``). Each keeps more than
+the 100 ps asked:
 
 .. csv-table::
    :header-rows: 1
 
    Path, ``make synth``, ``make synth-test``
-   "ingest issue's pick (``rr_q``) onward", +296.7, "+1,292.2"
-   "taken window into the sequence numbers (``seq_q``)", "+1,418.0", "+1,480.4"
-   "experiment cursor (``cur_idx_q``) onward", +845.2, +870.0
-   "into the experiments (``exp_q``)", +350.9, +360.4
-   "into the carry lookup register (``qry_*``)", +303.5, +318.1
-   "ring's used count (``used_q``) onward", +733.5, +789.3
-   "into the ring's room bits (``room_q``)", +55.2, +657.9
-   "sequencer's round registers onward", +608.0, +675.6
-   "into the sequencer's current record", +576.8, +459.9
-   "schedule bank register (``bank_q``) onward", +548.8, +580.5
-   "into the schedule path's stage 2 and 3 checks", +319.5, +345.8
+   "ingest issue's pick (``rr_q``) onward", +280.7, "+1,342.3"
+   "taken window into the sequence numbers (``seq_q``)", "+1,489.0", "+1,491.9"
+   "experiment cursor (``cur_idx_q``) onward", "+1,199.0", +916.2
+   "into the experiments (``exp_q``)", +465.2, +370.2
+   "into the carry lookup register (``qry_*``)", +391.3, +360.0
+   "ring's used count (``used_q``) onward", +790.9, +877.8
+   "into the ring's room bits (``room_q``)", +201.5, +710.1
+   "sequencer's round registers onward", +538.0, +484.3
+   "into the sequencer's current record", +608.1, +569.1
+   "schedule bank register (``bank_q``) onward", +640.6, +650.4
+   "into the schedule path's stage 2 and 3 checks", +441.4, +261.4
+   "into the register block's read data (``r_data_q``)", +574.2, +462.1
 
-Every one has more than the 100 ps asked but the path into the ring's room
-bits of the full-size block, which starts at the scheduler's ``ld_ctx_q`` and
-runs through the graph store loader's logic that forms ``eng_ing_rd_valid``.
-Known issues lists it with its two attempts.
-
-The latest paths of both builds are new and have little margin:
-
-- ``make synth``: the register block's table bus (``bus_q``) through the
-  table decode and the parity of the written word into the write data of
-  the schedule RAMs (+9.5 ps, depth 17). The layout estimate's latest path
-  is the box-plus merge of a prior generator lane (+5 ps).
-- ``make synth-test``: the VNU sweep's hold mask (+29.8 ps, depth 33). The
-  layout estimate's latest path runs from the schedule bank register into
-  the PWL word check (+14 ps).
-
-The units alone, at their default sizes. Area counts the macros, which only
-the check-node processor (its check state) and the graph store (its record
-pool) hold when synthesized alone.
+The units alone, at their default sizes, were not synthesized again on the
+sources of this release. Their last runs are below. Area counts the macros,
+which only the check-node processor (its check state) and the graph store
+(its record pool) hold when synthesized alone.
 
 .. csv-table::
    :header-rows: 1
@@ -391,59 +391,63 @@ its resolve register. The ingest's worst path alone is the input
 Layout
 ~~~~~~
 
+Every unit was laid out from the sources of commit 0ebd921, which changed
+only the schedule path's layout settings. The mechanism path and the
+register block ran at its parent 7b770d2, whose files are the same for them.
 Cells are those of the unit's netlist before layout. Util. is the
-utilization that the run reported.
+utilization that the run reported. Run times are the flow's on eight cores,
+and peak memory is that of the whole make call, the unit's synthesis
+included.
 
 .. csv-table::
    :header-rows: 1
 
    Target, Commit, Cells, Area, Util., WC setup, WC hold, BC setup, BC hold, DRC, Run time, Peak memory
-   ``make pnr-reset_sync``, ee019fa, 5, 8, 1%, "+1,270.5", +23.6, "+1,356.2", +11.5, 0, 43, 0.4 GB
-   ``make pnr-regs``, 31745c1, "21,996", "3,913", 52%, +255.7, +34.1, +491.6, +14.2, 0, 58, 0.6 GB
-   ``make pnr-dma``, ee019fa, "2,633", 444, 55%, +559.3, +20.9, +630.7, +19.0, 0, 39, 0.4 GB
-   ``make pnr-ingest``, 10c45f7, "41,747", "12,124", 32%, +219.4, +29.8, +480.9, +6.4, 0, 100, 1.1 GB
-   ``make pnr-sched``, 38ef5ce, not recorded, "3,400", 51%, +347.9, +25.4, +533.0, +13.1, 0, 57, not recorded
-   ``make pnr-prior_gen_mech``, 10c45f7, "13,078", "113,244", 31%, +172.6, +24.0, +454.2, +15.6, 0, 120, 2.1 GB
-   ``make pnr-prior_gen_sched``, 10c45f7, "334,469", "238,048", 48%, +27.2, +35.4, +714.7, +12.4, 0, 885, 17.7 GB
-   ``make pnr-prior_gen_lane``, 10c45f7, 470, 68, 52%, +297.5, +11.7, +882.7, +21.2, 0, 28, 0.4 GB
-   ``make pnr-prior_gen_buffer``, 10c45f7, "9,949", "24,408", 31%, +554.1, +24.9, +954.9, +16.5, 0, 63, 0.8 GB
-   ``make pnr-graph_store_pool``, 10c45f7, "27,482", "36,332", 47%, +168.7, +34.2, +443.1, +9.9, 0, 94, 1.3 GB
-   ``make pnr-graph_store_load``, 38ef5ce, not recorded, "6,710", 37%, +546.2, +20.7, +625.9, +21.4, 0, 87, not recorded
-   ``make pnr-graph_store_issue``, 31745c1, "191,266", "30,272", 53%, +329.4, +18.3, +538.0, +14.1, 0, 370, 3.9 GB
-   ``make pnr-hazard_sb``, ee019fa, "124,605", "20,962", 51%, +573.4, +26.1, +635.0, +19.4, 0, 208, 2.5 GB
-   ``make pnr-post_mem``, 10c45f7, "146,163", "25,275", 54%, +895.0, +10.5, "+1,145.2", +21.4, 0, 152, 2.3 GB
-   ``make pnr-benes``, ee019fa, "32,431", "5,059", 51%, "+1,080.8", +19.0, "+1,241.7", +17.5, 0, 76, 0.9 GB
-   ``make pnr-cnp``, 31745c1, "11,624", "4,159", 32%, +660.3, +34.8, "+1,070.5", +11.7, 0, 44, 0.5 GB
-   ``make pnr-vnu``, 31745c1, "166,180", "27,297", 53%, +113.8, +18.8, +384.9, +11.0, 0, 235, 3.0 GB
-   ``make pnr-conv``, 38ef5ce, not recorded, 64, 63%, +87.4, +26.8, +652.7, +28.3, 0, 38, not recorded
-   ``make pnr-relay``, ee019fa, 196, 40, 60%, +278.6, +26.7, +497.8, +16.1, 0, 30, 0.4 GB
-   ``make pnr-bp_engine_ctl``, 31745c1, "3,277", 693, 31%, +409.2, +15.6, +556.7, +16.7, 0, 37, 0.4 GB
-   ``make pnr-bp_engine_pipe``, 31745c1, "25,524", "11,198", 40%, +564.0, -80.8, +631.8, -17.1, 0, 81, 1.1 GB
-   ``make pnr-bp_engine_report``, 31745c1, 184, 46, 65%, "+1,191.9", +13.1, "+1,317.8", +24.7, 0, 29, 0.4 GB
-   ``make pnr-commit``, 31745c1, "14,922", "85,027", 31%, +229.8, +18.3, +460.6, +13.9, 0, 85, 1.6 GB
-   ``make pnr-sol_store``, 10c45f7, "2,409", "6,395", 19%, +589.2, +27.2, +923.2, +23.3, 0, 54, 0.6 GB
-   ``make pnr-osd``, 31745c1, "216,774", "36,078", 50%, +700.5, +31.5, "+1,083.2", +13.7, 0, 402, 4.8 GB
-   ``make pnr-osd_rows``, 31745c1, "31,060", "4,547", 50%, "+1,049.0", +56.1, "+1,242.1", +16.5, 0, 65, 0.7 GB
+   ``make pnr-reset_sync``, 0ebd921, 5, 8, 1%, "+1,296.2", +23.5, "+1,369.0", +11.5, 0, 25, 0.4 GB
+   ``make pnr-regs``, 0ebd921, "22,669", "4,002", 52%, +24.1, +35.5, +110.2, +16.1, 0, 52, 0.7 GB
+   ``make pnr-dma``, 0ebd921, "2,625", 443, 54%, +606.9, +21.5, +603.4, +17.1, 0, 32, 0.4 GB
+   ``make pnr-ingest``, 0ebd921, "42,855", "12,269", 32%, +200.6, +27.0, +335.5, +13.0, 0, 77, 1.2 GB
+   ``make pnr-sched``, 0ebd921, "15,599", "3,374", 51%, +319.6, +15.4, +430.8, +12.8, 0, 46, 0.5 GB
+   ``make pnr-prior_gen_mech``, 0ebd921, "15,005", "113,636", 31%, +74.9, +52.2, +249.9, +12.5, 0, 108, 2.1 GB
+   ``make pnr-prior_gen_sched``, 0ebd921, "340,700", "243,266", 49%, +220.7, +53.5, +473.6, +28.8, 0, 809, 9.8 GB
+   ``make pnr-prior_gen_lane``, 0ebd921, 491, 70, 51%, +154.4, +14.4, +775.7, +20.8, 0, 30, 0.4 GB
+   ``make pnr-prior_gen_buffer``, 0ebd921, "9,949", "24,562", 31%, +820.2, +22.9, +978.4, +12.1, 0, 57, 0.9 GB
+   ``make pnr-graph_store_pool``, 0ebd921, "27,338", "36,130", 47%, +58.4, +35.9, +235.7, +12.4, 0, 76, 1.3 GB
+   ``make pnr-graph_store_load``, 0ebd921, "36,537", "6,681", 37%, +469.8, +24.1, +499.3, +20.7, 0, 77, 1.0 GB
+   ``make pnr-graph_store_issue``, 0ebd921, "193,423", "30,232", 52%, +318.1, +25.4, +385.1, +12.9, 0, 228, 3.9 GB
+   ``make pnr-hazard_sb``, 0ebd921, "124,411", "21,937", 53%, +303.9, +19.4, +468.4, +19.7, 0, 140, 2.4 GB
+   ``make pnr-post_mem``, 0ebd921, "146,166", "26,042", 56%, +732.7, +10.4, +933.5, +21.4, 0, 127, 2.4 GB
+   ``make pnr-benes``, 0ebd921, "32,047", "5,072", 51%, +971.4, +19.7, "+1,107.1", +16.3, 0, 61, 0.8 GB
+   ``make pnr-cnp``, 0ebd921, "11,630", "4,157", 32%, +523.1, +49.2, +911.2, +12.3, 0, 41, 0.5 GB
+   ``make pnr-vnu``, 0ebd921, "166,334", "27,644", 54%, +95.5, +15.9, +245.5, +10.4, 0, 141, 2.9 GB
+   ``make pnr-conv``, 0ebd921, 377, 64, 63%, +124.8, +26.4, +631.5, +25.0, 0, 33, 0.4 GB
+   ``make pnr-relay``, 0ebd921, 196, 40, 60%, +274.5, +28.2, +481.2, +17.0, 0, 30, 0.4 GB
+   ``make pnr-bp_engine_ctl``, 0ebd921, "3,298", 705, 32%, +46.9, +19.9, +124.5, +19.4, 0, 32, 0.4 GB
+   ``make pnr-bp_engine_pipe``, 0ebd921, "110,460", "19,035", 52%, +402.6, +25.8, +440.8, +13.2, 0, 88, 1.8 GB
+   ``make pnr-bp_engine_report``, 0ebd921, 184, 47, 66%, "+1,153.2", +11.7, "+1,258.0", +24.6, 0, 26, 0.4 GB
+   ``make pnr-commit``, 0ebd921, "14,925", "85,040", 31%, +209.4, +49.7, +324.8, +14.2, 0, 77, 1.6 GB
+   ``make pnr-sol_store``, 0ebd921, "2,409", "6,410", 19%, +811.0, +28.6, "+1,028.3", +23.1, 0, 45, 0.6 GB
+   ``make pnr-osd``, 0ebd921, "216,610", "36,060", 50%, +493.2, +30.0, +921.4, +13.8, 0, 299, 4.3 GB
+   ``make pnr-osd_rows``, 0ebd921, "30,112", "4,538", 50%, +31.9, +50.7, +115.1, +12.1, 0, 56, 0.7 GB
 
-Every unit but the delay line passes, with every net routed and no router
-fault. The post-processor's units and every unit whose RTL it changed were
-laid out again at commit 31745c1, one or two at a time with 4 or 6 cores. The
-other rows are of the release RTL: the post-processor widened a few shared
-types of their ports (``events_t``, ``dec_sum_t``) but changed none of their
-logic, and they were not laid out again.
+Every unit passes, with every net routed and no router fault. The delay line
+(``bp_engine_pipe``) keeps its Benes control and bank addresses in flip-flop
+stages and meets hold at both corners. The thinnest setup margins at WC are
+those of the register block (+24.1 ps), the post-processor's row former
+(+31.9 ps), the engine control (+46.9 ps) and the record pool (+58.4 ps).
 
-The delay line (``bp_engine_pipe``) misses hold by -80.8 ps at WC and
--17.1 ps at BC, at the write-data pins of its bank-address register files.
-Its 4,300 register-file inputs each need 50 ps of hold after a clock that
-reaches the macros some 100 ps later than the neighbouring registers, and the
-hold repair stopped at its buffer limit (9,007 buffers). A second attempt
-with the repair aimed at 0 ps instead of 10 gave -82.5 ps and -16.8 ps, and
-was not kept. The routed netlist of the first attempt is proved equal to its
-RTL. Known issues lists the miss.
+The schedule path missed hold at WC by -12.2 ps in two runs with the hold
+repair aimed at 10 ps (commits d780c65 and 7b770d2, the same result), at the
+write data of a schedule RAM macro driven from the table bus input
+``regs_all_tbl``. The repair after global routing had left that path at
++13.4 ps, and detailed routing took some 25 ps from it. Its repair now aims
+at 40 ps (``syn/pnr/config.mk``), and the unit meets hold by +53.5 ps at WC
+and +28.8 ps at BC.
 
-The schedule path meets WC setup by +27.2 ps on its paths from ``rd_slot``
-through the scratch select into the slot value registers, with the minimum of
-200 ps on ``rd_slot``.
+The router warns in every unit that the outputs' minimum delays, which count
+from the clock edge, and their maximums, which count from a register's clock
+pin, may flatter slacks. Each is timed as given. We have not traced the
+warning further, and Known issues lists it.
 
 Layouts of a unit alone take the default port budgets around logic that sits
 between two registers inside the block, so a slack at a port is a bound and
@@ -456,32 +460,51 @@ Equivalence
    :header-rows: 1
 
    Target, Commit, Netlist, Proof time, Result
-   ``make eqcheck-pnr-reset_sync``, ee019fa, routed, 0, proved
-   ``make eqcheck-pnr-regs``, 31745c1, routed, 9, "proved"
-   ``make eqcheck-pnr-dma``, ee019fa, routed, 1, proved
-   ``make eqcheck-pnr-ingest``, 10c45f7, routed, 12, "proved, unknowns free"
-   ``make eqcheck-pnr-sched``, 38ef5ce, routed, 10, "proved, unknowns not recorded"
-   ``make eqcheck-pnr-prior_gen_mech``, 10c45f7, routed, 5, "proved, unknowns free"
-   ``make eqcheck-pnr-prior_gen_sched``, 10c45f7, routed, 156, proved
-   ``make eqcheck-pnr-prior_gen_lane``, 10c45f7, routed, 1, proved
-   ``make eqcheck-pnr-prior_gen_buffer``, 10c45f7, routed, 1, proved
-   ``make eqcheck-pnr-graph_store_pool``, 10c45f7, routed, 7, proved
-   ``make eqcheck-pnr-graph_store_load``, 38ef5ce, routed, 11, "proved, unknowns not recorded"
-   ``make eqcheck-pnr-graph_store_issue``, 31745c1, routed, 125, "proved"
-   ``make eqcheck-pnr-hazard_sb``, ee019fa, routed, 73, "proved, unknowns free"
-   ``make eqcheck-pnr-post_mem``, 10c45f7, routed, 19, "proved, unknowns free"
-   ``make eqcheck-pnr-benes``, ee019fa, routed, 4, proved
-   ``make eqcheck-pnr-cnp``, 31745c1, routed, 3, "proved, unknowns free"
-   ``make eqcheck-pnr-vnu``, 31745c1, routed, 61, "proved, unknowns free"
-   ``make eqcheck-pnr-conv``, 38ef5ce, routed, 1, "proved, unknowns not recorded"
-   ``make eqcheck-pnr-relay``, ee019fa, routed, 0, proved
-   ``make eqcheck-pnr-bp_engine_ctl``, 31745c1, routed, 2, "proved"
-   ``make eqcheck-pnr-bp_engine_pipe``, 31745c1, routed, 5, "proved, unknowns free"
-   ``make eqcheck-pnr-bp_engine_report``, 31745c1, routed, 1, "proved"
-   ``make eqcheck-pnr-commit``, 31745c1, routed, 8, "proved"
-   ``make eqcheck-pnr-sol_store``, 10c45f7, routed, 1, proved
-   ``make eqcheck-pnr-osd``, 31745c1, routed, 75, "proved"
-   ``make eqcheck-pnr-osd_rows``, 31745c1, routed, 7, "proved, unknowns free"
+   ``make eqcheck-pnr-reset_sync``, 0ebd921, routed, 1, proved
+   ``make eqcheck-pnr-regs``, 0ebd921, routed, 6, "proved, unknowns free"
+   ``make eqcheck-pnr-dma``, 0ebd921, routed, 1, proved
+   ``make eqcheck-pnr-ingest``, 0ebd921, routed, 11, "proved, unknowns free"
+   ``make eqcheck-pnr-sched``, 0ebd921, routed, 6, "proved, unknowns free"
+   ``make eqcheck-pnr-prior_gen_mech``, 0ebd921, routed, 4, "proved, unknowns free"
+   ``make eqcheck-pnr-prior_gen_sched``, 0ebd921, routed, 163, proved
+   ``make eqcheck-pnr-prior_gen_lane``, 0ebd921, routed, 1, proved
+   ``make eqcheck-pnr-prior_gen_buffer``, 0ebd921, routed, 2, proved
+   ``make eqcheck-pnr-graph_store_pool``, 0ebd921, routed, 6, proved
+   ``make eqcheck-pnr-graph_store_load``, 0ebd921, routed, 7, "proved, unknowns free"
+   ``make eqcheck-pnr-graph_store_issue``, 0ebd921, routed, 110, "proved, unknowns free"
+   ``make eqcheck-pnr-hazard_sb``, 0ebd921, routed, 50, "proved, unknowns free"
+   ``make eqcheck-pnr-post_mem``, 0ebd921, routed, 18, "proved, unknowns free"
+   ``make eqcheck-pnr-benes``, 0ebd921, routed, 5, proved
+   ``make eqcheck-pnr-cnp``, 0ebd921, routed, 3, proved
+   ``make eqcheck-pnr-vnu``, 0ebd921, routed, 38, proved
+   ``make eqcheck-pnr-conv``, 0ebd921, routed, 1, proved
+   ``make eqcheck-pnr-relay``, 0ebd921, routed, 0, proved
+   ``make eqcheck-pnr-bp_engine_ctl``, 0ebd921, routed, 2, "proved, unknowns free"
+   ``make eqcheck-pnr-bp_engine_pipe``, 0ebd921, routed, 11, proved
+   ``make eqcheck-pnr-bp_engine_report``, 0ebd921, routed, 0, "proved, unknowns free"
+   ``make eqcheck-pnr-commit``, 0ebd921, routed, 5, "proved, unknowns free"
+   ``make eqcheck-pnr-sol_store``, 0ebd921, routed, 1, proved
+   ``make eqcheck-pnr-osd``, 0ebd921, routed, 46, "proved, unknowns free"
+   ``make eqcheck-pnr-osd_rows``, 0ebd921, routed, 5, proved
+
+Every routed netlist of the layout table is proved equal to its RTL at the
+same commit, with eight threads. A unit's synthesis
+keeps its intermediate netlists, and its proof uses them to match
+registers. "Unknowns free" marks a proof whose reference held unknown values
+(an index past the end of an array, for example), which the proof was free to
+choose.
+
+The proofs of the netlists of ``make synth-<unit>`` were not run on the
+sources of this release. Their last runs, at the commits below, proved each
+netlist they took, and several of those units have changed since, so they
+are no figure of this release. The post-processor's solver and row former
+have never been proved this way. Every gate of the block is in one of the
+routed netlists above, and each of those is proved.
+
+.. csv-table::
+   :header-rows: 1
+
+   Target, Commit, Netlist, Proof time, Result
    ``make eqcheck-synth-cnp``, 10c45f7, synthesized, 4, proved
    ``make eqcheck-synth-benes``, 10c45f7, synthesized, 6, proved
    ``make eqcheck-synth-hazard_sb``, 10c45f7, synthesized, 75, "proved, unknowns free"
@@ -491,17 +514,13 @@ Equivalence
    ``make eqcheck-synth-ingest``, 10c45f7, synthesized, 17, "proved, unknowns free"
    ``make eqcheck-synth-sched``, 0e477c0, synthesized, 4, proved
    ``make eqcheck-synth-graph_store``, 10c45f7, synthesized, 288, "proved, unknowns free"
+   ``make eqcheck-synth-osd``, none, synthesized, not run, not run
+   ``make eqcheck-synth-osd_rows``, none, synthesized, not run, not run
 
-Every routed netlist in the layout table is proved equal to its RTL. The
-proofs of commit 38ef5ce were recorded without saying whether the reference
-held unknown values. The units of the synthesized proofs of commits 2f9eb81,
-c68f9f5 and 0e477c0 (``post_mem``, ``vnu`` and ``sched``) did not change
-since. A unit's synthesis keeps its stages, and its proof takes them as
-hints. The full-size graph store needs them, because without them its proof
-ended undecided after 2,100 s (commit ee019fa), with bits 1 to 6 of the
-issue's edge count (``u_issue.p_edges_q``) open. The proof of commit 10c45f7
-ran on a netlist whose synthesis failed its netlist timing (see Synthesis),
-which does not change what it proves.
+Without its intermediate netlists, the proof of the full-size graph store
+ended undecided after 2,100 s (``make eqcheck-synth-graph_store``, commit
+ee019fa), with bits 1 to 6 of the issue's edge count
+(``u_issue.p_edges_q``) open.
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
@@ -510,9 +529,10 @@ Gate-level simulation
    :header-rows: 1
 
    Target, Commit, Test, Netlist, Run time, Result
-   ``make gatesim``, 10c45f7, ``top_registers``, "whole netlist of ``make synth-test``, 1,487,910 cells", 142 with its build, pass
-   ``make gatesim``, 10c45f7, ``top_smoke``, "whole netlist of ``make synth-test``, 1,487,910 cells", 38 with its build, pass
-   ``make gatesim``, 10c45f7, ``dir_relay_all_fail``, "whole netlist of ``make synth-test``, 1,487,910 cells", 75 with its build, pass
+   ``make gatesim``, 0ebd921, ``top_registers``, "whole netlist of ``make synth-test``, 1,829,817 cells", 141 with its build, pass
+   ``make gatesim``, 0ebd921, ``top_smoke``, "whole netlist of ``make synth-test``, 1,829,817 cells", 24 with its build, pass
+   ``make gatesim``, 0ebd921, ``dir_relay_all_fail``, "whole netlist of ``make synth-test``, 1,829,817 cells", 74 with its build, pass
+   ``make gatesim``, 0ebd921, ``top_osd_directed``, "whole netlist of ``make synth-test``, 1,829,817 cells", 112 with its build, pass
    ``make gatesim-units GATE_TEST=top_smoke``, not recorded, ``top_smoke``, "eight unit netlists in the RTL test build", 179, pass
    ``make gatesim-units GATE_TEST=top_reset``, not recorded, ``top_reset``, "eight unit netlists in the RTL test build", 469, pass
 
@@ -520,18 +540,31 @@ Gate-level simulation
 writes the 4,536 table words of ``hp_small`` and decodes its 8 windows.
 ``top_smoke`` decodes 14 windows in 37 iterations, and
 ``dir_relay_all_fail`` decodes 6 windows of the bivariate-bicycle code with
-every relay leg running and failing (24 iterations). Every result matched
-the reference model, the control outputs read ``1011010000`` (from
+every relay leg running and failing. ``top_osd_directed`` decodes 12
+windows, 10 of which run the post-processor with growth (4 solved, 4 past a
+limit and 2 failed, in 6,238 post-processor cycles). Every result matched the
+reference model, the control outputs read ``1011010000`` (from
 ``s_axis_syn_tready`` to ``irq``) in the first cycle out of reset, and no
-assertion of ``tb_xcheck`` failed. Each run peaked at 3.1 GB, one at a time
-beside unit layouts. Their
-netlist meets its netlist timing (see Synthesis), which a run without delays
-does not check. ``top_reset`` resets the block again in the middle of
-its traffic. Both runs of ``make gatesim-units`` found every handshake
-output and ``irq`` known from the first cycle out of reset and every AXI
-channel field known while its valid was high.
+assertion of ``tb_xcheck`` failed. The four runs ran one at a time, alone on
+the machine, and each peaked at 3.7 GB. Their netlist meets its netlist
+timing (see Synthesis), which a run without delays does not check.
+
+``make gatesim-units`` was not run on the sources of this release. In its
+last runs, both tests found every handshake output and ``irq`` known from the
+first cycle out of reset and every AXI channel field known while its valid
+was high. ``top_reset`` resets the block again in the middle of its traffic.
 
 Open items
 ----------
 
-OPEN_ITEMS
+- The layout estimates of ``make synth`` and ``make synth-test`` meet by
+  14 ps and 6 ps. The unit layouts that hold those paths meet with more, but
+  a change elsewhere may move them past the clock.
+- ``make synth-<unit>``, the proofs of those netlists and ``make
+  gatesim-units`` were not run on the sources of this release, and the
+  post-processor's solver and row former have no proof of their synthesized
+  netlists. ``make eqcheck`` as a whole was therefore not run at one commit.
+- The router's warning on the outputs' minimum and maximum delays, which
+  count from different references, has not been traced.
+- A unit alone takes the default budget of a third of the cycle at ports
+  with logic on both sides, so its layout does not bound such a path.
