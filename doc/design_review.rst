@@ -715,8 +715,11 @@ half swap, and throughput. ``FIRST_PRIOR`` grows from 156 to 157 cycles and
      - The schedule path registers the slot numbers, the half and the read
        enable itself and selects from those flops, at the same stage count.
        The slot numbers leave the mechanism path from the RAM's read data
-       again, with the RAM pair budget of 650 ps.
-     - ``make pnr-prior_gen_sched``, ``tb_prior_gen``,
+       again, and the enable, half and slot numbers share one pair budget of
+       900 ps, because the schedule path takes all three straight into
+       flops.
+     - ``make pnr-prior_gen_sched`` (WC setup +220.7 ps) and ``make
+       pnr-prior_gen_mech`` (+74.9 ps) at commit 0ebd921, ``tb_prior_gen``,
        ``top_prior_slot_spread``
    * - L2
      - Round R-1 issues its last group at t and the fill of round R+1 into
