@@ -34,11 +34,31 @@ Missed targets
   perf-full``, commit 10c45f7, before the carry lookup was registered),
   ``IDLE_PRIOR`` and ``IDLE_INGEST`` were 0 and ``IDLE_CARRY`` 1,772 over 10
   windows.
+- Post-processor cycles per window at full size: the targets of about 3,000
+  cycles without growth and 6,000 with it cannot be measured there, because
+  every full-size window with a row left unsatisfied passes the column limit
+  (see Post-processor below).
 
 Weaknesses
 ----------
 
-- Clock margin: CLOCK_MARGIN
+- The layout estimates of ``make synth`` and ``make synth-test`` meet the
+  clock by 14 ps and 6 ps (commit 0ebd921), on the graph store issue's
+  record copy into the scoreboard and on the register block's table bus into
+  a commit RAM's read data register. The unit layouts that hold those paths
+  meet with more, but a change elsewhere may move them past the clock. In
+  layout the register block meets WC setup by +24.1 ps and the
+  post-processor's row former by +31.9 ps (``make pnr``, commit 0ebd921).
+- ``make synth-<unit>``, ``make eqcheck-synth-<unit>`` and ``make
+  gatesim-units`` were not run on the sources of this release, and the
+  post-processor's solver and row former have never had their synthesized
+  netlists proved. Every routed unit netlist is proved at commit 0ebd921,
+  and every gate of the block is in one of them.
+- The router warns in every unit layout that the outputs' minimum delays,
+  which count from the clock edge, and their maximums, which count from a
+  register's clock pin, may flatter slacks. Each is timed as given, and the
+  warning has not been traced further. The hold of a path between units is
+  checked at the reader's input.
 - An abort that meets a job offered to the scheduler and not yet taken flags
   the job aborted before the take, as the microarchitecture note asks, and
   the ingest checker requires exactly that (``a_job_aborted_by_abort``).
@@ -319,11 +339,12 @@ Weaknesses
   not bound a path with logic on both sides of a port (for example
   ``eng_ing_rd_valid``, formed by logic in the graph store's loader and the
   scheduler).
-- The delay line (``bp_engine_pipe``) now keeps its Benes control and bank
-  addresses in flip-flop stages. Its 2,000 or so paths from the inputs to
-  the first stage meet hold only after the hold repair, which adds some
-  15,000 buffers, because a unit alone sees its inputs from a virtual clock
-  with one latency for both corners.
+- The delay line (``bp_engine_pipe``) keeps its Benes control and bank
+  addresses in flip-flop stages. In its layout (``make
+  pnr-bp_engine_pipe``, commit 0ebd921) 3,468 endpoints missed hold before
+  the repair after clock tree synthesis, which added 14,449 buffers, and
+  1,158 more followed global routing, because a unit alone sees its inputs
+  from a virtual clock with one latency for both corners.
 
 Post-processor
 --------------
