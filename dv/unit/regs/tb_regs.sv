@@ -624,7 +624,6 @@ module tb_regs;
     // model
     begin
       events_t all;
-      int parities;
       all = eng | cmt | sch;
       counter_m[0] += all.result;
       counter_m[1] += all.bad_packet | bad;
@@ -648,26 +647,33 @@ module tb_regs;
       counter_m[19] += eng.osd_cycle;
       if (all.bad_packet | bad) irq_status_m[0] = 1;
       if (all.graph_error) irq_status_m[2] = 1;
-      parities = int'(eng.parity_error) + (cmt.parity_error ? cmt_count : 0) +
-          (pg_parity ? pg_count : 0);
-      if (parities > 0) begin
-        irq_status_m[1] = 1;
-        if (err_count_m == 0) begin
-          if (eng.parity_error) begin
-            err_table_m = eng.parity_table;
-            err_entry_m = eng.parity_entry;
-          end else if (cmt.parity_error) begin
-            err_table_m = cmt.parity_table;
-            err_entry_m = cmt.parity_entry;
-          end else begin
-            err_table_m = 2;
-            err_entry_m = pg_entry;
-          end
-        end
-        err_count_m = (err_count_m + parities > 255) ? 255 : err_count_m + parities;
-      end
+      parity_model(eng, cmt, pg_parity, pg_entry, cmt_count, pg_count);
     end
   endtask
+
+  function automatic void parity_model(input events_t eng, input events_t cmt, input bit pg_parity,
+                                       input bit [15:0] pg_entry, input int cmt_count,
+                                       input int pg_count);
+    int parities;
+    parities = int'(eng.parity_error) + (cmt.parity_error ? cmt_count : 0) +
+        (pg_parity ? pg_count : 0);
+    if (parities > 0) begin
+      irq_status_m[1] = 1;
+      if (err_count_m == 0) begin
+        if (eng.parity_error) begin
+          err_table_m = eng.parity_table;
+          err_entry_m = eng.parity_entry;
+        end else if (cmt.parity_error) begin
+          err_table_m = cmt.parity_table;
+          err_entry_m = cmt.parity_entry;
+        end else begin
+          err_table_m = 2;
+          err_entry_m = pg_entry;
+        end
+      end
+      err_count_m = (err_count_m + parities > 255) ? 255 : err_count_m + parities;
+    end
+  endfunction
 
   function automatic events_t random_events();
     events_t e;
@@ -1454,6 +1460,151 @@ module tb_regs;
     axi_write(16'h010, 32'hFF);
   endtask
 
+  // TBL_ERR WRITES AGAINST PARITY REPORTS
+  // sources: 0 prior generator, 1 commit, 2 engine, 3 all three in one cycle
+  function automatic void parity_report(input int source, output events_t eng,
+                                        output events_t cmt, output bit pg, output int cmt_count,
+                                        output int pg_count);
+    eng = '0;
+    cmt = '0;
+    pg = source == 0 || source == 3;
+    cmt_count = (source == 3) ? 3 : 2;
+    pg_count = (source == 3) ? 2 : 4;
+    if (source == 2 || source == 3) begin
+      eng.parity_error = 1;
+      eng.parity_table = TblGraph;
+      eng.parity_entry = 16'h0E11;
+    end
+    if (source == 1 || source == 3) begin
+      cmt.parity_error = 1;
+      cmt.parity_table = TblObs;
+      cmt.parity_entry = 16'h0C22;
+    end
+  endfunction
+
+  task automatic drive_parity_report(input int source, input bit on);
+    events_t eng, cmt;
+    bit pg;
+    int cmt_count, pg_count;
+    parity_report(source, eng, cmt, pg, cmt_count, pg_count);
+    eng_events = on ? eng : '0;
+    cmt_events = on ? cmt : '0;
+    pg_parity_valid = on && pg;
+    pg_parity_entry = 16'h0433;
+    cmt_parity_count = 2'(cmt_count);
+    pg_parity_count = 3'(pg_count);
+  endtask
+
+  function automatic void model_parity_report(input int source);
+    events_t eng, cmt;
+    bit pg;
+    int cmt_count, pg_count;
+    parity_report(source, eng, cmt, pg, cmt_count, pg_count);
+    parity_model(eng, cmt, pg, 16'h0433, cmt_count, pg_count);
+  endfunction
+
+  // Edges count from the call. With both channels ready the write is taken at edge 2 (order 2)
+  // or 3 (one channel a cycle ahead of the other), and the report lands at that edge plus offset.
+  task automatic tbl_err_write_meets_report(input int order, input bit [1:0] low,
+                                            input bit [31:0] data, input bit [3:0] strb,
+                                            input int offset, input int source);
+    int aw_edge, w_edge, taken, report_edge;
+    int aw_at, w_at;
+    bit aw_done, w_done;
+    aw_edge = (order == 1) ? 3 : 2;
+    w_edge = (order == 0) ? 3 : 2;
+    taken = (aw_edge > w_edge) ? aw_edge : w_edge;
+    report_edge = taken + offset;
+    aw_done = 0;
+    w_done = 0;
+    aw_at = 0;
+    w_at = 0;
+
+    @(negedge clk);
+    for (int e = 1; !(aw_done && w_done) || e <= report_edge; e++) begin
+      awvalid = !aw_done && e >= aw_edge;
+      awaddr  = awvalid ? (16'h030 | 16'(low)) : 16'hFFFF;
+      wvalid  = !w_done && e >= w_edge;
+      wdata   = wvalid ? data : ~data;
+      wstrb   = strb;
+      drive_parity_report(source, e == report_edge);
+      @(posedge clk);
+      if (awvalid && awready) begin
+        aw_done = 1;
+        aw_at   = e;
+      end
+      if (wvalid && wready) begin
+        w_done = 1;
+        w_at   = e;
+      end
+      @(negedge clk);
+      if (e > 100) begin
+        $error("TBL_ERR write handshake hung");
+        errors++;
+        break;
+      end
+    end
+    awvalid = 0;
+    wvalid  = 0;
+    drive_parity_report(source, 0);
+    bready = 1;
+    do @(posedge clk); while (!bvalid);
+    @(negedge clk);
+    bready = 0;
+    check("TBL_ERR write taken at its planned edge", (aw_at > w_at) ? aw_at : w_at, taken);
+
+    // A report in the write's cycle is recorded after the clear.
+    if (offset < 0) begin
+      model_parity_report(source);
+      model_write(16'h030 | 16'(low), data, strb);
+    end else begin
+      model_write(16'h030 | 16'(low), data, strb);
+      model_parity_report(source);
+    end
+  endtask
+
+  task automatic test_tbl_err_meet();
+    bit [1:0] lows[4] = '{0, 0, 3, 1};
+    bit [31:0] datas[4] = '{32'h0, 32'hFFFF_FFFF, 32'h5A5A_A5A5, 32'h0001_00FF};
+    bit [3:0] strbs[4] = '{4'hF, 4'hF, 4'h0, 4'h6};
+    int offsets[$];
+    offsets = '{-1, 1};
+    if ($test$plusargs("tbl_err_same_cycle")) offsets = '{-1, 0, 1};
+    axi_write(16'h014, 32'h2);
+    foreach (offsets[i]) begin
+      for (int order = 0; order < 3; order++) begin
+        for (int kind = 0; kind < 4; kind++) begin
+          bit [31:0] d;
+          string where;
+          int held;
+          where = $sformatf("order %0d, write kind %0d, report offset %0d", order, kind,
+                            offsets[i]);
+
+          // Clear, then hold nothing, one earlier error, or a saturated count.
+          axi_write(16'h030, 0);
+          axi_write(16'h010, 32'hFF);
+          held = (order + kind + offsets[i] + 1) % 3;
+          if (held == 1) pulse_events('0, '0, '0, 0, 1, 16'h0777, 1, 1);
+          if (held == 2) repeat (64) pulse_events('0, '0, '0, 0, 1, 16'h0777, 1, 4);
+          axi_write(16'h010, 32'hFF);
+          read_check(16'h030);
+
+          tbl_err_write_meets_report(order, lows[kind], datas[kind], strbs[kind], offsets[i],
+                                     (order + kind) % 4);
+          axi_read(16'h030, d);
+          check({"TBL_ERR, ", where}, d, model_read(16'h030));
+          axi_read(16'h010, d);
+          check({"IRQ_STATUS.parity_error, ", where}, d[1], 1);
+          check({"IRQ_STATUS, ", where}, d, model_read(16'h010));
+          check_outputs();
+        end
+      end
+    end
+    axi_write(16'h010, 32'hFF);
+    axi_write(16'h014, 32'h0);
+    check_outputs();
+  endtask
+
   // Reset lands at each cycle of a swap's run, and the block answers in the first cycle after.
   task automatic test_reset_mid_swap();
     for (int k = 0; k < 5; k++) begin
@@ -1520,6 +1671,7 @@ module tb_regs;
     test_desc_full();
     test_grant_hold();
     test_parity_capture();
+    test_tbl_err_meet();
     check_all();
     check_outputs();
     test_reset_mid_swap();
