@@ -283,9 +283,12 @@ module tb_prior_gen;
   int worst_overhead = 0;  // latency beyond 8 cycles a word, and the fills of that window
   int worst_overhead_fills = 0;
 
-  function automatic void model_job(input job_t job, input bit half);
+  int model_shift;  // PWL_SHIFT of the last job modelled
+
+  function automatic void model_job(input job_t job, input bit half, input int shift);
     int base;
     int last_sched;
+    model_shift = shift;
     expect_parity = '{default: 0};
     bad_entries.delete();
     base = 0;
@@ -310,7 +313,7 @@ module tb_prior_gen;
           expected_sched[half][base+w] = job.sched[j];
           for (int d = 0; d < NumDut; d++) begin
             bit bad;
-            expected[d][half][base+w][b] = model_prior(entry, job.sched[j], pwl_shift, d == 0, bad);
+            expected[d][half][base+w][b] = model_prior(entry, job.sched[j], shift, d == 0, bad);
             expect_parity[d] |= bad;
           end
           if (entry_bad[entry]) bad_entries.push_back(entry);
@@ -569,7 +572,7 @@ module tb_prior_gen;
     int start_cycle;
     int latency;
     bit done_seen;
-    model_job(job, half);
+    model_job(job, half, pwl_shift);
     if ($test$plusargs("trace"))
       $display(
           "[%0d] job ctx %0d rounds %0d first %0d last %0d half %0d shift %0d",
@@ -700,7 +703,7 @@ module tb_prior_gen;
                 int ticks, transports, k;
                 bit bad;
                 ion_slot(expected_sched[half][w], mech_arg[entry][i], ticks, transports, bad);
-                k = ticks >> pwl_shift;
+                k = ticks >> model_shift;
                 if (k > 63) k = 63;
                 $display("  mech %0d ticks %0d transports %0d pwl %0d %0d heat %0d", i, ticks,
                          transports, pwl_llr[k], pwl_slope[k], heat_llr[transports]);
@@ -1264,6 +1267,386 @@ module tb_prior_gen;
     random_pos_maps(9);
   endtask
 
+  // PWL_SHIFT WRITTEN DURING A JOB
+  typedef enum int {
+    ShiftAtStart,
+    ShiftAfterStart,
+    ShiftMidFill,
+    ShiftLastCycle,
+    ShiftEveryCycle
+  } shift_point_e;
+
+  // Priors of the job that differ between two shifts, with the second one modelled last.
+  function automatic int shift_changes(input job_t job, input bit half, input int other,
+                                       input int sampled);
+    int other_prior[SlotWords][NumBanks];
+    int differ;
+    model_job(job, half, other);
+    foreach (other_prior[w, b]) other_prior[w][b] = expected[0][half][w][b];
+    model_job(job, half, sampled);
+    differ = 0;
+    foreach (other_prior[w, b]) begin
+      if (w < expect_words && other_prior[w][b] != expected[0][half][w][b]) differ++;
+    end
+    return differ;
+  endfunction
+
+  // The job is offered with PWL_SHIFT at old_shift, and new_shift is written at the given point.
+  // Only a write in the start cycle itself reaches the job.
+  task automatic run_shift_job(input job_t job, input bit half, input shift_point_e point,
+                               input int old_shift, input int new_shift);
+    int sampled;
+    int other;
+    int guard;
+    bit written;
+    sampled = (point inside {ShiftAtStart, ShiftEveryCycle}) ? new_shift : old_shift;
+    other = (sampled == old_shift) ? new_shift : old_shift;
+    check($sformatf("shifts %0d and %0d give different priors", old_shift, new_shift),
+          shift_changes(job, half, other, sampled) > 0, 1);
+
+    pwl_shift = 4'(old_shift);
+    @(negedge clk);
+    start_valid = 1;
+    start_job   = job;
+    start_half  = half;
+    if (point inside {ShiftAtStart, ShiftEveryCycle}) pwl_shift = 4'(new_shift);
+    wait_ready();
+    written = (point inside {ShiftAtStart, ShiftEveryCycle});
+    guard = 0;
+    do begin
+      @(negedge clk);
+      if (guard == 0) begin
+        start_valid = 0;
+        start_job   = '0;
+      end
+      case (point)
+        ShiftAfterStart: begin
+          if (guard == 0) begin
+            pwl_shift = 4'(new_shift);
+            written   = 1;
+          end
+        end
+        ShiftMidFill: begin
+          if (!written && g_dut[0].dut.u_sched.active_q && g_dut[0].dut.u_sched.chunk_q == 4)
+          begin
+            pwl_shift = 4'(new_shift);
+            written   = 1;
+          end
+        end
+        ShiftLastCycle: begin
+          if (g_dut[0].dut.u_mech.finish) begin
+            pwl_shift = 4'(new_shift);
+            written   = 1;
+          end
+        end
+        ShiftEveryCycle: pwl_shift = 4'(sampled + $urandom_range(1, 15));
+        default: ;
+      endcase
+      guard++;
+    end while (!done[0] && guard < 5000);
+    check($sformatf("shift point %s done", point.name()), done[0], 1);
+    check($sformatf("shift point %s written", point.name()), written, 1);
+    check_half(half);
+  endtask
+
+  // Four pairs of values at each point. A value written in the last cycle of a job goes to the
+  // next one.
+  task automatic test_shift_during_job();
+    int pairs[4][2] = '{'{0, 9}, '{12, 2}, '{5, 15}, '{3, 7}};
+    for (int e = 0; e < MechEntries; e++) random_sched_entry(e, 0);
+    random_pos_maps(9);
+    for (int point = 0; point <= int'(ShiftEveryCycle); point++) begin
+      foreach (pairs[p]) begin
+        job_t job;
+        int   tries;
+        // Rounds on schedules without slots take PWL entry 0 at any shift, so such a job is
+        // drawn again.
+        tries = 0;
+        do begin
+          job = run_length_job(8);
+          job.rounds = 6'($urandom_range(3, 8));
+          job.commit = job.rounds;
+          tries++;
+        end while (shift_changes(job, 1'(p % 2), pairs[p][0], pairs[p][1]) == 0 && tries < 20);
+        run_shift_job(job, 1'(p % 2), shift_point_e'(point), pairs[p][0], pairs[p][1]);
+        if (point == int'(ShiftLastCycle)) begin
+          check("shift written in the last cycle", pwl_shift, pairs[p][1]);
+          job = random_job(8);
+          job_and_check(job, 1'((p + 1) % 2), 1);
+        end
+      end
+    end
+  endtask
+
+  // ORDER OF FIRST ERRORS MET IN ONE CYCLE
+  typedef struct {
+    tbl_id_e table_id;
+    int entry;
+  } bad_word_t;
+
+  typedef struct {
+    int offset;  // cycles from the start handshake
+    tbl_id_e table_id;
+    int entry;
+    int count;
+  } report_t;
+
+  report_t seen_reports[NumDut][$];
+
+  // Reports of one cycle name the first of mechanism list, schedule directory, schedule, PWL and
+  // heating.
+  function automatic int report_rank(input tbl_id_e table_id);
+    case (table_id)
+      TblMech: return 0;
+      TblSchedDir: return 1;
+      TblSched: return 2;
+      TblPwl: return 3;
+      default: return 4;
+    endcase
+  endfunction
+
+  task automatic mark_word(input bad_word_t word, input bit bad);
+    int kinds[4];
+    int args [4];
+    case (word.table_id)
+      TblMech: begin
+        for (int i = 0; i < 4; i++) begin
+          kinds[i] = int'(mech_kind[word.entry][i]);
+          args[i]  = int'(mech_arg[word.entry][i]);
+        end
+        write_mech(word.entry, kinds, args, bad);
+      end
+      TblSchedDir: write_dir(word.entry, dir_first[word.entry], dir_count[word.entry], bad);
+      TblSched:
+      write_sched(word.entry, sched_ticks[word.entry], sched_transports[word.entry], bad);
+      TblPwl: write_pwl(word.entry, pwl_llr[word.entry], pwl_slope[word.entry], bad);
+      default: write_heat(word.entry, heat_llr[word.entry], bad);
+    endcase
+  endtask
+
+  task automatic run_watched_job(input job_t job);
+    int start_cycle;
+    int guard;
+    foreach (seen_reports[d]) seen_reports[d].delete();
+    @(negedge clk);
+    start_valid = 1;
+    start_job   = job;
+    start_half  = 0;
+    wait_ready();
+    start_cycle = cycle;
+    @(negedge clk);
+    start_valid = 0;
+    start_job = '0;
+    guard = 0;
+    do begin
+      @(posedge clk);
+      for (int d = 0; d < NumDut; d++) begin
+        if (parity_valid[d]) begin
+          seen_reports[d].push_back('{
+              offset: cycle - start_cycle,
+              table_id: parity_table[d],
+              entry: int'(parity_entry[d]),
+              count: int'(parity_count[d])
+          });
+        end
+      end
+      guard++;
+    end while (!done[0] && guard < 5000);
+    check("watched job done", done[0], 1);
+  endtask
+
+  bad_word_t order_words[$];
+  int order_offset[NumDut][$];  // report cycle of each word stored alone, -1 for none
+  job_t order_job;
+
+  // The words stored together must give, in each cycle where some of them report alone, one
+  // report that counts them all and names the first in the order.
+  task automatic run_meeting(input int picks[$], input string what);
+    foreach (picks[i]) mark_word(order_words[picks[i]], 1);
+    run_watched_job(order_job);
+    foreach (picks[i]) mark_word(order_words[picks[i]], 0);
+    for (int d = 0; d < NumDut; d++) begin
+      int offsets[$];
+      foreach (picks[i]) begin
+        int o;
+        o = order_offset[d][picks[i]];
+        if (o >= 0 && !(o inside {offsets})) offsets.push_back(o);
+      end
+      check($sformatf("%s generator %0d reports", what, d), seen_reports[d].size(),
+            offsets.size());
+      foreach (offsets[k]) begin
+        int first;
+        int count;
+        int found;
+        first = -1;
+        count = 0;
+        foreach (picks[i]) begin
+          if (order_offset[d][picks[i]] != offsets[k]) continue;
+          count++;
+          if (first < 0 || report_rank(order_words[picks[i]].table_id) <
+                           report_rank(order_words[first].table_id))
+            first = picks[i];
+        end
+        found = 0;
+        for (int r = 0; r < seen_reports[d].size(); r++) begin
+          if (seen_reports[d][r].offset != offsets[k]) continue;
+          found++;
+          check($sformatf("%s generator %0d table", what, d), seen_reports[d][r].table_id,
+                order_words[first].table_id);
+          check($sformatf("%s generator %0d entry", what, d), seen_reports[d][r].entry,
+                order_words[first].entry);
+          check($sformatf("%s generator %0d count", what, d), seen_reports[d][r].count, count);
+        end
+        check($sformatf("%s generator %0d report at cycle %0d", what, d, offsets[k]), found, 1);
+      end
+    end
+  endtask
+
+  // Three rounds of two words on templates 11 to 13, each on a schedule of its own, so the fills
+  // of rounds 1 and 2 run beside the mechanism reads of the round before. Slot 32c + 1 of
+  // schedule k reads PWL and heating entry 8k + c + 1 and every other slot entry 0, so each of
+  // those entries is first read in one chunk of one fill. Each word alone gives its report
+  // cycle, and words of different tables that report in the same cycle are then stored together.
+  task automatic test_report_order();
+    int meets[5][5];
+    int met_offset[5][5];
+    int best_offset;
+    int best_tables;
+    int picks[$];
+    pwl_shift = 0;
+    for (int j = 0; j < 3; j++) begin
+      tmpl[11+j] = '0;
+      tmpl[11+j].words = 8'd2;
+      tmpl[11+j].col_base = 15'(256 * j);
+      tmpl[11+j].rec_count = 10'($urandom);
+      tmpl[11+j].rows = 12'($urandom);
+    end
+    for (int c = 0; c < NumCtx; c++) begin
+      for (int j = 0; j < 3; j++) begin
+        cfg[c].pos_map[4*int'(round_position(RoundIdxW'(j), 3, 0, 0))+:4] = 4'(11 + j);
+      end
+    end
+    for (int k = 0; k < 3; k++) begin
+      write_dir(3 + k, 1024 + 256 * k, 256, 0);
+      for (int s = 0; s < IonSlots; s++) begin
+        int index;
+        index = (s % 32 == 1) ? 8 * k + s / 32 + 1 : 0;
+        write_sched(1024 + 256 * k + s, index, index, 0);
+      end
+    end
+    order_job = random_job(1);
+    order_job.rounds = 3;
+    order_job.commit = 3;
+    order_job.flags = '0;
+    order_job.tbl_bank = 0;
+    for (int j = 0; j < 3; j++) order_job.sched[j] = 8'(3 + j);
+
+    // Candidates
+    order_words.delete();
+    for (int j = 0; j < 3; j++) begin
+      for (int w = 0; w < 2; w++) begin
+        for (int g = 0; g < 8; g++) begin
+          order_words.push_back('{TblMech, 256 * j + 128 * w + 16 * g + (3 * g + w) % 16});
+        end
+      end
+      order_words.push_back('{TblSchedDir, 3 + j});
+      for (int c = 0; c < 8; c++) begin
+        order_words.push_back('{TblSched, 1024 + 256 * j + 32 * c + 5});
+        order_words.push_back('{TblPwl, 8 * j + c + 1});
+        order_words.push_back('{TblHeat, 8 * j + c + 1});
+      end
+    end
+
+    // Each word alone
+    foreach (order_offset[d]) order_offset[d].delete();
+    foreach (order_words[i]) begin
+      mark_word(order_words[i], 1);
+      run_watched_job(order_job);
+      mark_word(order_words[i], 0);
+      for (int d = 0; d < NumDut; d++) begin
+        bit read;
+        read = (d == 0) || (order_words[i].table_id != TblHeat);
+        check($sformatf("table %0d entry %0d alone, generator %0d reports",
+                        order_words[i].table_id, order_words[i].entry, d),
+              seen_reports[d].size(), read ? 1 : 0);
+        if (read && seen_reports[d].size() == 1) begin
+          check("alone, table", seen_reports[d][0].table_id, order_words[i].table_id);
+          check("alone, entry", seen_reports[d][0].entry, order_words[i].entry);
+          check("alone, count", seen_reports[d][0].count, 1);
+          order_offset[d].push_back(seen_reports[d][0].offset);
+        end else begin
+          order_offset[d].push_back(-1);
+        end
+      end
+    end
+
+    // Every pair of tables, twice where two cycles allow
+    meets = '{default: 0};
+    foreach (order_words[a]) begin
+      foreach (order_words[b]) begin
+        int ra;
+        int rb;
+        ra = report_rank(order_words[a].table_id);
+        rb = report_rank(order_words[b].table_id);
+        if (ra >= rb || order_offset[0][a] < 0 || order_offset[0][a] != order_offset[0][b])
+          continue;
+        if (meets[ra][rb] >= 2) continue;
+        if (meets[ra][rb] == 1 && order_offset[0][a] == met_offset[ra][rb]) continue;
+        met_offset[ra][rb] = order_offset[0][a];
+        meets[ra][rb]++;
+        picks = {a, b};
+        run_meeting(picks, $sformatf("tables %0d and %0d", order_words[a].table_id,
+                                     order_words[b].table_id));
+      end
+    end
+    for (int ra = 0; ra < 5; ra++) begin
+      for (int rb = ra + 1; rb < 5; rb++) begin
+        $display("report order: ranks %0d and %0d met in %0d cycles", ra, rb, meets[ra][rb]);
+        // The directory is read only while the schedule stages are empty.
+        if (ra == 1) continue;
+        check($sformatf("ranks %0d and %0d met in one cycle", ra, rb), meets[ra][rb] > 0, 1);
+      end
+    end
+
+    // The cycle where most tables report
+    best_offset = -1;
+    best_tables = 0;
+    foreach (order_words[a]) begin
+      bit [4:0] ranks;
+      if (order_offset[0][a] < 0) continue;
+      ranks = '0;
+      foreach (order_words[b]) begin
+        if (order_offset[0][b] == order_offset[0][a]) begin
+          ranks[report_rank(order_words[b].table_id)] = 1;
+        end
+      end
+      if ($countones(ranks) > best_tables) begin
+        best_tables = $countones(ranks);
+        best_offset = order_offset[0][a];
+      end
+    end
+    check("three or more tables met in one cycle", best_tables >= 3, 1);
+    begin
+      bit [4:0] taken;
+      taken = '0;
+      picks.delete();
+      foreach (order_words[a]) begin
+        int r;
+        r = report_rank(order_words[a].table_id);
+        if (order_offset[0][a] != best_offset || taken[r]) continue;
+        taken[r] = 1;
+        picks.push_back(a);
+      end
+      run_meeting(picks, $sformatf("%0d tables", best_tables));
+      $display("report order: %0d tables met at cycle %0d of the job", best_tables, best_offset);
+    end
+
+    load_directory();
+    load_schedule_table();
+    set_templates();
+    random_pos_maps(9);
+  endtask
+
   initial begin
     foreach (expected[d, h, w, b]) expected[d][h][w][b] = -1000;
     repeat (3) @(posedge clk);
@@ -1398,6 +1781,8 @@ module tb_prior_gen;
       job = run_length_job(8);
       job_and_check(job, 0, 0);
     end
+    test_shift_during_job();
+    test_report_order();
 
     $display("%0d checks, %0d cycles", checks, cycle);
     $display("largest prior latency beyond 8 cycles a word: %0d cycles, in a window of %0d fills",
