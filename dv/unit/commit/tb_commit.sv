@@ -586,6 +586,203 @@ module tb_commit;
     end
   endtask
 
+  // PARITY REPORTS AND THEIR CYCLE
+  typedef struct {
+    longint  offset;  // cycles from the start handshake
+    tbl_id_e table_id;
+    int      entry;
+    int      count;
+  } report_t;
+
+  report_t parity_log[$];
+  longint  start_seen = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (sch_cmt_start_valid && sch_cmt_start_ready) start_seen = total_cycles;
+      if (cmt_regs_events.parity_error) begin
+        parity_log.push_back('{
+            offset: total_cycles - start_seen,
+            table_id: cmt_regs_events.parity_table,
+            entry: int'(cmt_regs_events.parity_entry),
+            count: int'(cmt_regs_parity_count)
+        });
+      end
+    end
+  end
+
+  // ORDER OF FIRST ERRORS MET IN ONE CYCLE
+  typedef struct {
+    tbl_id_e table_id;
+    int      entry;
+  } bad_word_t;
+
+  bad_word_t order_words[$];
+  longint    order_offset[$];  // report cycle of each word stored alone, -1 for none
+  job_t      order_job;
+  dec_sum_t  order_sum;
+
+  task automatic mark_word(bad_word_t word, bit bad);
+    unique case (word.table_id)
+      TblColCmt: tbl_write(TblColCmt, word.entry, col_tbl[word.entry], bad);
+      TblObs: tbl_write(TblObs, word.entry, obs_tbl[word.entry], bad);
+      default: tbl_write(TblBnd, word.entry, bnd_tbl[word.entry], bad);
+    endcase
+  endtask
+
+  // In every cycle where some of the words report alone, the words stored together must give one
+  // report that counts them all and names the lowest table.
+  task automatic run_meeting(int picks[$], string what);
+    longint offsets[$];
+    foreach (picks[i]) mark_word(order_words[picks[i]], 1);
+    parity_log.delete();
+    run_window(order_job, order_sum, 2, 1'b0);
+    foreach (picks[i]) mark_word(order_words[picks[i]], 0);
+    foreach (picks[i]) begin
+      if (!(order_offset[picks[i]] inside {offsets})) offsets.push_back(order_offset[picks[i]]);
+    end
+    if (parity_log.size() != offsets.size())
+      fail($sformatf("%s: %0d reports, expected %0d", what, parity_log.size(), offsets.size()));
+    foreach (offsets[k]) begin
+      int first = -1;
+      int count = 0;
+      int found = 0;
+      foreach (picks[i]) begin
+        if (order_offset[picks[i]] != offsets[k]) continue;
+        count++;
+        if (first < 0 || order_words[picks[i]].table_id < order_words[first].table_id)
+          first = picks[i];
+      end
+      foreach (parity_log[r]) begin
+        if (parity_log[r].offset != offsets[k]) continue;
+        found++;
+        if (parity_log[r].table_id != order_words[first].table_id ||
+            parity_log[r].entry != order_words[first].entry || parity_log[r].count != count)
+          fail($sformatf(
+               "%s: table %0d entry %0d count %0d reported, expected table %0d entry %0d count %0d",
+               what,
+               parity_log[r].table_id,
+               parity_log[r].entry,
+               parity_log[r].count,
+               order_words[first].table_id,
+               order_words[first].entry,
+               count
+               ));
+      end
+      if (found != 1) fail($sformatf("%s: %0d reports at cycle %0d", what, found, offsets[k]));
+    end
+  endtask
+
+  // Eight set decisions in word 0 of one committed round, each column with three observables and
+  // three boundary entries of its own, so the column lookups run ahead of the list walk. Each
+  // word alone gives its report cycle, and words of different tables that report in the same
+  // cycle are then stored together.
+  task automatic test_report_order();
+    int meets[3][3];
+    longint met_offset[3][3];
+    int best_tables = 0;
+    longint best_offset = -1;
+    int picks[$];
+    bit [127:0] bits = '0;
+    p_res_ready   = 100;
+    p_carry_ready = 100;
+    tmpl_words[0] = 1;
+    tmpl_base[0]  = 0;
+    for (int c = 0; c < NumCtx; c++) for (int p = 0; p < NumPositions; p++) pos_map[c][p] = '0;
+    for (int k = 0; k < 8; k++) begin
+      int slot = 3 * k + 1;
+      bits[slot] = 1'b1;
+      tbl_write(TblColCmt, slot, {4'd3, 12'(16 * k), 4'd3, 12'(16 * k)});
+      for (int i = 0; i < 3; i++) begin
+        tbl_write(TblObs, 16 * k + i, 32'((3 * k + i) % 64));
+        tbl_write(TblBnd, 16 * k + i, {21'd0, 2'd1, 9'(8 * k + i)});
+      end
+    end
+    for (int w = 0; w < SlotWords; w++) sol_write(2, w, (w == 0) ? bits : '0);
+    order_job = make_job(2, 1, 1'b0, 1'b0, 1'b0);
+    order_sum = make_sum();
+
+    // Candidates
+    order_words.delete();
+    for (int k = 0; k < 8; k++) begin
+      order_words.push_back('{TblColCmt, 3 * k + 1});
+      for (int i = 0; i < 3; i++) begin
+        order_words.push_back('{TblObs, 16 * k + i});
+        order_words.push_back('{TblBnd, 16 * k + i});
+      end
+    end
+
+    // Each word alone
+    order_offset.delete();
+    foreach (order_words[i]) begin
+      mark_word(order_words[i], 1);
+      parity_log.delete();
+      run_window(order_job, order_sum, 2, 1'b0);
+      mark_word(order_words[i], 0);
+      if (parity_log.size() != 1 || parity_log[0].table_id != order_words[i].table_id ||
+          parity_log[0].entry != order_words[i].entry || parity_log[0].count != 1) begin
+        fail($sformatf("table %0d entry %0d alone: %0d reports", order_words[i].table_id,
+                       order_words[i].entry, parity_log.size()));
+        order_offset.push_back(-1);
+      end else begin
+        order_offset.push_back(parity_log[0].offset);
+      end
+    end
+
+    // Every pair of tables, twice where two cycles allow
+    meets = '{default: 0};
+    foreach (order_words[a]) begin
+      foreach (order_words[b]) begin
+        int ra = int'(order_words[a].table_id) - int'(TblColCmt);
+        int rb = int'(order_words[b].table_id) - int'(TblColCmt);
+        if (ra >= rb || order_offset[a] < 0 || order_offset[a] != order_offset[b]) continue;
+        if (meets[ra][rb] >= 2) continue;
+        if (meets[ra][rb] == 1 && order_offset[a] == met_offset[ra][rb]) continue;
+        met_offset[ra][rb] = order_offset[a];
+        meets[ra][rb]++;
+        picks = {a, b};
+        run_meeting(picks, $sformatf("tables %0d and %0d", order_words[a].table_id,
+                                     order_words[b].table_id));
+      end
+    end
+    for (int ra = 0; ra < 3; ra++) begin
+      for (int rb = ra + 1; rb < 3; rb++) begin
+        $display("report order: tables %0d and %0d met in %0d cycles", ra + 3, rb + 3,
+                 meets[ra][rb]);
+        if (meets[ra][rb] == 0)
+          fail($sformatf("tables %0d and %0d never reported in one cycle", ra + 3, rb + 3));
+      end
+    end
+
+    // All three tables in one cycle
+    foreach (order_words[a]) begin
+      bit [2:0] tables = '0;
+      if (order_offset[a] < 0) continue;
+      foreach (order_words[b]) begin
+        if (order_offset[b] == order_offset[a])
+          tables[int'(order_words[b].table_id)-int'(TblColCmt)] = 1'b1;
+      end
+      if ($countones(tables) > best_tables) begin
+        best_tables = $countones(tables);
+        best_offset = order_offset[a];
+      end
+    end
+    if (best_tables < 3) fail("the three tables never reported in one cycle");
+    begin
+      bit [2:0] taken = '0;
+      picks.delete();
+      foreach (order_words[a]) begin
+        int r = int'(order_words[a].table_id) - int'(TblColCmt);
+        if (order_offset[a] != best_offset || taken[r]) continue;
+        taken[r] = 1'b1;
+        picks.push_back(a);
+      end
+      run_meeting(picks, $sformatf("%0d tables", best_tables));
+    end
+    $display("%0t: report order windows done (%0d), three tables met at cycle %0d", $time,
+             windows_run, best_offset);
+  endtask
+
   // TEST SEQUENCE
   initial begin
     int seed;
@@ -755,6 +952,7 @@ module tb_commit;
       fill_solution(b, 20);
       run_window(make_job(4, 3, 1'b0, 1'b0, 1'b0), make_sum(), b, 1'b1, 1'b1);
     end
+    test_report_order();
 
     $display(
         "windows %0d, carry beats %0d, non-zero flips %0d, correction beats %0d, parity events %0d",
