@@ -116,8 +116,14 @@ Weaknesses
   ``top_parity_pwl_heat`` stores bad words in a PWL entry and a heating
   entry that the same slots use, and checks that both tables count in every
   window that reads them. Whether the two reports meet in one cycle cannot be
-  seen at the ports, so that rule is checked only in the registers' unit
-  test.
+  seen at the ports, so the order of first errors inside a unit is checked
+  only in the unit tests of the prior generator and the commit, and between
+  units in the registers' unit test. The prior generator reads a fill's
+  schedule directory entry before that fill's schedule, PWL and heating
+  stages run, so the directory never reports in one cycle with those three
+  tables and that part of the order cannot be exercised. The specification
+  does not say which entry is kept when two bad words of one table are met
+  in one cycle, and no test checks it.
 - The model applies the rule that a unit reads only what its result depends
   on to whole entries: a group that issues reads every word of its records,
   and every slot of a decoded window reads its whole mechanism entry, so a
@@ -233,8 +239,9 @@ Weaknesses
   specification does not bound.
 - ``PWL_SHIFT`` is sampled at the start of a window's prior generation, which
   the ports do not show, while the model takes it when the window is formed.
-  The tests therefore change it only with no window in flight
-  (``top_prior_mix``), and a write that meets a formed window is not checked.
+  The top-level tests therefore change it only with no window in flight
+  (``top_prior_mix``). A write during a window's prior generation is checked
+  only in the prior generator's unit test.
 - The rule that rounds without words, or rounds that repeat the schedule of
   the round before, do not widen the bound on the prior reads of a window
   past the prior buffer is checked only by ``tb_prior_gen``. No top-level
