@@ -320,9 +320,10 @@ Weaknesses
     different cycles, because no test places a round beat or an event between
     the two, and the registers' unit test checks each handshake order by
     value only;
-  - that a graph error ends the window in the leg that meets it, so that no
-    later leg runs and an earlier converged leg is not committed, because no
-    graph-error case enables the relay.
+  - that a graph error met in a later leg ends the window and leaves an
+    earlier converged leg uncommitted, because every leg reads the same
+    records, so a graph error always stops leg 0 in its first iteration
+    (the ``top_graph_error_relay`` tests check that no later leg runs).
 
   A first round held behind two earlier experiments is checked only in the
   ingest's unit test, and a graph error met by a post-processor pass only in
