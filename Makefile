@@ -130,7 +130,7 @@ test: unit model-selftest gen-selftest top
 UNIT_VARIANTS := graph_store_packed:graph_store:+packed_loads \
                  regs_tbl_err_same_cycle:regs:+tbl_err_same_cycle
 # Failing runs listed in doc/known_issues.rst: run and reported, without failing the target
-UNIT_KNOWN_FAIL := regs_tbl_err_same_cycle
+UNIT_KNOWN_FAIL :=
 UNIT_VARIANT_NAMES := $(foreach v,$(UNIT_VARIANTS),$(word 1,$(subst :, ,$(v))))
 
 unit: $(addprefix $(BUILD)/unit/pass.,$(UNIT_TESTS) $(filter-out $(UNIT_KNOWN_FAIL),$(UNIT_VARIANT_NAMES))) \

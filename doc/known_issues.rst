@@ -16,16 +16,6 @@ Failing tests
 
 CI_FAILING
 
-The registers' unit run ``regs_tbl_err_same_cycle`` (``tb_regs`` with
-``+tbl_err_same_cycle``) fails in all twelve of its same-cycle cases. A write
-to ``TBL_ERR`` is taken at the edge of its later handshake, and a parity
-report at that edge must be recorded after the clear. The block applies the
-write one cycle after it is taken, so the report is counted first and then
-cleared, and ``TBL_ERR`` reads 0. The specification asks for the report's
-table, entry and count (0x04330402 for four prior generator reports at
-mechanism list entry 0x0433). ``IRQ_STATUS.parity_error`` is set as it should
-be, and reports one cycle before or after the write pass in ``tb_regs``.
-
 Missed targets
 --------------
 

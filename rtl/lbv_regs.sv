@@ -679,6 +679,7 @@ module lbv_regs
   logic [IrqW-1:0] irq_status_q;
   logic [IrqW-1:0] irq_set;
   logic [IrqW-1:0] irq_clear;
+  logic [IrqW-1:0] irq_set_q;
 
   always_comb begin
     irq_set = '0;
@@ -692,7 +693,18 @@ module lbv_regs
     irq_set[IrqDescFull] = irq_desc_full;
   end
 
-  assign irq_clear = (wr_global && (aw_addr_q == AddrIrqStatus)) ? w_data_q[IrqW-1:0] : '0;
+  // A clearing write is applied the cycle after its handshake, so an event of the handshake
+  // cycle is held for a cycle and masks the clear of its bit.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_set_q <= '0;
+    end else begin
+      irq_set_q <= irq_set;
+    end
+  end
+
+  assign irq_clear = (wr_global && (aw_addr_q == AddrIrqStatus)) ?
+      (w_data_q[IrqW-1:0] & ~irq_set_q) : '0;
 
   // A new event in the cycle of a clearing write wins, so that no event is lost.
   always_ff @(posedge clk or negedge rst_n) begin

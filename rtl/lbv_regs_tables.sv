@@ -337,12 +337,17 @@ module lbv_regs_tables
   logic        err_first;
   logic [ 4:0] first_table;
   logic [15:0] first_entry;
+  logic [ 3:0] held_new_q;
+  logic [ 4:0] held_table_q;
+  logic [15:0] held_entry_q;
+  logic        held_first;
 
   assign err_new = 4'(eng_parity_valid) + (cmt_parity_valid ? 4'(cmt_parity_count) : 4'd0) +
       (pg_parity_valid ? 4'(pg_parity_count) : 4'd0);
   assign err_clear = reg_wr_valid && (reg_wr_addr == AddrTblErr);
-  assign err_sum = (err_clear ? 9'd0 : {1'b0, err_count_q}) + 9'(err_new);
-  assign err_first = (err_new != '0) && (err_clear || (err_count_q == '0));
+  assign err_sum = (err_clear ? 9'(held_new_q) : {1'b0, err_count_q}) + 9'(err_new);
+  assign held_first = err_clear && (held_new_q != '0);
+  assign err_first = (err_new != '0) && (err_clear ? (held_new_q == '0) : (err_count_q == '0));
 
   always_comb begin
     if (eng_parity_valid) begin
@@ -355,6 +360,21 @@ module lbv_regs_tables
       first_table = pg_parity_table;
       first_entry = pg_parity_entry;
     end
+  end
+
+  // A write is applied the cycle after its handshake, so the report of the handshake cycle is
+  // held and recorded again after the clear, ahead of the report of the apply cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_new_q <= '0;
+    end else begin
+      held_new_q <= err_new;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    held_table_q <= first_table;
+    held_entry_q <= first_entry;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -370,8 +390,8 @@ module lbv_regs_tables
       err_table_q <= '0;
       err_entry_q <= '0;
     end else if (err_first || err_clear) begin
-      err_table_q <= err_first ? first_table : 5'd0;
-      err_entry_q <= err_first ? first_entry : 16'd0;
+      err_table_q <= held_first ? held_table_q : (err_first ? first_table : 5'd0);
+      err_entry_q <= held_first ? held_entry_q : (err_first ? first_entry : 16'd0);
     end
   end
 

@@ -1605,6 +1605,114 @@ module tb_regs;
     check_outputs();
   endtask
 
+  // IRQ_STATUS CLEARS AGAINST EVENTS
+  // kinds: 0 bad packet, 1 parity error, 2 graph error
+  task automatic irq_event(input int kind, input bit on);
+    drive_parity_report(0, on && kind == 1);
+    bad_packet = on && kind == 0;
+    if (on && kind == 2) eng_events.graph_error = 1;
+  endtask
+
+  function automatic void model_irq_event(input int kind);
+    if (kind == 0) begin
+      counter_m[1]++;
+      irq_status_m[0] = 1;
+    end
+    if (kind == 1) model_parity_report(0);
+    if (kind == 2) irq_status_m[2] = 1;
+  endfunction
+
+  // Edges count from the call as in tbl_err_write_meets_report.
+  task automatic irq_clear_meets_event(input int order, input bit [31:0] data, input int offset,
+                                       input int kind);
+    int aw_edge, w_edge, taken, event_edge;
+    int aw_at, w_at;
+    bit aw_done, w_done;
+    aw_edge = (order == 1) ? 3 : 2;
+    w_edge = (order == 0) ? 3 : 2;
+    taken = (aw_edge > w_edge) ? aw_edge : w_edge;
+    event_edge = taken + offset;
+    aw_done = 0;
+    w_done = 0;
+    aw_at = 0;
+    w_at = 0;
+
+    @(negedge clk);
+    for (int e = 1; !(aw_done && w_done) || e <= event_edge; e++) begin
+      awvalid = !aw_done && e >= aw_edge;
+      awaddr  = awvalid ? 16'h010 : 16'hFFFF;
+      wvalid  = !w_done && e >= w_edge;
+      wdata   = wvalid ? data : ~data;
+      wstrb   = 4'hF;
+      irq_event(kind, e == event_edge);
+      @(posedge clk);
+      if (awvalid && awready) begin
+        aw_done = 1;
+        aw_at   = e;
+      end
+      if (wvalid && wready) begin
+        w_done = 1;
+        w_at   = e;
+      end
+      @(negedge clk);
+      if (e > 100) begin
+        $error("IRQ_STATUS write handshake hung");
+        errors++;
+        break;
+      end
+    end
+    awvalid = 0;
+    wvalid  = 0;
+    irq_event(kind, 0);
+    bready = 1;
+    do @(posedge clk); while (!bvalid);
+    @(negedge clk);
+    bready = 0;
+    check("IRQ_STATUS write taken at its planned edge", (aw_at > w_at) ? aw_at : w_at, taken);
+
+    // An event in the write's cycle or later keeps its bit set.
+    if (offset < 0) begin
+      model_irq_event(kind);
+      model_write(16'h010, data, 4'hF);
+    end else begin
+      model_write(16'h010, data, 4'hF);
+      model_irq_event(kind);
+    end
+  endtask
+
+  task automatic test_irq_clear_meet();
+    bit [31:0] datas[3] = '{32'h1, 32'h2, 32'h4};
+    axi_write(16'h014, 32'h7);
+    foreach (datas[kind]) begin
+      for (int offset = -1; offset <= 1; offset++) begin
+        for (int order = 0; order < 3; order++) begin
+          string where;
+          bit [31:0] d;
+          where = $sformatf("order %0d, event kind %0d, event offset %0d", order, kind, offset);
+
+          // Set the bit first, then clear it against a new event.
+          axi_write(16'h030, 0);
+          irq_event(kind, 1);
+          @(negedge clk);
+          irq_event(kind, 0);
+          model_irq_event(kind);
+          read_check(16'h010);
+
+          irq_clear_meets_event(order, (order == 2) ? 32'hFF : datas[kind], offset, kind);
+          axi_read(16'h010, d);
+          check({"IRQ_STATUS, ", where}, d, model_read(16'h010));
+          read_check(16'h030);
+          read_check(16'h044);
+          check_outputs();
+          axi_write(16'h010, 32'hFF);
+        end
+      end
+    end
+    axi_write(16'h030, 0);
+    axi_write(16'h014, 32'h0);
+    check_outputs();
+  endtask
+
   // Reset lands at each cycle of a swap's run, and the block answers in the first cycle after.
   task automatic test_reset_mid_swap();
     for (int k = 0; k < 5; k++) begin
@@ -1672,6 +1780,7 @@ module tb_regs;
     test_grant_hold();
     test_parity_capture();
     test_tbl_err_meet();
+    test_irq_clear_meet();
     check_all();
     check_outputs();
     test_reset_mid_swap();
