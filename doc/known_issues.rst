@@ -224,6 +224,13 @@ Weaknesses
   a decode while its detector load is still held. The block's engine holds
   the decode until the detectors are read, so progress while the engine
   waits for a held load is checked only by simulation.
+- The register block applies a write in the cycle after it is taken. It
+  records a parity report and keeps an interrupt event of the write's own
+  cycle, as the specification asks, but two rules of the same kind are not
+  met, found by reading the RTL and not by a test: a ``TBL_DATA`` write taken
+  in the last active cycle of a descriptor load into the same bank is
+  accepted instead of refused, and a load checked in the cycle after a write
+  that clears ``struct_update`` still sees the grant.
 - Mutants m02 (``pg_done_q`` of the scheduler) and m37 (``ahead_valid_q``
   of the hazard scoreboard) survive and are waived as equivalent by argument
   in ``dv/mutants/waived.txt``, because their reset values cannot be seen.
@@ -307,9 +314,9 @@ Weaknesses
     because no test places a beat at those writes (``top_abort_held_offer``
     places a ``tlast`` at a ``CMD.abort`` write only);
   - the cycle in which a write is taken when its address and data arrive in
-    different cycles, because no test places a round beat or an event between
-    the two, and the registers' unit test checks each handshake order by
-    value only;
+    different cycles, at the top level, because no test places a round beat
+    or an event between the two. The registers' unit test places parity
+    reports and interrupt events in each handshake order;
   - that a graph error met in a later leg ends the window and leaves an
     earlier converged leg uncommitted, because every leg reads the same
     records, so a graph error always stops leg 0 in its first iteration
