@@ -43,17 +43,18 @@ Weaknesses
 ----------
 
 - The layout estimates of ``make synth`` and ``make synth-test`` meet the
-  clock by 14 ps and 6 ps (commit 0ebd921), on the graph store issue's
-  record copy into the scoreboard and on the register block's table bus into
-  a commit RAM's read data register. The unit layouts that hold those paths
-  meet with more, but a change elsewhere may move them past the clock. In
-  layout the register block meets WC setup by +24.1 ps and the
-  post-processor's row former by +31.9 ps (``make pnr``, commit 0ebd921).
+  clock by 8 ps and 3 ps (commit 73dbc61), on the engine control's issue
+  hold into the scoreboard and on the schedule bank register into a stage 3
+  check. A change of the register block alone moved them from 14 ps and
+  6 ps on other paths, so a change elsewhere may move them past the clock.
+  The unit layouts that hold those paths meet with more. In layout the
+  register block meets WC setup by +29.1 ps (commit 73dbc61) and the
+  post-processor's row former by +31.9 ps (commit 0ebd921).
 - ``make synth-<unit>``, ``make eqcheck-synth-<unit>`` and ``make
   gatesim-units`` were not run on the sources of this release, and the
   post-processor's solver and row former have never had their synthesized
-  netlists proved. Every routed unit netlist is proved at commit 0ebd921,
-  and every gate of the block is in one of them.
+  netlists proved. Every routed unit netlist is proved at the commit of its
+  layout, and every gate of the block is in one of them.
 - The router warns in every unit layout that the outputs' minimum delays,
   which count from the clock edge, and their maximums, which count from a
   register's clock pin, may flatter slacks. Each is timed as given, and the

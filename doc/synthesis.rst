@@ -318,45 +318,47 @@ Synthesis
    :header-rows: 1
 
    Target, Commit, Cells, Registers, Macros, Area, Macro area, Netlist slack, Layout estimate, Failing endpoints, Peak memory
-   ``make synth``, 0ebd921, "3,129,016", "702,319", 271, "997,100", "544,018", +121.0, +14, 0, 9.1 GB
-   ``make synth-test``, 0ebd921, "1,829,817", "373,736", 120, "582,874", "317,638", +59.0, +6, 0, 5.5 GB
+   ``make synth``, 73dbc61, "3,128,335", "702,349", 271, "997,069", "544,018", +118.3, +8, 0, 9.1 GB
+   ``make synth-test``, 73dbc61, "1,824,565", "373,768", 120, "582,343", "317,638", +152.1, +3, 0, 5.5 GB
 
 Both builds meet the clock in the netlist timing and in the layout estimate,
-alone on the machine, in 5 minutes 16 seconds and 3 minutes 7 seconds with
+alone on the machine, in 4 minutes 30 seconds and 2 minutes 47 seconds with
 four threads. Their latest paths:
 
 - ``make synth``: in the netlist, the schedule path's stage 2 base
-  (``stage2_base_q``) into its parity entry register (+121.0 ps, depth 29).
-  In the layout estimate, the graph store issue's record copy (``copy_q``)
-  into the scoreboard's ``ahead_blocked_q`` (+14 ps).
-- ``make synth-test``: in the netlist, the VNU sweep's hold mask
-  (+59.0 ps, depth 35). In the layout estimate, the register block's table
-  bus (``bus_q``) into the read data register of a commit observable RAM
-  (+6 ps).
+  (``stage2_base_q``) into its parity entry register (+118.3 ps, depth 32).
+  In the layout estimate, the engine control's issue hold into the
+  scoreboard's ``ahead_blocked_q`` (+8 ps).
+- ``make synth-test``: in the netlist, the same schedule path (+152.1 ps,
+  depth 33). In the layout estimate, the schedule bank register into a
+  heating word check of stage 3 (+3 ps).
 
-The layout estimate's margins are thin, and Known issues lists them. The
+Commit 73dbc61 changed only the register block, and the latest paths of the
+estimate moved by several picoseconds elsewhere: at 0ebd921 the two builds
+met it by 14 ps and 6 ps, on other paths. The margins are thin, and Known
+issues lists them. The
 layouts of the units that hold these paths meet with more (see Layout).
 
 Every path that missed the clock in an earlier run of the whole block is
-timed by name in both runs (``syn/watched_paths.txt``). Each keeps more than
-the 100 ps asked:
+timed by name in both runs (``syn/watched_paths.txt``, commit 73dbc61).
+Each keeps more than the 100 ps asked:
 
 .. csv-table::
    :header-rows: 1
 
    Path, ``make synth``, ``make synth-test``
-   "ingest issue's pick (``rr_q``) onward", +280.7, "+1,342.3"
-   "taken window into the sequence numbers (``seq_q``)", "+1,489.0", "+1,491.9"
-   "experiment cursor (``cur_idx_q``) onward", "+1,199.0", +916.2
-   "into the experiments (``exp_q``)", +465.2, +370.2
-   "into the carry lookup register (``qry_*``)", +391.3, +360.0
-   "ring's used count (``used_q``) onward", +790.9, +877.8
-   "into the ring's room bits (``room_q``)", +201.5, +710.1
-   "sequencer's round registers onward", +538.0, +484.3
-   "into the sequencer's current record", +608.1, +569.1
-   "schedule bank register (``bank_q``) onward", +640.6, +650.4
-   "into the schedule path's stage 2 and 3 checks", +441.4, +261.4
-   "into the register block's read data (``r_data_q``)", +574.2, +462.1
+   "ingest issue's pick (``rr_q``) onward", +323.4, "+1,282.0"
+   "taken window into the sequence numbers (``seq_q``)", "+1,444.1", "+1,476.1"
+   "experiment cursor (``cur_idx_q``) onward", "+1,193.4", +953.0
+   "into the experiments (``exp_q``)", +494.2, +410.2
+   "into the carry lookup register (``qry_*``)", +377.0, +386.7
+   "ring's used count (``used_q``) onward", +703.6, +878.3
+   "into the ring's room bits (``room_q``)", +190.1, +686.4
+   "sequencer's round registers onward", +665.0, +506.3
+   "into the sequencer's current record", +620.8, +520.7
+   "schedule bank register (``bank_q``) onward", +618.3, +680.0
+   "into the schedule path's stage 2 and 3 checks", +379.7, +320.1
+   "into the register block's read data (``r_data_q``)", +428.2, +522.8
 
 The units alone, at their default sizes, were not synthesized again on the
 sources of this release. Their last runs are below. Area counts the macros,
@@ -392,8 +394,9 @@ Layout
 ~~~~~~
 
 Every unit was laid out from the sources of commit 0ebd921, which changed
-only the schedule path's layout settings. The mechanism path and the
-register block ran at its parent 7b770d2, whose files are the same for them.
+only the schedule path's layout settings, and the mechanism path at its
+parent 7b770d2, whose files are the same for it. The register block was laid
+out again at commit 73dbc61, which changed only its own RTL.
 Cells are those of the unit's netlist before layout. Util. is the
 utilization that the run reported. Run times are the flow's on eight cores,
 and peak memory is that of the whole make call, the unit's synthesis
@@ -404,7 +407,7 @@ included.
 
    Target, Commit, Cells, Area, Util., WC setup, WC hold, BC setup, BC hold, DRC, Run time, Peak memory
    ``make pnr-reset_sync``, 0ebd921, 5, 8, 1%, "+1,296.2", +23.5, "+1,369.0", +11.5, 0, 25, 0.4 GB
-   ``make pnr-regs``, 0ebd921, "22,669", "4,002", 52%, +24.1, +35.5, +110.2, +16.1, 0, 52, 0.7 GB
+   ``make pnr-regs``, 73dbc61, "22,793", "4,008", 52%, +29.1, +29.6, +112.3, +19.0, 0, 42, 0.6 GB
    ``make pnr-dma``, 0ebd921, "2,625", 443, 54%, +606.9, +21.5, +603.4, +17.1, 0, 32, 0.4 GB
    ``make pnr-ingest``, 0ebd921, "42,855", "12,269", 32%, +200.6, +27.0, +335.5, +13.0, 0, 77, 1.2 GB
    ``make pnr-sched``, 0ebd921, "15,599", "3,374", 51%, +319.6, +15.4, +430.8, +12.8, 0, 46, 0.5 GB
@@ -433,7 +436,7 @@ included.
 Every unit passes, with every net routed and no router fault. The delay line
 (``bp_engine_pipe``) keeps its Benes control and bank addresses in flip-flop
 stages and meets hold at both corners. The thinnest setup margins at WC are
-those of the register block (+24.1 ps), the post-processor's row former
+those of the register block (+29.1 ps), the post-processor's row former
 (+31.9 ps), the engine control (+46.9 ps) and the record pool (+58.4 ps).
 
 The schedule path missed hold at WC by -12.2 ps in two runs with the hold
@@ -461,7 +464,7 @@ Equivalence
 
    Target, Commit, Netlist, Proof time, Result
    ``make eqcheck-pnr-reset_sync``, 0ebd921, routed, 1, proved
-   ``make eqcheck-pnr-regs``, 0ebd921, routed, 6, "proved, unknowns free"
+   ``make eqcheck-pnr-regs``, 73dbc61, routed, 5, "proved, unknowns free"
    ``make eqcheck-pnr-dma``, 0ebd921, routed, 1, proved
    ``make eqcheck-pnr-ingest``, 0ebd921, routed, 11, "proved, unknowns free"
    ``make eqcheck-pnr-sched``, 0ebd921, routed, 6, "proved, unknowns free"
@@ -488,7 +491,7 @@ Equivalence
    ``make eqcheck-pnr-osd_rows``, 0ebd921, routed, 5, proved
 
 Every routed netlist of the layout table is proved equal to its RTL at the
-same commit, with eight threads. A unit's synthesis
+commit of its layout, with eight threads. A unit's synthesis
 keeps its intermediate netlists, and its proof uses them to match
 registers. "Unknowns free" marks a proof whose reference held unknown values
 (an index past the end of an array, for example), which the proof was free to
@@ -529,10 +532,10 @@ Gate-level simulation
    :header-rows: 1
 
    Target, Commit, Test, Netlist, Run time, Result
-   ``make gatesim``, 0ebd921, ``top_registers``, "whole netlist of ``make synth-test``, 1,829,817 cells", 141 with its build, pass
-   ``make gatesim``, 0ebd921, ``top_smoke``, "whole netlist of ``make synth-test``, 1,829,817 cells", 24 with its build, pass
-   ``make gatesim``, 0ebd921, ``dir_relay_all_fail``, "whole netlist of ``make synth-test``, 1,829,817 cells", 74 with its build, pass
-   ``make gatesim``, 0ebd921, ``top_osd_directed``, "whole netlist of ``make synth-test``, 1,829,817 cells", 112 with its build, pass
+   ``make gatesim``, 73dbc61, ``top_registers``, "whole netlist of ``make synth-test``, 1,824,565 cells", 103 with its build, pass
+   ``make gatesim``, 73dbc61, ``top_smoke``, "whole netlist of ``make synth-test``, 1,824,565 cells", 20 with its build, pass
+   ``make gatesim``, 73dbc61, ``dir_relay_all_fail``, "whole netlist of ``make synth-test``, 1,824,565 cells", 76 with its build, pass
+   ``make gatesim``, 73dbc61, ``top_osd_directed``, "whole netlist of ``make synth-test``, 1,824,565 cells", 84 with its build, pass
    ``make gatesim-units GATE_TEST=top_smoke``, not recorded, ``top_smoke``, "eight unit netlists in the RTL test build", 179, pass
    ``make gatesim-units GATE_TEST=top_reset``, not recorded, ``top_reset``, "eight unit netlists in the RTL test build", 469, pass
 
@@ -546,7 +549,7 @@ limit and 2 failed, in 6,238 post-processor cycles). Every result matched the
 reference model, the control outputs read ``1011010000`` (from
 ``s_axis_syn_tready`` to ``irq``) in the first cycle out of reset, and no
 assertion of ``tb_xcheck`` failed. The four runs ran one at a time, alone on
-the machine, and each peaked at 3.7 GB. Their netlist meets its netlist
+the machine, and each peaked at 3.8 GB or less. Their netlist meets its netlist
 timing (see Synthesis), which a run without delays does not check.
 
 ``make gatesim-units`` was not run on the sources of this release. In its
