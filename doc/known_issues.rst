@@ -14,7 +14,7 @@ dephasing) is not.
 Failing tests
 -------------
 
-CI_FAILING
+No test of ``make ci`` fails.
 
 Missed targets
 --------------
@@ -63,8 +63,10 @@ Weaknesses
 - An abort that meets a job offered to the scheduler and not yet taken flags
   the job aborted before the take, as the microarchitecture note asks, and
   the ingest checker requires exactly that (``a_job_aborted_by_abort``).
-  ``tb_ingest`` does not reach its cover point ``c_job_aborted_offered``, so
-  the case is checked only in the top-level runs that reach it (COVER_NOTE).
+  No test reaches its cover point ``c_job_aborted_offered``, neither
+  ``tb_ingest`` nor a top-level run (``.ci/run`` at commit 4cd76c4), so the
+  point is excluded from coverage (``dv/coverage/exclusions.txt``) and the
+  assertion is checked only on the runs that happen to reach the case.
   ``make unit`` passes ``SEED`` as ``+verilator+seed``, and ``tb_ingest``
   reads only ``+seed=``, so every ``SEED`` gives it the same run.
 - The fix of design-review row C3 (the commit of a window stopped by a graph
