@@ -141,16 +141,18 @@ context's ``STATUS.last_error``.
    * - wrong length (``tlast`` early, or missing on the last payload beat)
      - 3
      - an open context is truncated and closed
-   * - ``first_round`` on an open context
+   * - ``first_round`` on an open context, whatever its round number
      - 4
      - truncated and closed
    * - header without ``first_round`` on a closed context
      - 2
      - none
 
-When ``tlast`` is missing on the last payload beat, the packet is taken to end
-at the next beat that has ``tlast``. Truncation means that the rounds received
-since the last window start form one last window, committing all of them and
+A header with ``tlast`` is code 3 only when no header rule (codes 1, 2 and 4)
+applies. When ``tlast`` is missing on the last payload beat, the packet is
+taken to end at the next beat that has ``tlast``. Truncation means that the
+rounds received from the start of the next window (``k*C`` for the first
+window k not yet formed) form one last window, committing all of them and
 flagged ``truncated``. Where no such round exists, no window is formed. The
 context then waits for a first-round header.
 
@@ -194,7 +196,9 @@ cycles (about 4.7 s). A window still waiting that long after its last
 ``tlast``, less the difference of the budgets, is taken as due later than the
 other contexts' fresh windows. The next window to enter prior generation is
 the earliest-deadline window among the contexts' oldest waiting windows, ties
-going to the lower context. A context's windows enter in their own order, so each context's
+going to the lower context. When the deadlines of those windows do not all
+lie within 2^31 cycles of each other, no earliest deadline exists, and the
+pick among them is free. A context's windows enter in their own order, so each context's
 results keep their order. A window whose carry has not yet been applied goes
 after every other context's oldest waiting window, and only the reading of
 the detectors of its first three rounds waits for the carry. The order of results between contexts
@@ -415,7 +419,8 @@ within a processor half 0 before half 1. A row of two records is credited with
 the second record. A count starts at 0 with each leg. A credited row that was
 satisfied and did not flip adds one (the count saturates at the window's row
 count); any other row resets it to 0. At the end of each group, when the count
-equals the window's row count, the leg has converged: no later group's result
+equals the window's row count (the sum of the ``rows`` fields of its rounds'
+templates), the leg has converged: no later group's result
 is kept, and the hard decisions at that point are the leg's solution. Every
 row has then been checked against exactly those decisions, so H e equals the
 window's syndrome. A leg that has not converged by the end of its iteration
@@ -600,6 +605,16 @@ experiment started, is discarded unless a window of its own experiment still
 waits for it. Toggles aimed at rounds that no window will hold are discarded. A truncated last window receives the carry of the window
 before it like any other window.
 
+Windows are committed one at a time, each carry before its result packet, so a
+held ``m_axis_res`` also holds the carries of later windows. The column walk of
+a commit takes about one cycle for each committed solution word and one more
+for each committed decision of 1. The observable and boundary lists of such a
+column are walked side by side, one entry of each per cycle, and the boundary
+list only when the window returns a carry. Each carry beat with bits then takes
+about two cycles. A context's next window waits for its carry, so the engine
+waits for carries (``IDLE_CARRY``) once a context's commits outlast the decodes
+that run before its next window.
+
 Host abort
 ----------
 
@@ -732,6 +747,9 @@ table, and within commit in table order.
      - 256
      - 1
 
+Tables 6 and 10 exist in every build. Without the relay controller or the
+heating term they are written as usual and never read.
+
 An entry's bits are numbered from bit 0 of word 0 upward, bit i in word
 ``i / 32``, bit ``i mod 32``. Unused high bits of the last word are written as
 zero.
@@ -845,7 +863,8 @@ one ion slot. Directory entry s holds the schedule's first entry (15:0) and
 its number of ion slots (24:16); ion slot i of schedule s is entry
 ``first + i``, taken modulo the table size, and a slot at or beyond the count
 reads as zero ticks and zero transports. A schedule ID is taken modulo the
-directory size. A PWL entry holds ``llr`` (7:0) and ``slope`` (15:8), both signed.
+directory size. A PWL entry holds ``llr`` (7:0) and ``slope`` (15:8), both signed, and
+``slope`` is used as stored, -128 included.
 A heating entry holds its LLR in bits 7:0.
 
 Table banks
@@ -886,8 +905,9 @@ Structural updates
 ~~~~~~~~~~~~~~~~~~
 
 The graph records, template directory, mechanism lists, column commit entries
-and observable and boundary lists are structural and have one bank. They are
-written only while the structural update is granted. The host sets
+and observable and boundary lists are structural and have one bank, so the
+bank bit of a write or load into one of them is ignored. They are written
+only while the structural update is granted. The host sets
 ``CTRL.struct_update`` to request it. The scheduler then starts no new window
 (no prior generation, decode or commit of a window that had not started), the
 windows already started run to their results, and ``GSTATUS.struct_grant``
@@ -1040,7 +1060,10 @@ registers of contexts the build does not have read as zero and ignore writes.
      - ``STALLS``
      - RO
      - 0
-     - issue cycles lost to the hazard check
+     - issue cycles lost to the hazard check, and one cycle at each group
+       that reaches its check without the scoreboard's lookup a cycle ahead
+       (the first group of every leg, and the first group of an iteration
+       whose records reach the issue late)
    * - 0x058
      - ``IDLE_PRIOR``
      - RO
@@ -1210,7 +1233,9 @@ is refused (the bit stays clear, ``STATUS.config_error`` and
 1 <= M <= 512, ``W * ceil(M/64) <= 64``, P is 2 or 3 and the iteration limit is
 at least 1. Clearing enable closes the context as an abort does. ``ALPHA_BETA``,
 ``RELAY`` and ``OSD`` are sampled at the start of each window's decode, and
-``PWL_SHIFT`` at the start of its prior generation. A window also takes its
+``PWL_SHIFT`` at the start of its prior generation. ``CTRL.corr_out`` is
+sampled when a window's commit starts, so a window in flight takes the old or
+the new value. A window also takes its
 context's P and iteration limit at the start of its decode and keeps them for
 every leg, so a ``CFG0`` rewritten after enable is cleared applies only to
 later windows.
@@ -1257,7 +1282,7 @@ a beat's four words in one cycle and the DMA owns the table bus for the whole
 load. A load therefore runs at the rate the subordinate returns beats, one
 beat per cycle at most, and its descriptor completes within 8 cycles of the
 load's last beat. Word k of a beat (bits 32k to 32k+31) is the word after
-word k-1 in the load. The last beat of a load may be partly used, and its
+word k-1 in the load. Source addresses are taken modulo 2^32. The last beat of a load may be partly used, and its
 unused words are read and dropped.
 
 On an error response (SLVERR or DECERR) on a beat, every word of the load's

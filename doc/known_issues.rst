@@ -218,8 +218,8 @@ Weaknesses
   window was already offered to the engine or still queued, and the
   specification aborts it either way, so the cancel of a started window
   alone is checked only in the scheduler's and the engine's unit tests. The
-  abort is written a few cycles after the read that showed the wait. The
-  specification does not say that held results hold back a carry, so the
+  abort is written a few cycles after the read that showed the wait. Held
+  results hold back the carry (interface specification, Carries), so the
   test takes the wait to last over those cycles, as it did over the whole
   interval before them.
 - Formal: the job-queue proof proves progress unbounded (k-induction at
