@@ -1043,6 +1043,120 @@ CASES = [graph_error, graph_error_tail, memory_sign, last_row_flip, one_round_wi
          relay_two_solutions, relay_lighter, relay_equal_weight, prior_slot_spread]
 
 
+# ROW WITHOUT EDGES
+
+NO_EDGE_SEED = 2501
+NO_EDGE_LIMIT = 8
+NO_EDGE_ION_SLOTS = 8
+NO_EDGE_ONE_ROUND = [0, 1, 0, 1, 1, 0, 1]  # detector 0 of one-round experiments
+NO_EDGE_ROUNDS = [0, 1, 0, 1, 1, 0, 0, 1]  # detector 0 of each round of the last experiment
+
+NO_EDGE_ABOUT = [
+    "A row with no edges. One template of one word, one check-state word and one row, whose only",
+    "record has processor 0 half 0 valid with first and last set, check-state word 0, detector 0, the",
+    "pair bit clear and all 128 bank entries invalid. Every position maps to it, and every column slot",
+    "has no mechanism (prior +127), so the hard decisions stay zero.",
+    "",
+    "Context 0 runs W = C = 1, P = 2, M = 1 and an iteration limit of 8, with the relay controller and",
+    "the post-processor off. A window whose detector 0 is 0 converges in iteration 1. A window whose",
+    "detector 0 is 1 holds a row that no decision can satisfy, so it runs all 8 iterations and ends",
+    "with converged clear. The syndrome bit of iterations 2 onward comes from the check state that the",
+    "same window wrote in iteration 1, and no group of the window ever reads a column, so only that",
+    "rule separates it from the word left by the window before.",
+    "",
+    "The windows alternate between the two syndromes, first as one-round experiments with detector 0",
+    f"of {', '.join(map(str, NO_EDGE_ONE_ROUND))}, then as one experiment of {len(NO_EDGE_ROUNDS)} rounds "
+    f"with {', '.join(map(str, NO_EDGE_ROUNDS))}.",
+    "The first window has syndrome 0 because the check-state word is undefined after reset.",
+]
+
+
+def no_edge_images(seed):
+    images = tables.Images()
+
+    # graph record and directory
+    half = tables.CNP_BASE
+    value = 0b111 << (half + 18)  # last, first, valid; detector 0, check-state word 0
+    value |= 1 << tables.GROUP_LAST_BIT
+    images.put(tables.GRAPH, 0, tables.to_words(value, tables.WORDS_PER_ENTRY[tables.GRAPH]))
+    directory = tables.set_field(0, 10, 10, 1)
+    directory = tables.set_field(directory, 20, 8, 1)
+    directory = tables.set_field(directory, 28, 12, 1)
+    directory = tables.set_field(directory, 40, 9, 1)
+    images.put(tables.TMPL_DIR, 0, tables.to_words(directory, 2))
+
+    # columns without mechanisms or lists
+    for slot in range(compiler.NUM_BANKS):
+        images.put(tables.MECH, slot, [0, 0])
+        images.put(tables.COL_CMT, slot, [0])
+
+    # schedules, PWL, heating and legs
+    idle, transport = noise.synthetic_schedules(cases.NUM_SCHEDULES, seed, NO_EDGE_ION_SLOTS)
+    tables.schedule_images(idle, transport, NO_EDGE_ION_SLOTS, images)
+    tables.pwl_images(*noise.pwl_table(), images)
+    tables.heat_images(noise.heat_table(), images)
+    tables.leg_images([np.zeros(compiler.NUM_BANKS, dtype=int)] * NUM_LEGS, [NO_EDGE_LIMIT] * NUM_LEGS, images)
+    return images
+
+
+def row_no_edges(root):
+    ctx = 0
+    images = no_edge_images(NO_EDGE_SEED)
+    experiments = [[d] for d in NO_EDGE_ONE_ROUND] + [NO_EDGE_ROUNDS]
+
+    stream, window_lines, detector_lines = [], [], []
+    sequence = 0
+    for number, detectors in enumerate(experiments):
+        measured = 0
+        for r, detector in enumerate(detectors):
+            measured ^= detector
+            final = r == len(detectors) - 1
+            beats = cases.round_packet(ctx, r, 0, r == 0, final, np.array([measured], dtype=np.uint8))
+            stream += [f"B {last} {data:016x}" for data, last in beats]
+            detector_lines.append(f"{ctx} {number} {r} {detector:x}")
+            window_lines.append(f"{ctx} {sequence} {number} {r} 1 1 {int(final)} 0")
+            sequence += 1
+    stream.append("Q")
+
+    base = CTX_BASE + CTX_STRIDE * ctx
+    cfg0 = (1 << 8) | (1 << 16) | (2 << 24)
+    writes = [(REG_CTRL, 1),
+              (REG_ALPHA_BETA, cases.ALPHA | (cases.BETA << 8)),
+              (REG_RELAY, cases.RELAY_LEGS | (cases.RELAY_SOLUTIONS << 4)),
+              (REG_PWL_SHIFT, noise.PWL_SHIFT),
+              (base + CTX_CFG0, cfg0),
+              (base + CTX_CFG1, 1 | (NO_EDGE_LIMIT << 16)),
+              (base + CTX_BUDGET, cases.BUDGET),
+              (base + CTX_POSMAP, 0),
+              (base + CTX_POSMAP + 4, 0),
+              (base + CTX_POSMAP + 8, 0),
+              (base + CTX_CFG0, cfg0 | 1)]
+
+    folder = root / "row_no_edges"
+    if folder.exists():
+        shutil.rmtree(folder)
+    folder.mkdir(parents=True)
+    cases.write_plain(folder / "stream.txt", [MARK] + stream)
+    cases.write_plain(folder / "config.txt", [MARK] + [f"{address:03x} {data:08x}" for address, data in writes])
+    cases.write_plain(folder / "tables.txt", [MARK] + [f"{table:x} {entry:x} {word:x} {data:08x}"
+                                                       for table, entries in images.entries.items()
+                                                       for entry, words in enumerate(entries)
+                                                       for word, data in enumerate(words)])
+    cases.write_plain(folder / "windows.txt",
+                      [MARK, "# ctx win_seq experiment first_round rounds commit exp_last truncated"] + window_lines)
+    cases.write_plain(folder / "detectors.txt",
+                      [MARK, "# ctx experiment round detector_bits_hex (detector 0 in bit 0)"] + detector_lines)
+    lines = [MARK, ""] + paragraphs(NO_EDGE_ABOUT) + [
+        "", f"no code, M = 1, W = 1, priors none, correction vector on, RELAY legs {cases.RELAY_LEGS}, "
+            f"solutions {cases.RELAY_SOLUTIONS}, enable 0, OSD off",
+        f"context {ctx}: C = 1, P = 2, iteration limit {NO_EDGE_LIMIT}, "
+        f"experiments of {', '.join(str(len(d)) for d in experiments)} rounds"]
+    cases.write_plain(folder / "case.txt", lines)
+
+
+CASES.append(row_no_edges)
+
+
 def generate(root, only=None):
     import osd_cases
     for case in CASES + osd_cases.CASES:
