@@ -14,7 +14,23 @@ dephasing) is not.
 Failing tests
 -------------
 
-No test of ``make ci`` fails.
+Apart from the known failure below, no test of ``make ci`` fails.
+
+``top_row_no_edges`` fails and is listed as a known failure. Its case holds a
+single row with no edges (a record whose bank entries are all invalid) on
+check-state word 0, with W = C = 1, P = 2 and an iteration limit of 8. By
+Row update and Convergence, a window whose detector 0 is 1 must run all 8
+iterations and end with ``converged`` clear, as the model predicts. The block
+reports every such window converged after 2 iterations with all-zero
+decisions, so H e does not equal the syndrome. The likely cause is that the
+scoreboard never holds a group that names no slot, so iteration 2 reads the
+row's check-state word before iteration 1 has written it and takes the
+syndrome bit left by an earlier window. The bound checker stops the run
+first, in the first window of syndrome 1 (``a_cs_read_clear``: "row of half 0
+issued again before its check state was written"). With the error limit
+raised (``+verilator+error+limit+100000``), all 8 windows of syndrome 1
+mismatch, those after a window of syndrome 1 included (header bits 15:0
+expected 0x0800, seen 0x0208).
 
 Missed targets
 --------------
