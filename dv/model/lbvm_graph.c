@@ -84,7 +84,7 @@ static int group_has_error(struct builder *build, int round, const struct lbvm_r
     for (cnp = 0; cnp < NUM_CNPS; cnp++) {
       for (half = 0; half < (record->pair[cnp] ? 2 : 1); half++) {
         const struct lbvm_seg *seg = &record->seg[cnp][half];
-        if (seg->valid && graph->cs_base[round] + seg->slot >= lbvm.cs_words) return 1;
+        if (seg->valid && seg->slot >= graph->cs_base[round + 1] - graph->cs_base[round]) return 1;
       }
     }
   }

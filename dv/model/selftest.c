@@ -833,16 +833,16 @@ static void test_graph_errors(void)
   check(window->dec.iterations == 0 && window->dec.legs == 0, "beats: zero iterations and legs");
   lbvm_window_free(window);
 
-  /* a record's own slot past its round's cs_words while the sum fits */
-  set_record(1, 63, 1);
+  /* a record's slot at or past its template's cs_words */
+  set_record(1, 1, 1);
   send_round(0, 1, 1, 0, 0x3);
   dec = &lbvm.ctx[0].tail->dec;
-  check(!dec->graph_error && dec->decoded, "cs: slot 63 of 2 words, under the capacity, decodes");
-  set_record(1, 64, 1);
+  check(!dec->graph_error && dec->decoded, "cs: slot 1 of 2 words decodes");
+  set_record(1, 2, 1);
   send_round(0, 1, 1, 0, 0x3);
   window = lbvm.ctx[0].tail;
   check(window->dec.graph_error && window->dec.decoded && !window->dec.converged,
-        "cs: slot 64 of 2 words stops before its group");
+        "cs: slot 2 of 2 words stops before its group, far under the capacity");
   check_value(window->graph.num_groups, 1, "cs: the group before it issues");
 }
 
