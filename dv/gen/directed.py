@@ -1038,9 +1038,236 @@ def relay_equal_weight(root):
     write_case(root, "relay_equal_weight", EQUAL_ABOUT, bench, [context], stream, relay=(2, 2, 1), corr=True)
 
 
+# SYNTHETIC TEMPLATES
+# Rows over columns placed anywhere in a block of a given size, with random
+# detectors instead of sampled errors, for rules that depend on the block's
+# shape rather than on a code.
+
+def spread_rows(rng, words, sets, degrees, last_word=True):
+    """Rows in sets whose members use disjoint banks, each row with one edge in the last word."""
+    rows, slots = [], []
+    for members in sets:
+        banks = list(rng.permutation(compiler.NUM_BANKS))
+        for _ in range(members):
+            degree = int(rng.integers(degrees[0], degrees[1] + 1))
+            row = []
+            for e in range(degree):
+                word = words - 1 if e == 0 and last_word else int(rng.integers(0, words))
+                slot = word * compiler.NUM_BANKS + int(banks.pop())
+                if slot not in slots:
+                    slots.append(slot)
+                row.append((0, slots.index(slot)))
+            rows.append(row)
+    return rows, slots
+
+
+def synthetic_template(rng, rows, slots, pos=0, observables=6):
+    columns = len(slots)
+    observable_lists = [[int(rng.integers(0, observables))] if rng.random() < 0.25 else [] for _ in range(columns)]
+    mechanisms = [[(dem.MECH_STATIC, int(rng.integers(8, 72)))] for _ in range(columns)]
+    return dem.Template(pos, rows, columns, observable_lists, [[] for _ in range(columns)], mechanisms,
+                        ["data"] * columns)
+
+
+class SyntheticBench:
+    """Compiled synthetic templates and the table images around them, shared by every context."""
+
+    def __init__(self, seed, templates, position_map, phases):
+        latency = compiler.pipeline_latency()
+        self.compiled = [compiler.compile_template(t, p, p, 1, latency) for t, p in templates]
+        self.tset = compiler.TemplateSet(self.compiled, position_map, True)
+        self.images = tables.template_images(self.tset, tables.Images())
+        idle, transport = noise.synthetic_schedules(cases.NUM_SCHEDULES, seed + 1, 8)
+        tables.schedule_images(idle, transport, 8, self.images)
+        tables.pwl_images(*noise.pwl_table(), self.images)
+        tables.heat_images(noise.heat_table(), self.images)
+        self.phases = phases
+
+    def legs(self, gammas, limits):
+        tables.leg_images(gammas, limits, self.images)
+
+    def summary(self):
+        return [f"template {t}: {c.words} words, {c.rows} rows, {len(c.records)} records in groups of "
+                f"{', '.join(map(str, c.group_sizes))}, cs_words {c.cs_words}" for t, c in enumerate(self.compiled)]
+
+
+def random_packets(rng, ctx, rounds, checks, density):
+    """Round packets of one experiment whose detectors are drawn at a density."""
+    measured = np.zeros(checks, dtype=np.uint8)
+    lines = []
+    for r in range(rounds):
+        detectors = (rng.random(checks) < density).astype(np.uint8)
+        measured ^= detectors
+        beats = cases.round_packet(ctx, r, 0, r == 0, r == rounds - 1, measured.copy())
+        lines.append([f"B {last} {data:016x}" for data, last in beats])
+    return lines
+
+
+def synthetic_config(bench, contexts, checks, relay, corr):
+    """Register writes: per context (ctx, W, C, iteration limit)."""
+    writes = [(REG_CTRL, int(corr)),
+              (REG_ALPHA_BETA, cases.ALPHA | (cases.BETA << 8)),
+              (REG_RELAY, relay),
+              (REG_PWL_SHIFT, noise.PWL_SHIFT)]
+    posmap = [bench.tset.position_map[p] for p in range(POSITIONS)]
+    cfg0 = {}
+    for ctx, width, commit, limit in contexts:
+        base = CTX_BASE + CTX_STRIDE * ctx
+        cfg0[ctx] = (width << 8) | (commit << 16) | (bench.phases << 24)
+        writes += [(base + CTX_CFG0, cfg0[ctx]),
+                   (base + CTX_CFG1, checks | (limit << 16)),
+                   (base + CTX_BUDGET, cases.BUDGET),
+                   (base + CTX_POSMAP, sum(posmap[i] << (4 * i) for i in range(8))),
+                   (base + CTX_POSMAP + 4, sum(posmap[8 + i] << (4 * i) for i in range(8))),
+                   (base + CTX_POSMAP + 8, sum(posmap[16 + i] << (4 * i) for i in range(2)))]
+    writes += [(CTX_BASE + CTX_STRIDE * ctx, cfg0[ctx] | 1) for ctx, _, _, _ in contexts]
+    return writes
+
+
+def write_synthetic_case(root, name, about, bench, writes, stream):
+    images = bench.images
+    if len(images.entries[tables.GRAPH]) > cases.TEST_BUILD["records"]:
+        raise RuntimeError(f"{name}: more records than the test build holds")
+    folder = root / name
+    if folder.exists():
+        shutil.rmtree(folder)
+    folder.mkdir(parents=True)
+    cases.write_plain(folder / "stream.txt", [MARK] + stream)
+    cases.write_plain(folder / "config.txt", [MARK] + [f"{address:03x} {data:08x}" for address, data in writes])
+    cases.write_plain(folder / "tables.txt", [MARK] + [f"{table:x} {entry:x} {word:x} {data:08x}"
+                                                       for table, entries in images.entries.items()
+                                                       for entry, words in enumerate(entries)
+                                                       for word, data in enumerate(words)])
+    cases.write_plain(folder / "case.txt", [MARK, ""] + paragraphs(about) + [""] + bench.summary())
+
+
+RESTART_SEED = 3101
+RESTART_WORDS = 24
+RESTART_WINDOWS = 4
+
+
+def relay_restart(root):
+    rng = np.random.default_rng(RESTART_SEED)
+    checks = 32
+    rows, slots = [], []
+    while True:
+        rows, slots = spread_rows(rng, RESTART_WORDS, [6, 6, 6, 6, 4, 4], (5, 20))
+        if max(len(r) for r in rows) > compiler.CNP_LANES:
+            break
+    template = synthetic_template(rng, rows, slots)
+    bench = SyntheticBench(RESTART_SEED, [(template, compiler.Placement(slots))], {p: 0 for p in range(POSITIONS)},
+                           2)
+    if set(bench.compiled[0].group_sizes) != {1, 2}:
+        raise RuntimeError("relay_restart: groups of one and of two records wanted")
+    bench.legs([np.zeros(compiler.NUM_BANKS, dtype=int)] * NUM_LEGS, [2] * NUM_LEGS)
+    writes = synthetic_config(bench, [(0, 1, 1, 2)], checks, 0, True)
+    packets = random_packets(rng, 0, RESTART_WINDOWS, checks, 0.2)
+    stream = [line for packet in packets for line in packet] + ["Q"]
+    stream += [f"X {REG_RELAY:03x} {relay_word(4, 5, 1):08x}"]
+    stream += [line for packet in packets for line in packet] + ["Q"]
+    about = [f"A relay restart on a window of {RESTART_WORDS} words. One context with W = C = 1 and "
+             "M = 32 runs one template whose rows each have an edge in the block's last word, so every group "
+             "reads it. Every leg table entry has gamma 0 on every bank and an iteration limit of 2, as has "
+             "the context.",
+             "",
+             f"An experiment of {RESTART_WINDOWS} rounds with random detectors (20 percent) is sent with RELAY "
+             "clear, and after its results the same experiment with RELAY legs 4, solutions 5, enable. A restart "
+             "with gamma 0 loads the prior and a zero memory term, and the first iteration of a leg reads no "
+             "check message, so every leg decodes as leg 0 and the second experiment must commit exactly the "
+             "decisions of the first."]
+    write_synthetic_case(root, "relay_restart", about, bench, writes, stream)
+
+
+SMALL_SEED = 3201
+SMALL_WORDS = {dem.position(dem.START_EXP, dem.END_EXP): 2, dem.position(dem.START_EXP, dem.END_WINDOW): 3,
+               dem.position(dem.START_WINDOW, dem.END_WINDOW): 5, dem.position(dem.START_WINDOW, dem.END_EXP): 7}
+SMALL_LIMITS = [2, 1, 3, 2, 3]
+SMALL_EXPERIMENTS = [1, 6, 2, 9, 1, 4, 3, 8, 1, 5]
+
+
+def relay_small_windows(root):
+    rng = np.random.default_rng(SMALL_SEED)
+    checks = 32
+    latency = compiler.pipeline_latency()
+    templates, position_map = [], {p: 0 for p in range(POSITIONS)}
+    for number, (position, words) in enumerate(SMALL_WORDS.items()):
+        records = 1 + number % 2
+        for _ in range(100):
+            rows, slots = spread_rows(rng, words, [16] if records == 1 else [10, 6], (3, 7))
+            template = synthetic_template(rng, rows, slots, position)
+            placement = compiler.Placement(slots)
+            if len(compiler.compile_template(template, placement, placement, 1, latency).records) == records:
+                break
+        else:
+            raise RuntimeError(f"relay_small_windows: no template of {records} records")
+        templates.append((template, placement))
+        position_map[position] = number
+        position_map[position + dem.NUM_POSITIONS] = number
+    bench = SyntheticBench(SMALL_SEED, templates, position_map, 3)
+    gammas = [np.zeros(compiler.NUM_BANKS, dtype=int)]
+    gammas += [rng.integers(cases.GAMMA_RANGE[0], cases.GAMMA_RANGE[1] + 1, size=compiler.NUM_BANKS)
+               for _ in range(NUM_LEGS - 1)]
+    bench.legs(gammas, SMALL_LIMITS)
+    writes = synthetic_config(bench, [(0, 1, 1, SMALL_LIMITS[0])], checks, relay_word(4, 5, 1), True)
+    stream = []
+    for rounds in SMALL_EXPERIMENTS:
+        stream += [line for packet in random_packets(rng, 0, rounds, checks, 0.2) for line in packet]
+    stream += ["Q"]
+    windows = sum(SMALL_EXPERIMENTS)
+    about = ["Relay legs on windows of one small round. One context with W = C = 1, P = 3 and M = 32 maps its "
+             "four window positions to templates of " + ", ".join(map(str, SMALL_WORDS.values())) +
+             " words with one or two records each. RELAY asks for legs 4 and solutions 5, so every window "
+             f"runs five legs, with iteration limits {', '.join(map(str, SMALL_LIMITS))}. Experiments of "
+             f"{', '.join(map(str, SMALL_EXPERIMENTS))} rounds with random detectors (20 percent) give "
+             f"{windows} windows and {4 * windows} restarts."]
+    write_synthetic_case(root, "relay_small_windows", about, bench, writes, stream)
+
+
+SHARED_CS_SEED = 3301
+SHARED_CS_LIMITS = (2, 6)
+
+
+def cs_slot_shared(root):
+    rng = np.random.default_rng(SHARED_CS_SEED)
+    checks = 16
+    templates = []
+    for _ in range(2):
+        rows, slots = spread_rows(rng, 1, [8], (9, 14), last_word=False)
+        templates.append((synthetic_template(rng, rows, slots), compiler.Placement(slots)))
+    position_map = {}
+    for p in range(POSITIONS):
+        position_map[p] = 1 if p < dem.NUM_POSITIONS and p // 3 == dem.START_INTERIOR else 0
+        if p >= dem.NUM_POSITIONS:
+            position_map[p] = 1
+    bench = SyntheticBench(SHARED_CS_SEED, templates, position_map, 2)
+    for compiled in bench.compiled:
+        if compiled.group_sizes != [1] or compiled.cs_words != 1:
+            raise RuntimeError("cs_slot_shared: one record of one check-state word per template wanted")
+    record = bench.compiled[0].records[0]
+    record.cnp[0]["half"][0]["cs"] = 1
+    bench.images.put(tables.GRAPH, 0, tables.pack_record(record))
+    bench.legs([np.zeros(compiler.NUM_BANKS, dtype=int)] * NUM_LEGS, [2] * NUM_LEGS)
+    contexts = [(0, 2, 1, SHARED_CS_LIMITS[0]), (1, 2, 2, SHARED_CS_LIMITS[1])]
+    writes = synthetic_config(bench, contexts, checks, 0, True)
+    queues = [[line for packet in random_packets(rng, ctx, rounds, checks, 0.2) for line in packet]
+              for ctx, rounds in ((0, 5), (1, 6))]
+    stream = [line for queue in queues for line in queue] + ["Q"]
+    about = ["A row whose check-state slot lies past its template's cs_words. Two one-word templates of eight "
+             "rows, one record and one check-state word each: template 0 for the first round of a window and "
+             "template 1 for its second (W = 2). Processor 0's row in template 0 is given check-state slot 1, "
+             "the word that processor 0's row of the next round uses (slot 0 of that round). Every edge lies "
+             "on word 0 of its own block, so no column is shared. The group rule flags the window before "
+             "that group issues.",
+             "",
+             f"Context 0 runs C = 1 with an iteration limit of {SHARED_CS_LIMITS[0]} and context 1 C = 2 with "
+             f"{SHARED_CS_LIMITS[1]}, on random detectors (20 percent)."]
+    write_synthetic_case(root, "cs_slot_shared", about, bench, writes, stream)
+
+
 CASES = [graph_error, graph_error_tail, memory_sign, last_row_flip, one_round_windows, stale_carry,
          relay_all_fail, sched_change, relay_late_leg, relay_register, relay_long_legs, long_leg0,
-         relay_two_solutions, relay_lighter, relay_equal_weight, prior_slot_spread]
+         relay_two_solutions, relay_lighter, relay_equal_weight, prior_slot_spread, relay_restart,
+         relay_small_windows, cs_slot_shared]
 
 
 def generate(root, only=None):
