@@ -82,7 +82,9 @@
   // result of that many legs and that many results with graph_error, all or
   // not decoded, so a test cannot pass without reaching what it is for.
   // +min_iterations=<n> asks for a result of that many iterations in the
-  // model, which the header shows only modulo 256.
+  // model, which the header shows only modulo 256. +same_results=<n> asks
+  // that results n to 2n-1 repeat converged, the flips and the correction
+  // beats of results 0 to n-1, for a stream that sends the same windows twice.
   task automatic decode_rules_end();
     int unsigned min_legs = 0;
     int unsigned min_graph_errors = 0;
@@ -119,6 +121,28 @@
     if (undecoded < min_undecoded)
       control.fail($sformatf("%0d results not decoded with graph_error, %0d wanted", undecoded,
                              min_undecoded));
+    same_results_check();
+  endtask
+
+  task automatic same_results_check();
+    int unsigned count;
+    int unsigned differ = 0;
+    if (!$value$plusargs("same_results=%d", count)) return;
+    if (relay_headers.size() < 2 * count) begin
+      control.fail($sformatf("same results: %0d results, %0d wanted", relay_headers.size(), 2 * count));
+      return;
+    end
+    for (int unsigned i = 0; i < count; i++) begin
+      logic [63:0] first = relay_headers[i];
+      logic [63:0] again = relay_headers[count+i];
+      if (first[3] != again[3] || result_bodies[i] != result_bodies[count+i]) begin
+        differ++;
+        control.fail($sformatf(
+                     "same results: result %0d (header %h, beats%s) and result %0d (header %h, beats%s) differ",
+                     i + 1, first, result_bodies[i], count + i + 1, again, result_bodies[count+i]));
+      end
+    end
+    $display("same results: %0d of %0d pairs differ", differ, count);
   endtask
 
   // PHASE COUNT CHANGED UNDER A DECODING WINDOW

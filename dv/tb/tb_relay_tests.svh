@@ -15,6 +15,7 @@
   // Result headers in arrival order
   bit show_results = $test$plusargs("show_results");
   logic [63:0] relay_headers[$];
+  string result_bodies[$];  // beats after the header, in hex
   int unsigned relay_beat;
 
   always @(posedge clk) begin
@@ -25,7 +26,11 @@
     end else if (res_if.tvalid && res_if.tready) begin
       if (relay_beat == 0) begin
         relay_headers.push_back(res_if.tdata);
+        result_bodies.push_back("");
         if (show_results) $display("[%0d] result header %h", control.cycle, res_if.tdata);
+      end else begin
+        result_bodies[result_bodies.size()-1] = {result_bodies[result_bodies.size()-1],
+                                                $sformatf(" %h", res_if.tdata)};
       end
       relay_beat = res_if.tlast ? 0 : relay_beat + 1;
     end

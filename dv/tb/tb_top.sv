@@ -1062,6 +1062,8 @@ module tb_top #(
         $fatal(1, "unknown test %s", test_name);
     endcase
 
+    if ($test$plusargs("results_ready")) res_sink.always_ready = 1;
+
     fork
       res_sink.run();
       memory.run();
