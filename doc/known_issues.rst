@@ -14,7 +14,14 @@ dephasing) is not.
 Failing tests
 -------------
 
-No test of ``make ci`` fails.
+The tests below carry the ``known-fail`` prefix in the test list, so ``make
+top`` runs and reports them without failing.
+
+- ``top_spec_relay_restart``: a restarted relay leg reads the window's last
+  word before the restart sweep has written it. Every leg has gamma 0 and
+  must commit leg 0's decisions, but the second window of the relay half
+  (result 6) differs from the model in its last correction beat, which
+  holds the window's last word.
 
 Missed targets
 --------------
