@@ -22,6 +22,10 @@ top`` runs and reports them without failing.
   must commit leg 0's decisions, but the second window of the relay half
   (result 6) differs from the model in its last correction beat, which
   holds the window's last word.
+- ``top_spec_relay_small_windows``: the engine's checker stops the run on a
+  relay leg gap of 35 cycles for a 2-word window, against its limit of
+  LatPipe + 12 (31 cycles). Below 12 words the new leg's first issue waits
+  for the record fetch, which the limit does not allow for.
 
 Missed targets
 --------------
