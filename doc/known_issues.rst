@@ -17,15 +17,14 @@ Failing tests
 The tests below carry the ``known-fail`` prefix in the test list, so ``make
 top`` runs and reports them without failing.
 
-- ``top_spec_relay_restart``: a restarted relay leg reads the window's last
-  word before the restart sweep has written it. Every leg has gamma 0 and
-  must commit leg 0's decisions, but the second window of the relay half
-  (result 6) differs from the model in its last correction beat, which
-  holds the window's last word.
+- ``top_spec_relay_restart``: every leg has gamma 0 and must commit leg 0's
+  decisions, but the second window of the relay half (result 6) differs
+  from the model in its last correction beat, which holds the window's last
+  word.
 - ``top_spec_relay_small_windows``: the engine's checker stops the run on a
-  relay leg gap of 35 cycles for a 2-word window, against its limit of
-  LatPipe + 12 (31 cycles). Below 12 words the new leg's first issue waits
-  for the record fetch, which the limit does not allow for.
+  relay leg gap of 35 cycles for a 2-word window, against its limit of 31
+  cycles. The block keeps a longer gap between the legs of small windows
+  than the checker and the README allow.
 
 Missed targets
 --------------
