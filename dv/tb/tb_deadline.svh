@@ -72,6 +72,20 @@
   int unsigned order_against_context;
   int unsigned order_carry_heads;  // picks beside a head that may wait for its carry
   int unsigned order_carry_passed;  // of those, picks that passed an earlier deadline
+  int unsigned order_no_earliest;  // picks among heads that have no earliest deadline
+
+  // An earliest deadline exists only where every other deadline lies less
+  // than 2^31 cycles after one of them. Heads whose modular order is a cycle
+  // have none, and the pick among them is free.
+  function automatic bit has_earliest(pick_window_t windows[$], int members[$]);
+    foreach (members[e]) begin
+      bit earliest = 1'b1;
+      foreach (members[h])
+        if (h != e && deadline_earlier(windows[members[h]].deadline, windows[members[e]].deadline)) earliest = 1'b0;
+      if (earliest) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
 
   // Replays the results of windows that all waited together as picks, and
   // checks each pick against the heads of the other contexts at that point.
@@ -94,6 +108,7 @@
       int seen = order[step];
       int head[MaxCtxTb];
       int best = -1;
+      int members[$];
       bit pick_ok;
       foreach (head[ctx]) head[ctx] = -1;
 
@@ -104,11 +119,17 @@
                                windows[seen].ctx, windows[seen].seq, windows[head[windows[seen].ctx]].seq));
 
       // Earliest head that surely does not wait for a carry
+      members.push_back(seen);
       foreach (head[ctx]) begin
         if (head[ctx] < 0 || head[ctx] == seen || windows[head[ctx]].carry_from >= 0) continue;
+        members.push_back(head[ctx]);
         if (best < 0 || picked_before(windows[head[ctx]], windows[best])) best = head[ctx];
       end
       pick_ok = best < 0 || picked_before(windows[seen], windows[best]);
+      if (!has_earliest(windows, members)) begin
+        order_no_earliest++;
+        pick_ok = 1'b1;
+      end
       if (!pick_ok)
         control.fail($sformatf(
                      "%s: result %0d is context %0d window %0d (deadline %0d), but context %0d window %0d (deadline %0d) is due first",
@@ -161,9 +182,9 @@
 
   function automatic void show_order_counts(string test);
     $display(
-        "%s: %0d heads compared with the pick, %0d ties, %0d one cycle apart with the lower context earlier, %0d with the higher context earlier, %0d against context order, %0d carry heads passed (%0d with an earlier deadline)",
+        "%s: %0d heads compared with the pick, %0d ties, %0d one cycle apart with the lower context earlier, %0d with the higher context earlier, %0d against context order, %0d carry heads passed (%0d with an earlier deadline), %0d picks without an earliest deadline",
         test, order_compared, order_ties, order_near_lower, order_near_higher, order_against_context,
-        order_carry_heads, order_carry_passed);
+        order_carry_heads, order_carry_passed, order_no_earliest);
   endfunction
 
   // TIMED BEATS

@@ -783,19 +783,26 @@
   // windows by deadline, so the results must leave in the order that the
   // earliest-deadline rule gives from the tlast cycles, ties to the lower
   // context. The budgets are drawn so that the contexts' deadlines
-  // interleave.
+  // interleave. +budget<n>=<hex> fixes context n's budget instead, and
+  // +per_batch=<n> and +batches=<n> set the windows per context and batch
+  // and the number of batches. With fixed budgets at least one pick must
+  // find no earliest deadline among the heads.
   task automatic test_deadline_order(tb_case test_case, tb_item stream[$]);
     int unsigned budget[MaxCtxTb];
     tb_item queue[MaxCtxTb][$];
     int unsigned contexts[$];
     int unsigned per_batch = 2;
     int unsigned batches = '1;
+    int unsigned batch_limit;
+    bit fixed = 1'b0;
 
+    void'($value$plusargs("per_batch=%d", per_batch));
     load_tables(test_case);
     foreach (test_case.cfg_addr[i]) begin
       for (int ctx = 0; ctx < int'(NumCtx); ctx++)
         if (test_case.cfg_addr[i] == ctx_reg(ctx, CtxBudget)) begin
           budget[ctx] = 50_000 + test_random.range(0, 160);
+          if ($value$plusargs($sformatf("budget%0d=%%h", ctx), budget[ctx])) fixed = 1'b1;
           test_case.cfg_data[i] = budget[ctx];
         end
     end
@@ -814,8 +821,9 @@
     foreach (contexts[k]) begin
       int unsigned ctx = contexts[k];
       if (queue[ctx].size() / per_batch < batches) batches = queue[ctx].size() / per_batch;
-      $display("context %0d: budget %0d", ctx, budget[ctx]);
+      $display("context %0d: budget %0d (%h)", ctx, budget[ctx], budget[ctx]);
     end
+    if ($value$plusargs("batches=%d", batch_limit) && batch_limit < batches) batches = batch_limit;
 
     for (int unsigned batch = 0; batch < batches; batch++) begin
       tb_item sent[$];
@@ -883,8 +891,13 @@
       check_pick_order(where, windows);
     end
     show_order_counts("deadline_order");
-    if (order_compared == 0) control.fail("deadline_order: no pick had another context's window beside it");
-    if (order_against_context == 0) control.fail("deadline_order: no higher context's window was due before a lower one's");
+    if (fixed) begin
+      if (order_no_earliest == 0) control.fail("deadline_order: every pick had an earliest deadline");
+    end else begin
+      if (order_compared == 0) control.fail("deadline_order: no pick had another context's window beside it");
+      if (order_against_context == 0)
+        control.fail("deadline_order: no higher context's window was due before a lower one's");
+    end
   endtask
 
   task automatic run_host_test(tb_case test_case, tb_item stream[$]);
