@@ -30,6 +30,10 @@ top`` runs and reports them without failing.
   model stops every window with ``graph_error``. The check-node checker
   stops the run in the first window (``a_cs_read_clear``, row of half 0
   issued again before its check state was written).
+- ``top_deadline_cycle``: four contexts hold one window each with budgets
+  whose deadlines have no earliest, so the pick among them is free. The
+  scheduler's checker still requires an earliest deadline and stops the run
+  (``g_deadline``, context 0 passed over with an earlier deadline).
 
 Missed targets
 --------------
