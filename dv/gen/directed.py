@@ -1044,7 +1044,7 @@ def relay_equal_weight(root):
 # shape rather than on a code.
 
 def spread_rows(rng, words, sets, degrees, last_word=True):
-    """Rows in sets whose members use disjoint banks, each row with one edge in the last word."""
+    """Rows in sets whose members use disjoint banks, each row's first edge in the last word if asked."""
     rows, slots = [], []
     for members in sets:
         banks = list(rng.permutation(compiler.NUM_BANKS))
@@ -1234,11 +1234,7 @@ def cs_slot_shared(root):
     for _ in range(2):
         rows, slots = spread_rows(rng, 1, [8], (9, 14), last_word=False)
         templates.append((synthetic_template(rng, rows, slots), compiler.Placement(slots)))
-    position_map = {}
-    for p in range(POSITIONS):
-        position_map[p] = 1 if p < dem.NUM_POSITIONS and p // 3 == dem.START_INTERIOR else 0
-        if p >= dem.NUM_POSITIONS:
-            position_map[p] = 1
+    position_map = {p: int(p >= dem.NUM_POSITIONS or p // 3 == dem.START_INTERIOR) for p in range(POSITIONS)}
     bench = SyntheticBench(SHARED_CS_SEED, templates, position_map, 2)
     for compiled in bench.compiled:
         if compiled.group_sizes != [1] or compiled.cs_words != 1:
