@@ -25,11 +25,12 @@ top`` runs and reports them without failing.
   relay leg gap of 35 cycles for a 2-word window, against its limit of 31
   cycles. The block keeps a longer gap between the legs of small windows
   than the checker and the README allow.
-- ``top_spec_graph_cs_shared`` and ``top_spec_graph_cs_shared_000``: the block does not flag a row whose
-  check-state slot lies at or beyond its template's ``cs_words``, where the
-  model stops every window with ``graph_error``. The check-node checker
-  stops the run in the first window (``a_cs_read_clear``, row of half 0
-  issued again before its check state was written).
+- ``top_spec_graph_cs_shared`` and ``top_spec_graph_cs_shared_000``: the
+  block does not flag a row whose check-state slot lies at or beyond its
+  template's ``cs_words``, where the model stops every window with
+  ``graph_error``. The check-node checker stops the run in the first window
+  (``a_cs_read_clear``, row of half 0 issued again before its check state
+  was written).
 - ``top_deadline_cycle``: four contexts hold one window each with budgets
   whose deadlines have no earliest, so the pick among them is free. The
   scheduler's checker still requires an earliest deadline and stops the run
