@@ -14,23 +14,34 @@ dephasing) is not.
 Failing tests
 -------------
 
-Apart from the known failure below, no test of ``make ci`` fails.
+The tests below carry the ``known-fail`` prefix in the test list, so ``make
+top`` runs and reports them without failing.
 
-``top_row_no_edges`` fails and is listed as a known failure. Its case holds a
-single row with no edges (a record whose bank entries are all invalid) on
-check-state word 0, with W = C = 1, P = 2 and an iteration limit of 8. By
-Row update and Convergence, a window whose detector 0 is 1 must run all 8
-iterations and end with ``converged`` clear, as the model predicts. The block
-reports every such window converged after 2 iterations with all-zero
-decisions, so H e does not equal the syndrome. The likely cause is that the
-scoreboard never holds a group that names no slot, so iteration 2 reads the
-row's check-state word before iteration 1 has written it and takes the
-syndrome bit left by an earlier window. The bound checker stops the run
-first, in the first window of syndrome 1 (``a_cs_read_clear``: "row of half 0
-issued again before its check state was written"). With the error limit
-raised (``+verilator+error+limit+100000``), all 8 windows of syndrome 1
-mismatch, those after a window of syndrome 1 included (header bits 15:0
-expected 0x0800, seen 0x0208).
+- ``top_spec_relay_restart``: every leg has gamma 0 and must commit leg 0's
+  decisions, but the second window of the relay half (result 6) differs
+  from the model in its last correction beat, which holds the window's last
+  word.
+- ``top_spec_relay_small_windows``: the engine's checker stops the run on a
+  relay leg gap of 35 cycles for a 2-word window, against its limit of 31
+  cycles. The block keeps a longer gap between the legs of small windows
+  than the checker and the README allow.
+- ``top_spec_graph_cs_shared`` and ``top_spec_graph_cs_shared_000``: the
+  block does not flag a row whose check-state slot lies at or beyond its
+  template's ``cs_words``, where the model stops every window with
+  ``graph_error``. The check-node checker stops the run in the first window
+  (``a_cs_read_clear``, row of half 0 issued again before its check state
+  was written).
+- ``top_deadline_cycle``: four contexts hold one window each with budgets
+  whose deadlines have no earliest, so the pick among them is free. The
+  scheduler's checker still requires an earliest deadline and stops the run
+  (``g_deadline``, context 0 passed over with an earlier deadline).
+- ``top_row_no_edges``: a row with no edges (all bank entries invalid) on
+  check-state word 0, W = C = 1, P = 2, iteration limit 8. A window of
+  syndrome 1 after one of syndrome 0 must run 8 iterations unconverged, but
+  the block reports it converged after 2 with all-zero decisions, because the
+  scoreboard never holds a group that names no slot and the second iteration
+  reads the word before the first has written it. The check-node checker
+  stops the run first (``a_cs_read_clear``).
 
 Missed targets
 --------------
