@@ -223,23 +223,41 @@ module lbv_sched_chk
   else $error("structural grant withheld after the drain");
 
   // DEADLINE ORDER
-  // The pick is a waiting head, and no other waiting head is strictly earlier, or tied and of a
-  // lower context. Two deadlines exactly 2^31 apart count as a tie. A head that waits for its
-  // carry goes after every head that does not.
+  // A head that waits for its carry goes after every head that does not. Within the pick's
+  // class the order holds only when one head (an anchor) has every other within the 2^31 cycles
+  // after it, (d - anchor) mod 2^32 < 2^31. The pick then has no strictly earlier head and no
+  // equal deadline of a lower context. Otherwise the modular order is a cycle or a tie at 2^31,
+  // no earliest head exists, and the pick is free.
   function automatic logic earlier(input logic [DeadlineW-1:0] a, input logic [DeadlineW-1:0] b);
     logic [DeadlineW-1:0] distance;
     distance = a - b;
     return distance[DeadlineW-1];
   endfunction
 
+  logic [NumCtx-1:0] peer;  // waiting heads of the pick's class
+  logic [NumCtx-1:0] anchor;
+  logic ordered;
+
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      peer[c] = head_valid_q[c] && (head_held_q[c] == head_held_q[pick_ctx]);
+    end
+    for (int c = 0; c < NumCtx; c++) begin
+      anchor[c] = peer[c];
+      for (int d = 0; d < NumCtx; d++) begin
+        if (peer[d] && earlier(head_deadline_q[d], head_deadline_q[c])) anchor[c] = 1'b0;
+      end
+    end
+  end
+
+  assign ordered = |anchor;
+
   assert property (@(posedge clk) disable iff (!rst_n) pick |-> head_valid_q[pick_ctx])
   else $error("pick of a context with no waiting job");
 
   for (genvar c = 0; c < NumCtx; c++) begin : g_deadline
     logic first;
-    logic second;
-    assign first  = earlier(head_deadline_q[c], head_deadline_q[pick_ctx]);
-    assign second = earlier(head_deadline_q[pick_ctx], head_deadline_q[c]);
+    assign first = earlier(head_deadline_q[c], head_deadline_q[pick_ctx]);
 
     assert property (@(posedge clk) disable iff (!rst_n)
                      pick && head_valid_q[c] && (pick_ctx != c) |->
@@ -247,9 +265,10 @@ module lbv_sched_chk
     else $error("context %0d passed over by a head that waits for its carry", c);
 
     assert property (@(posedge clk) disable iff (!rst_n)
-                     pick && head_valid_q[c] && (pick_ctx != c) &&
+                     pick && ordered && head_valid_q[c] && (pick_ctx != c) &&
                      (head_held_q[c] == head_held_q[pick_ctx]) |->
-                     !(first && !second) && !((first == second) && (c < pick_ctx)))
+                     !first && !((head_deadline_q[c] == head_deadline_q[pick_ctx]) &&
+                                 (c < pick_ctx)))
     else $error("context %0d passed over with an earlier deadline", c);
   end : g_deadline
 

@@ -179,6 +179,7 @@ module tb_sched;
   int overtakes_by_ctx[NumCtx];
   int ties = 0;
   int wrapped_picks = 0;  // picks whose deadline is past 2^32 from a later one
+  int free_picks = 0;  // picks among heads whose modular order has no earliest
   int carry_passes = 0;  // picks past an earlier head that waited for its carry
   int carry_holds = 0;  // cycles a prepared job's detector load waited for its carry
   int offer_aborts = 0;  // offered jobs flagged aborted before their take
@@ -264,6 +265,18 @@ module tb_sched;
     return distance[31];
   endfunction
 
+  // The order of a set of deadlines holds only when one of them has every other within the
+  // 2^31 cycles after it.
+  function automatic bit in_order(input bit [31:0] deadlines[$]);
+    foreach (deadlines[i]) begin
+      bit anchor;
+      anchor = 1;
+      foreach (deadlines[k]) if (earlier(deadlines[k], deadlines[i])) anchor = 0;
+      if (anchor) return 1;
+    end
+    return 0;
+  endfunction
+
   // A job appears when it is first offered to the prior generator, the loader or, when it skips
   // both, the engine. Older jobs of its context must have appeared. The pick is two cycles
   // before the appearance and sees the queues of the cycle before it, so every other context's
@@ -273,6 +286,7 @@ module tb_sched;
   // inside its context is checked.
   function automatic void appear(input int key, input bit pick_seen = 1);
     rec_t j;
+    bit   ordered;
     if (recs[key].appear >= 0) return;
     recs[key].appear = cycle;
     j = recs[key];
@@ -290,6 +304,22 @@ module tb_sched;
            ));
     end
     if (struct_grant) fail("window started during a structural grant");
+    // Heads pushed after the pick can only take the order away, so all of them are counted.
+    begin
+      bit [31:0] deadlines[$];
+      deadlines.push_back(j.job.deadline);
+      foreach (ctx_order[c]) begin
+        if (c == j.job.ctx) continue;
+        foreach (ctx_order[c][i]) begin
+          if (recs[ctx_order[c][i]].appear < 0) begin
+            deadlines.push_back(recs[ctx_order[c][i]].job.deadline);
+            break;
+          end
+        end
+      end
+      ordered = in_order(deadlines);
+      if (pick_seen && !ordered) free_picks++;
+    end
     foreach (ctx_order[c]) begin
       rec_t h;
       int   hk;
@@ -328,8 +358,8 @@ module tb_sched;
                ));
         end
         if (head_held && !pick_held && (head_first || c < j.job.ctx)) carry_passes++;
-        if (head_held || pick_held) begin
-          // either order may hold while a wait changes
+        if (head_held || pick_held || !ordered) begin
+          // either order may hold while a wait changes, and none holds without an earliest
         end else if ((head_first && !pick_first) || (head_first == pick_first && c < j.job.ctx)) begin
           fail($sformatf(
                "context %0d window %0d (deadline %0d) passed over for context %0d (deadline %0d)",
@@ -1005,6 +1035,32 @@ module tb_sched;
     drain_and_check("reset in an update");
   endtask
 
+  // One job on each context while a structural request holds admission, with budgets that
+  // make the modular order of the four heads a cycle, then the request cleared. The first pick
+  // has no earliest head to take.
+  task automatic cyclic_deadlines();
+    int free_before;
+    free_before  = free_picks;
+    random_carry = 0;
+    repeat (4) @(negedge clk);
+    struct_req = 1;
+    budget = '{32'hFFFF_FF94, 32'h7FFF_FFF0, 32'h7FFF_FEB8, 32'h8000_0263};
+    for (int c = 0; c < NumCtx; c++) begin
+      job_valid = 1;
+      job_data  = new_job(c);
+      offered_jobs++;
+      jobs_to_send = offered_jobs;
+      @(negedge clk);
+      while (!recs.exists(key_of(job_data))) @(negedge clk);
+    end
+    repeat (20) @(negedge clk);
+    struct_req = 0;
+    drain_and_check("cyclic deadlines");
+    if (free_picks == free_before) fail("no pick among heads without an earliest deadline");
+    random_carry = 1;
+    budget = '{default: 2000};
+  endtask
+
   task automatic run_phase(input string name, input int jobs);
     jobs_to_send += jobs;
     drain_and_check(name);
@@ -1058,6 +1114,7 @@ module tb_sched;
     if (wrapped_picks == 0) fail("no pick across the wrap of the deadline");
     deadline_base = 0;
     budget = '{default: 2000};
+    cyclic_deadlines();
 
     // Context 0 has the tightest budget but waits for each window's carry: the others go first
     // meanwhile, and alone it leaves the engine idle for its carries.
