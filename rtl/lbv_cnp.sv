@@ -225,17 +225,14 @@ module lbv_cnp
   assign cs_word_t5 = cs_rd_data_t5;
   assign ctl_t5 = stage_ctl[5].ctl;
 
+  // The syndrome bit comes from the record in every iteration, not from the check state. A row
+  // of no edges names no column, so no hold keeps its read behind the write of its previous
+  // issue, and the stored bit could be another window's.
   always_comb begin
     row_flip_t5 = cs_word_t5.row.syn ^ (^cs_word_t5.row.sign);
     for (int h = 0; h < 2; h++) begin
       half_flip_t5[h] = cs_word_t5.half[h].syn ^ (^cs_word_t5.half[h].sign);
-      if (stage_ctl[5].first_iter) begin
-        syn_t5[h] = ctl_t5.seg[h].syn;
-      end else if (ctl_t5.pair) begin
-        syn_t5[h] = cs_word_t5.half[h].syn;
-      end else begin
-        syn_t5[h] = (h == 0) ? cs_word_t5.row.syn : 1'b0;
-      end
+      syn_t5[h] = ctl_t5.seg[h].syn;
     end
 
     for (int lane = 0; lane < CnpLanes; lane++) begin

@@ -22,12 +22,16 @@ module lbv_cnp_chk
     input logic                r_old_valid,
     input llr_t [CnpLanes-1:0] r_old,
 
+    input cnp_ctl_t                ctl_t6,
+    input lane_rd_t [CnpLanes-1:0] lane_t6,
+
     input logic [1:0]              cs_wr_en,
     input logic [1:0][CsAddrW-1:0] cs_wr_addr
 );
 
   localparam int unsigned LatWrite = 14;  // issue to check-state write
   localparam int unsigned LatRead = 4;  // issue to check-state read
+  localparam int unsigned LatLanes = 6;  // issue to lanes
   localparam int unsigned LatOut = 6 + LatCnp;
   localparam int unsigned Depth = (LatOut > LatWrite) ? LatOut : LatWrite;
 
@@ -99,13 +103,37 @@ module lbv_cnp_chk
     end
   end
 
-  // A row read before the previous write of its state has landed gets stale messages.
+  // A row read before the previous write of its word has landed gets stale messages. Only a
+  // record with an edge in the half's row uses what it read, and such a record names a column
+  // that the scoreboard holds, so the check waits for the lanes.
+  logic [LatLanes:1][1:0] meets_q;
+  logic [1:0] edge_t6;
+
   always_comb begin
     read_meets_write = '0;
     for (int h = 0; h < 2; h++) begin
       for (int k = 1; k <= LatWrite - LatRead; k++) begin
         if (reads_t0[h] && history[k].ends[h] && history[k].addr[h] == issued_t0.addr[h]) begin
           read_meets_write[h] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      meets_q <= '0;
+    end else begin
+      meets_q <= {meets_q[LatLanes-1:1], read_meets_write};
+    end
+  end
+
+  always_comb begin
+    edge_t6 = '0;
+    for (int lane = 0; lane < CnpLanes; lane++) begin
+      for (int h = 0; h < 2; h++) begin
+        if (lane_t6[lane].valid && (!ctl_t6.pair || (lane / SegLanes == h))) begin
+          edge_t6[h] = 1'b1;
         end
       end
     end
@@ -149,7 +177,7 @@ module lbv_cnp_chk
     else $error("check-state write of half %0d to the wrong word", h);
 
     a_cs_read_clear :
-    assert property (@(posedge clk) disable iff (in_reset) !read_meets_write[h])
+    assert property (@(posedge clk) disable iff (in_reset) !(meets_q[LatLanes][h] && edge_t6[h]))
     else $error("row of half %0d issued again before its check state was written", h);
   end
 
@@ -210,6 +238,8 @@ bind lbv_cnp lbv_cnp_chk #(
     .cnp_conv_seg      (cnp_conv_seg),
     .r_old_valid       (stage_valid[6]),
     .r_old             (r_old_t6),
+    .ctl_t6            (stage_ctl[6].ctl),
+    .lane_t6           (rdn_cnp_lane),
     .cs_wr_en          (cs_wr_en_t14),
     .cs_wr_addr        (cs_wr_addr_t14)
 );

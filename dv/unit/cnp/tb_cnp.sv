@@ -140,6 +140,7 @@ module tb_cnp;
   int cov_unsatisfied;
   int cov_min_reissue;
   int cov_shared_word;
+  int cov_edgeless_reissue;
   int cov_reset_dropped;
   int cov_issue_after_reset;
   int cov_pass_flag[4][2];
@@ -228,10 +229,11 @@ module tb_cnp;
       if (mag[e] == min1) ties++;
     end
     if (ties > 1) cov_tie++;
+    if (degree == 0) min1 = 127;  // a row of no edges: nothing to normalize
     n1 = norm(min1);
     n2 = norm(min2);
 
-    syn = first_iter ? ctl_syn : state.syn;
+    syn = ctl_syn;
     parity = syn;
     for (int e = 0; e < degree; e++) parity ^= sign[e];
     for (int e = 0; e < degree; e++) begin
@@ -482,7 +484,7 @@ module tb_cnp;
       ctl[r].seg[0].slot = CsSlotW'(job.slot);
       ctl[r].seg[1].slot = CsSlotW'(job.slot);
       for (int h = 0; h < 2; h++) begin
-        if (first_iter) ctl[r].seg[h].syn = job.syn[h];
+        ctl[r].seg[h].syn = job.syn[h];
       end
     end
 
@@ -666,6 +668,24 @@ module tb_cnp;
     end
   endfunction
 
+  // A row of no edges names no column, so its next iteration may issue in the next cycle and
+  // read its word before its own write, which still holds the bit of the window before.
+  function automatic void edgeless_row();
+    cnp_job job;
+    set_weights(16, 0);
+    job = make_job(JobRow, 0);
+    job.mask[0] = '0;
+    job.syn[0] = 1'b0;
+    issue_job(job, 1'b1, 1'b1);
+    cursor += LatOut + 2;
+    job.syn[0] = 1'b1;
+    for (int iteration = 0; iteration < 3; iteration++) begin
+      job.last_issue = -1000;
+      issue_job(job, iteration == 0, 1'b1);
+    end
+    cov_edgeless_reissue++;
+  endfunction
+
   function automatic void build_schedule();
     int corner_alpha[9] = '{12, 0, 0, 16, 16, 31, 31, 1, 17};
     int corner_beta [9] = '{0, 0, 15, 0, 15, 0, 15, 0, 1};
@@ -680,6 +700,8 @@ module tb_cnp;
     foreach (corner_alpha[i]) begin
       run_decode(corner_alpha[i], corner_beta[i], urange(4, 14), 2, 4, 1'b0, i % 3);
     end
+
+    edgeless_row();
 
     // Directed: few rows, so every re-issue waits for the scoreboard distance.
     run_decode(31, 0, 1, 1, 8, 1'b0, 0);
@@ -802,6 +824,7 @@ module tb_cnp;
     require("unsatisfied row", cov_unsatisfied);
     require("re-issue at the minimum distance", cov_min_reissue);
     require("two records sharing one word", cov_shared_word);
+    require("row of no edges issued in consecutive cycles", cov_edgeless_reissue);
     require("records dropped by reset", cov_reset_dropped);
     require("issue in the first cycle after reset", cov_issue_after_reset);
     require("mark pass, row flag clear", cov_pass_flag[PassMark][0]);
