@@ -102,6 +102,7 @@ module lbv_graph_store
   logic [1:0][MaxRounds-1:0][WordW-1:0] load_issue_base;
   logic [1:0][MaxRounds-1:0][WordW-1:0] load_issue_words;
   logic [1:0][MaxRounds-1:0][CsSlotW-1:0] load_issue_cs_base;
+  logic [1:0][MaxRounds-1:0][CsSlotW-1:0] load_issue_cs_words;
   logic [1:0][MaxRounds-1:0][BeatW-1:0] load_issue_det_beat;
   logic [1:0][MaxRounds-1:0][RecW-1:0] load_issue_rec_base;
   logic [1:0][MaxRounds-1:0][RecW-1:0] load_issue_rec_end;
@@ -140,6 +141,7 @@ module lbv_graph_store
       .load_issue_base    (load_issue_base),
       .load_issue_words   (load_issue_words),
       .load_issue_cs_base (load_issue_cs_base),
+      .load_issue_cs_words(load_issue_cs_words),
       .load_issue_det_beat(load_issue_det_beat),
       .load_issue_rec_base(load_issue_rec_base),
       .load_issue_rec_end (load_issue_rec_end)
@@ -147,8 +149,7 @@ module lbv_graph_store
 
   // ISSUE
   lbv_graph_store_issue #(
-      .SlotWords(SlotWords),
-      .CsWords  (CsWords)
+      .SlotWords(SlotWords)
   ) u_issue (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -169,6 +170,7 @@ module lbv_graph_store
       .load_issue_base    (load_issue_base),
       .load_issue_words   (load_issue_words),
       .load_issue_cs_base (load_issue_cs_base),
+      .load_issue_cs_words(load_issue_cs_words),
       .load_issue_det_beat(load_issue_det_beat),
       .load_issue_rec_base(load_issue_rec_base),
       .load_issue_rec_end (load_issue_rec_end),

@@ -3,7 +3,6 @@ module lbv_graph_store_issue
   import lbv_pkg::*;
 #(
     parameter  int unsigned SlotWords = 160,
-    parameter  int unsigned CsWords   = 512,
     localparam int unsigned StoredW   = 33,   // data and parity
     localparam int unsigned BeatW     = 6
 ) (
@@ -28,6 +27,7 @@ module lbv_graph_store_issue
     input  logic       [              1:0][ MaxRounds-1:0][  WordW-1:0] load_issue_base,
     input  logic       [              1:0][ MaxRounds-1:0][  WordW-1:0] load_issue_words,
     input  logic       [              1:0][ MaxRounds-1:0][CsSlotW-1:0] load_issue_cs_base,
+    input  logic       [              1:0][ MaxRounds-1:0][CsSlotW-1:0] load_issue_cs_words,
     input  logic       [              1:0][ MaxRounds-1:0][  BeatW-1:0] load_issue_det_beat,
     input  logic       [              1:0][ MaxRounds-1:0][   RecW-1:0] load_issue_rec_base,
     input  logic       [              1:0][ MaxRounds-1:0][   RecW-1:0] load_issue_rec_end,
@@ -155,6 +155,7 @@ module lbv_graph_store_issue
   logic [3:0][WordW-1:0] r_words_q;
   logic [3:0] r_before_q;  // offset reaches before the window
   logic [CsSlotW-1:0] r_cs_base_q;
+  logic [CsSlotW-1:0] r_cs_words_q;
   logic [BeatW-1:0] r_det_beat_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -173,6 +174,7 @@ module lbv_graph_store_issue
       r_incomplete_q <= fetch_incomplete;
       r_iter_q       <= fetch_iter;
       r_cs_base_q    <= load_issue_cs_base[buf_q][fetch_round];
+      r_cs_words_q   <= load_issue_cs_words[buf_q][fetch_round];
       r_det_beat_q   <= load_issue_det_beat[buf_q][fetch_round];
       for (int o = 0; o < 4; o++) begin
         r_base_q[o]   <= load_issue_base[buf_q][fetch_round-RoundIdxW'(o)];
@@ -217,20 +219,21 @@ module lbv_graph_store_issue
                       && (r_before_q[entry.offset] || (entry.word >= r_words_q[entry.offset]));
     end
 
+    // A half at or past its own template's cs_words would share a check-state word with a
+    // later round, and the scoreboard does not hold check-state reads, so it is a graph error.
+    // With the window's sum within the capacity this also keeps every word below it.
     r_cs_error = 1'b0;
     for (int k = 0; k < NumCnp; k++) begin
       r_cnp[k].pair = r_rec.cnp[k].pair;
       for (int h = 0; h < 2; h++) begin
         rec_seg_t seg;
-        logic [CsSlotW:0] slot;
         seg = r_rec.cnp[k].seg[h];
-        slot = {1'b0, r_cs_base_q} + {1'b0, seg.slot};
         r_cnp[k].seg[h].valid = seg.valid;
         r_cnp[k].seg[h].first = seg.first;
         r_cnp[k].seg[h].last = seg.last;
-        r_cnp[k].seg[h].slot = slot[CsSlotW-1:0];
+        r_cnp[k].seg[h].slot = r_cs_base_q + seg.slot;
         r_cnp[k].seg[h].syn = 1'b0;
-        r_cs_error |= seg.valid && (int'(slot) >= CsWords);
+        r_cs_error |= seg.valid && (seg.slot >= r_cs_words_q);
         r_det_addr[k][h] = {r_det_beat_q, 6'd0} + WinDetW'(seg.det);
       end
     end

@@ -41,6 +41,7 @@ module lbv_graph_store_load
     output logic      [             1:0][ MaxRounds-1:0][  WordW-1:0] load_issue_base,
     output logic      [             1:0][ MaxRounds-1:0][  WordW-1:0] load_issue_words,
     output logic      [             1:0][ MaxRounds-1:0][CsSlotW-1:0] load_issue_cs_base,
+    output logic      [             1:0][ MaxRounds-1:0][CsSlotW-1:0] load_issue_cs_words,
     output logic      [             1:0][ MaxRounds-1:0][  BeatW-1:0] load_issue_det_beat,
     output logic      [             1:0][ MaxRounds-1:0][   RecW-1:0] load_issue_rec_base,
     output logic      [             1:0][ MaxRounds-1:0][   RecW-1:0] load_issue_rec_end
@@ -282,6 +283,7 @@ module lbv_graph_store_load
   logic [1:0][MaxRounds-1:0][WordW-1:0] base_q;
   logic [1:0][MaxRounds-1:0][WordW-1:0] words_q;
   logic [1:0][MaxRounds-1:0][CsSlotW-1:0] cs_base_q;
+  logic [1:0][MaxRounds-1:0][CsSlotW-1:0] cs_words_q;
   logic [1:0][MaxRounds-1:0][BeatW-1:0] det_beat_q;
   logic [1:0][MaxRounds-1:0][RecW-1:0] rec_base_q;
   logic [1:0][MaxRounds-1:0][RecW-1:0] rec_end_q;
@@ -293,6 +295,7 @@ module lbv_graph_store_load
           base_q[b][j]     <= word_sum_q[WordW-1:0];
           words_q[b][j]    <= tmpl_words;
           cs_base_q[b][j]  <= cs_sum_q[CsSlotW-1:0];
+          cs_words_q[b][j] <= tmpl_cs_words;
           det_beat_q[b][j] <= beat_sum_q;
           rec_base_q[b][j] <= tmpl_rec_base;
           rec_end_q[b][j]  <= tmpl_rec_end[RecW-1:0];
@@ -304,6 +307,7 @@ module lbv_graph_store_load
   assign load_issue_base     = base_q;
   assign load_issue_words    = words_q;
   assign load_issue_cs_base  = cs_base_q;
+  assign load_issue_cs_words = cs_words_q;
   assign load_issue_det_beat = det_beat_q;
   assign load_issue_rec_base = rec_base_q;
   assign load_issue_rec_end  = rec_end_q;

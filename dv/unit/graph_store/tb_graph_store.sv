@@ -354,7 +354,8 @@ module tb_graph_store;
       end
       for (int k = 0; k < NumCnp; k++) begin
         for (int h = 0; h < 2; h++) begin
-          if (rec.seg_valid[k][h] && (layout.cs_base[j] + rec.seg_slot[k][h] >= CsWords)) begin
+          if (rec.seg_valid[k][h]
+              && (rec.seg_slot[k][h] >= int'(tmpl[layout.tmpl[j]].cs_words))) begin
             broken = 1'b1;
           end
         end
@@ -674,6 +675,30 @@ module tb_graph_store;
       fill_template(3, 60, per_tmpl + 1, 1, 1, 1, 4, 9, density, two_percent);
     endfunction
 
+    // Templates 4 and 5: one single-record group each, one word and cs_words words, for a
+    // window of two rounds. Processor 0 carries a row on the own block's word 0, banks 4r to
+    // 4r+3, at check-state slot slot0 and slot1.
+    function void two_round_graph(input int cs_words, input int slot0, input int slot1);
+      for (int r = 0; r < 2; r++) begin
+        trec_t rec;
+        rec = empty_rec();
+        rec.group_last = 1'b1;
+        for (int b = 4 * r; b < 4 * r + 4; b++) rec.valid[b] = 1'b1;
+        rec.seg_valid[0][0] = 1'b1;
+        rec.seg_first[0][0] = 1'b1;
+        rec.seg_last[0][0] = 1'b1;
+        rec.seg_slot[0][0] = (r == 0) ? slot0 : slot1;
+        tmpl[4+r].rec_base = RecW'(80 + r);
+        tmpl[4+r].rec_count = RecW'(1);
+        tmpl[4+r].words = WordW'(1);
+        tmpl[4+r].rows = RowW'(1);
+        tmpl[4+r].cs_words = CsSlotW'(cs_words);
+        tmpl[4+r].col_base = '0;
+        write_record(80 + r, rec, -1);
+      end
+      set_ctx(0, 1, pos_map(4, 4, 5, 5));
+    endfunction
+
     function step_t leg_step(input job_t job, input bit buffer, input bit do_load, input int leg,
                              input int max_iter, input int stop_after);
       step_t step;
@@ -763,7 +788,7 @@ module tb_graph_store;
           step.graph_error = 1'b1;
         end
         17: begin
-          // check-state word beyond the capacity
+          // check-state word at the capacity, past its template's cs_words too
           build_graph(20, 0, 4);
           rec = pool[42];
           rec.seg_valid[6][1] = 1'b1;
@@ -827,6 +852,34 @@ module tb_graph_store;
           bad_entries[3] = 1'b1;
           write_record_restarted(60, pool[60]);
           step = leg_step(make_job(1, 6, 1, 5, 1'b1, 1'b0), 1'b1, 1'b1, 4, 2, -1);
+        end
+        // check-state slots against the template's own cs_words, with the sum well inside
+        // the capacity
+        24: begin
+          // round 0's slot 1 of 1 word would be round 1's slot 0
+          two_round_graph(1, 1, 0);
+          step = leg_step(make_job(0, 2, 1, 0, 1'b1, 1'b1), 1'b0, 1'b1, 0, 3, -1);
+          step.graph_error = 1'b1;
+        end
+        25: begin
+          // the last round's half 1 of a pair past its word; round 0's group issues first
+          two_round_graph(1, 0, 0);
+          rec = pool[81];
+          rec.pair[3] = 1'b1;
+          for (int h = 0; h < 2; h++) begin
+            rec.seg_valid[3][h] = 1'b1;
+            rec.seg_first[3][h] = 1'b1;
+            rec.seg_last[3][h]  = 1'b1;
+            rec.seg_slot[3][h]  = h;
+          end
+          write_record(81, rec, -1);
+          step = leg_step(make_job(0, 2, 1, 0, 1'b1, 1'b1), 1'b1, 1'b1, 0, 3, -1);
+          step.graph_error = 1'b1;
+        end
+        26: begin
+          // the last word of each round
+          two_round_graph(2, 1, 1);
+          step = leg_step(make_job(0, 2, 1, 0, 1'b1, 1'b1), 1'b0, 1'b1, 0, 3, -1);
         end
         default: begin
           int ctx;
@@ -1144,7 +1197,7 @@ module tb_graph_store;
     conv_gs_stop <= 1'b0;
     repeat (LatPipe + 2) @(posedge clk);
   endtask
-  localparam int NumSteps = 36;
+  localparam int NumSteps = 39;
   // A load takes as many cycles as it has words, even when its writes carry four, because the
   // ring stimulus draws random numbers every cycle and the legs would otherwise see other random
   // values. +packed_loads starts the step as soon as the load is written.
