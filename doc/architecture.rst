@@ -1004,6 +1004,15 @@ Inside the engine:
   iteration limit, a graph error or ``conv_gs_stop``. It reports
   ``gs_eng_leg_done`` with the iterations run and the graph error, and
   ``gs_eng_words`` (the window's total block words) for the sweep.
+- The group rules are checked in the read stage of the issue, behind the
+  record RAM. The loader registers each round's ``cs_words`` beside its
+  ``cs_base``, and a valid half whose slot is not below its round's
+  ``cs_words`` marks the record in error, so the group stops the leg before
+  it issues. With the loader's sum check this keeps the rounds' check-state
+  words apart. We need that because the scoreboard holds posterior slots
+  only, and a row that reads a word still being written by another row would
+  get stale state. The compare runs beside the add of ``cs_base`` and is no
+  deeper than it.
 - ``lbv_hazard_sb`` holds a pending bit per slot. The issue register
   (``gs_sb_issue_*``) sets bits and the write stage (``eng_sb_wr_*``) clears
   them. The group checked in cycle c is looked up in c-1, so that the slot
@@ -1024,7 +1033,10 @@ Inside the engine:
   writes (``Reverse = 1``, lanes to banks), ``LatBenes`` cycles each.
 - ``lbv_cnp`` takes ``cnp_ctl_t`` and ``first_iter`` at t and 16 ``lane_rd_t`` at
   t+6, holds its 512-word check-state RAM, and gives ``Q``, ``R_new`` and two
-  ``seg_result_t`` at t+14.
+  ``seg_result_t`` at t+14. It takes each row's syndrome bit from the record
+  in every iteration. A row of no edges names no column, so nothing holds its
+  next iteration behind its own check-state write, and only the bit from the
+  record is safe for it.
 - ``lbv_vnu`` applies the memory term on the bank side (with the memory-value
   banks and the gamma of the running leg), forms P_new and the flips on the
   lane side, and runs the sweep: it loads priors, exports signs to the

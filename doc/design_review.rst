@@ -904,3 +904,52 @@ names for this rule, checks the experiment tag of a carry rather than the wait.
        sentence is the reviewer's. No RTL or model change.
      - ``top_decode_hold`` and ``top_abort_carry`` for the wait; the ports
        show neither the detector reads nor the carry
+
+Check-state words of a round
+----------------------------
+
+A row whose check-state slot lay past its own template's ``cs_words`` shared a
+word of a later round, and the scoreboard, which holds posterior slots only,
+let that round's row read the word before the first row's write landed. We
+chose to reject such graphs rather than hold check-state reads on the issue
+path, and proposed the group rule of Graph errors that compares each valid
+half's slot with the ``cs_words`` of its own round's template. It replaces the
+rule of K5. One reviewer worked cases through the proposal: two rounds of one
+word each with the first row at slot 1, a slot of ``cs_words - 1`` with the sum
+exactly at the capacity, ``cs_words`` of 0, the sum past the capacity, a
+breaking second record, two rows of one template on one word, a pair, a row
+over two records, relay legs, post-processor passes and back-to-back windows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - G1
+     - A group with no valid bank entry and one row (processor 0, slot 0,
+       ``cs_words`` 1), one round, iteration limit 8. Window A with the row's
+       detector at 0 converges and writes the word with ``syn`` 0. In window B
+       with the detector at 1 the group names no slot, so nothing holds its
+       second iteration, which issues in the next cycle and reads A's ``syn``.
+       B reports ``converged`` after two iterations with H e different from
+       its syndrome. The first window after reset reads an unwritten word.
+     - high
+     - The processor takes the syndrome bit from the record in every
+       iteration, as the specification (Row update) now says, so a stale read
+       of a row with no edge feeds nothing. ``a_cs_read_clear`` leaves out a
+       read whose record has no edge in the half's row.
+     - ``tb_cnp`` (a row of no edges after one of another window, issued in
+       consecutive cycles)
+   * - G2
+     - One round with 512 rows on processor 0, each on its own word. The
+       field holds at most 511, so the last row's slot 511 was legal under
+       the capacity rule and is a graph error under the new one, which the
+       text did not say.
+     - low
+     - Graph errors says that one round uses at most 511 words per processor
+       and only a window of two or more rounds can use all 512.
+     - specification (Graph errors)

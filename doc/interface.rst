@@ -323,7 +323,8 @@ group issues when a group:
 
 - names a block before the window (``j - o < 0``) or a word outside its block;
 - names the same slot in both of its records;
-- uses a check-state word at or beyond the processor's capacity;
+- has a valid half whose check-state slot is at or beyond the ``cs_words`` of
+  its own round's template;
 - would need a second record beyond the end of its template.
 
 When the blocks of all rounds need more words than the build holds, the
@@ -332,16 +333,18 @@ exceed a processor's capacity, a template's records lie beyond the record
 pool, or the window needs more than 64 detector beats, the window is flagged
 ``graph_error`` before decode and not decoded. A processor holds 512
 check-state words and the record pool 768 records at full size. Test builds
-scale both (``CsWords`` and ``NumRecords``), never the lane structure. While
-the sum fits, only a record whose slot lies past its round's ``cs_words`` can
-reach the capacity. It is flagged by the group rule only when
-``cs_base[j] + slot`` does, and a smaller such slot shares a word of a later
-round. A stopped or undecoded window still
-yields its result, with ``converged`` clear and the hard decisions as they
+scale both (``CsWords`` and ``NumRecords``), never the lane structure. With
+the sum within the capacity, round j uses only the words ``cs_base[j]`` to
+``cs_base[j] + cs_words(t[j]) - 1``, so no two rounds share a check-state word.
+Because ``cs_words`` is a 9-bit field, one round uses at most 511 words per
+processor, and only a window of two or more rounds can use all 512. A stopped
+or undecoded window still yields its result, with ``converged`` clear and the hard decisions as they
 stand (all zero for an undecoded one, which also reports zero iterations and
 legs). A graph that breaks a compiler rule other than these (a row half whose
-``first`` and ``last`` do not pair up, a valid bank entry on a lane no row
-covers, a detector index at or above M) has no defined decoding result, but
+``first`` and ``last`` do not pair up, a check-state word named by two rows of
+a processor in one template other than the two rows of a pair, a row whose two
+records name different words, a valid bank entry on a lane no row covers, a
+detector index at or above M) has no defined decoding result, but
 still yields exactly one result packet.
 
 ``IRQ_STATUS.graph_error`` is set when a window is flagged ``graph_error``,
@@ -382,8 +385,8 @@ Then ``min1`` is the smallest ``a[e]``, ``idx`` the lowest e that holds it, and
 edge). With ``alpha`` (5 bits, 4 fraction bits) and ``beta`` (4 bits, LSBs)
 from ``ALPHA_BETA``, ``norm(m) = min(127, max(0, floor(alpha*m/16) - beta))``,
 ``n1 = norm(min1)`` and ``n2 = norm(min2)``. The syndrome bit comes from the
-window's detector vector in the first iteration of a leg and from the check
-state afterwards. With ``S`` the parity of ``syn`` and all ``sign[e]``, the new
+window's detector vector in every iteration. With ``S`` the parity of ``syn``
+and all ``sign[e]``, the new
 message ``R_new[e]`` has magnitude ``n2`` when ``e = idx`` and ``n1`` otherwise,
 and is negative when ``S xor sign[e]`` is 1. Each edge's posterior becomes
 ``P_new[e] = sat10(Q[e] + R_new[e])``, and the new check state is ``n1``,
