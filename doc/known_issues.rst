@@ -25,23 +25,6 @@ top`` runs and reports them without failing.
   relay leg gap of 35 cycles for a 2-word window, against its limit of 31
   cycles. The block keeps a longer gap between the legs of small windows
   than the checker and the README allow.
-- ``top_spec_graph_cs_shared`` and ``top_spec_graph_cs_shared_000``: the
-  block does not flag a row whose check-state slot lies at or beyond its
-  template's ``cs_words``, where the model stops every window with
-  ``graph_error``. The check-node checker stops the run in the first window
-  (``a_cs_read_clear``, row of half 0 issued again before its check state
-  was written).
-- ``top_deadline_cycle``: four contexts hold one window each with budgets
-  whose deadlines have no earliest, so the pick among them is free. The
-  scheduler's checker still requires an earliest deadline and stops the run
-  (``g_deadline``, context 0 passed over with an earlier deadline).
-- ``top_row_no_edges``: a row with no edges (all bank entries invalid) on
-  check-state word 0, W = C = 1, P = 2, iteration limit 8. A window of
-  syndrome 1 after one of syndrome 0 must run 8 iterations unconverged, but
-  the block reports it converged after 2 with all-zero decisions, because the
-  scoreboard never holds a group that names no slot and the second iteration
-  reads the word before the first has written it. The check-node checker
-  stops the run first (``a_cs_read_clear``).
 
 Missed targets
 --------------
