@@ -849,6 +849,29 @@ def sched_change(root):
     write_case(root, "sched_change", SCHED_ABOUT, bench, contexts, stream, relay=(0, 1, 0), corr=True)
 
 
+# WINDOWS FORMED BEFORE A SWAP
+
+SWAP_SEED = 2501
+SWAP_EXPERIMENTS = (6, 11)
+
+SWAP_ABOUT = [
+    "One-round windows (W = C = 1) on one context, with idle and transport mechanisms, so the priors",
+    "depend on the banked schedule, PWL and heating tables. Experiments of "
+    + " and ".join(map(str, SWAP_EXPERIMENTS)) + " rounds, each streamed whole",
+    "while results are held, form one window per round, and every window after the first takes the",
+    "carry of the one before it.",
+]
+
+
+def swap_formed(root):
+    bench = Bench("bb72", 1, 2, SWAP_SEED, priors="schedule")
+    context = Context(bench, 0, 1)
+    for number, rounds in enumerate(SWAP_EXPERIMENTS):
+        context.add(rounds, SWAP_SEED + number)
+    stream = interleave(context.packets()) + ["Q"]
+    write_case(root, "swap_formed", SWAP_ABOUT, bench, [context], stream, corr=True)
+
+
 # SLOT SPREAD
 
 SPREAD_SEED = 1801
@@ -1040,7 +1063,7 @@ def relay_equal_weight(root):
 
 CASES = [graph_error, graph_error_tail, memory_sign, last_row_flip, one_round_windows, stale_carry,
          relay_all_fail, sched_change, relay_late_leg, relay_register, relay_long_legs, long_leg0,
-         relay_two_solutions, relay_lighter, relay_equal_weight, prior_slot_spread]
+         relay_two_solutions, relay_lighter, relay_equal_weight, prior_slot_spread, swap_formed]
 
 
 def generate(root, only=None):
