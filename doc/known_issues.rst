@@ -14,7 +14,17 @@ dephasing) is not.
 Failing tests
 -------------
 
-No test of ``make ci`` fails.
+The tests below fail on the block as it stands and are listed as known
+failures in ``dv/tests/top_tests.txt``. No other test of ``make ci`` fails.
+
+- ``top_abort_drop``: context 0 is aborted while rounds of its experiment
+  still arrive, so each later round is a bad packet (code 2) and is dropped,
+  and a second ``CMD.abort`` of the context is offered with the header of such
+  a packet. In all six placements that take the write and the header at the
+  same edge, ``s_axis_syn_tready`` is high in the next cycle and the packet's
+  payload beat is taken there, where Host abort asks for three cycles low.
+  The four placements with the write one or two cycles before or after the
+  header pass.
 
 Missed targets
 --------------

@@ -21,7 +21,7 @@
   localparam int unsigned HeldPairEdgesMax = 3;
 
   function automatic bit abort_held_test(string name);
-    return name inside {"abort_held", "abort_held_two"};
+    return name inside {"abort_held", "abort_held_two", "abort_drop"};
   endfunction
 
   // MONITOR
@@ -167,8 +167,82 @@
     end while (seq != previous);
   endtask
 
+  // ABORT AGAINST A DROPPED PACKET
+  // Context 0 opens an experiment with two rounds and is aborted, and the
+  // host goes on with the experiment's later rounds. Each is a header without
+  // first_round on a closed context, so it is dropped to its tlast. The
+  // header of the second such round is offered with a second CMD.abort of
+  // the context, the write DropOffsets[p] cycles after the header (before it
+  // when negative), and the monitor gives the edges at which both were taken.
+  // The +abort_hold port check requires tready low in the three cycles after
+  // every write, and at least DropSameEdge placements must take the write at
+  // the header's edge. The whole experiment then decodes.
+  localparam int DropOffsets[10] = '{0, 0, 1, 0, -1, 0, 2, 0, -2, 0};
+  localparam int unsigned DropSameEdge = 4;
+
+  task automatic test_abort_drop(tb_case test_case, tb_item stream[$]);
+    int unsigned ctx = 0;
+    packet_list_t experiments[$];
+    packet_list_t rounds;
+    int unsigned same_edge = 0;
+
+    if (!abort_hold_check) $fatal(1, "abort_drop: the test needs +abort_hold");
+    syn_driver.gap_percent = 0;
+    host.delay_percent = 0;
+    load_tables(test_case);
+    apply_config(test_case);
+    experiments_of(stream, ctx, experiments);
+    if (experiments.size() == 0 || experiments[0].size() < 4 || experiments[0][2].data.size() != 2)
+      $fatal(1, "abort_drop: context %0d needs an experiment of four rounds of one payload beat", ctx);
+    rounds = experiments[0];
+
+    foreach (DropOffsets[p]) begin
+      int offset = DropOffsets[p];
+      packet_list_t head = {rounds[0], rounds[1]};
+      packet_list_t dropped = {rounds[2]};
+      longint signed measured;
+
+      run_stream(head);
+      host.write(ctx_reg(ctx, CtxCmd), 1);
+      run_stream(dropped);
+
+      fork
+        begin
+          repeat (offset < 0 ? -offset : 0) @(posedge clk);
+          syn_driver.send_beat(rounds[3].data[0], 1'b0);
+          syn_driver.send_beat(rounds[3].data[1], 1'b1);
+        end
+        begin
+          repeat (offset > 0 ? offset : 0) @(posedge clk);
+          host.write(ctx_reg(ctx, CtxCmd), 1);
+        end
+      join
+      @(posedge clk);
+      measured = longint'(held_abort_edge[ctx]) - longint'(held_header_edge[ctx]);
+      if (measured == 0) same_edge++;
+      $display("[%0d] abort_drop placement %0d: offset %0d, header at edge %0d, abort at edge %0d, tlast at edge %0d",
+               control.cycle, p, offset, held_header_edge[ctx], held_abort_edge[ctx], held_tlast_edge[ctx]);
+      repeat (8) @(posedge clk);
+      if (control.stop) break;
+    end
+    wait_results("abort_drop");
+    check_registers("after the dropped packets");
+    run_stream(rounds);
+    wait_results("abort_drop: the whole experiment");
+    check_registers("abort_drop end");
+    $display("abort_drop: %0d placements, %0d with the abort at the header's edge", $size(DropOffsets), same_edge);
+    if (same_edge < DropSameEdge)
+      control.fail($sformatf("abort_drop: %0d placements took the abort at a dropped header's edge, %0d needed",
+                             same_edge, DropSameEdge));
+  endtask
+
   // RUN
   task automatic run_abort_held_test(tb_case test_case, tb_item stream[$]);
+    if (test_name == "abort_drop") test_abort_drop(test_case, stream);
+    else test_abort_held(test_case, stream);
+  endtask
+
+  task automatic test_abort_held(tb_case test_case, tb_item stream[$]);
     bit two = test_name == "abort_held_two";
     packet_list_t experiments[$];
     int unsigned contexts[$];
