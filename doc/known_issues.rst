@@ -17,6 +17,18 @@ Failing tests
 The tests below fail on the block as it stands and are listed as known
 failures in ``dv/tests/top_tests.txt``. No other test of ``make ci`` fails.
 
+- ``top_swap_formed`` and ``top_swap_formed_000``: with W = C = 1 and the
+  result sink held, an experiment of 6 rounds and later one of 11 are
+  streamed whole on context 0, and ``SEQ`` is read 3,000 cycles after the
+  last ``tlast``. It has grown by 3 in both experiments where the test
+  requires 6 and 11. The swap to the other bank, pushed after the read, then
+  reaches the windows not yet numbered. In both builds window 3 of the first
+  experiment comes back decoded on the new bank, and windows 4 to 10 of the
+  second differ from their decode on the old bank (in the 000 build each
+  matches the new bank). Windows 4 and 5 of the first experiment and window
+  3 of the second match the old bank's results. The specification does not
+  bound the cycles from a window's last ``tlast`` to its sequence number, so
+  the tests take 3,000.
 - ``top_abort_drop``: context 0 is aborted while rounds of its experiment
   still arrive, so each later round is a bad packet (code 2) and is dropped,
   and a second ``CMD.abort`` of the context is offered with the header of such
@@ -123,6 +135,10 @@ Weaknesses
   rule that a window formed in the swap's own cycle keeps the old bank is
   not checked exactly. A window met may not carry into another window, and
   no parity fault may be stored, or the model reports a violation.
+  ``top_swap_formed`` instead takes 3,000 cycles after the last ``tlast`` of
+  an experiment as the bound, with results held, and then holds every window
+  of that experiment to the old bank exactly. It fails on the block as it
+  stands (see Failing tests).
 - The ``row_shapes`` case never converges, in the fixed-point model and in
   double-precision BP alike, because most of its columns have degree one, so
   its checks of convergence are weak.
@@ -216,7 +232,8 @@ Weaknesses
   window takes its sequence number only after the carry of the first has
   ended, and admission held by the structural update holds that carry back,
   so a swap cannot be placed against a second window formed while admission
-  is held.
+  is held. Held results hold the carry back too, which ``top_swap_formed``
+  meets (see Failing tests).
 - A context enabled while a DMA load into its selected bank runs holds prior
   generation of every context until the load ends, because the schedule
   table's single-port RAMs cannot be read in a cycle of the load's writes

@@ -2,7 +2,7 @@
   localparam int unsigned RegRecordsSpec = 'h04C;
 
   function automatic bit spec_test(string name);
-    return name inside {"relay_bank", "enable_clear", "alpha_beta", "prior_skip", "table_window"};
+    return name inside {"relay_bank", "enable_clear", "alpha_beta", "prior_skip", "table_window", "swap_formed"};
   endfunction
 
   task automatic run_spec_test(tb_case test_case, tb_item stream[$]);
@@ -12,6 +12,7 @@
       "alpha_beta": test_alpha_beta(test_case, stream);
       "prior_skip": test_prior_skip(test_case, stream);
       "table_window": test_table_window(test_case, stream);
+      "swap_formed": test_swap_formed(test_case, stream);
       default: $fatal(1, "unknown test %s", test_name);
     endcase
   endtask
@@ -138,6 +139,122 @@
     $display("relay_bank: %0d windows ran a leg after leg 0, %0d of them decode differently on the two banks",
              late, differ);
     if (differ == 0) control.fail("relay_bank: no window with later legs tells the banks apart");
+  endtask
+
+  // WINDOWS FORMED BEFORE A SWAP
+  // Bank 1 holds the case's banked tables with the idle ticks and transports
+  // of every schedule entry, every PWL and heating LLR and every gamma
+  // changed. Each experiment of context 0 first runs on bank 0 and on bank 1
+  // with the results flowing, and at least one window must differ between
+  // the two. Then, with the result sink held, experiment e is streamed whole
+  // on bank e mod 2, and SwapFormedWait cycles after its last tlast SEQ must
+  // count every window of it. A window is formed once its rounds are in the
+  // ring, which no held result delays, but the specification gives no bound
+  // on the cycles to its sequence number, so the test takes this one. The
+  // model is then told that every window is formed, the swap to the other
+  // bank is pushed and drained, and the sink is released. Every window must
+  // come back as decoded on its old bank.
+  localparam int unsigned SwapFormedWait = 3000;
+
+  task automatic test_swap_formed(tb_case test_case, tb_item stream[$]);
+    int unsigned ctx = 0;
+    packet_list_t experiments[$];
+    table_image_t image;
+    logic [63:0] headers[2][2][$];  // experiment, bank
+    logic [63:0] flips[2][2][$];
+    int unsigned differ = 0;
+    int unsigned wrong = 0;
+
+    load_tables(test_case);
+    for (int unsigned table_id = 6; table_id < NumTables; table_id++) begin
+      case_table(test_case, table_id, image);
+      case (table_id)
+        6: foreach (image[entry]) for (int w = 0; w < 32; w++) image[entry][w] ^= 32'h0505_0505;
+        7: foreach (image[entry]) image[entry][0] ^= 32'h0003_0155;
+        9, 10: foreach (image[entry]) image[entry][0] ^= 32'h0000_0018;
+        default: ;
+      endcase
+      dma_load_image(table_id, 1, image);
+    end
+    desc_drain("bank 1 loads");
+    apply_config(test_case);
+    experiments_of(stream, ctx, experiments);
+    if (experiments.size() < 2) $fatal(1, "swap_formed: context %0d has %0d experiments, 2 needed", ctx,
+                                       experiments.size());
+
+    // Each experiment on both banks
+    for (int unsigned e = 0; e < 2; e++)
+      for (int unsigned bank = 0; bank < 2; bank++) begin
+        int unsigned first = spec_headers.size();
+        desc_push(DescSwap, 0, bank, 1 << ctx);
+        desc_drain($sformatf("swap_formed: experiment %0d on bank %0d", e, bank));
+        run_stream(experiments[e]);
+        wait_results($sformatf("swap_formed: experiment %0d on bank %0d", e, bank));
+        for (int unsigned k = first; k < spec_headers.size(); k++) begin
+          headers[e][bank].push_back(spec_headers[k]);
+          flips[e][bank].push_back(spec_flips[k]);
+        end
+      end
+    for (int unsigned e = 0; e < 2; e++) begin
+      int unsigned count = 0;
+      foreach (headers[e][0][k])
+        if (headers[e][0][k][47:0] != headers[e][1][k][47:0] || flips[e][0][k] != flips[e][1][k]) count++;
+      $display("swap_formed: experiment %0d, %0d of %0d windows decode differently on the two banks", e, count,
+               headers[e][0].size());
+      differ += count;
+    end
+    if (differ == 0) control.fail("swap_formed: no window tells the banks apart");
+
+    // Swap after the windows are formed
+    for (int unsigned e = 0; e < 2 && !control.stop; e++) begin
+      string where = $sformatf("swap_formed experiment %0d", e);
+      int unsigned bank = e % 2;
+      int unsigned seq_before;
+      int unsigned value;
+      int unsigned first;
+
+      desc_push(DescSwap, 0, bank, 1 << ctx);
+      desc_drain(where);
+      seq_before = lbvm_ctx_seq(ctx);
+      first = spec_headers.size();
+      res_sink.always_ready = 0;
+      res_sink.ready_percent = 0;
+      run_stream(experiments[e]);
+      repeat (SwapFormedWait) @(posedge clk);
+
+      host.read(ctx_reg(ctx, CtxSeq), value);
+      $display("[%0d] %s: SEQ %h %0d cycles after the last tlast, %0d windows formed before it, %0d rounds sent",
+               control.cycle, where, value, SwapFormedWait, (value - seq_before) & 'hFFFF, experiments[e].size());
+      if (value[15:0] != 16'(lbvm_ctx_seq(ctx)) || (value - seq_before) % 'h10000 != experiments[e].size())
+        control.fail($sformatf("%s: SEQ reads %h %0d cycles after the last tlast of %0d rounds, %h expected",
+                               where, value[15:0], SwapFormedWait, experiments[e].size(), lbvm_ctx_seq(ctx)));
+
+      // The read ends on the monitor's edge, which tells the model the SEQ
+      // value read. One edge later it is told of every window instead.
+      @(posedge clk);
+      lbvm_seq_seen(int'(ctx), lbvm_ctx_seq(ctx));
+      desc_push(DescSwap, 0, 1 - bank, 1 << ctx);
+      desc_drain(where);
+      res_sink.ready_percent = 80;
+      wait_results(where);
+
+      for (int unsigned k = first; k < spec_headers.size(); k++) begin
+        int unsigned window = k - first;
+        int on_bank = -1;
+        for (int b = 0; b < 2; b++)
+          if (window < headers[e][b].size() && spec_headers[k][47:0] == headers[e][b][window][47:0] &&
+              spec_flips[k] == flips[e][b][window] && on_bank != int'(bank))
+            on_bank = b;
+        if (on_bank != int'(bank)) begin
+          wrong++;
+          $display("%s: window %0d (win_seq %0d) %s", where, window, spec_headers[k][63:48],
+                   on_bank < 0 ? "matches neither bank" : $sformatf("decoded on bank %0d", on_bank));
+        end
+      end
+    end
+    check_registers("after the swaps");
+    if (wrong != 0) control.fail($sformatf("swap_formed: %0d windows formed before a swap did not keep their bank",
+                                           wrong));
   endtask
 
   // ENABLE CLEARED WITH WINDOWS IN FLIGHT
