@@ -23,12 +23,12 @@ failures in ``dv/tests/top_tests.txt``. No other test of ``make ci`` fails.
   last ``tlast``. It has grown by 3 in both experiments where the test
   requires 6 and 11. The swap to the other bank, pushed after the read, then
   reaches the windows not yet numbered. In both builds window 3 of the first
-  experiment comes back decoded on the new bank, and windows 4 to 10 of the
-  second differ from their decode on the old bank (in the 000 build each
-  matches the new bank). Windows 4 and 5 of the first experiment and window
-  3 of the second match the old bank's results. The specification does not
-  bound the cycles from a window's last ``tlast`` to its sequence number, so
-  the tests take 3,000.
+  experiment comes back decoded on the new bank. Of the second, windows 4, 5
+  and 9 come back decoded on the new bank in the 000 build, and windows 4 to
+  9 differ from their decode on the old bank in the 111 build, whose run
+  stops there at its error limit. The specification does not bound the
+  cycles from a window's last ``tlast`` to its sequence number, so the tests
+  take 3,000.
 - ``top_abort_drop``: context 0 is aborted while rounds of its experiment
   still arrive, so each later round is a bad packet (code 2) and is dropped,
   and a second ``CMD.abort`` of the context is offered with the header of such
