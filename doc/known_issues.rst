@@ -25,6 +25,26 @@ top`` runs and reports them without failing.
   relay leg gap of 35 cycles for a 2-word window, against its limit of 31
   cycles. The block keeps a longer gap between the legs of small windows
   than the checker and the README allow.
+- ``top_swap_formed`` and ``top_swap_formed_000``: with W = C = 1 and the
+  result sink held, an experiment of 6 rounds and later one of 11 are
+  streamed whole on context 0, and ``SEQ`` is read 3,000 cycles after the
+  last ``tlast``. It has grown by 3 in both experiments where the test
+  requires 6 and 11. The swap to the other bank, pushed after the read, then
+  reaches the windows not yet numbered. In both builds window 3 of the first
+  experiment comes back decoded on the new bank. Of the second, windows 4, 5
+  and 9 come back decoded on the new bank in the 000 build, and windows 4 to
+  9 differ from their decode on the old bank in the 111 build, whose run
+  stops there at its error limit. The specification does not bound the
+  cycles from a window's last ``tlast`` to its sequence number, so the tests
+  take 3,000.
+- ``top_abort_drop``: context 0 is aborted while rounds of its experiment
+  still arrive, so each later round is a bad packet (code 2) and is dropped,
+  and a second ``CMD.abort`` of the context is offered with the header of such
+  a packet. In all six placements that take the write and the header at the
+  same edge, ``s_axis_syn_tready`` is high in the next cycle and the packet's
+  payload beat is taken there, where Host abort asks for three cycles low.
+  The four placements with the write one or two cycles before or after the
+  header pass.
 
 Missed targets
 --------------
@@ -123,6 +143,10 @@ Weaknesses
   rule that a window formed in the swap's own cycle keeps the old bank is
   not checked exactly. A window met may not carry into another window, and
   no parity fault may be stored, or the model reports a violation.
+  ``top_swap_formed`` instead takes 3,000 cycles after the last ``tlast`` of
+  an experiment as the bound, with results held, and then holds every window
+  of that experiment to the old bank exactly. It fails on the block as it
+  stands (see Failing tests).
 - The ``row_shapes`` case never converges, in the fixed-point model and in
   double-precision BP alike, because most of its columns have degree one, so
   its checks of convergence are weak.
@@ -216,7 +240,8 @@ Weaknesses
   window takes its sequence number only after the carry of the first has
   ended, and admission held by the structural update holds that carry back,
   so a swap cannot be placed against a second window formed while admission
-  is held.
+  is held. Held results hold the carry back too, which ``top_swap_formed``
+  meets (see Failing tests).
 - A context enabled while a DMA load into its selected bank runs holds prior
   generation of every context until the load ends, because the schedule
   table's single-port RAMs cannot be read in a cycle of the load's writes
