@@ -70,10 +70,12 @@ syn_summary = { cat $(1)/results.rpt && grep -h "FLOW-040" $(1)/synth.log && \
       $(1)/path_reg2reg.rpt $(1)/path_in2reg.rpt $(1)/path_reg2out.rpt $(1)/path_in2out.rpt && \
   echo "failing endpoints $$(grep -c '^Endpoint' $(1)/failing.rpt)"; }
 
-# Watched paths of the whole block, one report each. A path that names no
-# register of the netlist fails the run.
+# Watched paths of the whole block, one report each. A path fails the run
+# when it keeps less than SYN_WATCH_SLACK (ps), when its report gives no
+# slack, or when a pattern names no register of the netlist.
 # $(1): run folder
 SYN_WATCH := syn/watched_paths.txt
+SYN_WATCH_SLACK ?= 100
 syn_watch_script = awk -v dir=$(abspath $(1)) '!/^\#/ && NF == 3 { \
 	  from = ($$2 == "-") ? "" : $$2; to = ($$3 == "-") ? "" : $$3; \
 	  gsub(",", " ", from); gsub(",", " ", to); \
@@ -82,13 +84,21 @@ syn_watch_script = awk -v dir=$(abspath $(1)) '!/^\#/ && NF == 3 { \
 	  printf "  report_checks -path_delay max%s%s -format end > %s/watch_%s.rpt\n}\n", \
 	    (from == "") ? "" : " -from [get_cells {" from "}]", (to == "") ? "" : " -to [get_cells {" to "}]", dir, $$1 }' \
 	  $(SYN_WATCH) > $(1)/watch.tcl
-syn_watch_summary = for name in $$(awk '!/^\#/ && NF == 3 { print $$1 }' $(SYN_WATCH)); do \
-	  awk -v name=$$name '/^Endpoint/ { end = $$2; sub(/,$$/, "", end); \
-	    slack = $$4; sub(/,$$/, "", slack); \
-	    printf "watch %-18s slack %10s  %s -> %s\n", name, slack, $$NF, end; found = 1 } \
-	    /^nothing named/ { print "watch " name ": " $$0 } \
-	    END { if (!found) { printf "watch %-18s no path\n", name; exit 1 } }' $(1)/watch_$$name.rpt || exit 1; \
-	done
+syn_watch_summary = names=$$(awk '!/^\#/ && NF == 3 { print $$1 }' $(SYN_WATCH)); \
+	test -n "$$names" || { echo "watch: no path in $(SYN_WATCH)"; exit 1; }; \
+	failed=""; \
+	for name in $$names; do \
+	  awk -v name=$$name -v least=$(SYN_WATCH_SLACK) ' \
+	    /^Endpoint/ { end = $$2; sub(/,$$/, "", end); slack = $$4; sub(/,$$/, "", slack); \
+	      if ($$3 != "slack" || slack !~ /^[-+]?[0-9]+(\.[0-9]+)?$$/) { \
+	        printf "watch %-18s no slack  %s\n", name, $$0; bad = 1; next } \
+	      printf "watch %-18s slack %10s  %s -> %s\n", name, slack, $$NF, end; found = 1; \
+	      if (slack + 0 < least) { printf "watch %-18s below %d ps\n", name, least; bad = 1 } } \
+	    /^nothing named/ { print "watch " name ": " $$0; bad = 1 } \
+	    END { if (!found && !bad) printf "watch %-18s no path\n", name; exit (bad || !found) }' \
+	    $(1)/watch_$$name.rpt || failed="$$failed $$name"; \
+	done; \
+	test -z "$$failed" || { echo "watch: failed:$$failed"; exit 1; }
 
 # One synthesis run. $(1): top module, $(2): sources, $(3): parameters, $(4): run folder,
 # $(5): stages folder that guides the equivalence check, or empty, $(6): watch the
