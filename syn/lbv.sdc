@@ -117,9 +117,11 @@ proc set_port_pair {inputs outputs driver wire load} {
 # the setup uncertainty.
 set pair_skew 60
 
-# A register reaches its port some 140 ps after its clock at WC, in the
-# register block and in the mechanism path
-set register_budget 250
+# A register reaches its port up to some 195 ps after its clock at WC into
+# the loads below, and the register whose clock pin captures the outputs can
+# see the clock some 15 ps earlier. With the setup uncertainty that makes
+# 270 ps, and the share keeps 10 ps more.
+set register_budget 280
 
 # Table bus and template directory, from the register block. The bus reaches
 # five units (commit, VNU, record pool, mechanism and schedule paths) and the
