@@ -146,9 +146,10 @@ set_port_pair {rows_osd_valid[*] rows_osd_row[*]} {rows_osd_valid[*] rows_osd_ro
 # Read enable, slot half and slot numbers of the schedule path. The schedule
 # path takes all three straight into flops, so most of the cycle is left to
 # the mechanism path, whose slot numbers leave its RAM's macros through the
-# wrapper's read select some 495 ps after the macro's clock at WC, and whose
-# enable fans out from its stage 1 valid. The schedule path is 705 um across
-# and the mechanism path 605 um, so the wire is 0.7 mm in four segments.
+# wrapper's read select some 585 ps after the macro's clock at WC into the
+# pair's load, and whose enable fans out from its stage 1 valid. The
+# schedule path is 705 um across and the mechanism path 605 um, so the wire
+# is 0.7 mm in four segments.
 set_port_pair {rd_en rd_half rd_slot[*]} {mech_sched_rd_en mech_sched_rd_half mech_sched_rd_slot[*]} \
   900 [expr {4 * 95 + $pair_skew}] 35
 
