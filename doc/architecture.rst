@@ -934,10 +934,9 @@ Two registers split the path from the mechanism RAM to the decode:
 Each of the two registers adds a cycle to every job's priors done and to
 ``FIRST_PRIOR``. The pipeline still takes one group a cycle, so the rate of
 16 priors per cycle is kept, and a window's prior generation overlaps the
-decode before it. The valid and the half leave registers of the mechanism
-path, so the constraints give them the register pair budget. The slot
-numbers take the budget of a pair driven by the mechanism RAM. The slot
-value outputs leave flops and keep the default budget.
+decode before it. The read enable, the half and the slot numbers share one
+port pair, whose shares of the cycle are given in Synthesis, section Port
+pairs. The slot value outputs leave flops and keep the default budget.
 
 Each table read counts once per cycle however many of its words are bad: the
 mechanism read, the directory, the schedule read, the PWL and the heating

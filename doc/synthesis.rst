@@ -36,9 +36,10 @@ equivalence proof can match them register by register.
 
 Every path that missed the clock in an earlier run of the whole block is
 listed in ``syn/watched_paths.txt``. ``make synth`` and ``make synth-test``
-time each of them by name and print its slack, and each must keep at least
+time each of them by name and print its slack. Each must keep at least
 100 ps, because runs move paths by tens to hundreds of picoseconds without a
-change of their logic. A pattern that names no register fails the run.
+change of their logic, and a run fails when one keeps less, when its report
+gives no slack or when a pattern names no register.
 
 A synthesis run reports two setup figures. The netlist timing uses an ideal
 clock and leaves wide nets unbuffered, except that synthesis builds buffer
@@ -161,7 +162,7 @@ laid out alone.
   uncertainty until the clock tree exists.
 - Every data port has a maximum delay of a third of the period (733 ps)
   outside the block. Inputs are driven by a ``BUFx2_ASAP7_75t_R`` cell and
-  outputs drive 2 fF.
+  outputs drive 2 fF, except the outputs of port pairs (see Port pairs).
 - Inputs have a minimum delay of 40 ps and outputs one of 10 ps.
 - ``rst_n`` gets the same maximum delay but is a false path, and so are the
   asynchronous clear pins, because the reset net is not buffered before
@@ -169,20 +170,32 @@ laid out alone.
   handshakes) are timed. In layout the reset is timed from clock tree
   synthesis on, once placement has buffered its net.
 
-The ports of ``lbv_top`` count from the clock edge at its ports.
+The ports of ``lbv_top`` count from the clock edge at its ports. The units
+below take some of them straight from there, and keep them on that edge
+when they are synthesized or laid out alone (see Units alone).
+
+.. csv-table::
+   :header-rows: 1
+
+   Unit, Ports of the block
+   ``reset_sync``, ``rst_n``
+   ``regs``, "``s_axil_*``, ``irq``"
+   ``dma``, ``m_axi_*``
+   ``ingest``, "``s_axis_syn_*``"
+   ``commit``, "``m_axis_res_*``"
 
 Units alone
 ~~~~~~~~~~~
 
-Inside the block every port of a unit is launched or captured by a register
-under the same clock tree. A unit alone therefore takes its input delays
-against a virtual clock ``clk_neighbour`` of the same period, which the
-router aligns to the arrival of the clock at the unit's own registers from
-the floorplan on (a hook of the flow does this, see Tools, section Layout).
-Before the tree exists the virtual clock has no latency, so synthesis sees
-the ideal edge. Against the ideal edge an input maximum would gain the whole
-insertion delay of the tree, several hundred picoseconds at WC in the larger
-units, so it would be no bound.
+Inside the block every other port of a unit is launched or captured by a
+register under the same clock tree. A unit alone therefore takes the input
+delays of those ports against a virtual clock ``clk_neighbour`` of the same
+period, which the router aligns to the arrival of the clock at the unit's
+own registers from the floorplan on (a hook of the flow does this, see
+Tools, section Layout). Before the tree exists the virtual clock has no
+latency, so synthesis sees the ideal edge. Against the ideal edge an input
+maximum would gain the whole insertion delay of the tree, several hundred
+picoseconds at WC in the larger units, so it would be no bound.
 
 The virtual clock has one latency for both corners. Its early value is the
 earliest arrival at BC and its late value the latest arrival at WC. This has
@@ -209,51 +222,100 @@ settings set ``LBV_LAYOUT``, which selects the pin.
 Output minimums stay on the clock edge in every run, because a hold check
 against the virtual clock would capture at the latest WC arrival and fail
 every output at BC. The hold of a path between two units is therefore
-checked at the input of the unit that reads it. The block's own outputs
-(``s_axis_syn_tready``, ``m_axis_res_*``, ``s_axil_*``, ``m_axi_*``,
-``irq``) keep their maximum on the clock edge in a unit too, because their
-budget counts from it.
+checked at the input of the unit that reads it.
+
+The block's own ports keep their minimum and maximum delays on the clock
+edge in a unit too, because their budgets count from it. The unit's tree
+then counts against the hold of the block's inputs and for their setup, as
+it does in the block. The hold repair must give such an input a path at
+least as long as the tree's insertion delay at each corner, less the 40 ps
+minimum, and that delay lengthens the input's setup path as well. The
+block's clock distribution above the units is not laid out, and it would add
+to the hold that these inputs need.
 
 Port pairs
 ~~~~~~~~~~
 
 Where a unit drives another from a register or a macro, the two ports are
-given as a pair. The reader's maximum input delay covers the arrival at the
-driver's port after the driver's own clock at WC, plus the setup
-uncertainty, which the driver's check takes as well. The driver's output
-gets a maximum delay of the period less that budget, so the two layouts
-together bound the path to one cycle.
+given as a pair, and the cycle between the two registers is split three
+ways:
+
+- the driver's share, from the driver's clock to its port, with the setup
+  uncertainty, which both layouts take;
+- a share for the wire between the two units and the skew between their
+  clock trees, which neither layout contains;
+- the reader's share, the rest of the period.
+
+The reader's maximum input delay is the driver's share and the wire's, and
+the driver's maximum output delay is the period less its own share, so the
+three shares add up to one period. The driver's port drives the wire's
+capacitance and the readers' pins in place of the usual 2 fF.
 
 .. csv-table::
    :header-rows: 1
-   :widths: 30 30 10 30
+   :widths: 22 22 8 10 8 8 22
 
-   Input, Output, Budget (ps), Driven by
-   "``regs_all_tbl``, ``regs_all_tbl_valid``", same names, 250, the register block's bus register
-   ``regs_gs_tmpl``, ``regs_all_tmpl``, 250, the register block's directory registers
-   ``eng_gs_issue_hold``, same name, 250, the engine control's hold register
-   "``rows_osd_valid``, ``rows_osd_row``", same names, 250, the row former's output register
-   "``rd_en``, ``rd_half``, ``rd_slot``", "``mech_sched_rd_en``, ``mech_sched_rd_half``, ``mech_sched_rd_slot``", 900, "the mechanism path's stage 1 valid and half registers, and its RAM's macros through the wrapper's read select"
+   Input, Output, Driver (ps), Wire and skew (ps), Reader (ps), Load (fF), Driven by
+   "``regs_all_tbl``, ``regs_all_tbl_valid``", same names, 280, 630, "1,312", 35, the register block's bus register
+   "``regs_gs_tmpl``, ``regs_cmt_tmpl``, ``regs_pg_tmpl``", ``regs_all_tmpl``, 280, 630, "1,312", 35, the register block's directory registers
+   ``eng_gs_issue_hold``, same name, 280, 223, "1,719", 66, the engine control's hold register
+   "``rows_osd_valid``, ``rows_osd_row``", same names, 280, 153, "1,789", 50, the row former's output register
+   "``rd_en``, ``rd_half``, ``rd_slot``", "``mech_sched_rd_en``, ``mech_sched_rd_half``, ``mech_sched_rd_slot``", 900, 440, 882, 35, "the mechanism path's stage 1 valid and half registers, and its RAM's macros through the wrapper's read select"
 
-A register reaches its port some 140 ps after its clock at WC in the
-register block and in the mechanism path, whose die is wide for its macros.
-The mechanism path's read enable fans out from its stage 1 valid and reached
-its port 277 ps after its clock in the layout of ``make pnr-prior_gen_mech``
-at commit 4d0cd2f,
-and its slot numbers leave the RAM's macros through the wrapper's read
-select, 218 ps of the macro's clock-to-output and the select and the wire
-after it. The schedule path takes all three straight into flops, so the pair
-leaves most of the cycle to the driver.
+The block is not assembled, so the wires are estimates:
 
-The slot numbers take the usual minimum of 40 ps. Their driver reaches the
-port 71 to 101 ps after the wrapper's hold register sees the clock at BC.
+- The full-size netlist has 997,069 square micrometres of cells and macros
+  (``make synth``, commit 73dbc61), some 1.6 mm across at 40% utilization,
+  which is about that of the unit layouts.
+- A wire between two units is taken as long as the side of the larger of
+  their dies at the size laid out, rounded up to 0.1 mm: 0.3 mm from the
+  row former to the solver, 0.7 mm from the mechanism path to the schedule
+  path, and 0.4 mm from the engine control to the issue, which is 241 um
+  across at 24 words and larger at 160. The table bus reaches five units
+  (the commit, the VNU, the record pool and the mechanism and schedule
+  paths) and the template directory three (the commit, the loader and the
+  mechanism path). These are among the largest units, so the farthest
+  reader is taken 1.2 mm away.
+- Wires run on M6 and M7, at the platform's 12.2 ohm and 0.162 fF per
+  micrometre, and each reader's port is taken as 1 fF, the input buffer
+  that the router places there.
+- Up to 0.5 mm a wire is left unrepeated. The driver's port drives its whole
+  capacitance and the readers' pins, and the share is the wire's Elmore
+  delay to the far pin: 93 ps at 0.3 mm and 163 ps at 0.4 mm.
+- A longer wire is faster with a ``BUFx12f_ASAP7_75t_R`` every 0.2 mm. A
+  chain of such segments, timed with the slow library and the wire figures
+  above, takes 95 ps a segment. The share is one segment for each 0.2 mm
+  begun, 380 ps at 0.7 mm and 570 ps at 1.2 mm, against 493 ps and 1.4 ns
+  unrepeated. The driver's port then drives the first segment and its
+  repeater (35 fF). These repeaters belong to the assembly of the block.
+- The trees of two units are balanced only where the block is assembled,
+  and every pair allows 60 ps of skew between them, as much as the setup
+  uncertainty.
+
+With the loads of their pairs, the drivers' registers reached their ports
+175 to 193 ps after their clocks at WC (``make pnr-regs``, ``make
+pnr-bp_engine_ctl`` and ``make pnr-osd_rows``, commit a5c809a), and the
+register whose clock pin captures the outputs saw the clock up to 14 ps
+earlier, so a register's share is 280 ps.
+
+The mechanism path's read enable fans out from its stage 1 valid, and its
+slot numbers leave the RAM's macros through the wrapper's read select, after
+the macro's 218 ps clock-to-output. Into the pair's load they reached their
+ports 554 ps and 584 ps after their clocks at WC (``make
+pnr-prior_gen_mech``, commit 6489fc1). The schedule path takes all three
+straight into flops, so the pair leaves most of the cycle to the driver.
+
+The pairs take the usual input minimum of 40 ps on the reader's virtual
+clock, which leaves nothing for the skew between the two trees. The slot
+numbers' driver reached the port no earlier than 132 ps after the wrapper's
+hold register saw the clock at BC in the same layout.
 
 Every other port of a unit keeps the default budgets, which are pessimistic
-where another unit drives it from a register. They do not bound a path with
-logic on both sides of the port, which gets two budgets around its one
-cycle. The job port of the graph store (``sch_eng_load_job``) is such a
-port, because the scheduler drives it from its job RAM through the wrapper's
-hold select.
+where another unit drives it from a register over a short wire. They do not
+bound a path with logic on both sides of the port, which gets two budgets
+around its one cycle. The job port of the graph store
+(``sch_eng_load_job``) is such a port, because the scheduler drives it from
+its job RAM through the wrapper's hold select.
 
 Layout settings
 ~~~~~~~~~~~~~~~
@@ -571,3 +633,11 @@ Open items
   count from different references, has not been traced.
 - A unit alone takes the default budget of a third of the cycle at ports
   with logic on both sides, so its layout does not bound such a path.
+- With the block's own inputs on the clock edge, the hold repair pads the
+  commit's paths from ``m_axis_res_tready`` far past their need, and their
+  setup margin moved from -51.1 ps to +105.4 ps between two layouts whose
+  constraints differed only in the pairs' shares (``make pnr-commit``,
+  commits a5c809a and 6489fc1, see Known issues).
+- The shares of the port pairs for the wire between two units rest on
+  estimated lengths and, past 0.5 mm, on repeaters that only the assembly of
+  the block can place.
