@@ -256,10 +256,10 @@ capacitance and the readers' pins in place of the usual 2 fF.
    :widths: 22 22 8 10 8 8 22
 
    Input, Output, Driver (ps), Wire and skew (ps), Reader (ps), Load (fF), Driven by
-   "``regs_all_tbl``, ``regs_all_tbl_valid``", same names, 280, 630, "1,312", 35, the register block's bus register
-   "``regs_gs_tmpl``, ``regs_cmt_tmpl``, ``regs_pg_tmpl``", ``regs_all_tmpl``, 280, 630, "1,312", 35, the register block's directory registers
+   "``regs_all_tbl``, ``regs_all_tbl_valid``", same names, 320, 630, "1,272", 35, the register block's bus register
+   "``regs_gs_tmpl``, ``regs_cmt_tmpl``, ``regs_pg_tmpl``", ``regs_all_tmpl``, 320, 630, "1,272", 35, the register block's directory registers
    ``eng_gs_issue_hold``, same name, 280, 223, "1,719", 66, the engine control's hold register
-   "``rows_osd_valid``, ``rows_osd_row``", same names, 280, 153, "1,789", 50, the row former's output register
+   "``rows_osd_valid``, ``rows_osd_row``", same names, 320, 153, "1,749", 50, the row former's output register
    "``rd_en``, ``rd_half``, ``rd_slot``", "``mech_sched_rd_en``, ``mech_sched_rd_half``, ``mech_sched_rd_slot``", 900, 440, 882, 35, "the mechanism path's stage 1 valid and half registers, and its RAM's macros through the wrapper's read select"
 
 The block is not assembled, so the wires are estimates:
@@ -296,7 +296,11 @@ With the loads of their pairs, the drivers' registers reached their ports
 175 to 193 ps after their clocks at WC (``make pnr-regs``, ``make
 pnr-bp_engine_ctl`` and ``make pnr-osd_rows``, commit a5c809a), and the
 register whose clock pin captures the outputs saw the clock up to 14 ps
-earlier, so a register's share is 280 ps.
+earlier, so a register's share is 280 ps. The register block and the row
+former get 320 ps, so that their own layouts keep some 50 ps at WC, because
+their readers take the bus and the rows into little logic. The issue hold
+keeps 280 ps, because its reader's scoreboard check is among the longest
+paths of the block.
 
 The mechanism path's read enable fans out from its stage 1 valid, and its
 slot numbers leave the RAM's macros through the wrapper's read select, after

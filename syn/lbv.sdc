@@ -120,8 +120,13 @@ set pair_skew 60
 # A register reaches its port up to some 195 ps after its clock at WC into
 # the loads below, and the register whose clock pin captures the outputs can
 # see the clock some 15 ps earlier. With the setup uncertainty that makes
-# 270 ps, and the share keeps 10 ps more.
+# 270 ps, and the share keeps 10 ps more. The register block and the row
+# former drive their buses across the die and get 40 ps more again, because
+# their readers take the bus and the rows into little logic. The issue hold
+# keeps the smaller share, because its reader's scoreboard check is among
+# the longest paths of the block.
 set register_budget 280
+set wide_register_budget 320
 
 # Table bus and template directory, from the register block. The bus reaches
 # five units (commit, VNU, record pool, mechanism and schedule paths) and the
@@ -130,7 +135,7 @@ set register_budget 280
 # 1.2 mm away, in six segments.
 set_port_pair {regs_all_tbl_valid regs_all_tbl[*] regs_gs_tmpl[*] regs_cmt_tmpl[*] regs_pg_tmpl[*]} \
   {regs_all_tbl_valid regs_all_tbl[*] regs_all_tmpl[*]} \
-  $register_budget [expr {6 * 95 + $pair_skew}] 35
+  $wide_register_budget [expr {6 * 95 + $pair_skew}] 35
 
 # Issue hold, from the engine control to the graph store's issue. The issue
 # is 241 um across at 24 words and larger at 160, so the wire is taken as
@@ -141,7 +146,7 @@ set_port_pair {eng_gs_issue_hold} {eng_gs_issue_hold} \
 # Gathered rows, from the row former to the solver (269 um across), 0.3 mm:
 # 3.7 kohm and 49 fF, 93 ps
 set_port_pair {rows_osd_valid[*] rows_osd_row[*]} {rows_osd_valid[*] rows_osd_row[*]} \
-  $register_budget [expr {93 + $pair_skew}] 50
+  $wide_register_budget [expr {93 + $pair_skew}] 50
 
 # Read enable, slot half and slot numbers of the schedule path. The schedule
 # path takes all three straight into flops, so most of the cycle is left to
