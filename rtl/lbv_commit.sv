@@ -293,37 +293,51 @@ module lbv_commit
   assign cmt_ing_carry = carry_q;
 
   // RESULT OUT
-  logic        out_valid_q;
-  logic [63:0] out_data_q;
-  logic        out_last_q;
-  logic        out_load;
-  logic        out_fire;
-  logic        beat_valid;
-  logic [63:0] beat_data;
-  logic        beat_last;
-  logic        drain_end;
+  // Beats leave through a queue of two, so that tready moves only the read
+  // side. A beat is formed while the queue is not full, which leaves the
+  // correction vector's reads and the state free of the port's handshake.
+  localparam int unsigned OutDepth = 2;
 
-  assign out_load = !out_valid_q || m_axis_res_tready;
-  assign out_fire = out_valid_q && m_axis_res_tready;
+  typedef struct packed {
+    logic [63:0] data;
+    logic        last;
+  } out_beat_t;
+
+  out_beat_t [OutDepth-1:0] out_mem_q;
+  logic                     out_wr_q;
+  logic                     out_rd_q;
+  logic      [         1:0] out_count_q;
+  logic                     out_load;
+  logic                     out_fire;
+  logic                     beat_valid;
+  logic      [        63:0] beat_data;
+  logic                     beat_last;
+  logic                     drain_end;
+
+  assign out_load = (out_count_q != 2'(OutDepth));
+  assign out_fire = (out_count_q != '0) && m_axis_res_tready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_valid_q <= 1'b0;
-    end else if (out_load) begin
-      out_valid_q <= beat_valid;
+      out_wr_q    <= 1'b0;
+      out_rd_q    <= 1'b0;
+      out_count_q <= '0;
+    end else begin
+      if (out_load && beat_valid) out_wr_q <= !out_wr_q;
+      if (out_fire) out_rd_q <= !out_rd_q;
+      out_count_q <= out_count_q + 2'(out_load && beat_valid) - 2'(out_fire);
     end
   end
 
   always_ff @(posedge clk) begin
     if (out_load && beat_valid) begin
-      out_data_q <= beat_data;
-      out_last_q <= beat_last;
+      out_mem_q[out_wr_q] <= '{data: beat_data, last: beat_last};
     end
   end
 
-  assign m_axis_res_tvalid = out_valid_q;
-  assign m_axis_res_tdata  = out_data_q;
-  assign m_axis_res_tlast  = out_last_q;
+  assign m_axis_res_tvalid = (out_count_q != '0);
+  assign m_axis_res_tdata  = out_mem_q[out_rd_q].data;
+  assign m_axis_res_tlast  = out_mem_q[out_rd_q].last;
 
   // HEADER
   res_hdr_t header;
@@ -488,7 +502,7 @@ module lbv_commit
   assign cmt_sol_rd_word = sol_rd_word_q;
 
   // CONTROL
-  assign drain_end = (state_q == StDrain) && out_fire && out_last_q;
+  assign drain_end = (state_q == StDrain) && out_fire && m_axis_res_tlast;
 
   // Ready is registered as the state enters or stays in idle, so that it
   // leaves from a flop. It resets high, so that a start is taken in the first

@@ -32,7 +32,9 @@ module lbv_commit_chk
     input logic                          idle,
     input logic                          carrying,
     input logic [                   2:0] word_count,
-    input logic [                   2:0] column_count
+    input logic [                   2:0] column_count,
+    input logic [                   1:0] out_count,
+    input logic                          out_push
 );
 
   // Checking starts on the first edge after reset, so that the asynchronous
@@ -121,6 +123,15 @@ module lbv_commit_chk
   a_column_queue :
   assert property (@(posedge clk) disable iff (!live) column_count <= 3'd4);
 
+  a_out_queue :
+  assert property (@(posedge clk) disable iff (!live) out_count <= 2'd2);
+
+  a_out_push_room :
+  assert property (@(posedge clk) disable iff (!live) out_push |-> out_count != 2'd2);
+
+  a_out_valid_count :
+  assert property (@(posedge clk) disable iff (!live) m_axis_res_tvalid == (out_count != '0));
+
 endmodule
 
 bind lbv_commit lbv_commit_chk #(
@@ -148,5 +159,7 @@ bind lbv_commit lbv_commit_chk #(
     .idle               (state_q == 3'd0),
     .carrying           (state_q == 3'd2),
     .word_count         (u_walk.wq_count_q),
-    .column_count       (u_walk.cq_count_q)
+    .column_count       (u_walk.cq_count_q),
+    .out_count          (out_count_q),
+    .out_push           (out_load && beat_valid)
 );
