@@ -153,6 +153,8 @@ module lbv_ingest_parse
   // The stream is held from the cycle after an abort write is taken until the
   // abort event is queued. A header taken in between would be parsed before
   // the abort reached the context and be dropped with the aborted experiment.
+  // A packet being dropped is held as well, so tready stays low through the
+  // hold in every state.
   assign abort_any = |abort_pend_q;
   assign abort_hold = abort_any || (|regs_ing_abort) || regs_ing_abort_next;
   assign pay_room = (beat_q != '0) || ((bufs_used_q != 2'd2) &&
@@ -163,7 +165,7 @@ module lbv_ingest_parse
     unique case (state_q)
       StIdle:    s_axis_syn_tready = !evt_full && !abort_hold;
       StPayload: s_axis_syn_tready = !evt_full && !abort_hold && pay_room;
-      StDrop:    s_axis_syn_tready = 1'b1;
+      StDrop:    s_axis_syn_tready = !abort_hold;
       default:   s_axis_syn_tready = 1'b0;
     endcase
     s_axis_syn_tready = s_axis_syn_tready && rst_n;

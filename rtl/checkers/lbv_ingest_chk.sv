@@ -140,6 +140,12 @@ module lbv_ingest_chk
       s_axis_syn_tlast
   ));
 
+  // An abort pulse comes a cycle after its write, and the stream stays held
+  // in that cycle and the next, whatever the parser's state.
+  a_abort_holds_stream :
+  assert property (@(posedge clk) disable iff (!live)
+                   (|regs_ing_abort) |-> !s_axis_syn_tready ##1 !s_axis_syn_tready);
+
   a_carry_hold :
   assert property (@(posedge clk) disable iff (!live)
                    cmt_ing_carry_valid && !cmt_ing_carry_ready |=>

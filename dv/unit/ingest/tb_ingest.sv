@@ -804,6 +804,30 @@ module tb_ingest;
     pause_stim = 1'b0;
   endtask
 
+  // Writes CMD.abort of a context on the edge that takes the next header, and
+  // checks that tready stays low in the three cycles after the write.
+  task automatic abort_at_drop(int c);
+    do @(negedge clk);
+    while (!(s_axis_syn_tvalid && s_axis_syn_tready && dut.u_parse.state_q == 2'd0));
+    @(posedge clk);
+    @(negedge clk);
+    regs_ing_abort_next = 1'b1;
+    #1;
+    if (s_axis_syn_tready) fail("tready high in the first cycle after an abort write");
+    @(negedge clk);
+    regs_ing_abort_next = 1'b0;
+    regs_ing_abort[c]   = 1'b1;
+    #1;
+    if (s_axis_syn_tready) fail("tready high in the second cycle after an abort write");
+    @(posedge clk);
+    model.abort(c);
+    abort_pending(c);
+    @(negedge clk);
+    regs_ing_abort[c] = 1'b0;
+    #1;
+    if (s_axis_syn_tready) fail("tready high in the third cycle after an abort write");
+  endtask
+
   // Offers the next experiment's rounds from the cycle in which the abort
   // write is decoded, as the register block does it. The model takes the abort
   // first, and no beat may be taken until the abort has reached the parser.
@@ -1052,6 +1076,17 @@ module tb_ingest;
     do_abort(0);
     pkts.q.push_back({1'b1, 64'h9abc});  // short: counted, nothing truncated
     checkpoint("abort mid-packet, short");
+
+    // abort written on the edge that takes the header of a bad packet: the
+    // drop of its payload must keep tready low for three cycles
+    set_cfg(0, 1'b1, 2, 2, 512);
+    for (int r = 0; r < 3; r++) push_round(0, r, r == 0, 1'b0);
+    wait_stream();
+    do_abort(0);
+    push_round(0, 3, 1'b0, 1'b0);  // closed context: dropped with code 2
+    push_round(0, 4, 1'b0, 1'b0);
+    abort_at_drop(0);
+    checkpoint("abort at a dropped header");
 
     // ----------------------------------------------------------------------
     // abort with the next experiment offered at once
