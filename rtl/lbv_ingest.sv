@@ -71,6 +71,7 @@ module lbv_ingest
   logic       [           NumCtx-1:0][        2:0] parse_ing_last_error;
   logic       [           NumCtx-1:0][ExpTagW-1:0] parse_ing_tag;
   logic       [           NumCtx-1:0]              win_parse_exp_done;
+  logic       [           NumCtx-1:0]              parse_ring_abort_live;
 
   // RING WRITER TO WINDOW STATE
   logic                                            ring_win_round_valid;
@@ -118,6 +119,7 @@ module lbv_ingest
   logic       [        RingAddrW-1:0]              win_issue_slot;
   logic       [             BprW-1:0]              win_issue_bpr;
   job_flags_t                                      win_issue_flags;
+  logic                                            win_issue_bank;
   logic       [           NumCtx-1:0][   SeqW-1:0] win_ing_seq;
 
   lbv_ingest_parse #(
@@ -137,6 +139,7 @@ module lbv_ingest
       .parse_ring_evt_valid    (parse_ring_evt_valid),
       .ring_parse_evt_pop      (ring_parse_evt_pop),
       .parse_ring_evt          (parse_ring_evt),
+      .parse_ring_abort_live   (parse_ring_abort_live),
       .ring_parse_stage_rd_en  (ring_parse_stage_rd_en),
       .ring_parse_stage_rd_addr(ring_parse_stage_rd_addr),
       .parse_ring_stage_rd_data(parse_ring_stage_rd_data),
@@ -155,6 +158,7 @@ module lbv_ingest
       .parse_ring_evt_valid     (parse_ring_evt_valid),
       .ring_parse_evt_pop       (ring_parse_evt_pop),
       .parse_ring_evt           (parse_ring_evt),
+      .parse_ring_abort_live    (parse_ring_abort_live),
       .ring_parse_stage_rd_en   (ring_parse_stage_rd_en),
       .ring_parse_stage_rd_addr (ring_parse_stage_rd_addr),
       .parse_ring_stage_rd_data (parse_ring_stage_rd_data),
@@ -206,6 +210,9 @@ module lbv_ingest
   ) u_window (
       .clk                      (clk),
       .rst_n                    (rst_n),
+      .regs_ing_abort           (regs_ing_abort),
+      .regs_ing_tbl_bank        (regs_ing_tbl_bank),
+      .parse_win_abort_live     (parse_ring_abort_live),
       .ring_win_round_valid     (ring_win_round_valid),
       .ring_win_trunc_valid     (ring_win_trunc_valid),
       .ring_win_abort_valid     (ring_win_abort_valid),
@@ -244,6 +251,9 @@ module lbv_ingest
       .win_issue_slot           (win_issue_slot),
       .win_issue_bpr            (win_issue_bpr),
       .win_issue_flags          (win_issue_flags),
+      .win_issue_bank           (win_issue_bank),
+      .win_ing_form_valid       (ing_regs_form_valid),
+      .win_ing_form_bank        (ing_regs_form_bank),
       .win_parse_exp_done       (win_parse_exp_done),
       .win_ing_seq              (win_ing_seq),
       .win_ing_carry_wait       (ing_sch_carry_wait),
@@ -257,7 +267,6 @@ module lbv_ingest
       .rst_n                   (rst_n),
       .ing_cycle               (cycle_q),
       .regs_ing_cfg            (regs_ing_cfg),
-      .regs_ing_tbl_bank       (regs_ing_tbl_bank),
       .regs_ing_abort          (regs_ing_abort),
       .win_issue_ready         (win_issue_ready),
       .issue_win_take_ctx      (issue_win_take_ctx),
@@ -271,15 +280,14 @@ module lbv_ingest
       .win_issue_slot          (win_issue_slot),
       .win_issue_bpr           (win_issue_bpr),
       .win_issue_flags         (win_issue_flags),
+      .win_issue_bank          (win_issue_bank),
       .ring_issue_info_wr_en   (ring_issue_info_wr_en),
       .ring_issue_info_wr_addr (ring_issue_info_wr_addr),
       .ring_issue_info_wr_sched(ring_issue_info_wr_sched),
       .ring_issue_info_wr_stamp(ring_issue_info_wr_stamp),
       .ing_sch_job_valid       (ing_sch_job_valid),
       .ing_sch_job_ready       (ing_sch_job_ready),
-      .ing_sch_job             (ing_sch_job),
-      .ing_regs_form_valid     (ing_regs_form_valid),
-      .ing_regs_form_bank      (ing_regs_form_bank)
+      .ing_sch_job             (ing_sch_job)
   );
 
   // STATUS

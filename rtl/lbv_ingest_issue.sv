@@ -10,7 +10,6 @@ module lbv_ingest_issue
 
     input logic     [DeadlineW-1:0] ing_cycle,
     input ctx_cfg_t [   NumCtx-1:0] regs_ing_cfg,
-    input logic     [   NumCtx-1:0] regs_ing_tbl_bank,
     input logic     [   NumCtx-1:0] regs_ing_abort,
 
     // formed windows
@@ -26,6 +25,7 @@ module lbv_ingest_issue
     input  logic       [RingAddrW-1:0] win_issue_slot,
     input  logic       [     BprW-1:0] win_issue_bpr,
     input  job_flags_t                 win_issue_flags,
+    input  logic                       win_issue_bank,      // a cycle after the take
 
     // round info written at each round commit
     input logic                         ring_issue_info_wr_en,
@@ -35,11 +35,7 @@ module lbv_ingest_issue
 
     output logic ing_sch_job_valid,
     input  logic ing_sch_job_ready,
-    output job_t ing_sch_job,
-
-    // window formed, with the bank it holds
-    output logic ing_regs_form_valid,
-    output logic ing_regs_form_bank
+    output job_t ing_sch_job
 );
 
   localparam int unsigned InfoAw = CtxIdxW + RingAddrW;
@@ -73,6 +69,7 @@ module lbv_ingest_issue
   logic         [  CtxIdxW-1:0] take_ctx_q;
   logic         [   NumCtx-1:0] take_hot_q;  // one-hot copy of take_ctx_q, zero outside the take
   logic                         take_abort_q;  // abort met in the cycle of the pick
+  logic                         take_bank_q;  // the window's bank arrives in this cycle
 
   // ROUND-ROBIN PICK
   logic         [  CtxIdxW-1:0] pick_idx;
@@ -99,12 +96,8 @@ module lbv_ingest_issue
   // the round-robin search off the window's per-context updates. A ready
   // window stays ready and keeps its shape until it is taken, and the builder
   // picks again only after the take has cleared its ready bit.
-  assign issue_win_take_ctx  = take_ctx_q;
-  assign issue_win_take_hot  = take_hot_q;
-
-  // The take assigns the sequence number, so the window latches its bank here.
-  assign ing_regs_form_valid = (state_q == StTake);
-  assign ing_regs_form_bank  = regs_ing_tbl_bank[take_ctx_q];
+  assign issue_win_take_ctx = take_ctx_q;
+  assign issue_win_take_hot = take_hot_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -154,18 +147,23 @@ module lbv_ingest_issue
   // BUILD
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q    <= StIdle;
-      job_q      <= '0;
-      slot_q     <= '0;
-      rd_count_q <= '0;
-      rd_pend_q  <= 1'b0;
-      rd_index_q <= '0;
-      stamp_q    <= '0;
-      budget_q   <= '0;
-      sum_low_q  <= '0;
-      rr_q       <= '0;
+      state_q     <= StIdle;
+      job_q       <= '0;
+      slot_q      <= '0;
+      rd_count_q  <= '0;
+      rd_pend_q   <= 1'b0;
+      rd_index_q  <= '0;
+      take_bank_q <= 1'b0;
+      stamp_q     <= '0;
+      budget_q    <= '0;
+      sum_low_q   <= '0;
+      rr_q        <= '0;
     end else begin
-      rd_pend_q <= info_rd_en;
+      rd_pend_q   <= info_rd_en;
+      take_bank_q <= (state_q == StTake);
+      if (take_bank_q) begin
+        job_q.tbl_bank <= win_issue_bank;
+      end
       if (info_rd_en) begin
         rd_count_q <= rd_count_q + 1'b1;
         rd_index_q <= RoundIdxW'(rd_count_q);
@@ -192,7 +190,6 @@ module lbv_ingest_issue
           job_q.bpr         <= win_issue_bpr;
           job_q.flags       <= win_issue_flags;
           job_q.deadline    <= '0;
-          job_q.tbl_bank    <= regs_ing_tbl_bank[take_ctx_q];
           job_q.sched       <= '0;
           slot_q            <= win_issue_slot;
           rd_count_q        <= '0;

@@ -28,6 +28,8 @@ module lbv_ingest_parse
     input  logic [ 3:0] ring_parse_stage_rd_addr,
     output logic [63:0] parse_ring_stage_rd_data,
 
+    output logic [NumCtx-1:0] parse_ring_abort_live,  // an abort of the context is on its way
+
     output logic [NumCtx-1:0]              parse_ing_open,
     output logic [NumCtx-1:0][ RoundW-1:0] parse_ing_expected,
     output logic [NumCtx-1:0][        2:0] parse_ing_last_error,
@@ -374,6 +376,33 @@ module lbv_ingest_parse
       end
     end
   end
+
+  // ABORTS ON THEIR WAY
+  // From the pulse until the context's last abort event leaves the queue, the
+  // ring passes the context's rounds queued ahead of that event without
+  // writing them, so the abort never waits for ring room.
+  logic [NumCtx-1:0][EvtPtrW:0] abort_queued_q;  // abort events of the context in the queue
+  logic [NumCtx-1:0]            abort_live_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_queued_q <= '0;
+      abort_live_q   <= '0;
+    end else begin
+      for (int c = 0; c < NumCtx; c++) begin
+        logic push_here;
+        logic pop_here;
+        logic [EvtPtrW:0] queued_next;
+        push_here = push_abort && (abort_idx == CtxIdxW'(c));
+        pop_here = ring_parse_evt_pop && parse_ring_evt.aborted && parse_ring_evt.ctx_hot[c];
+        queued_next = abort_queued_q[c] + (EvtPtrW + 1)'(push_here) - (EvtPtrW + 1)'(pop_here);
+        abort_queued_q[c] <= queued_next;
+        abort_live_q[c]   <= regs_ing_abort[c] || abort_pend_q[c] || (queued_next != '0);
+      end
+    end
+  end
+
+  assign parse_ring_abort_live = abort_live_q;
 
   // BAD PACKET PULSE
   logic bad_q;

@@ -10,9 +10,10 @@ module lbv_ingest_ring
 
 
     // events from the parser
-    input  logic     parse_ring_evt_valid,
-    output logic     ring_parse_evt_pop,
-    input  ing_evt_t parse_ring_evt,
+    input  logic                  parse_ring_evt_valid,
+    output logic                  ring_parse_evt_pop,
+    input  ing_evt_t              parse_ring_evt,
+    input  logic     [NumCtx-1:0] parse_ring_abort_live,
 
     output logic        ring_parse_stage_rd_en,
     output logic [ 3:0] ring_parse_stage_rd_addr,
@@ -107,6 +108,8 @@ module lbv_ingest_ring
   logic sel_carry;
   logic sel_trunc;
   logic sel_abort;
+  logic sel_pass;
+  logic evt_pass;
   logic commit_last;
 
   assign evt_idx = parse_ring_evt.ctx[CtxIdxW-1:0];
@@ -121,6 +124,11 @@ module lbv_ingest_ring
   end
 
   assign evt_room = |(ctx_room & parse_ring_evt.ctx_hot[NumCtx-1:0]);
+
+  // A round of a context whose abort is on its way is passed to the window
+  // bookkeeping without a write, because its window, if it forms one, is
+  // aborted. This keeps the abort event behind it from waiting for room.
+  assign evt_pass = |(parse_ring_abort_live & parse_ring_evt.ctx_hot[NumCtx-1:0]);
   assign commit_busy = (beat_q != '0);
 
   // The loader owns the ring read port, so a carry waits while it reads. A
@@ -142,6 +150,7 @@ module lbv_ingest_ring
     sel_carry  = 1'b0;
     sel_trunc  = 1'b0;
     sel_abort  = 1'b0;
+    sel_pass   = 1'b0;
     if (commit_busy) begin
       sel_commit = 1'b1;
     end else if (carry_valid_q && (!loader_s1 || carry_passed_q)) begin
@@ -151,6 +160,8 @@ module lbv_ingest_ring
         sel_abort = 1'b1;
       end else if (parse_ring_evt.trunc) begin
         sel_trunc = 1'b1;
+      end else if (evt_pass) begin
+        sel_pass = 1'b1;
       end else if (evt_room) begin
         sel_commit = 1'b1;
       end
@@ -162,7 +173,8 @@ module lbv_ingest_ring
       carry_passed_q <= 1'b0;
     end else if (sel_carry) begin
       carry_passed_q <= 1'b0;
-    end else if (carry_valid_q && !commit_busy && (sel_commit || sel_trunc || sel_abort)) begin
+    end else if (carry_valid_q && !commit_busy &&
+                 (sel_commit || sel_trunc || sel_abort || sel_pass)) begin
       carry_passed_q <= 1'b1;
     end
   end
@@ -171,7 +183,7 @@ module lbv_ingest_ring
   // one-beat round. This keeps the beat compare off the select.
   assign commit_last = sel_commit && (commit_busy ? (beat_q == parse_ring_evt.beat_last) :
                                                     parse_ring_evt.one_beat);
-  assign ring_parse_evt_pop = commit_last || sel_trunc || sel_abort;
+  assign ring_parse_evt_pop = commit_last || sel_trunc || sel_abort || sel_pass;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -601,14 +613,14 @@ module lbv_ingest_ring
       win_trunc_q <= 1'b0;
       win_abort_q <= 1'b0;
     end else begin
-      win_round_q <= commit_last;
+      win_round_q <= commit_last || sel_pass;
       win_trunc_q <= sel_trunc;
       win_abort_q <= sel_abort;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (commit_last || sel_trunc || sel_abort) begin
+    if (commit_last || sel_trunc || sel_abort || sel_pass) begin
       win_ctx_q    <= evt_idx;
       win_first_q  <= parse_ring_evt.first;
       win_final_q  <= parse_ring_evt.final_round;

@@ -42,11 +42,17 @@ module lbv_ingest_chk
     input logic                                carry_wait,
     input logic                                trunc_sel,
     input logic                                abort_sel,
+    input logic                                pass_sel,
     input logic [DeadlineW-1:0]                cycle,
     input logic                                info_rd_valid,
     input logic [RoundIdxW-1:0]                info_rd_index,
     input logic [DeadlineW-1:0]                info_rd_stamp,
     input logic [   NumCtx-1:0]                win_ready,
+    input logic [  CtxIdxW-1:0]                form_ctx,
+    input logic [   NumCtx-1:0][     SeqW-1:0] formed,
+    input logic [   NumCtx-1:0][     SeqW-1:0] taken,
+    input logic [   NumCtx-1:0][          4:0] walk_count,
+    input logic [   NumCtx-1:0]                walk_owed,
     input logic [  CtxIdxW-1:0]                take_ctx,
     input logic [   NumCtx-1:0]                take_hot,
     input logic [   NumCtx-1:0][  RingAddrW:0] used,
@@ -166,7 +172,7 @@ module lbv_ingest_chk
 
   a_one_ring_op :
   assert property (@(posedge clk) disable iff (!live) $onehot0(
-      {commit_sel, carry_sel, trunc_sel, abort_sel}
+      {commit_sel, carry_sel, trunc_sel, abort_sel, pass_sel}
   ));
 
   // ROUND COMMIT
@@ -179,47 +185,42 @@ module lbv_ingest_chk
                    commit_sel && (commit_beat == commit_bpr - 1'b1) |-> evt_pop);
 
   // FORMATION EVENTS
-  // One event per job, ahead of the job's offer, and the job keeps the event's bank.
-  logic form_open_q;
+  // A window is numbered at its formation and taken later, in order. The job
+  // keeps the bank its formation event reported, which a copy kept here by
+  // context and sequence number checks.
+  localparam int unsigned BankIdxW = RingAddrW + 2;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      form_open_q <= 1'b0;
-    end else if (ing_regs_form_valid || (ing_sch_job_valid && ing_sch_job_ready)) begin
-      form_open_q <= ing_regs_form_valid;
+  logic [NumCtx-1:0][(1 << BankIdxW)-1:0] bank_seen_q;
+
+  always @(posedge clk) begin
+    if (ing_regs_form_valid) begin
+      bank_seen_q[form_ctx][formed[form_ctx][BankIdxW-1:0]] <= ing_regs_form_bank;
     end
   end
 
-  a_form_one_at_a_time :
-  assert property (@(posedge clk) disable iff (!live) ing_regs_form_valid |-> !form_open_q);
-
-  a_job_after_form :
-  assert property (@(posedge clk) disable iff (!live) ing_sch_job_valid |-> form_open_q);
-
   a_form_bank_kept :
   assert property (@(posedge clk) disable iff (!live)
-                   ing_regs_form_valid |=> ing_sch_job.tbl_bank == $past(
-      ing_regs_form_bank
-  ));
+                   ing_sch_job_valid |->
+                   ing_sch_job.tbl_bank ==
+                   bank_seen_q[ing_sch_job.ctx[CtxIdxW-1:0]][ing_sch_job.win_seq[BankIdxW-1:0]]);
 
   // REGISTERED TAKE
   // The take comes a cycle after the pick, so the picked window must still be
   // ready, and the one-hot copy must match the binary context.
+  logic take_any;
+  assign take_any = (take_hot != '0);
+
   a_take_hot :
-  assert property (@(posedge clk) disable iff (!live) $onehot0(
-      take_hot
-  ) && ((take_hot != '0) == ing_regs_form_valid));
+  assert property (@(posedge clk) disable iff (!live) $onehot0(take_hot));
 
   a_take_hot_ctx :
-  assert property (@(posedge clk) disable iff (!live) ing_regs_form_valid |-> take_hot[take_ctx]);
+  assert property (@(posedge clk) disable iff (!live) take_any |-> take_hot[take_ctx]);
 
   a_take_ready :
-  assert property (@(posedge clk) disable iff (!live) ing_regs_form_valid |-> win_ready[take_ctx]);
+  assert property (@(posedge clk) disable iff (!live) take_any |-> win_ready[take_ctx]);
 
   a_take_clears_ready :
-  assert property (@(posedge clk) disable iff (!live) ing_regs_form_valid |=> !win_ready[$past(
-      take_ctx
-  )]);
+  assert property (@(posedge clk) disable iff (!live) take_any |=> !win_ready[$past(take_ctx)]);
 
   // ROUND STAMPS
   // A window's rounds are read in order, and each was stamped at its own tlast, after the
@@ -252,7 +253,8 @@ module lbv_ingest_chk
   logic ring_pass;
   logic ring_passed_q;
 
-  assign ring_pass = carry_wait && ((commit_sel && (commit_beat == '0)) || trunc_sel || abort_sel);
+  assign ring_pass = carry_wait &&
+      ((commit_sel && (commit_beat == '0)) || trunc_sel || abort_sel || pass_sel);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -297,6 +299,23 @@ module lbv_ingest_chk
 
     a_two_experiments :
     assert property (@(posedge clk) disable iff (!live) exps[c] <= 2'd2);
+
+    // Every take has a formed window, and fewer windows are formed and not
+    // taken than the bank table holds.
+    a_take_formed :
+    assert property (@(posedge clk) disable iff (!live) take_hot[c] |-> (formed[c] != taken[c]));
+
+    a_formed_bound :
+    assert property (@(posedge clk) disable iff (!live)
+                     SeqW'(formed[c] - taken[c]) < SeqW'(1 << BankIdxW));
+
+    // The carry walk never counts down from zero, and a carrier that owes its
+    // carry has been taken.
+    a_walk_bound :
+    assert property (@(posedge clk) disable iff (!live) walk_count[c] < 5'd16);
+
+    a_walk_owed_taken :
+    assert property (@(posedge clk) disable iff (!live) walk_owed[c] |-> (walk_count[c] != '0));
   end
 
 endmodule
@@ -334,11 +353,17 @@ bind lbv_ingest lbv_ingest_chk #(
     .carry_wait         (u_ring.carry_valid_q),
     .trunc_sel          (u_ring.sel_trunc),
     .abort_sel          (u_ring.sel_abort),
+    .pass_sel           (u_ring.sel_pass),
     .cycle              (cycle_q),
     .info_rd_valid      (u_issue.rd_pend_q),
     .info_rd_index      (u_issue.rd_index_q),
     .info_rd_stamp      (u_issue.info_rd_data.stamp),
     .win_ready          (win_issue_ready),
+    .form_ctx           (u_window.evt_idx),
+    .formed             (u_window.seq_q),
+    .taken              (u_window.take_seq_q),
+    .walk_count         (u_window.walk_count_q),
+    .walk_owed          (u_window.walk_owed_q),
     .take_ctx           (u_issue.take_ctx_q),
     .take_hot           (u_issue.take_hot_q),
     .used               (u_ring.used_q),

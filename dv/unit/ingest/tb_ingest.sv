@@ -171,6 +171,7 @@ module tb_ingest;
   typedef struct {
     job_t      job;
     WinModel   w;
+    bit        sch_aborted;  // aborted in the scheduler: no load and no carry
     bit [63:0] exp_beat[$];
     bit [63:0] exp_mask[$];
   } pend_job_t;
@@ -206,62 +207,91 @@ module tb_ingest;
   bit mk_stale = 1'b0;  // sending carries of ended experiments
   int carry_owed[NumCtx];  // windows sent whose carry has not ended
 
-  // BANK SELECTION AND FORMATION EVENTS
+  // BANK SELECTION, FORMATION EVENTS AND TAKES
   // The selection changes at random every cycle. Each formation pulse is kept with the
-  // selection, the budgets and the sequence numbers of its cycle and of the next one, and
-  // matched to the next job that leaves the ingest.
+  // selection and the sequence numbers of its cycle, and given to the context whose sequence
+  // number moves in the next cycle. A context's jobs leave in the order of its formations.
+  // Each take of the job builder is kept with the budgets of its cycle and matched to the next
+  // job that leaves the ingest, because the builder takes one window at a time.
   typedef struct {
     longint cycle;
     bit bank;
     logic [NumCtx-1:0] selection;
-    logic [NumCtx-1:0][DeadlineW-1:0] budget;
     logic [NumCtx-1:0][SeqW-1:0] seq_at;
     logic [NumCtx-1:0][SeqW-1:0] seq_after;
   } form_t;
 
-  form_t form_q[$];
+  typedef struct {
+    longint cycle;
+    logic [NumCtx-1:0][DeadlineW-1:0] budget;
+  } take_t;
+
+  form_t form_ctx_q[NumCtx][$];
+  form_t form_pend;
   bit form_after = 1'b0;
   int forms_seen = 0;
+  take_t take_q[$];
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      form_q.delete();
+      foreach (form_ctx_q[c]) form_ctx_q[c].delete();
+      take_q.delete();
       form_after = 1'b0;
     end else begin
       // A carry is owed from the formation until the job shows it needs none, or its carry ends.
       if (form_after) begin
+        int moved;
+        moved = 0;
         for (int c = 0; c < NumCtx; c++) begin
-          form_q[$].seq_after[c] = ing_regs_status[c].win_seq;
-          if (form_q[$].seq_after[c] != form_q[$].seq_at[c]) carry_owed[c]++;
+          form_pend.seq_after[c] = ing_regs_status[c].win_seq;
+          if (form_pend.seq_after[c] != form_pend.seq_at[c]) begin
+            moved++;
+            carry_owed[c]++;
+            form_ctx_q[c].push_back(form_pend);
+          end
         end
+        if (moved != 1)
+          fail($sformatf(
+               "formation event moved %0d sequence numbers (%p to %p)",
+               moved,
+               form_pend.seq_at,
+               form_pend.seq_after
+               ));
         form_after = 1'b0;
       end
       if (ing_regs_form_valid) begin
-        form_t f;
-        f.cycle = cycle;
-        f.bank = ing_regs_form_bank;
-        f.selection = regs_ing_tbl_bank;
-        for (int c = 0; c < NumCtx; c++) begin
-          f.budget[c] = regs_ing_cfg[c].budget;
-          f.seq_at[c] = ing_regs_status[c].win_seq;
-        end
-        form_q.push_back(f);
+        form_pend.cycle = cycle;
+        form_pend.bank = ing_regs_form_bank;
+        form_pend.selection = regs_ing_tbl_bank;
+        for (int c = 0; c < NumCtx; c++) form_pend.seq_at[c] = ing_regs_status[c].win_seq;
         form_after = 1'b1;
         forms_seen++;
+      end
+      if (dut.u_issue.state_q == 3'd1) begin
+        take_t t;
+        t.cycle = cycle;
+        for (int c = 0; c < NumCtx; c++) t.budget[c] = regs_ing_cfg[c].budget;
+        take_q.push_back(t);
       end
     end
     regs_ing_tbl_bank <= NumCtx'($urandom);
   end
 
-  function automatic void check_form(job_t j, output form_t f, output bit found);
+  function automatic void check_form(job_t j, output take_t t, output bit found);
     int c = int'(j.ctx);
+    form_t f;
     found = 1'b0;
-    if (form_q.size() == 0 || (form_after && form_q.size() == 1)) begin
+    if (take_q.size() == 0) begin
+      fail($sformatf("job ctx %0d seq %0d without a take", c, j.win_seq));
+      return;
+    end
+    t = take_q.pop_front();
+    found = 1'b1;
+    if (c >= NumCtx || form_ctx_q[c].size() == 0) begin
       fail($sformatf("job ctx %0d seq %0d without a formation event", c, j.win_seq));
       return;
     end
-    f = form_q.pop_front();
-    found = 1'b1;
+    f = form_ctx_q[c].pop_front();
     if (f.bank != f.selection[c] || j.tbl_bank != f.selection[c])
       fail($sformatf(
            "job ctx %0d seq %0d: bank %0d, event bank %0d, selected %0d at its formation",
@@ -283,11 +313,8 @@ module tb_ingest;
 
   // DEADLINES
   // A deadline counts from the cycle of the tlast of the window's last round, with the budget
-  // its context had at the take. A window taken after its abort has reached the window
-  // bookkeeping counts from the take. The abort gets there a few cycles after its pulse, so
-  // for a take in the AbortReach cycles after the pulse either origin is accepted.
-  localparam longint AbortReach = 100;
-
+  // its context had at the take. A window taken after the abort pulse that closed its
+  // experiment leaves flagged aborted and counts from the take.
   longint abort_cycle[NumCtx];
   int deadlines_tlast = 0;
   int deadlines_take = 0;
@@ -301,15 +328,13 @@ module tb_ingest;
     end
   end
 
-  function automatic void check_deadline(job_t j, WinModel w, form_t f);
+  function automatic void check_deadline(job_t j, WinModel w, take_t t);
     int c = int'(j.ctx);
     int last = w.start + w.rounds - 1;
     longint tlast = w.e.arrive[last];
-    logic [DeadlineW-1:0] due_tlast = DeadlineW'(tlast + longint'(f.budget[c]));
-    logic [DeadlineW-1:0] due_take = DeadlineW'(f.cycle + longint'(f.budget[c]));
-    bit after_abort = j.flags.aborted && (abort_cycle[c] >= 0) && (f.cycle > abort_cycle[c]);
-    bit take_sure = after_abort && (f.cycle > abort_cycle[c] + AbortReach);
-    if (take_sure || (after_abort && (j.deadline == due_take))) begin
+    logic [DeadlineW-1:0] due_tlast = DeadlineW'(tlast + longint'(t.budget[c]));
+    logic [DeadlineW-1:0] due_take = DeadlineW'(t.cycle + longint'(t.budget[c]));
+    if (j.flags.aborted && (w.abort_at >= 0) && (t.cycle > w.abort_at)) begin
       deadlines_take++;
       if (j.deadline != due_take)
         fail($sformatf(
@@ -318,14 +343,14 @@ module tb_ingest;
              j.win_seq,
              j.deadline,
              due_take,
-             f.cycle,
-             abort_cycle[c]
+             t.cycle,
+             w.abort_at
              ));
       return;
     end
     deadlines_tlast++;
-    if (!j.flags.aborted && (f.cycle - tlast > late_most)) late_most = f.cycle - tlast;
-    if (f.budget[c] != DeadlineW'(w.e.arrive_budget[last])) budgets_moved++;
+    if (!j.flags.aborted && (t.cycle - tlast > late_most)) late_most = t.cycle - tlast;
+    if (t.budget[c] != DeadlineW'(w.e.arrive_budget[last])) budgets_moved++;
     if (j.deadline != due_tlast)
       fail($sformatf(
            "job ctx %0d seq %0d: deadline %0d, expected %0d from the tlast of round %0d at %0d (taken at %0d)",
@@ -335,17 +360,18 @@ module tb_ingest;
            due_tlast,
            last,
            tlast,
-           f.cycle
+           t.cycle
            ));
   endfunction
 
   function automatic void check_job(job_t j, output pend_job_t p);
     int c = int'(j.ctx);
     WinModel w;
-    form_t f;
+    take_t t;
     bit formed;
     p.job = j;
-    check_form(j, f, formed);
+    p.sch_aborted = 1'b0;
+    check_form(j, t, formed);
     if (c >= NumCtx || model.ctx[c].wins.size() == 0) begin
       fail($sformatf("unexpected job ctx %0d seq %0d", c, j.win_seq));
       p.w = null;
@@ -353,7 +379,17 @@ module tb_ingest;
     end
     w   = model.ctx[c].wins.pop_front();
     p.w = w;
-    if (formed) check_deadline(j, w, f);
+    if (formed) check_deadline(j, w, t);
+    // The scheduler flags the jobs it holds at the abort pulse, and the ingest every job it
+    // hands over later.
+    if (!j.flags.aborted && (w.abort_at >= 0) && (cycle > w.abort_at))
+      fail($sformatf(
+           "job ctx %0d seq %0d handed over at %0d after the abort at %0d, not aborted",
+           c,
+           w.seq,
+           cycle,
+           w.abort_at
+           ));
     if (j.win_seq != SeqW'(w.seq) || j.first_round != RoundW'(w.start) ||
         j.rounds != RoundCntW'(w.rounds) || j.commit != RoundCntW'(w.commit) ||
         j.exp_tag != ExpTagW'(w.e.tag) || j.bpr != BprW'((w.e.dets + 63) / 64) ||
@@ -473,7 +509,8 @@ module tb_ingest;
           carry_owed[ing_sch_job.ctx]--;
         if (p.w != null) pend_q.push_back(p);
       end
-      ing_sch_job_ready  <= ($urandom_range(99) < p_job_ready);
+      ing_sch_job_ready <= ($urandom_range(99) < p_job_ready);
+      for (int c = 0; c < NumCtx; c++) if (regs_ing_abort[c]) abort_pending(c);
 
       // frees
       sch_ing_free_valid <= 1'b0;
@@ -499,12 +536,13 @@ module tb_ingest;
         MkIdle: begin
           if (pend_q.size() > 0) begin
             mk_job = pend_q.pop_front();
-            if (!mk_job.job.flags.aborted) expect_load(mk_job);
+            if (mk_job.job.flags.aborted) mk_job.sch_aborted = 1'b1;
+            if (!mk_job.sch_aborted) expect_load(mk_job);
             mk_stale = 1'b0;
             mk_rd_issued = 0;
             mk_rd_done = 0;
             mk_rd_data.delete();
-            mk_state = mk_job.job.flags.aborted ? MkFree : MkLoad;
+            mk_state = mk_job.sch_aborted ? MkFree : MkLoad;
           end else if (stale_q.size() > 0) begin
             mk_carry_q = stale_q;
             mk_stale   = 1'b1;
@@ -519,40 +557,46 @@ module tb_ingest;
           held = ing_sch_carry_wait[mk_job.job.ctx] &&
               (ing_sch_carry_seq[mk_job.job.ctx] == mk_job.job.win_seq);
           if (held) loads_held++;
-          if (held && mk_rd_issued != 0) begin
-            fail($sformatf(
-                 "ctx %0d seq %0d waits for its carry during its load",
-                 mk_job.job.ctx,
-                 mk_job.job.win_seq
-                 ));
-          end
-          if (!(eng_ing_rd_valid && !eng_ing_rd_ready)) begin
-            if (mk_rd_issued < total && !held && ($urandom_range(99) < p_rd)) begin
-              eng_ing_rd_valid <= 1'b1;
-              eng_ing_rd_ctx   <= mk_job.job.ctx;
-              eng_ing_rd_addr  <= RingAddrW'(int'(mk_job.job.ring_base) + mk_rd_issued);
-            end else begin
-              eng_ing_rd_valid <= 1'b0;
-            end
-          end
-          if (mk_rd_done == total) begin
-            if (!mk_job.w.may_abort) begin
-              loads_checked++;
-              for (int i = 0; i < total; i++) begin
-                if ((mk_rd_data[i] & mk_job.exp_mask[i]) !=
-                    (mk_job.exp_beat[i] & mk_job.exp_mask[i]))
-                  fail($sformatf(
-                       "ctx %0d seq %0d beat %0d: detectors %h, expected %h",
-                       mk_job.job.ctx,
-                       mk_job.job.win_seq,
-                       i,
-                       mk_rd_data[i] & mk_job.exp_mask[i],
-                       mk_job.exp_beat[i] & mk_job.exp_mask[i]
-                       ));
-              end
-            end
+          if (mk_job.sch_aborted) begin
+            // cancelled by an abort: the load stops and the window sends no carry
             eng_ing_rd_valid <= 1'b0;
             mk_state = MkFree;
+          end else begin
+            if (held && mk_rd_issued != 0) begin
+              fail($sformatf(
+                   "ctx %0d seq %0d waits for its carry during its load",
+                   mk_job.job.ctx,
+                   mk_job.job.win_seq
+                   ));
+            end
+            if (!(eng_ing_rd_valid && !eng_ing_rd_ready)) begin
+              if (mk_rd_issued < total && !held && ($urandom_range(99) < p_rd)) begin
+                eng_ing_rd_valid <= 1'b1;
+                eng_ing_rd_ctx   <= mk_job.job.ctx;
+                eng_ing_rd_addr  <= RingAddrW'(int'(mk_job.job.ring_base) + mk_rd_issued);
+              end else begin
+                eng_ing_rd_valid <= 1'b0;
+              end
+            end
+            if (mk_rd_done == total) begin
+              if (!mk_job.w.may_abort) begin
+                loads_checked++;
+                for (int i = 0; i < total; i++) begin
+                  if ((mk_rd_data[i] & mk_job.exp_mask[i]) !=
+                    (mk_job.exp_beat[i] & mk_job.exp_mask[i]))
+                    fail($sformatf(
+                         "ctx %0d seq %0d beat %0d: detectors %h, expected %h",
+                         mk_job.job.ctx,
+                         mk_job.job.win_seq,
+                         i,
+                         mk_rd_data[i] & mk_job.exp_mask[i],
+                         mk_job.exp_beat[i] & mk_job.exp_mask[i]
+                         ));
+                end
+              end
+              eng_ing_rd_valid <= 1'b0;
+              mk_state = MkFree;
+            end
           end
         end
         MkFree: begin
@@ -567,7 +611,7 @@ module tb_ingest;
             sch_ing_free_valid <= 1'b1;
             sch_ing_free       <= f;
           end
-          if (!mk_job.job.flags.aborted && !mk_job.job.flags.exp_last && carry_enable) begin
+          if (!mk_job.sch_aborted && !mk_job.job.flags.exp_last && carry_enable) begin
             build_carry(mk_job.w, mk_job.job);
             mk_delay = $urandom_range(carry_delay_max);
             mk_state = MkCarryWait;
@@ -718,14 +762,18 @@ module tb_ingest;
              cm.seq
              ));
     end
-    if (forms_seen != jobs_seen || form_q.size() != 0)
-      fail($sformatf(
-           "%s: %0d formation events for %0d jobs, %0d unmatched",
-           phase,
-           forms_seen,
-           jobs_seen,
-           form_q.size()
-           ));
+    begin
+      int unmatched = take_q.size();
+      foreach (form_ctx_q[c]) unmatched += form_ctx_q[c].size();
+      if (forms_seen != jobs_seen || unmatched != 0)
+        fail($sformatf(
+             "%s: %0d formation events for %0d jobs, %0d formations or takes unmatched",
+             phase,
+             forms_seen,
+             jobs_seen,
+             unmatched
+             ));
+    end
     if (bad_pulses != model.bad_count)
       fail($sformatf("%s: %0d bad packets counted, expected %0d", phase, bad_pulses, model.bad_count
            ));
@@ -779,12 +827,24 @@ module tb_ingest;
 
   bit pause_stim = 1'b0;
 
-  // Jobs of the context not yet loaded are aborted by the scheduler, so their
-  // detectors are not checked. A job formed ahead of its carry never gets a
-  // carry that arrives after the abort.
+  // At the abort pulse, as in the scheduler, the jobs of the context not yet
+  // loaded are aborted: they read no detectors and send no carry, and a load
+  // in progress is cancelled. Every window of the context formed before the
+  // pulse is marked with its cycle.
   function automatic void abort_pending(int c);
-    foreach (pend_q[i]) if (int'(pend_q[i].job.ctx) == c) pend_q[i].w.may_abort = 1;
-    if (mk_state == MkLoad && int'(mk_job.job.ctx) == c) mk_job.w.may_abort = 1;
+    foreach (pend_q[i]) begin
+      if (int'(pend_q[i].job.ctx) == c) begin
+        pend_q[i].w.may_abort = 1;
+        pend_q[i].sch_aborted = 1'b1;
+      end
+    end
+    if (mk_state == MkLoad && int'(mk_job.job.ctx) == c) begin
+      mk_job.w.may_abort = 1;
+      mk_job.sch_aborted = 1'b1;
+    end
+    foreach (model.ctx[c].wins[i]) begin
+      if (model.ctx[c].wins[i].abort_at < 0) model.ctx[c].wins[i].abort_at = cycle;
+    end
   endfunction
 
   task automatic do_abort(int c);
@@ -798,16 +858,59 @@ module tb_ingest;
     regs_ing_abort[c]   = 1'b1;
     @(posedge clk);
     model.abort(c);
-    abort_pending(c);
     @(negedge clk);
     regs_ing_abort[c] = 1'b0;
     pause_stim = 1'b0;
   endtask
 
+  // Writes CMD.abort of a context whatever the stream does.
+  task automatic abort_now(int c);
+    @(negedge clk);
+    regs_ing_abort_next = 1'b1;
+    @(negedge clk);
+    regs_ing_abort_next = 1'b0;
+    regs_ing_abort[c]   = 1'b1;
+    @(posedge clk);
+    model.abort(c);
+    @(negedge clk);
+    regs_ing_abort[c] = 1'b0;
+  endtask
+
+  // Raises the abort pulse of a context in the cycle of an internal event:
+  // 0, a take with no carry owed; 1, a carry end reaching the window
+  // bookkeeping; 2, the ring taking a carry's last beat.
+  task automatic abort_at_event(int c, int kind);
+    forever begin
+      @(negedge clk);
+      if (kind == 0 && dut.u_issue.state_q == 3'd1 && int'(dut.u_issue.take_ctx_q) == c &&
+          dut.u_window.walk_count_q[c] == '0)
+        break;
+      if (kind == 1 && dut.u_ring.carry_done_s1 && int'(dut.u_ring.ctx_s1) == c) break;
+      if (kind == 2 && dut.u_ring.sel_carry && dut.u_ring.carry_q.done &&
+          int'(dut.u_ring.carry_q.ctx) == c)
+        break;
+    end
+    regs_ing_abort[c] = 1'b1;
+    @(posedge clk);
+    model.abort(c);
+    @(negedge clk);
+    regs_ing_abort[c] = 1'b0;
+  endtask
+
+  task automatic wait_stalled(int cycles);
+    int stalled = 0;
+    while (stalled < cycles) begin
+      @(posedge clk);
+      if (s_axis_syn_tvalid && !s_axis_syn_tready) stalled++;
+      else stalled = 0;
+    end
+  endtask
+
   // Writes CMD.abort of a context on the edge that takes the next header, and
   // checks that tready stays low in the three cycles after the write.
   task automatic abort_at_drop(int c);
-    do @(negedge clk);
+    do
+      @(negedge clk);
     while (!(s_axis_syn_tvalid && s_axis_syn_tready && dut.u_parse.state_q == 2'd0));
     @(posedge clk);
     @(negedge clk);
@@ -821,7 +924,6 @@ module tb_ingest;
     if (s_axis_syn_tready) fail("tready high in the second cycle after an abort write");
     @(posedge clk);
     model.abort(c);
-    abort_pending(c);
     @(negedge clk);
     regs_ing_abort[c] = 1'b0;
     #1;
@@ -841,7 +943,6 @@ module tb_ingest;
     @(negedge clk);
     regs_ing_abort_next = 1'b1;
     model.abort(c);
-    abort_pending(c);
     taken_early = beats_accepted;
     @(negedge clk);
     regs_ing_abort_next = 1'b0;
@@ -1154,6 +1255,81 @@ module tb_ingest;
     checkpoint("ring full");
 
     // ----------------------------------------------------------------------
+    // windows numbered as they are formed: with no job taken and no carry
+    // back, SEQ counts every window, and each window keeps the bank of its
+    // formation and the deadline of its last tlast when it is taken late
+    set_cfg(0, 1'b1, 1, 1, 64);
+    set_cfg(1, 1'b1, 3, 2, 100);
+    p_job_ready = 0;
+    for (int r = 0; r < 9; r++) push_round(0, r, r == 0, r == 8);
+    for (int r = 0; r < 7; r++) push_round(1, r, r == 0, r == 6);
+    wait_stream();
+    wait_cycles(40);
+    for (int c = 0; c < 2; c++) begin
+      if (ing_regs_status[c].win_seq != SeqW'(model.ctx[c].seq))
+        fail($sformatf(
+             "ctx %0d: SEQ %0d with no job taken, %0d windows formed",
+             c,
+             ing_regs_status[c].win_seq,
+             model.ctx[c].seq
+             ));
+    end
+    wait_cycles(500);
+    p_job_ready = 100;
+    checkpoint("numbered at formation");
+
+    // ----------------------------------------------------------------------
+    // abort of a context whose abort event waits behind another context's
+    // round without ring room: the windows handed over meanwhile leave aborted
+    set_cfg(0, 1'b1, 4, 4, 100);
+    set_cfg(1, 1'b1, 1, 1, 64);
+    p_job_ready = 0;
+    for (int r = 0; r < 6; r++) push_round(1, r, r == 0, 1'b0);
+    wait_stream();
+    wait_cycles(40);
+    hold_free[0] = 1'b1;
+    for (int r = 0; r < 70; r++) push_round(0, r, r == 0, r == 69);
+    wait_stalled(100);
+    abort_now(1);
+    p_job_ready = 100;
+    wait_cycles(400);
+    hold_free[0] = 1'b0;
+    checkpoint("abort behind a full ring");
+
+    // ----------------------------------------------------------------------
+    // abort of a context with a full ring while no job is taken: the abort
+    // lands without waiting for room, and the next experiment's rounds are
+    // taken before any job is
+    set_cfg(2, 1'b1, 1, 1, 64);
+    p_job_ready = 0;
+    for (int r = 0; r < 140; r++) push_round(2, r, r == 0, 1'b0);
+    wait_stalled(100);
+    abort_now(2);
+    for (int r = 0; r < 3; r++) push_round(2, r, r == 0, r == 2);
+    wait_cycles(400);
+    if (pkts.q.size() != 0 || s_axis_syn_tvalid)
+      fail($sformatf("stream held after an abort at a full ring, %0d beats left", pkts.q.size()));
+    p_job_ready = 100;
+    checkpoint("abort at a full ring");
+
+    // ----------------------------------------------------------------------
+    // abort pulse against the carry walk: in the cycle of the experiment's
+    // first take, in the cycle the end of window 0's carry reaches the window
+    // bookkeeping, and in the cycle the ring takes that carry's last beat.
+    // Two experiments follow each, and every window must leave.
+    set_cfg(3, 1'b1, 2, 1, 64);
+    carry_delay_max = 100;
+    for (int kind = 0; kind < 3; kind++) begin
+      for (int r = 0; r < 6; r++) push_round(3, r, r == 0, r == 5);
+      abort_at_event(3, kind);
+      for (int x = 0; x < 2; x++) begin
+        for (int r = 0; r < 4; r++) push_round(3, r, r == 0, r == 3);
+      end
+      checkpoint($sformatf("abort against the carry walk, case %0d", kind));
+    end
+    carry_delay_max = 20;
+
+    // ----------------------------------------------------------------------
     // reset in mid-packet, then a transfer in the first cycle after reset
     push_round(0, 0, 1'b1, 1'b0);
     push_round(1, 0, 1'b1, 1'b0);
@@ -1218,7 +1394,8 @@ module tb_ingest;
         deadlines_tlast, deadlines_take, late_most, budgets_moved);
     if (deadlines_take == 0) fail("no window aborted before its take was checked");
     if (late_most < 500) fail("no window was taken long after its last round");
-    if (budgets_moved == 0) fail("no budget was written between a window's last round and its take");
+    if (budgets_moved == 0)
+      fail("no budget was written between a window's last round and its take");
     if (errors != 0) $fatal(1, "FAIL tb_ingest: %0d errors", errors);
     $display("PASS tb_ingest");
     $finish;

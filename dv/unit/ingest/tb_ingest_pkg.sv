@@ -58,6 +58,7 @@ package tb_ingest_pkg;
     bit      exp_last;
     bit      truncated;
     bit      may_abort;  // formed before a host abort
+    longint  abort_at = -1;  // cycle of the first abort pulse after its formation
   endclass
 
   class CtxModel;
