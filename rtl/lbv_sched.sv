@@ -69,8 +69,9 @@ module lbv_sched
   localparam int unsigned CtxSlots = 1 << CtxSelW;
   localparam int unsigned PtrW = (JobDepth > 1) ? $clog2(JobDepth) : 1;
   localparam int unsigned JobAddrW = CtxSelW + PtrW;
-  // A job and the newest one its context formed are at most JobDepth + 1 windows apart, so the
-  // low bits of the sequence number name a job among those of its context still waiting.
+  // A job still waiting for its decode and the window that the ingest reports waiting for its
+  // carry are fewer than 2^(TagW-1) windows apart, so the low bits of the sequence number name
+  // the job and tell whether it comes after the reported one.
   localparam int unsigned TagW = PtrW + 2;
   localparam int unsigned SolBufs = 4;
   localparam int unsigned SolW = 2;
@@ -112,6 +113,8 @@ module lbv_sched
   logic [NumCtx-1:0][JobDepth-1:0][TagW-1:0] entry_tag_q;
   logic [NumCtx-1:0][DeadlineW-1:0] head_deadline_q;  // copy of the entry at rd_ptr_q
   logic [NumCtx-1:0][TagW-1:0] head_tag_q;
+  logic [NumCtx-1:0][JobDepth-1:0] entry_first_q;  // the job starts its experiment
+  logic [NumCtx-1:0] head_first_q;
   logic [NumCtx-1:0] queue_empty;
   logic [NumCtx-1:0] queue_full;
   logic [CtxSelW-1:0] push_ctx;
@@ -171,6 +174,8 @@ module lbv_sched
             entry_deadline_q[c][head_next_ptr];
         head_tag_q[c] <= head_next_is_tail ? ing_sch_job.win_seq[TagW-1:0] :
             entry_tag_q[c][head_next_ptr];
+        head_first_q[c] <= head_next_is_tail ? ing_sch_job.flags.exp_first :
+            entry_first_q[c][head_next_ptr];
       end
     end
 
@@ -192,6 +197,7 @@ module lbv_sched
         if (push_entry) begin
           entry_deadline_q[c][e] <= ing_sch_job.deadline;
           entry_tag_q[c][e]      <= ing_sch_job.win_seq[TagW-1:0];
+          entry_first_q[c][e]    <= ing_sch_job.flags.exp_first;
         end
       end
     end : g_entry
@@ -235,10 +241,15 @@ module lbv_sched
   logic    [  CtxSlots-1:0]                head_valid_q;
   choice_t [2*CtxSlots-1:1]                node;
 
+  // The ingest reports the oldest window waiting for its carry. Every later window that does not
+  // start an experiment waits too, because the window before it cannot have committed, so a head
+  // is held when it is the reported window or comes after it without starting an experiment.
   for (genvar c = 0; c < NumCtx; c++) begin : g_head
+    logic [TagW-1:0] head_after;
     assign head_valid[c] = !queue_empty[c];
+    assign head_after = head_tag_q[c] - ing_sch_carry_seq[c][TagW-1:0];
     assign head_held[c] = ing_sch_carry_wait[c] &&
-        (ing_sch_carry_seq[c][TagW-1:0] == head_tag_q[c]);
+        ((head_after == '0) || (!head_after[TagW-1] && !head_first_q[c]));
   end : g_head
 
   always_comb begin

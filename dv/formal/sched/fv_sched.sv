@@ -244,15 +244,19 @@ module fv_sched
   end
 
   // CARRY WAITS
-  // As in the ingest: a context's newest window, pushed or about to be, may wait for its carry
-  // while the window before it has not started its commit.
+  // As in the ingest: the report names a window, pushed or about to be, whose predecessor has
+  // been pushed and has not started its commit. It is the oldest such window, so the head of
+  // the context's queue lies from one window before it to two after it: the head cannot pass
+  // the predecessor's commit, and a window after the named one is picked only once the one
+  // before it has started its decode, which ends only after the carry.
   always @(*) begin
     if (started && rst_n) begin
       for (int c = 0; c < NumCtx; c++) begin
         if (carry_wait[c]) begin
-          assume (((carry_seq[c] == SeqW'(CountW'(pushed_q[c] - 1'b1))) &&
-                   (CountW'(pushed_q[c] - committed_q[c]) >= CountW'(2))) ||
-                  ((carry_seq[c] == SeqW'(pushed_q[c])) && (pushed_q[c] != committed_q[c])));
+          assume (carry_seq[c] == SeqW'(CountW'(carry_seq[c])));
+          assume (CountW'(carry_seq[c] - committed_q[c]) != '0);
+          assume (CountW'(carry_seq[c] - committed_q[c]) <= CountW'(pushed_q[c] - committed_q[c]));
+          assume (CountW'(picked_q[c] + 1'b1 - carry_seq[c]) <= CountW'(3));
         end
       end
     end
@@ -347,13 +351,14 @@ module fv_sched
     return distance[3];
   endfunction
 
-  // A head waits for its carry when the wait names it. The pick sees that a cycle late.
+  // A head waits for its carry when the wait names it or an earlier window, because no job
+  // here starts an experiment. The pick sees that a cycle late.
   logic [NumCtx-1:0] head_held;
   logic [NumCtx-1:0] head_held_d1_q;
 
   always @(*) begin
     for (int c = 0; c < NumCtx; c++) begin
-      head_held[c] = carry_wait[c] && (carry_seq[c] == SeqW'(picked_q[c]));
+      head_held[c] = carry_wait[c] && (CountW'(picked_q[c] - carry_seq[c]) <= CountW'(2));
     end
   end
 

@@ -109,6 +109,7 @@ module tb_sched;
   int jobs_to_send = 0;
   int job_rate = 30;  // percent of free cycles that offer a job
   int ing_abort_rate = 0;  // percent of jobs the ingest forms already aborted
+  int first_rate = 50;  // percent of jobs that start an experiment
   int abort_rate = 0;  // host aborts per 10,000 cycles and context
   bit offer_abort = 0;  // an abort of an offered job's context flags it aborted, as the ingest does
   int pg_min = 3, pg_max = 40;
@@ -125,6 +126,12 @@ module tb_sched;
   // a window formed ahead of its carry. It sends no further job meanwhile.
   bit [NumCtx-1:0] carry_chain = '0;
   bit random_carry = 1;  // other contexts' waits toggle at random, naming their newest job
+  // A context on a carry walk sends jobs freely and reports the oldest job whose predecessor
+  // owes its carry, as the ingest does: the predecessor has not started its commit, is not
+  // aborted and does not end its experiment. Every later job that does not start an experiment
+  // waits too, unreported.
+  bit [NumCtx-1:0] carry_walk = '0;
+  int walk_from[NumCtx];  // jobs before this one owe no carry
   typedef enum {
     DeadlineBudget,   // formation cycle plus the context's budget, plus a base
     DeadlineConstant  // every job the same
@@ -233,6 +240,23 @@ module tb_sched;
     return recs.exists(pred) && recs[pred].commit < 0;
   endfunction
 
+  function automatic int walk_target(input int c);
+    for (int seq = walk_from[c] + 1; seq < next_seq[c]; seq++) begin
+      int pred;
+      int k;
+      pred = c * 65536 + seq - 1;
+      k = c * 65536 + seq;
+      if (!recs.exists(pred) || !recs.exists(k)) return -1;
+      if ((recs[pred].commit >= 0) || recs[pred].job.flags.aborted || recs[k].job.flags.exp_first)
+      begin
+        if (walk_from[c] == seq - 1) walk_from[c] = seq;
+        continue;
+      end
+      return seq;
+    end
+    return -1;
+  endfunction
+
   // The engine starts a window's first leg only once its detectors are read.
   function automatic bit filled(input int k);
     return recs[k].ld_take < 0 || (recs[k].ld_done >= 0 && recs[k].ld_done <= cycle);
@@ -242,17 +266,25 @@ module tb_sched;
     return carry_wait[c] && (int'(carry_seq[c]) == seq);
   endfunction
 
+  // A job waits for its carry when the report names it, or names an earlier job of its
+  // context less than eight windows back and the job does not start an experiment.
+  function automatic bit waits(input bit wait_bit, input int named, input job_t j);
+    int ahead;
+    ahead = int'(j.win_seq) - named;
+    return wait_bit && ((ahead == 0) || ((ahead > 0) && (ahead < 8) && !j.flags.exp_first));
+  endfunction
+
   // The pick sees the wait a few cycles before the job appears, so these look back.
-  function automatic bit held_any(input int c, input int seq);
+  function automatic bit held_any(input int c, input job_t j);
     for (int i = 0; i < HeldHistory; i++) begin
-      if (held_wait_q[i][c] && (int'(held_seq_q[i][c]) == seq)) return 1;
+      if (waits(held_wait_q[i][c], int'(held_seq_q[i][c]), j)) return 1;
     end
     return 0;
   endfunction
 
-  function automatic bit held_all(input int c, input int seq);
+  function automatic bit held_all(input int c, input job_t j);
     for (int i = 0; i < HeldHistory; i++) begin
-      if (!(held_wait_q[i][c] && (int'(held_seq_q[i][c]) == seq))) return 0;
+      if (!waits(held_wait_q[i][c], int'(held_seq_q[i][c]), j)) return 0;
     end
     return 1;
   endfunction
@@ -316,9 +348,9 @@ module tb_sched;
         head_first = earlier(h.job.deadline, j.job.deadline);
         pick_first = earlier(j.job.deadline, h.job.deadline);
         // a head that waits for its carry goes after every head that does not
-        head_held  = held_any(c, int'(h.job.win_seq));
-        pick_held  = held_any(int'(j.job.ctx), int'(j.job.win_seq));
-        if (held_all(int'(j.job.ctx), int'(j.job.win_seq)) && !head_held) begin
+        head_held  = held_any(c, h.job);
+        pick_held  = held_any(int'(j.job.ctx), j.job);
+        if (held_all(int'(j.job.ctx), j.job) && !head_held) begin
           fail($sformatf(
                "context %0d window %0d, waiting for its carry, went before context %0d window %0d",
                j.job.ctx,
@@ -363,7 +395,7 @@ module tb_sched;
     j.ring_base = 7'($urandom);
     j.bpr = 4'(rnd(1, 8));
     j.flags.truncated = 1'($urandom);
-    j.flags.exp_first = 1'($urandom);
+    j.flags.exp_first = (rnd(0, 99) < first_rate);
     j.flags.exp_last = 1'($urandom);
     j.flags.aborted = (rnd(0, 99) < ing_abort_rate);
     case (deadline_mode)
@@ -790,7 +822,13 @@ module tb_sched;
     held_seq_q[0]  = carry_seq;
     for (int c = 0; c < NumCtx; c++) begin
       carry_seq[c] <= SeqW'(next_seq[c] - 1);
-      if (carry_chain[c]) carry_wait[c] <= chain_ahead(c);
+      if (carry_walk[c]) begin
+        int target;
+        target = walk_target(c);
+        carry_wait[c] <= (target >= 0);
+        if (target >= 0) carry_seq[c] <= SeqW'(target);
+        if (abort[c]) walk_from[c] = next_seq[c];
+      end else if (carry_chain[c]) carry_wait[c] <= chain_ahead(c);
       else if (!random_carry) carry_wait[c] <= 0;
       else if (rnd(0, 399) == 0) carry_wait[c] <= !carry_wait[c];
     end
@@ -964,6 +1002,7 @@ module tb_sched;
     offered_jobs = 0;
     jobs_to_send = 0;
     foreach (next_seq[c]) next_seq[c] = 0;
+    foreach (walk_from[c]) walk_from[c] = 0;
     repeat (3) @(posedge clk);
     @(negedge clk);
     check("free valid in reset", free_valid, 0);
@@ -1079,6 +1118,29 @@ module tb_sched;
     carry_chain = '0;
     random_carry = 1;
     budget = '{default: 2000};
+
+    // Context 0 walks its carries with several windows formed ahead and slow commits: a job
+    // behind the one the report names waits as well and goes after the other contexts.
+    begin
+      int passes_before;
+      passes_before = carry_passes;
+      carry_walk = 4'b0001;
+      random_carry = 0;
+      budget = '{0, 3000, 3000, 3000};
+      cm_min = 40;
+      cm_max = 200;
+      job_rate = 70;
+      first_rate = 10;
+      run_phase("carry walk", 300);
+      if (carry_passes == passes_before) fail("no window went ahead of a context on a carry walk");
+      carry_walk = '0;
+      random_carry = 1;
+      budget = '{default: 2000};
+      cm_min = 1;
+      cm_max = 40;
+      job_rate = 30;
+      first_rate = 50;
+    end
 
     // Structural requests of random length under traffic.
     cm_min = 1;
