@@ -455,12 +455,14 @@ module fv_sched
         if (pushed_q[c] != popped_q[c]) begin
           assert (u_dut.head_tag_q[c] == popped_q[c][TagW-1:0]);
           assert (u_dut.head_deadline_q[c] == {deadline_q[c][popped_q[c][1:0]], 28'd0});
+          assert (!u_dut.head_first_q[c]);
         end
         for (int k = 0; k < JobDepth; k++) begin
           logic [CountW-1:0] seq;
           seq = popped_q[c] + CountW'(k);
           if (CountW'(k) < CountW'(pushed_q[c] - popped_q[c])) begin
             assert (u_dut.entry_tag_q[c][seq[PtrW-1:0]] == seq[TagW-1:0]);
+            assert (!u_dut.entry_first_q[c][seq[PtrW-1:0]]);
             assert (u_dut.entry_deadline_q[c][seq[PtrW-1:0]] == {deadline_q[c][seq[1:0]], 28'd0});
             assert (ram_job[c][seq[PtrW-1:0]].win_seq == SeqW'(seq));
             assert (ram_job[c][seq[PtrW-1:0]].ctx == CtxW'(c));
@@ -481,6 +483,10 @@ module fv_sched
       if (pg_busy_q) assert (u_dut.prep_valid_q);
       if (u_dut.prep_valid_q && u_dut.prep_skip_q) begin
         assert (u_dut.pg_done_q && !u_dut.pg_sent_q && !u_dut.ld_sent_q);
+      end
+      // A skipped job frees its ring only once the loader no longer holds a job of its context.
+      if (u_dut.prep_valid_q && u_dut.prep_skip_q && u_dut.freed_q) begin
+        assert (!(u_dut.ld_busy_q && (u_dut.ld_ctx_q == u_dut.prep_ctx_q)));
       end
       if (u_dut.prep_valid_q && !u_dut.prep_skip_q) begin
         assert (!u_dut.pg_done_q || u_dut.pg_sent_q);
