@@ -39,9 +39,10 @@ Conventions
 Window life
 -----------
 
-The ingest forms a job once its rounds are in the ring, and passes it to the
-scheduler. A job can be formed while the carry of the window before it is
-still owed, but a context has at most one such job. The scheduler picks the
+The ingest numbers a window once its rounds are in the ring, and passes it
+to the scheduler as a job. A job is passed on whether or not the carries of
+the windows before it have been applied, and only its detector reads wait
+for them. The scheduler picks the
 next job and starts its prior generation into the free prior half during the
 current decode, and the detector load into the free detector buffer at the
 same time. When the priors are done and the load is taken, the scheduler
@@ -58,15 +59,17 @@ the context's rounds can be freed. The ingest applies a free in the cycle after
 it arrives.
 
 Inside the ingest, the ring writer passes each committed round, truncation and
-abort to the window bookkeeping a cycle after it takes effect in the ring. A
+abort to the window bookkeeping a cycle after it takes effect in the ring, and
+does the same for a round of an aborted context that it drops unwritten. A
 waiting carry is held back for that cycle, so that its window lookup sees the
 event, and for one more cycle after an event of its own context, while its
 registered lookup catches up (see lbv_ingest). No new round starts in its
 place.
 
 A job flagged ``aborted`` passes every stage as a no-op, so a context's results
-stay in order. The scheduler flags a job aborted when the context was aborted
-after the job was formed and before its decode started.
+stay in order. The scheduler flags a job aborted when the abort comes after
+the ingest has handed the job over and before its decode started, and the
+ingest flags every job of the context that it hands over from the abort on.
 
 Decode start ahead of the detector load
 ---------------------------------------
@@ -452,13 +455,14 @@ lbv_ingest
    * - ``ing_sch_carry_wait``, ``ing_sch_carry_seq``
      - out
      - ``[NumCtx]``, ``[NumCtx][SeqW]``
-     - the context's newest job was formed before the carry of the window
-       before it was applied, that carry is still owed, and the job's
-       sequence number
+     - the carry of a taken window is owed, and the sequence number of the
+       window after it, which is the context's oldest window waiting for a
+       carry
    * - ``ing_regs_form_valid``, ``ing_regs_form_bank``
      - out
      - pulse, 1
-     - a window took its sequence number, and the bank it holds
+     - a window was formed and took its sequence number, and the bank it
+       holds
    * - ``eng_ing_rd_valid/ready``, ``eng_ing_rd_ctx``, ``eng_ing_rd_addr``
      - in
      - ``CtxW``, ``RingAddrW``
@@ -503,6 +507,18 @@ window is no longer a cycle behind the ring and the lookup is fresh. During a
 load that reads every cycle the carry and the rounds behind it wait for the
 load to end. Frees are not affected.
 
+An abort must never wait for ring room, so the parser keeps a flag per
+context from the abort pulse until the context's last abort event has left
+the queue. A round of a flagged context at the head of the queue is popped in
+one cycle without a ring, previous-round or information write and without a
+room check, and passed to the window bookkeeping as an arrival. A window it
+completes is formed and numbered and leaves aborted. The abort event behind
+it then lands within a few cycles and empties the ring, so the next
+experiment's rounds are taken even while no job of the context is taken.
+Rounds of other contexts still wait for their own room. The pass is one more
+term of the commit select, formed from registers beside the room bits, and
+the used counts and room bits do not see it.
+
 The parser keeps the free-running cycle count of the clean ``tlast`` beat of
 every round with the round's event. At the round's commit the ring writer
 writes it beside the schedule ID into the job information RAM, which holds 128
@@ -514,40 +530,82 @@ that is already aborted at the take reads no entry and is stamped with the
 cycle of the take. Its context's ring was emptied by the abort, so the next
 experiment's rounds may have reused its entries.
 
+A window is formed, and numbered, in the cycle in which the ring event that
+completes it lands in the window bookkeeping, however long it then waits for
+the job builder. Per context the bookkeeping keeps the rounds still needed
+for the next full window of the arriving experiment, whether a round lies
+past the next window's start, and whether the experiment can still form
+windows. A round forms a window when it is final or when it is the last one
+needed, a truncation forms a last window when a round lies past the start,
+and an abort's landing ends the experiment. The enable of the sequence
+number is therefore a compare of a few register bits. In the cycle of the
+formation the window latches its context's bit of ``regs_ing_tbl_bank`` and
+raises ``ing_regs_form_valid`` with that bank, so a window formed in the
+cycle of a swap keeps the old bank. The bank is written into a table of one
+bit per window (``NumCtx`` x 512, flops), addressed by context and the low
+nine bits of the sequence number, and read back at the take. Fewer than 512
+windows of a context are formed and not taken: the parser holds a third
+experiment until the take cursor has left one of two, and one experiment has
+at most 128 ring rounds and two passed rounds formed and not taken. The
+checker asserts the bound.
+
 The job builder takes one formed window at a time. It picks a ready context
 round-robin, registers the pick with a one-hot copy, and takes the window in
-the next cycle. The window unit's per-context updates (sequence number,
-cursor, start and ring beat) are enabled by the one-hot copy, and its output
-select by the binary one, so the round-robin search ends at a register. A
-ready window keeps its shape until it is taken, and the builder picks again
-only after the take has cleared the ready bit, so the extra cycle only delays
-the job's offer. In the cycle of the take the window gets its sequence
-number, latches its context's bit of ``regs_ing_tbl_bank`` into
-``job_t.tbl_bank`` and raises ``ing_regs_form_valid`` with that bank, so a
-window formed in the cycle of a swap keeps the old bank. An abort of the context from the pick until the job
-is handed over flags the job aborted, as the abort would have flagged it in
-the scheduler's queue. While the job is offered, an abort in a cycle without
-the take sets the flag in the next cycle, and the flag never falls. The
-offered job keeps every other field until the take. The scheduler reads the
-flag as it stands at the take, and an abort in the cycle of the take is
-caught by the scheduler's queue instead.
+the next cycle. The window unit's per-context updates (take count, cursor,
+start and ring beat) are enabled by the one-hot copy, and its output select
+by the binary one, so the round-robin search ends at a register. A ready
+window keeps its shape until it is taken, and the builder picks again only
+after the take has cleared the ready bit, so the extra cycle only delays the
+job's offer. The take cursor forms the same windows as the formation count
+from the experiment entries, and the checker asserts that every take has a
+formed window. The bank read at the take reaches ``job_t.tbl_bank`` in the
+next cycle, well before the offer.
 
-A window is taken while the carry of the window before it is still owed, but
-the next one waits until that carry has ended. The window bookkeeping keeps
-the start, ring beat and sequence number of the window taken ahead, aims the
-owed carry at it, and reports it in ``ing_sch_carry_wait`` and
-``ing_sch_carry_seq`` until the carry's last beat is applied or the context is
-aborted. The experiment of a window taken ahead stays open until then, so
-that the carry finds its tag.
+Every window of a context from its abort on leaves aborted. The window
+bookkeeping keeps a flag per context from the abort pulse until the abort
+lands, when the experiment entries are marked, and a window taken meanwhile
+leaves aborted. A further abort still on its way keeps the flag. An abort of
+the context from the pick until the job is handed over flags the job aborted,
+as the abort would have flagged it in the scheduler's queue. While the job is
+offered, an abort in a cycle without the take sets the flag in the next
+cycle, and the flag never falls. The offered job keeps every other field
+until the take. The scheduler reads the flag as it stands at the take, and an
+abort in the cycle of the take is caught by the scheduler's queue instead.
+
+Windows are taken without waiting for carries, and a carry walk follows the
+take cursor. Its carrier is the oldest taken window whose carry has not
+ended. The walk keeps per context the count of taken windows from the
+carrier on (five bits), whether the carrier owes its carry, one bit per
+taken window (16, by the low bits of its number) that says it owes none
+because it is last or aborted, and the start round, ring beat and sequence
+number of the window after the carrier, where the carry is aimed. The
+carrier moves on at the end of its carry, or at once when it owes none, and
+the window after it becomes the carrier. A carrier that is taken while the
+count is zero loads the target from the take cursor. ``ing_sch_carry_wait``
+and ``ing_sch_carry_seq`` report the target while the carrier owes its carry.
+The scheduler's queue, preparation and solution buffers keep at most 12
+windows in the walk, and the take stops short of its depth of 16 in case a
+deeper scheduler were fitted. An experiment entry is released only when the
+take cursor has finished it and the walk is empty, so while the walk holds a
+carrier the take cursor is in the carrier's experiment and the carry finds
+its tag.
+
+The abort pulse clears the walk, whatever meets it in its cycle: a take, whose
+window is then counted as owing no carry, or the end of a carry. A carry end
+that reaches the walk while the carrier owes nothing is dropped. This covers
+the last beat of a carry taken in the pulse cycle, whose end lands a cycle
+after the pulse, and no window after an abort waits for a carry that an
+aborted window never sends.
 
 The carry lookup (tag, range, presence, end of experiment and the ring beat of
 the carry's round) is registered, and the ring writer uses the answer of the
 cycle before. The carry register keeps the rounds one and two before the
-carry's round, so the range and presence tests are equality compares, and the
-ring beat of each of the three rounds is summed beside them. The answer is
-fresh when the carry kept its context, tag and round and no field of that
-context that the lookup reads changed at the edge (a take, an experiment
-switch or end, a ring event or a carry end). A carry waits for a fresh answer
+carry's round, so the range and presence tests are equality compares against
+the walk's target, and the ring beat of each of the three rounds is summed
+beside them. The answer is fresh when the carry kept its context, tag and
+round and no field of that context that the lookup reads changed at the edge
+(a take, a step of the walk, an abort pulse, an experiment switch or end, a
+ring event or a carry end). A carry waits for a fresh answer
 and keeps its priority over new rounds while it waits. The beats of one round
 share a lookup, so only the first beat of a round, and a beat after a change
 of its context, waits the extra cycle. The ingest checker asserts that the
@@ -578,7 +636,7 @@ lbv_sched
    * - ``ing_sch_carry_wait``, ``ing_sch_carry_seq``
      - in
      - ``[NumCtx]``, ``[NumCtx][SeqW]``
-     - jobs formed ahead of their carry
+     - the oldest job waiting for its carry
    * - ``regs_sch_abort``
      - in
      - ``[NumCtx]`` pulse
@@ -656,10 +714,11 @@ neither. ``FIRST_PRIOR`` counts the cycles from the first job's hand-over to
 its prior generation done.
 
 Each context has a queue of ``JobDepth`` jobs (4). The job RAM holds the jobs,
-and flops hold each entry's deadline and the low ``PtrW`` + 2 bits of its
-sequence number. A job and the newest job of its context are at most
-``JobDepth`` + 1 windows apart, so those bits name the job that
-``ing_sch_carry_seq`` reports. The ingest stamps a job's deadline from the
+and flops hold each entry's deadline, the low ``PtrW`` + 2 bits of its
+sequence number and whether it starts its experiment. A queued job lies
+between one window before and two after the window that
+``ing_sch_carry_seq`` reports, so those bits name that window and tell
+whether a job comes after it. The ingest stamps a job's deadline from the
 cycle of its last round's ``tlast`` beat and the context's ``BUDGET`` at the
 take (see lbv_ingest), so the deadline does not depend on how long the job
 waited for room in its queue. The deadline and
@@ -684,9 +743,12 @@ selects only context numbers, so a deadline is never carried through it.
 
 One job at a time is in preparation, and the next pick waits until that job's
 decode has started. The registered outcomes therefore never concern a job
-that has already been popped. A head that waits for its carry loses the pick
-to every head that does not, because its decode cannot start before the
-window it waits for is committed. A job of that kind in preparation starts
+that has already been popped. A head waits for its carry when it is the
+window that the ingest reports, or comes after it (the tag difference is
+below 2^(``TagW`` - 1)) and does not start an experiment, because the window
+before it cannot have committed. Such a head loses the pick to every head
+that does not wait, because its decode cannot start before the window it
+waits for is committed. A job of that kind in preparation starts
 its priors and its load at once, and the load holds the rounds that the
 carry reaches.
 
@@ -729,8 +791,10 @@ within three, and end a held load only after its hold falls. A
 neighbour model counts, per context, the jobs pushed, picked,
 started and committed, and keeps their deadlines. Deadlines are multiples of
 2^28, so ties, the wrap and differences of exactly 2^31 all occur. As the
-ingest does, a context may report its newest job, pushed or about to be, as
-waiting for its carry while the job before it has not started its commit.
+ingest does, a context may report a job, pushed or about to be, as waiting
+for its carry while the job before it has been pushed and has not started
+its commit, with the head of its queue from one job before the reported one
+to two after it. Every head from the reported job on counts as waiting.
 It checks:
 
 - each context's jobs start and commit in sequence, and the job started
@@ -759,8 +823,11 @@ fails from an unreachable state in which the loader's tag names a window not
 yet formed. The ingest may owe that window's carry for as long as the window
 before it has not committed, and that window, skipped and of the same
 context, waits for the held load to end before its ring free, so nothing
-moves. Note that the model's engine may end a decode while its load is still
-held, which the block's engine does not. A cover task of
+moves. Since a context may report a job older than its newest, the proof
+also needs the rule that a skipped job frees its ring only once the loader
+holds no job of its context. Note that the model's engine may end a decode
+while its load is still held, which the block's engine does not. A cover
+task of
 30 cycles reaches two commits of each context, an earliest-deadline pick of
 the higher context, a grant with a job waiting, a decode start taken while
 its load's head waits for the carry, and a pick that passes an earlier head

@@ -904,3 +904,59 @@ names for this rule, checks the experiment tag of a carry rather than the wait.
        sentence is the reviewer's. No RTL or model change.
      - ``top_decode_hold`` and ``top_abort_carry`` for the wait; the ports
        show neither the detector reads nor the carry
+
+Abort reach, abort at a full ring and numbering at formation
+-------------------------------------------------------------
+
+Windows are now numbered when they are formed, a carry walk follows the take
+cursor, every window of a context is aborted from the abort pulse on, and a
+round of an aborted context passes the ring without a write. One reviewer who
+had no part in the design worked the formation counters against the take
+cursor's window arithmetic (final rounds, truncation with and without rounds
+past the next start, W = C, rounds passed at an abort), the abort's reach for
+a window taken after the pulse and for a ``tlast`` in the write cycle, the
+pass at a full ring, and the bounds of the bank table (260 windows), of the
+walk (12) and of the scheduler's tags. Those held. The reviewer also asked
+that the rule on holding a third experiment's first round be stated at the
+ports, which Measurement rounds now does.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - I1
+     - The abort pulse meets another update of the carry walk: a take with no
+       carrier (the builder flags the job aborted, but the walk makes it a
+       carrier that owes its carry), the end of the carrier's carry reaching
+       the walk, or the ring taking the carry's last beat, whose end reaches
+       the walk a cycle after the pulse. The walk then waits for a carry that
+       no aborted window sends, or counts down from zero. Its experiment entry
+       is never released, the next experiment's windows are never taken, and
+       a third experiment's first round stops the shared stream.
+     - hang
+     - The pulse clears the walk over a take and a carry end of its own
+       cycle, a window taken in the pulse cycle owes no carry, and a carry end
+       that reaches the walk while the carrier owes none is dropped. The
+       checker asserts that the walk stays below its depth, which a count
+       down from zero breaks.
+     - ``tb_ingest`` ("abort against the carry walk": the pulse in each of
+       the three cycles, then two experiments whose windows must all leave),
+       ``a_walk_bound``
+   * - I2
+     - The proposed Scheduling text, that a window flagged aborted when it is
+       handed to the scheduler counts from the hand-over, does not match the
+       design. A window taken while the abort flag is set is stamped at the
+       take and may then wait long in the builder's offer, and a window
+       aborted after its take keeps the ``tlast`` of its newest round.
+     - low
+     - Scheduling leaves the deadline of a window that yields an aborted
+       result free, because such a window skips prior generation and decode
+       and its result is not ordered against other contexts'. The
+       architecture note gives the block's rule: a window flagged aborted at
+       the take counts from the take.
+     - ``tb_ingest`` (every deadline checked by that rule, across aborts)

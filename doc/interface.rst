@@ -113,11 +113,12 @@ taken as zero at the first round. A round is staged whole and only a clean
 context. When a round does not fit in the ring, ``tready`` stays low until the
 decode of an earlier window frees room. This blocks every context, because the
 stream is shared. Up to two rounds and one header beyond a full ring may be
-taken before ``tready`` falls. A new first round of a context is also held
-while two earlier experiments of that context each still have a window to
-form. Its header beat is taken, and ``tready`` stays low on its payload until
-the last window of one of them is formed. Windows that are formed and wait
-for decode or for their result do not hold it.
+taken before ``tready`` falls. A new first round of a context may also be
+held while two earlier experiments of that context are both unfinished. Its
+header beat is taken, and ``tready`` stays low on its payload at most until
+one of them has formed its last window and sent the results of the windows
+before it. A result stream held by the host can therefore hold a third
+experiment's first round.
 
 Bad packets
 ~~~~~~~~~~~
@@ -179,14 +180,12 @@ reset, one more every cycle) in the cycle in which ``s_axis_syn`` accepts the
 ``tlast`` beat of the newest round the window holds, plus the context's
 ``BUDGET``, modulo 2^32. The deadlines of two windows therefore differ by the
 cycles between their ``tlast`` beats plus the difference of their budgets,
-however long either waits for its sequence number.
+however long either waits for prior generation.
 
-A window that is already flagged aborted when its sequence number is
-assigned counts from the cycle of the assignment instead, because the abort
-frees the ring that held its rounds. A host abort reaches the windows once
-the rounds taken ahead of it are in the ring, and a window assigned its
-number in between can count from either. Such a window yields an aborted
-result in any case.
+The deadline of a window that yields an aborted result is not specified.
+Such a window skips prior generation and decode, so its deadline only orders
+it against the windows of other contexts, whose results are not ordered
+between contexts.
 
 Deadline a is earlier than b when ``(a - b) mod 2^32`` is at least 2^31, so
 two deadlines are ordered correctly only while they differ by less than 2^31

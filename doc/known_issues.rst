@@ -104,10 +104,10 @@ Weaknesses
 - A window that a swap of its context may have met is decoded on both
   banks, and ``top_swap_race`` accepts either result, with a context's
   windows moving to the new bank in order. The block assigns a window's
-  sequence number some cycles after the ``tlast`` of its last round (about
-  110 cycles in ``top_swap_race_sched``, at commit b6f8f2f), and the
-  specification bounds neither that delay nor the cycle of the
-  swap. A swap that may run therefore meets every held
+  sequence number a few cycles after the ``tlast`` of its last round, in the
+  cycle after the ring writer commits that round (read from the RTL, not
+  measured), and the specification bounds neither that delay nor the cycle of
+  the swap. A swap that may run therefore meets every held
   window of its contexts that no ``SEQ`` read has shown formed, and only
   the windows shown formed before the push are held to the old bank. The
   rule that a window formed in the swap's own cycle keeps the old bank is
@@ -158,10 +158,11 @@ Weaknesses
   context. ``top_deadline_tie`` builds equal deadlines in two to four
   contexts and deadlines one cycle apart both ways. Every window of a batch
   is formed before admission resumes and soon after its ``tlast``, so no
-  top-level test reaches a window formed long after its ``tlast`` behind a
-  full queue, or an abort that reaches a window before its sequence number
-  is assigned. The ingest's unit test checks every job's deadline exactly,
-  behind a held queue and across an abort. The ports do not show when a
+  top-level test reaches a window handed to the scheduler long after its
+  ``tlast`` behind a full queue. The ingest's unit test checks every job's
+  deadline exactly, behind a held queue and across an abort, by the rule of
+  the architecture note, because the specification leaves the deadline of
+  an aborted window free. The ports do not show when a
   carry is applied, so a window that waits for one is checked only not to
   pass an earlier window of another context, and its place after the others
   is not checked.
@@ -202,11 +203,10 @@ Weaknesses
   earliest (taken). Both pass. Whether the second load starts in exactly that
   cycle is not known.
 - ``top_swap_fill`` lands swaps inside the prior generation of a batch's
-  first window, and ends each batch with that window. A context's second
-  window takes its sequence number only after the carry of the first has
-  ended, and admission held by the structural update holds that carry back,
-  so a swap cannot be placed against a second window formed while admission
-  is held.
+  first window, and ends each batch with that window, so no swap meets a
+  later window of a batch formed while admission is held. The ingest's unit
+  test changes the bank selection in every cycle while windows are formed
+  and no job is taken.
 - A context enabled while a DMA load into its selected bank runs holds prior
   generation of every context until the load ends, because the schedule
   table's single-port RAMs cannot be read in a cycle of the load's writes
@@ -262,10 +262,6 @@ Weaknesses
   exactly only while admission is held, when nothing is freed. The ports do
   not show when a free happens, so a free meeting round commits in one cycle
   rests on the volume of ``top_ring_mix``. The three run in build 111 only.
-  After an abort of a context with a full ring the stream stays held until
-  admission resumes, because the abort reaches the ring behind the round
-  taken ahead of it, and the test only logs that wait, which the
-  specification does not bound.
 - ``PWL_SHIFT`` is sampled at the start of a window's prior generation, which
   the ports do not show, while the model takes it when the window is formed.
   The top-level tests therefore change it only with no window in flight
