@@ -14,7 +14,17 @@ dephasing) is not.
 Failing tests
 -------------
 
-No test of ``make ci`` fails.
+The held-offer abort tests (``top_abort_held_offer``,
+``top_abort_held_offer_two`` and their ``_000`` runs) fail on their stimulus
+check alone: "no placement found a window held before the queue". Every
+placement's own checks pass, with the aborted and normal results the model
+expects. The check counts the windows of the aborted context that a settled
+``SEQ`` read shows not yet numbered, which were the windows then held before
+the scheduler's queue. Windows are now numbered when they are formed, so
+``SEQ`` never lags the formed windows and the check cannot be met, although
+such windows still wait in the ingest until the scheduler takes them. The
+tests stay listed as known failures until the testbench finds the held
+windows another way.
 
 Missed targets
 --------------
