@@ -632,8 +632,9 @@ module lbv_bp_engine_ctl
   // ISSUE HOLD
   // The next leg starts two cycles after its restart sweep, and its first group
   // is held until the sweep reads its second-last word. The group is looked up
-  // in that cycle and issues right after the sweep's last read, when the
-  // sweep's last write is forwarded to it.
+  // in that cycle and issues right after the sweep's last read. The sweep
+  // writes that word one cycle later, so the VNU forwards the write to the
+  // first record's read, and every later read finds it in the banks.
   logic [WordW:0] hold_count;
   logic [WordW:0] hold_cycles;
 

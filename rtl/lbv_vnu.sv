@@ -85,6 +85,8 @@ module lbv_vnu
   logic       [   WordW-1:0] sweep_rd_word;
   logic                      sweep_wr_en;
   logic       [   WordW-1:0] sweep_wr_word;
+  logic                      sweep_wr_next_en;
+  logic       [   WordW-1:0] sweep_wr_next_word;
   post_word_t [NumBanks-1:0] sweep_wr_data;
   post_t      [NumBanks-1:0] sweep_wr_memory;
   gamma_t     [NumBanks-1:0] gamma;
@@ -118,6 +120,8 @@ module lbv_vnu
       .pm_vnu_rd_data       (pm_vnu_rd_data),
       .sweep_wr_en          (sweep_wr_en),
       .sweep_wr_word        (sweep_wr_word),
+      .sweep_wr_next_en     (sweep_wr_next_en),
+      .sweep_wr_next_word   (sweep_wr_next_word),
       .sweep_wr_data        (sweep_wr_data),
       .sweep_wr_memory      (sweep_wr_memory),
       .eng_vnu_osd          (eng_vnu_osd),
@@ -136,9 +140,9 @@ module lbv_vnu
   );
 
   // BANK PORTS
-  // A sweep reads from the cycle of the last pipeline write on, and its last
-  // write shares a cycle with the next leg's first read, so the ports are
-  // never wanted by both. The post-processor steps run with the pipeline empty.
+  // A sweep reads from the cycle of the last pipeline write on, and the next
+  // leg's first read follows the sweep's last read, so the ports are never
+  // wanted by both. The post-processor steps run with the pipeline empty.
   // In a pass a bank writes only where the write network carried a marked lane.
   logic wr_pass;
 
@@ -205,6 +209,33 @@ module lbv_vnu
     end
   end
 
+  // RESTART FORWARD
+  // A restarted leg's first record reads its banks in the cycle after the
+  // sweep's last read, one cycle before the sweep writes that word. A slot
+  // whose sweep write is due next cycle takes the written P in the multiply
+  // stage instead of the bank's old word. The match is registered here, so
+  // only a select sits behind the read data. Such a read is always a first
+  // iteration outside a pass, which uses neither the tag nor the memory term.
+  logic [NumBanks-1:0] forward_s1;
+
+  if (HasRelay) begin : g_forward
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        forward_s1 <= '0;
+      end else begin
+        for (int unsigned b = 0; b < NumBanks; b++) begin
+          forward_s1[b] <= eng_vnu_rd_valid && eng_vnu_rd_bank[b].valid && sweep_wr_next_en &&
+              (eng_vnu_rd_bank[b].word == sweep_wr_next_word);
+        end
+      end
+    end
+  end else begin : g_no_forward
+    logic unused_forward;
+
+    assign unused_forward = ^{sweep_wr_next_en, sweep_wr_next_word};
+    assign forward_s1 = '0;
+  end
+
   // MEMORY TERM, MULTIPLY STAGE (t+1)
   logic                 valid_s2;
   logic                 pass_s2;
@@ -228,7 +259,7 @@ module lbv_vnu
       pass_s2 <= pass_s1;
       for (int unsigned b = 0; b < NumBanks; b++) begin
         bank_valid_s2[b] <= bank_valid_s1[b];
-        post_s2[b]       <= pm_vnu_rd_data[b].post;
+        post_s2[b]       <= forward_s1[b] ? sweep_wr_data[b].post : pm_vnu_rd_data[b].post;
         mark_s2[b]       <= pm_vnu_rd_data[b].tag == parity_s1;
       end
     end

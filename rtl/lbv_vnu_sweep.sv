@@ -27,6 +27,8 @@ module lbv_vnu_sweep
     input  post_word_t  [NumBanks-1:0] pm_vnu_rd_data,
     output logic                       sweep_wr_en,
     output logic        [   WordW-1:0] sweep_wr_word,
+    output logic                       sweep_wr_next_en,
+    output logic        [   WordW-1:0] sweep_wr_next_word,
     output post_word_t  [NumBanks-1:0] sweep_wr_data,
     output post_t       [NumBanks-1:0] sweep_wr_memory,
     // post-processor steps
@@ -180,9 +182,10 @@ module lbv_vnu_sweep
   // P and M are written in the export stage, two cycles after the read. The
   // restart product is registered on the way, because the bank read, the
   // product, the sum and the saturation do not fit one cycle. The next leg's
-  // first record reads its banks in the cycle of the last write and takes it
-  // through the forwarding path. Each word is read once, so the forwarding path
-  // never hands a new value to the sweep itself.
+  // first record may read the last word in the cycle before its write, so the
+  // data stage's write is announced (sweep_wr_next_*) and the VNU forwards the
+  // written P to that read. Each word is read once, so neither path ever hands
+  // a new value to the sweep itself.
   logic                 write_s2;
   post_t [NumBanks-1:0] memory_s2;
   llr_t  [NumBanks-1:0] prior_s2;
@@ -216,6 +219,8 @@ module lbv_vnu_sweep
 
   assign sweep_wr_en = write_s2;
   assign sweep_wr_word = word_s2;
+  assign sweep_wr_next_en = write_s1;
+  assign sweep_wr_next_word = word_s1;
   assign sweep_wr_memory = memory_s2;
 
   always_comb begin

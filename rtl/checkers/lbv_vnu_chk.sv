@@ -17,6 +17,7 @@ module lbv_vnu_chk
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                    sweep_active,
     input logic                    sweep_wr_en,
+    input logic                    sweep_wr_next_en,
     input logic                    cnp_vnu_valid,
     input lane_rd_t [NumBanks-1:0] vnu_rdn_bank,
     input logic                    vnu_pg_rd_en,
@@ -77,10 +78,11 @@ module lbv_vnu_chk
   a_done_after_start :
   assert property (@(posedge clk) disable iff (!rst_n) vnu_eng_sweep.done |-> sweep_busy);
 
-  // A sweep's first read may meet the last pipeline write, and its last write
-  // the next leg's first read. The bank forwarding path serves both. The
-  // memory-value banks do not forward, and a leg's first iteration does not
-  // read them.
+  // A sweep's first read may meet the last pipeline write, which the bank
+  // forwarding path serves. The next leg's first read may come one cycle
+  // before the sweep's last write, and the restart forward serves it only on
+  // a first-iteration read outside a pass. The memory-value banks do not
+  // forward, and a leg's first iteration does not read them.
   a_sweep_reads_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
       (sweep_active || eng_vnu_sweep.start) |-> !eng_vnu_rd_valid);
@@ -92,6 +94,10 @@ module lbv_vnu_chk
 
   a_no_write_clash :
   assert property (@(posedge clk) disable iff (!rst_n) sweep_wr_en |-> !eng_vnu_wr_valid);
+
+  a_forward_first_iter :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eng_vnu_rd_valid && sweep_wr_next_en |-> eng_vnu_first_iter && (eng_vnu_pass == PassNone));
 
   a_no_memory_read_in_sweep_write :
   assert property (@(posedge clk) disable iff (!rst_n)
