@@ -59,9 +59,13 @@ module lbv_bp_engine_chk
   // Leg gap, from the last issue of a leg to the first issue of the leg that
   // its restart sweep starts. A leg without issue (an iteration limit of 0)
   // leaves the gap after it unmeasured. Below GapMinWords the next leg's own
-  // start, through the graph store's fetch, sets the gap instead of the sweep.
+  // record fetch can set the gap instead of the sweep. Its first check waits
+  // for three records or the end of fetch, and with three phases and one
+  // record per iteration the sequencer yields a record every four cycles, so
+  // the first issue can come 17 cycles after the leg start, LatPipe + 18
+  // cycles after the last issue of the leg before.
   localparam int unsigned GapW = 16;
-  localparam int unsigned GapMinWords = 12;
+  localparam int unsigned GapMinWords = 18;
 
   logic [GapW-1:0] idle_cycles;  // since the last issue
   logic            gap_armed;
