@@ -12,10 +12,14 @@ module tb_engine;
   localparam int unsigned Phases = 2;
   localparam int unsigned Rounds = 3;
   localparam int unsigned BigRounds = 20;  // a window that does not fit the banks
-  localparam int unsigned Templates = 2;
+  localparam int unsigned Templates = 5;
   localparam int unsigned LegWords = 33;
   localparam int unsigned DecodeHold = 60;  // head hold of the decode count case
   localparam int SweepDoneLag = 2;  // last prior read to the sweep's done
+  localparam int unsigned RelayWords = 16;  // one-round windows of the restart case
+  localparam int unsigned RelayLegs = 4;
+  localparam int unsigned RelayIter = 3;
+  localparam int unsigned SmallWords = 2;  // windows whose record fetch sets the leg gap
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -62,6 +66,9 @@ module tb_engine;
   logic      [    NumBanks-1:0] sol_wr_bits;
   events_t                      events;
   logic                         osd_enable;
+  logic                         relay_enable;
+  logic      [        LegW-1:0] relay_legs;
+  logic      [        LegW-1:0] relay_solutions;
 
   lbv_bp_engine #(
       .NumCtx    (NumCtx),
@@ -78,9 +85,9 @@ module tb_engine;
       .regs_eng_tmpl           (tmpl_dir),
       .regs_eng_alpha          (alpha),
       .regs_eng_beta           (beta),
-      .regs_eng_relay_enable   (1'b0),
-      .regs_eng_relay_legs     ('0),
-      .regs_eng_relay_solutions(LegW'(1)),
+      .regs_eng_relay_enable   (relay_enable),
+      .regs_eng_relay_legs     (relay_legs),
+      .regs_eng_relay_solutions(relay_solutions),
       .regs_eng_osd_enable     (osd_enable),
       .regs_eng_osd_grow       (1'b0),
       .sch_eng_load_valid      (load_valid),
@@ -156,7 +163,9 @@ module tb_engine;
 
   // Builds the rows of one template group by group. Banks are never reused
   // inside a group, so the rows of a group have disjoint supports.
-  task automatic build_template(input int t, input int groups, input bit offsets);
+  // A records count of 0 draws one or two records per group.
+  task automatic build_template(input int t, input int groups, input bit offsets,
+                                input int records = 0);
     int slots[NumCnp];
     int det;
     for (int k = 0; k < NumCnp; k++) slots[k] = 0;
@@ -168,7 +177,8 @@ module tb_engine;
       bit busy[2][NumCnp];
       for (int b = 0; b < NumBanks; b++) used[b] = 1'b0;
       free_banks = NumBanks;
-      grp.records = ($urandom_range(9, 0) < 4) ? 2 : 1;
+      if (records != 0) grp.records = records;
+      else grp.records = ($urandom_range(9, 0) < 4) ? 2 : 1;
       grp.first_row = rows_of[t].size();
       for (int r = 0; r < 2; r++) for (int k = 0; k < NumCnp; k++) busy[r][k] = 1'b0;
       for (int r = 0; r < grp.records; r++) begin
@@ -393,16 +403,16 @@ module tb_engine;
     end
   endtask
 
-  task automatic write_leg(input int bad_word);
+  task automatic write_leg(input int bad_word, input int entry = 0, input int limit = 9);
     for (int k = 0; k < LegWords; k++) begin
       logic [31:0] data;
       data = '0;
       if (k < LegWords - 1) begin
         for (int i = 0; i < 4; i++) data[8*i+:GammaW] = GammaW'(gamma_of[4*k+i]);
       end else begin
-        data = 32'd9;
+        data = 32'(limit);
       end
-      table_write(TblLeg, 0, k, data, k == LegWords - 1, k == bad_word);
+      table_write(TblLeg, entry, k, data, k == LegWords - 1, k == bad_word);
     end
     table_flush();
   endtask
@@ -430,18 +440,29 @@ module tb_engine;
   endtask
 
   // WINDOW LAYOUT
+  // Windows of win_rounds rounds in win_phases phases. Round 0 takes template
+  // 0 and every other round template 1, unless a case sets round_template.
+  int win_rounds = Rounds;
+  int win_phases = Phases;
+  int round_template[Rounds] = '{0, 1, 1};
+
   function automatic int template_of(input int j, input int rounds);
-    // round 0 of a window takes template 0, every other round template 1
-    return (j == 0) ? 0 : 1;
+    return round_template[j];
   endfunction
 
-  function automatic logic [NumPositions*TmplW-1:0] position_map();
+  // The template of a window's round 0, of its odd rounds and of its later even rounds
+  function automatic logic [NumPositions*TmplW-1:0] position_map(input int first, input int odd,
+                                                                 input int even);
     logic [NumPositions*TmplW-1:0] map;
     map = '0;
     for (int p = 0; p < NumPositions; p++) begin
       int start_kind;
+      int t;
       start_kind = (p % 9) / 3;
-      map[p*TmplW+:TmplW] = TmplW'((start_kind == 0) ? 1 : 0);
+      if (start_kind != 0) t = first;
+      else if (p >= 9) t = odd;
+      else t = even;
+      map[p*TmplW+:TmplW] = TmplW'(t);
     end
     return map;
   endfunction
@@ -463,6 +484,8 @@ module tb_engine;
     bit aborted;
     bit layout_error;
     int words;
+    int legs;
+    int weight;
     int alpha;
     int beta;
     int prior[SlotWords][NumBanks];
@@ -504,7 +527,7 @@ module tb_engine;
   function automatic int block_base(input int j);
     int base;
     base = 0;
-    for (int i = 0; i < j; i++) base += words_of[template_of(i, Rounds)];
+    for (int i = 0; i < j; i++) base += words_of[template_of(i, win_rounds)];
     return base;
   endfunction
 
@@ -526,9 +549,9 @@ module tb_engine;
       end
     end
     total_rows = 0;
-    for (int j = 0; j < Rounds; j++) begin
-      total_rows += rows_of[template_of(j, Rounds)].size();
-      for (int i = 0; i < rows_of[template_of(j, Rounds)].size(); i++) begin
+    for (int j = 0; j < win_rounds; j++) begin
+      total_rows += rows_of[template_of(j, win_rounds)].size();
+      for (int i = 0; i < rows_of[template_of(j, win_rounds)].size(); i++) begin
         cs_t blank;
         blank = '{default: 0};
         state[j].push_back(blank);
@@ -539,17 +562,17 @@ module tb_engine;
     iterations = 0;
     for (int it = 0; it < MaxIter && !converged; it++) begin
       int next_group[Rounds];
-      for (int j = 0; j < Rounds; j++) next_group[j] = 0;
+      for (int j = 0; j < win_rounds; j++) next_group[j] = 0;
       iterations++;
-      for (int p = 0; p < Phases && !converged; p++) begin
+      for (int p = 0; p < win_phases && !converged; p++) begin
         bit any;
         do begin
           any = 1'b0;
-          for (int j = p; j < Rounds && !converged; j += Phases) begin
+          for (int j = p; j < win_rounds && !converged; j += win_phases) begin
             int t;
             group_t grp;
             int order[$];
-            t = template_of(j, Rounds);
+            t = template_of(j, win_rounds);
             if (next_group[j] >= groups_of[t].size()) continue;
             any = 1'b1;
             grp = groups_of[t][next_group[j]];
@@ -705,9 +728,9 @@ module tb_engine;
 
     // mark pass
     residual_rows = 0;
-    for (int j = 0; j < Rounds; j++) begin
+    for (int j = 0; j < win_rounds; j++) begin
       int t;
-      t = template_of(j, Rounds);
+      t = template_of(j, win_rounds);
       foreach (rows_of[t][i]) begin
         row_t row;
         row = rows_of[t][i];
@@ -744,9 +767,9 @@ module tb_engine;
     end
 
     // gather
-    for (int j = 0; j < Rounds; j++) begin
+    for (int j = 0; j < win_rounds; j++) begin
       int t;
-      t = template_of(j, Rounds);
+      t = template_of(j, win_rounds);
       foreach (rows_of[t][i]) begin
         row_t               row;
         logic [OsdCols-1:0] cols;
@@ -836,13 +859,23 @@ module tb_engine;
   end
 
   // SOLUTION STORE
+  // A swap exchanges the spare's words with the named buffer's.
   logic [NumBanks-1:0] sol_mem[4][SlotWords];
+  logic [NumBanks-1:0] sol_spare[SlotWords];
   int sol_writes[4];
 
   always @(posedge clk) begin
-    if (sol_wr_en) begin
+    if (sol_wr_en && sol_wr_spare) begin
+      sol_spare[sol_wr_word] <= sol_wr_bits;
+    end else if (sol_wr_en) begin
       sol_mem[sol_wr_buf][sol_wr_word] <= sol_wr_bits;
       sol_writes[sol_wr_buf] <= sol_writes[sol_wr_buf] + 1;
+    end
+    if (sol_swap_valid) begin
+      for (int w = 0; w < SlotWords; w++) begin
+        sol_mem[sol_swap_buf][w] <= sol_spare[w];
+        sol_spare[w] <= sol_mem[sol_swap_buf][w];
+      end
     end
   end
 
@@ -873,7 +906,7 @@ module tb_engine;
     job = '0;
     job.ctx = big ? 3'd1 : 3'd0;
     job.win_seq = 16'(n);
-    job.rounds = RoundCntW'(big ? BigRounds : Rounds);
+    job.rounds = RoundCntW'(big ? BigRounds : win_rounds);
     job.commit = RoundCntW'(1);
     job.ring_base = RingAddrW'((n * 13) % RingBeats);
     job.bpr = BprW'(Bpr);
@@ -893,7 +926,9 @@ module tb_engine;
     win.osd_overflow = 1'b0;
     win.osd_failed = 1'b0;
     win.osd_flips = 0;
-    win.words = win.layout_error ? SlotWords : block_base(Rounds);
+    win.words = win.layout_error ? SlotWords : block_base(win_rounds);
+    win.legs = 1;
+    win.weight = 0;
     win.alpha = (n % 3 == 0) ? 16 : random_in(8, 31);
     win.beta = (n % 3 == 0) ? 0 : random_in(0, 3);
     // kind 0: random syndrome; kind 1: all zero; kind 2: syndrome of a sparse error;
@@ -915,9 +950,9 @@ module tb_engine;
         error_slots.push_back(block_base(1 - row.offset[0]) + row.word[0]);
         error_slots.push_back(row.bank[0]);
       end
-      for (int j = 0; j < Rounds; j++) begin
+      for (int j = 0; j < win_rounds; j++) begin
         int t;
-        t = template_of(j, Rounds);
+        t = template_of(j, win_rounds);
         foreach (rows_of[t][i]) begin
           for (int e = 0; e < rows_of[t][i].edges; e++) begin
             for (int x = 0; x < error_slots.size(); x += 2) begin
@@ -1047,8 +1082,9 @@ module tb_engine;
           post_errors++;
           if (post_errors < report_limit)
             $error(
-                "window %0d bank %0d word %0d: P %0d tag %b expected %0d tag %b",
+                "window %0d leg %0d bank %0d word %0d: P %0d tag %b expected %0d tag %b",
                 done_count,
+                u_dut.u_ctl.relay_ctl_leg,
                 b,
                 w,
                 int'($signed(
@@ -1058,6 +1094,39 @@ module tb_engine;
                 windows[done_count].final_post[w][b],
                 windows[done_count].final_tag[w][b]
             );
+        end
+      end
+    end
+  end
+
+  // LEG GAP
+  // Cycles from a leg's last issue to the first issue of the leg that its
+  // restart sweep starts, and bank reads of a word whose restart write is
+  // still in the sweep's data stage.
+  int leg_gap_max = 0;
+  int early_reads = 0;
+  int gap_idle = 0;
+  bit gap_armed = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_dut.gs_eng_issue_valid) begin
+        if (gap_armed && gap_idle + 1 > leg_gap_max) leg_gap_max = gap_idle + 1;
+        gap_idle  = 0;
+        gap_armed = 1'b0;
+      end else begin
+        gap_idle++;
+      end
+      if (u_dut.eng_vnu_sweep.start) begin
+        gap_armed = u_dut.eng_vnu_sweep.leg_end && u_dut.eng_vnu_sweep.restart && !gap_armed;
+      end
+      if (u_dut.gs_eng_issue_valid && u_dut.u_vnu.u_sweep.write_s1) begin
+        for (int b = 0; b < NumBanks; b++) begin
+          if (u_dut.gs_eng_issue.bank[b].valid &&
+              u_dut.gs_eng_issue.bank[b].word == u_dut.u_vnu.u_sweep.word_s1) begin
+            early_reads++;
+            break;
+          end
         end
       end
     end
@@ -1136,8 +1205,9 @@ module tb_engine;
       expect_sum.osd_failed = win.osd_failed;
       expect_sum.graph_error = win.layout_error || win.graph_error;
       expect_sum.iterations = IterW'(win.iterations);
-      expect_sum.legs = (win.aborted || win.layout_error) ? LegW'(0) : LegW'(1);
+      expect_sum.legs = (win.aborted || win.layout_error) ? LegW'(0) : LegW'(win.legs);
       expect_sum.parity_error = win.parity_error;
+      expect_sum.weight = WeightW'(win.weight);
       if (done_sum !== expect_sum) begin
         errors++;
         $error("window %0d: summary %p expected %p", n, done_sum, expect_sum);
@@ -1169,13 +1239,65 @@ module tb_engine;
     end
   end
 
+  job_t jobs[$];
+
+  // RELAY CASES
+  // Windows of the given layout, run with the relay on. Each leg's limit is
+  // the context's. A window that leg 0 leaves unconverged runs every leg. With
+  // more solutions wanted than legs a converged window runs them all too, and
+  // commits leg 0's solution with its weight.
+  task automatic relay_case(input int count, input int rounds, input int templates[Rounds],
+                            input int phases, input int limit, input int solutions,
+                            input int min_restarted);
+    int restarted;
+    win_rounds = rounds;
+    win_phases = phases;
+    round_template = templates;
+    MaxIter = limit;
+    for (int e = 0; e <= RelayLegs; e++) write_leg(-1, e, limit);
+    cfg[0].rounds = RoundCntW'(rounds);
+    cfg[0].phases = 2'(phases);
+    cfg[0].max_iter = IterW'(limit);
+    cfg[0].pos_map = position_map(templates[0], templates[1], templates[2]);
+    restarted = 0;
+    for (int k = 0; k < count; k++) begin
+      int n;
+      n = jobs.size();
+      jobs.push_back(make_job(n, 1'b0, 1'b0));
+      prepare_window(n, jobs[n], 0);
+      if (!windows[n].converged || solutions > RelayLegs) begin
+        windows[n].legs = RelayLegs + 1;
+        windows[n].iterations = windows[n].iterations * (RelayLegs + 1);
+        restarted++;
+      end
+      if (windows[n].converged && solutions > RelayLegs) begin
+        for (int w = 0; w < windows[n].words; w++) begin
+          for (int b = 0; b < NumBanks; b++) begin
+            if (windows[n].decision[w][b]) windows[n].weight += windows[n].prior[w][b];
+          end
+        end
+      end
+      detector_load(jobs[n], n % 2, n);
+      offer_start(jobs[n], n);
+      while (done_count <= n) begin
+        @(posedge clk);
+      end
+      #1;
+    end
+    $display("relay: %0d of %0d windows of %0d words ran %0d legs", restarted, count,
+             block_base(rounds), RelayLegs + 1);
+    if (restarted < min_restarted) begin
+      errors++;
+      $error("relay: too few windows restarted");
+    end
+  endtask
+
   // SEQUENCE
   initial begin
     int kinds[$];
     bit aborted_of[$];
     bit big_of[$];
     int delay_of[$];
-    job_t jobs[$];
     int seed;
     seed = 32'h0e09_1e55;
     void'($value$plusargs("graph_seed=%d", seed));
@@ -1203,6 +1325,9 @@ module tb_engine;
     alpha = '0;
     beta = '0;
     osd_enable = 1'b0;
+    relay_enable = 1'b0;
+    relay_legs = '0;
+    relay_solutions = LegW'(1);
     for (int i = 0; i < 4; i++) sol_writes[i] = 0;
 
     // graph: one-word first round, two-word later rounds with back-offsets
@@ -1231,10 +1356,10 @@ module tb_engine;
       cfg[c].dets = 10'(Dets);
       cfg[c].phases = 2'(Phases);
       cfg[c].max_iter = IterW'(MaxIter);
-      cfg[c].pos_map = position_map();
+      cfg[c].pos_map = position_map(0, 1, 1);
     end
     tmpl_dir = '0;
-    for (int t = 0; t < Templates; t++) begin
+    for (int t = 0; t < 2; t++) begin
       tmpl_dir[t].rec_base = RecW'(rec_base_of[t]);
       tmpl_dir[t].rec_count = RecW'(rec_count_of[t]);
       tmpl_dir[t].words = WordW'(words_of[t]);
@@ -1494,6 +1619,80 @@ module tb_engine;
       end
     end
     osd_enable = 1'b0;
+    repeat (5) @(posedge clk);
+
+    // RELAY RESTARTS
+    // Every leg has gamma 0 and the context's iteration limit, so a restarted
+    // leg decodes exactly as leg 0 and the single-leg model gives the result.
+    // The first windows are of one round on a template of RelayWords words, so
+    // that the restart sweep and not the record fetch sets each leg's first
+    // issue, and the template's first record names the window's last word.
+    // Leg 0 mostly fails there, and a window that fails runs every leg and
+    // commits the last leg's decisions.
+    #1;
+    begin
+      bit placed;
+      words_of[2] = RelayWords;
+      build_template(2, 6, 1'b0);
+      placed = 1'b0;
+      for (int i = 0; i < groups_of[2][0].rows && !placed; i++) begin
+        for (int e = 0; e < rows_of[2][i].edges && !placed; e++) begin
+          if (rows_of[2][i].rec[e] == 0) begin
+            rows_of[2][i].word[e] = RelayWords - 1;
+            placed = 1'b1;
+          end
+        end
+      end
+      if (!placed) $fatal(1, "FAIL tb_engine: no edge in the first record of template 2");
+      words_of[3] = SmallWords;
+      build_template(3, 1, 1'b0, 1);
+      words_of[4] = 1;
+      build_template(4, 0, 1'b0);
+      for (int t = 2; t < Templates; t++) begin
+        build_records(t);
+        tmpl_dir[t].rec_base = RecW'(rec_base_of[t]);
+        tmpl_dir[t].rec_count = RecW'(rec_count_of[t]);
+        tmpl_dir[t].words = WordW'(words_of[t]);
+        tmpl_dir[t].rows = RowW'(rows_of[t].size());
+        tmpl_dir[t].cs_words = CsSlotW'(cs_words_of[t]);
+      end
+      for (int i = rec_base_of[2]; i < record_count; i++) write_record(i, -1);
+      table_flush();
+      for (int b = 0; b < NumBanks; b++) gamma_of[b] = 0;
+      relay_enable = 1'b1;
+      relay_legs = LegW'(RelayLegs);
+      leg_gap_max = 0;
+      relay_case(6, 1, '{2, 1, 1}, Phases, RelayIter, 1, 3);
+      $display("relay, %0d words: largest leg gap %0d cycles, %0d reads before a restart write",
+               RelayWords, leg_gap_max, early_reads);
+      if (leg_gap_max != RelayWords + LatPipe) begin
+        errors++;
+        $error("relay: leg gap %0d cycles over %0d words", leg_gap_max, RelayWords);
+      end
+      if (early_reads == 0) begin
+        errors++;
+        $error("relay: no restarted leg read a word before its sweep wrote it");
+      end
+
+      // The record fetch sets the gap: one record per iteration in three
+      // phases, in round 0 with a limit of three and in round 2 after two
+      // empty rounds with a limit of four. Five solutions are wanted, so every
+      // leg runs and a converged leg 0 is weighed and kept.
+      leg_gap_max = 0;
+      relay_solutions = LegW'(5);
+      relay_case(3, 1, '{3, 1, 1}, 3, 3, 5, 0);
+      relay_case(3, 3, '{4, 4, 3}, 3, 4, 5, 0);
+      $display("relay, up to %0d words: largest leg gap %0d cycles", 2 + SmallWords,
+               leg_gap_max);
+      relay_enable = 1'b0;
+      relay_solutions = LegW'(1);
+      win_rounds = Rounds;
+      win_phases = Phases;
+      round_template = '{0, 1, 1};
+      cfg[0].rounds = RoundCntW'(Rounds);
+      cfg[0].phases = 2'(Phases);
+      cfg[0].pos_map = position_map(0, 1, 1);
+    end
     repeat (5) @(posedge clk);
 
     expected_windows = 0;
