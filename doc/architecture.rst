@@ -1029,7 +1029,8 @@ Inside the engine:
   banks and the gamma of the running leg), forms P_new and the flips on the
   lane side, and runs the sweep: it loads priors, exports signs to the
   solution store and, with the relay built in, forms the weight and the
-  restart values.
+  restart values. It forwards a restart write that is due in the next cycle
+  to a pipeline read of the same word (see ``lbv_relay``).
 - ``lbv_relay`` sequences the legs of a window (see below). Without the relay
   (``HasRelay = 0``) the controller runs one leg and commits it as it ends.
 - ``lbv_conv`` takes the flips, the row results and the delayed row controls
@@ -1534,16 +1535,22 @@ earlier solution stands. A graph error ends the window at once and exports the
 stopped leg.
 
 The sweep overlaps both legs. Its first read shares a cycle with the last
-bank write of the leg before, and its last write shares a cycle with the first
-bank read of the leg after, and the bank forwarding path serves both. P and M
+bank write of the leg before, which the bank forwarding path serves. P and M
 are written two cycles after they are read: the restart product is
 registered after the bank read, and the sum and the saturation sit before the
 bank write. The next leg starts
 two cycles after the sweep, while the sweep still runs, and the controller
 holds its first group (``eng_gs_issue_hold``) until the sweep reads its
 second-last word. A held group is neither looked up nor checked, so it issues
-two cycles after the hold ends. The memory-value banks do not forward, and a
-leg reads them only from its second iteration on.
+two cycles after the hold ends, in the cycle after the sweep's last read and
+one cycle before the sweep writes that word. The sweep therefore names the
+word in its data stage (``sweep_wr_next_*``), the VNU registers a match
+against each bank's read word, and a matching read takes the written P in
+the multiply stage in place of the bank's old word. Such a read is always a
+first-iteration read outside a pass, so neither the tag nor the memory term
+is needed. A read one cycle later meets the write in the bank forwarding
+path. The memory-value banks do not forward, and a leg reads them only from
+its second iteration on.
 
 .. list-table:: Leg timing, from the leg's last issue in cycle t
    :header-rows: 1
@@ -1565,21 +1572,25 @@ leg reads them only from its second iteration on.
    * - t + ``LatPipe`` + ``words`` - 2
      - hold ends, and the first group is looked up
    * - t + ``LatPipe`` + ``words``
-     - first issue of the next leg
+     - first issue of the next leg, its bank read given the last word's
+       restart value by the VNU
    * - t + ``LatPipe`` + ``words`` + 1
-     - the sweep's last write, forwarded to the first record's bank read;
-       sweep done, and the weight three cycles later
+     - the sweep's last write and done, and the weight three cycles later
 
 The gap from a leg's last issue to the next leg's first issue is therefore
 ``words`` + ``LatPipe`` cycles, 179 cycles for a full-size window of 160
-words. In a window of fewer than about ten words the next leg's own fetch
-takes longer than the sweep, and sets the gap. The engine's checker asserts
-a gap of at most ``LatPipe`` + max(``words``, 12) on every restart. The
-largest gaps printed were 35 cycles over 16 words
-(``make build/top/pass.top_relay_cols2048``, 128 restarts) and 29 cycles over
-8 words (``make build/top/pass.top_relay_bb144``). The relay case of 3 words
-(``make build/top/pass.dir_relay_late_leg``) gives 29, two cycles more than
-before a leg's first check waited for three records in the record FIFO.
+words. In a window of fewer than 18 words the next leg's own record fetch can
+take longer than the sweep and set the gap. The leg's first check waits for
+three records in the record FIFO or for the end of fetch, and with three
+phases and one record per iteration the sequencer gives one record every four
+cycles, so the first issue can come 17 cycles after the leg start, a gap of
+``LatPipe`` + 18. The engine's checker asserts a gap of at most ``LatPipe`` +
+max(``words``, 18) on every restart. The engine's unit test measures 35
+cycles over 16 words, 35 over 2 words (one record per iteration in round 0,
+limit 3) and 37 over 4 words (the record in round 2 after two empty rounds,
+limit 4). Of the top-level relay tests, ``top_relay_cols2048`` prints 35
+cycles over 16 words (128 restarts), ``top_relay_bb144`` 29 over 8 words and
+``dir_relay_equal_weight`` 31 over 1 word.
 
 A leg that ends while the sweep before it still runs, or before that sweep's
 weight is out, waits for both, so the relay always takes the weight of the
