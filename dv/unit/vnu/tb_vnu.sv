@@ -345,6 +345,9 @@ module tb_vnu;
   bit weight_due;
   int weight_expected;
   bit raw_stale;  // the build without relay loaded priors where the restart wrote
+  int directed_word = -1;
+  int directed_post[NumBanks];
+  int early_reads;  // reads of a word in the cycle before its restart write
 
   // lane expectations for the next cycle
   bit lane_pending;
@@ -497,6 +500,29 @@ module tb_vnu;
       end
     end
     if (issued.exists(cycle - Lat)) issued.delete(cycle - Lat);
+
+    // a directed read of every bank of one word, expecting directed_post
+    if (directed_word >= 0) begin
+      rec.valid = 1'b1;
+      rec.kill = 1'b0;
+      rec.tag = parity;
+      rd_valid = 1'b1;
+      first_iter = first;
+      iter_parity = parity;
+      for (int b = 0; b < NumBanks; b++) begin
+        rec.bank_valid[b] = 1'b1;
+        rec.word[b] = directed_word;
+        rec.expect_post[b] = directed_post[b];
+        rec.expect_raw[b] = directed_post[b];
+        rec.expect_sign[b] = (directed_post[b] < 0);
+        rec.new_post[b] = $urandom_range(1022, 0) - 511;
+        busy_until[b][directed_word] = cycle + Lat;
+        rd_bank[b].valid = 1'b1;
+        rd_bank[b].word = WordW'(directed_word);
+      end
+      issued[cycle] = rec;
+      return;
+    end
 
     rec.valid = allow_issue && ($urandom_range(9, 0) < 8);
     rec.kill = ($urandom_range(15, 0) == 0);
@@ -777,8 +803,11 @@ module tb_vnu;
 
   // Leg-end sweep: the solution goes to the spare buffer and is weighed, and a
   // restart loads the new leg's entry, then writes P = sat10(prior + g) and M = g.
+  // With early_read the next leg's first record reads the last word in the
+  // cycle after the sweep's last read, as the engine issues it, one cycle
+  // before the sweep writes that word, and must see the restart value.
   task automatic leg_end_sweep(input int n, input int sol, input int half, input bit restart,
-                               input int new_leg, input bit bank);
+                               input int new_leg, input bit bank, input bit early_read = 1'b0);
     int start_cycle;
     int total;
     total = queue_exports(n, 1'b0, sol, 1'b1, half);
@@ -799,7 +828,18 @@ module tb_vnu;
     weight_expected = total;
     start_cycle = cycle;
     while (sweeps_done < sweeps_started) begin
-      step(1'b0, 1'b0, 1'b0, 1'b1);
+      if (early_read && restart && cycle - start_cycle == n + 1) begin
+        directed_word = n - 1;
+        for (int b = 0; b < NumBanks; b++) begin
+          directed_post[b] = sat(
+              prior_table[half][n-1][b] + floor_div32(run_gamma[b] * model_post[b][n-1]), 511);
+        end
+        step(1'b1, 1'b1, 1'b0, 1'b1);
+        directed_word = -1;
+        early_reads++;
+      end else begin
+        step(1'b0, 1'b0, 1'b0, 1'b1);
+      end
       if (cycle - start_cycle > n + 4) $fatal(1, "FAIL tb_vnu: leg-end sweep did not finish");
     end
     if (cycle - start_cycle != n + 2) begin
@@ -1244,6 +1284,7 @@ module tb_vnu;
     sweep_restart = 1'b0;
     in_leg_end = 1'b0;
     raw_stale = 1'b0;
+    early_reads = 0;
     weight_due = 1'b0;
     rd_valid = 1'b0;
     rd_bank = '0;
@@ -1360,9 +1401,9 @@ module tb_vnu;
     sweep(SlotWords, 1'b0, 1, SlotWords, 1);
     start_leg(0);
     traffic(400, SlotWords);
-    leg_end_sweep(SlotWords, 2, 1, 1'b1, 1, 1'b1);
+    leg_end_sweep(SlotWords, 2, 1, 1'b1, 1, 1'b1, 1'b1);
     traffic(400, SlotWords);
-    leg_end_sweep(SlotWords, 3, 1, 1'b1, 2, 1'b0);
+    leg_end_sweep(SlotWords, 3, 1, 1'b1, 2, 1'b0, 1'b1);
     traffic(300, SlotWords);
     leg_end_sweep(SlotWords, 0, 1, 1'b1, 4, 1'b1);
     traffic(300, SlotWords);
@@ -1373,11 +1414,13 @@ module tb_vnu;
 
     osd_steps();
 
-    $display("leg-end sweeps %0d, weights %0d, restart values clamped high %0d low %0d",
-             leg_end_sweeps, checked_weights, restart_high, restart_low);
-    if (checked_weights != leg_end_sweeps || restart_high == 0 || restart_low == 0) begin
+    $display(
+        "leg-end sweeps %0d, weights %0d, restart values clamped high %0d low %0d, early reads %0d",
+        leg_end_sweeps, checked_weights, restart_high, restart_low, early_reads);
+    if (checked_weights != leg_end_sweeps || restart_high == 0 || restart_low == 0 ||
+        early_reads != 2) begin
       errors++;
-      $error("restart sweeps missed a weight or a saturation bound");
+      $error("restart sweeps missed a weight, a saturation bound or an early read");
     end
 
     if (parity_events != 1) begin
