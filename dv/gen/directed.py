@@ -492,6 +492,24 @@ def stale_carry(root):
     write_case(root, "stale_carry", about, bench, [aborted, truncated], stream, corr=True)
 
 
+ABORT_UNIT_SEED = 1310
+
+
+def abort_unit_windows(root):
+    bench = Bench("bb72", 1, 2, ABORT_UNIT_SEED)
+    context = Context(bench, 0, 1)
+    context.add(3, ABORT_UNIT_SEED)
+    context.add(200, ABORT_UNIT_SEED + 1)
+    context.add(3, ABORT_UNIT_SEED + 2)
+    stream = interleave(context.packets()) + ["Q"]
+    about = ["Windows of one round on one context (W = C = 1), for host aborts against the numbering of",
+             "windows and against a full ring. Each round is one header and one payload beat, so rounds",
+             "sent back to back reach the ring two cycles apart. The experiments have 3, 200 and 3 rounds.",
+             "The 200-round experiment fills the context's ring while results are held, and the 3-round",
+             "experiments are sent whole ahead of an abort or after it."]
+    write_case(root, "abort_unit_windows", about, bench, [context], stream)
+
+
 # RELAY LEGS
 
 RELAY_FAIL_SEED = 1401
@@ -1039,6 +1057,7 @@ def relay_equal_weight(root):
 
 
 CASES = [graph_error, graph_error_tail, memory_sign, last_row_flip, one_round_windows, stale_carry,
+         abort_unit_windows,
          relay_all_fail, sched_change, relay_late_leg, relay_register, relay_long_legs, long_leg0,
          relay_two_solutions, relay_lighter, relay_equal_weight, prior_slot_spread]
 
