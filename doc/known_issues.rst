@@ -14,7 +14,26 @@ dephasing) is not.
 Failing tests
 -------------
 
-No test of ``make ci`` fails.
+These tests are listed as known failures in ``dv/tests/top_tests.txt``. They
+run in ``make ci`` and are reported without failing it.
+
+- ``top_abort_numbering`` (known-fail) clears ``CFG0.enable`` of a context
+  with W = C = 1 while a 3-round experiment sent back to back is in the
+  block, the result sink always ready, at every cycle from the last
+  ``tlast`` until window 0 has been decoded. With the write 132 or 133
+  cycles after the first ``tlast`` window 0 comes back normal, window 1
+  aborted and window 2 normal. With the write 8 or 9 cycles after it window
+  0 comes back aborted and window 1 normal. In every such placement
+  ``WINDOWS`` read after the write shows window 0 still in decode, so
+  windows 1 and 2 must both be aborted, and the specification aborts every
+  later window once one is aborted.
+- ``top_abort_admission`` (known-fail) holds admission by
+  ``CTRL.struct_update`` and sends a whole experiment of two or three
+  one-round windows, with ``CMD.abort`` taken 0 to 8 cycles after the last
+  ``tlast``. No window can have been offered, so every one must come back
+  aborted. With the abort 5 or 6 cycles after the ``tlast`` window 1 comes
+  back normal, and with the ``tlast`` at the edge of the write window 0 of
+  a 2-window experiment does.
 
 Missed targets
 --------------

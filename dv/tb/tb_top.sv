@@ -1006,6 +1006,7 @@ module tb_top #(
   `include "tb_decode_rules.svh"
   `include "tb_spec_tests.svh"
   `include "tb_abort_held.svh"
+  `include "tb_abort_close.svh"
 
   // MAIN
   initial begin : main
@@ -1058,7 +1059,7 @@ module tb_top #(
       if (!host_test(test_name) && !parity_test(test_name) && !decode_count_test(test_name) &&
           !carry_release_test(test_name) && !prior_test(test_name) && !ring_test(test_name) &&
           !osd_test(test_name) && !decode_rules_test(test_name) && !spec_test(test_name) &&
-          !abort_held_test(test_name))
+          !abort_held_test(test_name) && !abort_close_test(test_name))
         $fatal(1, "unknown test %s", test_name);
     endcase
 
@@ -1136,6 +1137,11 @@ module tb_top #(
 
     if (abort_held_test(test_name)) begin
       run_abort_held_test(test_case, stream);
+      finish_test();
+    end
+
+    if (abort_close_test(test_name)) begin
+      run_abort_close_test(test_case, stream);
       finish_test();
     end
 
