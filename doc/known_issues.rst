@@ -34,6 +34,15 @@ run in ``make ci`` and are reported without failing it.
   aborted. With the abort 5 or 6 cycles after the ``tlast`` window 1 comes
   back normal, and with the ``tlast`` at the edge of the write window 0 of
   a 2-window experiment does.
+- ``top_abort_ring_full`` (known-fail, build 000) holds the results of a
+  context with W = C = 1 and streams a 200-round experiment until the ring
+  is full (132 rounds taken, ``SEQ`` at 3), writes ``CMD.abort``, makes the
+  result sink ready and offers a new 3-round experiment. Windows 0 and 1
+  come back normal and window 2 aborted, and then no further result leaves.
+  ``IDLE_CARRY`` grows without end and ``s_axis_syn_tready`` stays low on
+  the new experiment's first beat, so the test ends after 20,000 cycles.
+  The specification asks for one result for each of the 132 windows and
+  the context open for the next experiment.
 
 Missed targets
 --------------
@@ -281,10 +290,10 @@ Weaknesses
   exactly only while admission is held, when nothing is freed. The ports do
   not show when a free happens, so a free meeting round commits in one cycle
   rests on the volume of ``top_ring_mix``. The three run in build 111 only.
-  After an abort of a context with a full ring the stream stays held until
-  admission resumes, because the abort reaches the ring behind the round
-  taken ahead of it, and the test only logs that wait, which the
-  specification does not bound.
+  After an abort of a context with a full ring while admission is held
+  the stream stays held until admission resumes, and the test only logs
+  that wait. With admission free the same abort holds the stream for good
+  (``top_abort_ring_full``, see Failing tests).
 - ``PWL_SHIFT`` is sampled at the start of a window's prior generation, which
   the ports do not show, while the model takes it when the window is formed.
   The top-level tests therefore change it only with no window in flight

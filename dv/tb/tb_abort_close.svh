@@ -301,9 +301,9 @@
       if (control.cycle - since > RingRelease) begin
         host.read(RegIdleCarry, idle_later);
         control.fail($sformatf(
-                     "abort_ring_full: s_axis_syn_tready held low on %s for %0d cycles with the result sink ready, %0d of %0d results of the aborted experiment out, IDLE_CARRY %0d, %0d cycles later %0d",
-                     what, RingRelease, close_flags.size() - first, due, idle_carry, control.cycle - since,
-                     idle_later));
+                     "abort_ring_full: s_axis_syn_tready held low on %s for %0d cycles with the result sink ready, %0d of %0d results of the aborted experiment out (%s), IDLE_CARRY %0d, %0d cycles later %0d",
+                     what, RingRelease, close_flags.size() - first, due, close_outcome(first, close_flags.size() - first),
+                     idle_carry, control.cycle - since, idle_later));
         $fatal(1, "hang");
       end
     end
