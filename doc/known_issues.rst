@@ -24,9 +24,9 @@ run in ``make ci`` and are reported without failing it.
   cycles after the first ``tlast`` window 0 comes back normal, window 1
   aborted and window 2 normal. With the write 8 or 9 cycles after it window
   0 comes back aborted and window 1 normal. In every such placement
-  ``WINDOWS`` read after the write shows window 0 still in decode, so
-  windows 1 and 2 must both be aborted, and the specification aborts every
-  later window once one is aborted.
+  ``WINDOWS`` read after the write shows that window 0's decode had not
+  ended, so windows 1 and 2 must both be aborted, and the specification
+  aborts every later window once one is aborted.
 - ``top_abort_admission`` (known-fail) holds admission by
   ``CTRL.struct_update`` and sends a whole experiment of two or three
   one-round windows, with ``CMD.abort`` taken 0 to 8 cycles after the last

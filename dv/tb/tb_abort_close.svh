@@ -5,7 +5,7 @@
   // sink always ready and clears CFG0.enable a swept number of cycles after
   // the first round's tlast, the first time at the edge of the last tlast.
   // A WINDOWS read right after the write that shows no decode ended means
-  // window 0 was still in decode at the write. Window 1 then waited for
+  // window 0's decode had not ended at the write. Window 1 then waited for
   // window 0's carry, and window 2 for window 1's, so both must come back
   // aborted.
   //
@@ -100,7 +100,7 @@
       control.fail($sformatf("%s: %0d results for %0d windows", where, close_flags.size() - first, rounds.size()));
   endtask
 
-  // ENABLE CLEARED IN WINDOW 0'S DECODE
+  // ENABLE CLEARED BEFORE WINDOW 0'S DECODE ENDS
   task automatic close_numbering(int unsigned cfg, packet_list_t rounds);
     int unsigned placements = 0;
     int unsigned strict = 0;
@@ -148,7 +148,7 @@
       wait_results(where);
       host.write(ctx_reg(close_ctx, CtxCfg0), cfg);
       $display("[%0d] %s: %s, results %s, first result %0d cycles after the write", control.cycle, where,
-               windows_after == windows_before ? "window 0 in decode" : "window 0 decoded",
+               windows_after == windows_before ? "window 0 not yet decoded" : "window 0 decoded",
                close_outcome(first, rounds.size()),
                first < close_res_edges.size() ? longint'(close_res_edges[first]) - longint'(close_write_edge) : 0);
       outcomes = {outcomes, close_outcome(first, rounds.size()), " "};
@@ -157,9 +157,9 @@
     end
 
     close_replay(rounds, "abort_numbering replay");
-    $display("abort_numbering: %0d placements, %0d with window 0 in decode at the write", placements, strict);
+    $display("abort_numbering: %0d placements, %0d with window 0 not yet decoded at the write", placements, strict);
     $display("abort_numbering: results per placement %s", outcomes);
-    if (strict == 0) control.fail("abort_numbering: no write was taken in window 0's decode");
+    if (strict == 0) control.fail("abort_numbering: no write was taken before window 0's decode ended");
   endtask
 
   // ABORT WITH ADMISSION HELD
