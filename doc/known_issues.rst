@@ -53,6 +53,34 @@ top`` runs and reports them without failing.
   before the scheduler's queue. Windows are now numbered when they are
   formed, so ``SEQ`` never lags and the check cannot be met, although such
   windows still wait in the ingest until the scheduler takes them.
+These tests are listed as known failures in ``dv/tests/top_tests.txt``. They
+run in ``make ci`` and are reported without failing it.
+- ``top_abort_numbering`` (known-fail) clears ``CFG0.enable`` of a context
+  with W = C = 1 while a 3-round experiment sent back to back is in the
+  block, the result sink always ready, at every cycle from the last
+  ``tlast`` until window 0 has been decoded. With the write 132 or 133
+  cycles after the first ``tlast`` window 0 comes back normal, window 1
+  aborted and window 2 normal. With the write 8 or 9 cycles after it window
+  0 comes back aborted and window 1 normal. In every such placement
+  ``WINDOWS`` read after the write shows that window 0's decode had not
+  ended, so windows 1 and 2 must both be aborted, and the specification
+  aborts every later window once one is aborted.
+- ``top_abort_admission`` (known-fail) holds admission by
+  ``CTRL.struct_update`` and sends a whole experiment of two or three
+  one-round windows, with ``CMD.abort`` taken 0 to 8 cycles after the last
+  ``tlast``. No window can have been offered, so every one must come back
+  aborted. With the abort 5 or 6 cycles after the ``tlast`` window 1 comes
+  back normal, and with the ``tlast`` at the edge of the write window 0 of
+  a 2-window experiment does.
+- ``top_abort_ring_full`` (known-fail, build 000) holds the results of a
+  context with W = C = 1 and streams a 200-round experiment until the ring
+  is full (132 rounds taken, ``SEQ`` at 3), writes ``CMD.abort``, makes the
+  result sink ready and offers a new 3-round experiment. Windows 0 and 1
+  come back normal and window 2 aborted, and then no further result leaves.
+  ``IDLE_CARRY`` grows without end and ``s_axis_syn_tready`` stays low on
+  the new experiment's first beat, so the test ends after 20,000 cycles.
+  The specification asks for one result for each of the 132 windows and
+  the context open for the next experiment.
 
 Missed targets
 --------------
@@ -325,6 +353,10 @@ Weaknesses
   exactly only while admission is held, when nothing is freed. The ports do
   not show when a free happens, so a free meeting round commits in one cycle
   rests on the volume of ``top_ring_mix``. The three run in build 111 only.
+  After an abort of a context with a full ring while admission is held
+  the stream stays held until admission resumes, and the test only logs
+  that wait. With admission free the same abort holds the stream for good
+  (``top_abort_ring_full``, see Failing tests).
 - ``PWL_SHIFT`` is sampled at the start of a window's prior generation, which
   the ports do not show, while the model takes it when the window is formed.
   The top-level tests therefore change it only with no window in flight
