@@ -12,6 +12,14 @@
   // two-context test a second context is aborted right after the first, or
   // right before it. The filler's windows must come back normal, and every
   // aborted context then decodes a whole experiment.
+  //
+  // The specification gives no depth for the scheduler's queue, so a window
+  // held before it cannot be told from one in it. A placement counts as
+  // reaching held windows when, with admission held, settled SEQ reads show
+  // windows of other contexts formed ahead of the aborted context's, and
+  // aborted results carry the numbers of the aborted context's windows that
+  // the read before the abort showed formed. That fills any queue of no more
+  // windows than were formed ahead.
   localparam int unsigned HeldWindows = 4;  // windows of the aborted context
   localparam int unsigned HeldSecondWindows = 3;
   localparam int HeldOffsets[12] = '{-3, -2, -1, 0, 1, 2, 3, 4, 5, 6, 8, 12};
@@ -33,6 +41,7 @@
   longint unsigned held_abort_edge[MaxCtxTb];
   int unsigned held_results[MaxCtxTb];
   int unsigned held_aborted[MaxCtxTb];
+  int unsigned held_aborted_seq[MaxCtxTb][$];  // win_seq of each aborted result
   int unsigned held_b_count;
   int unsigned held_pair_edges;  // the second write of a pair waited on awready and wready
   int unsigned held_aw[$];
@@ -74,6 +83,7 @@
         if (held_res_beat == 0) begin
           held_results[res_if.tdata[2:0]]++;
           held_aborted[res_if.tdata[2:0]] += int'(res_if.tdata[5]);
+          if (res_if.tdata[5]) held_aborted_seq[res_if.tdata[2:0]].push_back(int'(res_if.tdata[63:48]));
         end
         held_res_beat = res_if.tlast ? 0 : held_res_beat + 1;
       end
@@ -148,7 +158,7 @@
   endtask
 
   // SEQ read until two reads HeldSettle cycles apart agree, so a window still
-  // on its way through the ingest is not counted as held before the queue.
+  // on its way through the ingest is counted with the others.
   task automatic held_settled_seq(int unsigned ctx, output int unsigned seq);
     int unsigned previous;
     longint unsigned since = control.cycle;
@@ -252,6 +262,7 @@
     int unsigned placements = 0;
     int unsigned strict = 0;
     int unsigned held_seen = 0;
+    int unsigned ahead_least = 0;
     int unsigned formed_seen = 0;
     int unsigned back_to_back = 0;
     int unsigned same_edge = 0;
@@ -297,8 +308,13 @@
         int unsigned results_before[MaxCtxTb];
         int unsigned aborted_before[MaxCtxTb];
         int unsigned due[MaxCtxTb];
+        int unsigned seq_start[MaxCtxTb];
+        int unsigned seq_ahead;
         int unsigned seq_read;
-        int unsigned held_now;
+        int unsigned aborted_seq_before;
+        int unsigned formed_before;
+        int unsigned ahead = 0;
+        int unsigned reached = 0;
         longint signed measured;
         longint unsigned header_edge;
         longint signed measured_second = 0;
@@ -309,6 +325,7 @@
           results_before[c] = held_results[c];
           aborted_before[c] = held_aborted[c];
         end
+        aborted_seq_before = held_aborted_seq[target].size();
         for (int unsigned k = 0; k < forming; k++) target_rounds.push_back(first_experiment[target][k]);
         if (second >= 0)
           for (int unsigned k = 0; k < (HeldSecondWindows - 1) * commit + width + 1; k++)
@@ -318,12 +335,20 @@
         res_sink.always_ready = 0;
         res_sink.ready_percent = 0;
         if (admission) struct_update_begin();
+        held_settled_seq(filler, seq_start[filler]);
+        if (second >= 0) held_settled_seq(second, seq_start[second]);
+        held_settled_seq(target, seq_start[target]);
         run_stream(filler_rounds);
         if (second >= 0) run_stream(second_rounds);
         run_stream(target_rounds);
         held_settled_seq(target, seq_read);
-        held_now = (lbvm_ctx_seq(target) - seq_read) & 'hFFFF;
-        if (held_now != 0) held_seen++;
+        formed_before = (seq_read - seq_start[target]) & 'hFFFF;
+        held_settled_seq(filler, seq_ahead);
+        ahead += (seq_ahead - seq_start[filler]) & 'hFFFF;
+        if (second >= 0) begin
+          held_settled_seq(second, seq_ahead);
+          ahead += (seq_ahead - seq_start[second]) & 'hFFFF;
+        end
         formed_seen += lbvm_outstanding(target);
 
         // Abort met by the forming round
@@ -341,11 +366,12 @@
         end
         if (admission && measured == 0) same_edge++;
         for (int unsigned c = 0; c < MaxCtxTb; c++) due[c] = c < NumCtx ? lbvm_outstanding(c) : 0;
-        $display("[%0d] %s: %s, offset %0d, header at edge %0d, tlast at edge %0d, abort at edge %0d, abort %0d edges after the tlast%s, %0d waiting unnumbered, windows %0d of context %0d%s",
+        $display("[%0d] %s: %s, offset %0d, header at edge %0d, tlast at edge %0d, abort at edge %0d, abort %0d edges after the tlast%s, %0d formed before the abort behind %0d, windows %0d of context %0d%s",
                  control.cycle, where, admission ? "admission held" : "results held", offset, header_edge,
                  held_tlast_edge[target], held_abort_edge[target], measured,
                  second >= 0 ? $sformatf(", context %0d %0d edges after", second, measured_second) : "",
-                 held_now, due[target], target, second >= 0 ? $sformatf(" and %0d of context %0d", due[second], second) : "");
+                 formed_before, ahead, due[target], target,
+                 second >= 0 ? $sformatf(" and %0d of context %0d", due[second], second) : "");
 
         // Windows that no decode can have reached
         if (admission) begin
@@ -379,7 +405,16 @@
           control.fail($sformatf("%s: %0d aborted results, %0d windows waited with admission held", where,
                                  got_aborted, expect_aborted));
         normal_total += held_results[filler] - results_before[filler];
-        $display("[%0d] %s: %0d aborted", control.cycle, where, got_aborted);
+
+        // Formed windows reached behind the others
+        for (int unsigned k = aborted_seq_before; k < held_aborted_seq[target].size(); k++)
+          if (((held_aborted_seq[target][k] - seq_start[target]) & 'hFFFF) < formed_before) reached++;
+        if (admission && ahead > 0 && formed_before > 0 && reached == formed_before) begin
+          if (held_seen == 0 || ahead < ahead_least) ahead_least = ahead;
+          held_seen++;
+        end
+        $display("[%0d] %s: %0d aborted, %0d of them formed before the abort", control.cycle, where, got_aborted,
+                 reached);
 
         // Aborted contexts decode a whole experiment again
         begin
@@ -397,10 +432,12 @@
       end
     end
 
-    $display("%s: %0d placements, %0d with admission held, %0d with windows waiting unnumbered before the forming round, %0d windows formed ahead of it, %0d filler results%s",
-             test_name, placements, strict, held_seen, formed_seen, normal_total,
+    $display("%s: %0d placements, %0d with admission held, %0d with formed windows aborted behind at least %0d others, %0d windows formed ahead of the forming round, %0d filler results%s",
+             test_name, placements, strict, held_seen, ahead_least, formed_seen, normal_total,
              two ? $sformatf(", %0d abort pairs back to back", back_to_back) : "");
-    if (held_seen == 0) control.fail($sformatf("%s: no placement found a window held before the queue", test_name));
+    if (held_seen == 0)
+      control.fail($sformatf("%s: no placement with admission held aborted a formed window behind those of other contexts",
+                             test_name));
     if (same_edge == 0)
       control.fail($sformatf("%s: no placement with admission held took the tlast at the abort's edge", test_name));
     if (two && back_to_back != placements)
