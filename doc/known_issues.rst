@@ -45,14 +45,6 @@ top`` runs and reports them without failing.
   payload beat is taken there, where Host abort asks for three cycles low.
   The four placements with the write one or two cycles before or after the
   header pass.
-- ``top_abort_held_offer``, ``top_abort_held_offer_two`` and their ``_000``
-  runs fail on their stimulus check alone: "no placement found a window held
-  before the queue". Every placement's own checks pass, with the aborted and
-  normal results the model expects. The check counts the windows that a
-  settled ``SEQ`` read shows not yet numbered, which were the windows held
-  before the scheduler's queue. Windows are now numbered when they are
-  formed, so ``SEQ`` never lags and the check cannot be met, although such
-  windows still wait in the ingest until the scheduler takes them.
 
 Missed targets
 --------------
@@ -285,6 +277,13 @@ Weaknesses
   results hold back the carry (interface specification, Carries), so the
   test takes the wait to last over those cycles, as it did over the whole
   interval before them.
+- The specification gives no depth for the scheduler's window queue, so
+  ``top_abort_held_offer`` and ``top_abort_held_offer_two`` cannot show that
+  the aborted windows waited before a full queue rather than in it. They
+  require a placement with admission held in which the windows that a
+  settled ``SEQ`` read showed formed before the abort come back aborted
+  behind windows that other contexts formed earlier, which fills a queue of
+  at most that many windows (the log gives the count).
 - Formal: the job-queue proof proves progress unbounded (k-induction at
   depth 12) at two contexts of two jobs, against an engine model that may end
   a decode while its detector load is still held. The block's engine holds
