@@ -45,6 +45,7 @@ top`` runs and reports them without failing.
   payload beat is taken there, where Host abort asks for three cycles low.
   The four placements with the write one or two cycles before or after the
   header pass.
+<<<<<<< HEAD
 - ``top_abort_held_offer``, ``top_abort_held_offer_two`` and their ``_000``
   runs fail on their stimulus check alone: "no placement found a window held
   before the queue". Every placement's own checks pass, with the aborted and
@@ -81,6 +82,8 @@ run in ``make ci`` and are reported without failing it.
   the new experiment's first beat, so the test ends after 20,000 cycles.
   The specification asks for one result for each of the 132 windows and
   the context open for the next experiment.
+=======
+>>>>>>> h/theld
 
 Missed targets
 --------------
@@ -313,6 +316,13 @@ Weaknesses
   results hold back the carry (interface specification, Carries), so the
   test takes the wait to last over those cycles, as it did over the whole
   interval before them.
+- The specification gives no depth for the scheduler's window queue, so
+  ``top_abort_held_offer`` and ``top_abort_held_offer_two`` cannot show that
+  the aborted windows waited before a full queue rather than in it. They
+  require a placement with admission held in which the windows that a
+  settled ``SEQ`` read showed formed before the abort come back aborted
+  behind windows that other contexts formed earlier, which fills a queue of
+  at most that many windows (the log gives the count).
 - Formal: the job-queue proof proves progress unbounded (k-induction at
   depth 12) at two contexts of two jobs, against an engine model that may end
   a decode while its detector load is still held. The block's engine holds
