@@ -1735,8 +1735,12 @@ header's ``parity_error``.
 Every output of the unit comes from a register, because its ports have only
 part of the cycle in the layout constraints. The solution read is registered,
 so its data returns two cycles after the walk's fetch, and the walk's word
-queue holds four words. ``cmt_sch_done`` follows the last result beat by one
-cycle, and ``sch_cmt_start_ready`` is registered as the unit enters idle.
+queue holds four words. Result beats leave through a queue of two, so that
+``m_axis_res_tready`` moves only its read side, and a beat is formed while
+the queue has room. ``cmt_sch_done`` follows the cycle in which the last
+result beat is taken at the port, and ``sch_cmt_start_ready`` is registered
+as the unit enters idle, so the next window's walk and its carry wait for
+that beat too.
 
 lbv_regs
 ~~~~~~~~

@@ -14,76 +14,9 @@ dephasing) is not.
 Failing tests
 -------------
 
-The tests below carry the ``known-fail`` prefix in the test list, so ``make
-top`` runs and reports them without failing.
-
-- ``top_spec_relay_restart``: every leg has gamma 0 and must commit leg 0's
-  decisions, but the second window of the relay half (result 6) differs
-  from the model in its last correction beat, which holds the window's last
-  word.
-- ``top_spec_relay_small_windows``: the engine's checker stops the run on a
-  relay leg gap of 35 cycles for a 2-word window, against its limit of 31
-  cycles. The block keeps a longer gap between the legs of small windows
-  than the checker and the README allow.
-- ``top_swap_formed`` and ``top_swap_formed_000``: with W = C = 1 and the
-  result sink held, an experiment of 6 rounds and later one of 11 are
-  streamed whole on context 0, and ``SEQ`` is read 3,000 cycles after the
-  last ``tlast``. It has grown by 3 in both experiments where the test
-  requires 6 and 11. The swap to the other bank, pushed after the read, then
-  reaches the windows not yet numbered. In both builds window 3 of the first
-  experiment comes back decoded on the new bank. Of the second, windows 4, 5
-  and 9 come back decoded on the new bank in the 000 build, and windows 4 to
-  9 differ from their decode on the old bank in the 111 build, whose run
-  stops there at its error limit. The specification does not bound the
-  cycles from a window's last ``tlast`` to its sequence number, so the tests
-  take 3,000.
-- ``top_abort_drop``: context 0 is aborted while rounds of its experiment
-  still arrive, so each later round is a bad packet (code 2) and is dropped,
-  and a second ``CMD.abort`` of the context is offered with the header of such
-  a packet. In all six placements that take the write and the header at the
-  same edge, ``s_axis_syn_tready`` is high in the next cycle and the packet's
-  payload beat is taken there, where Host abort asks for three cycles low.
-  The four placements with the write one or two cycles before or after the
-  header pass.
-<<<<<<< HEAD
-- ``top_abort_held_offer``, ``top_abort_held_offer_two`` and their ``_000``
-  runs fail on their stimulus check alone: "no placement found a window held
-  before the queue". Every placement's own checks pass, with the aborted and
-  normal results the model expects. The check counts the windows that a
-  settled ``SEQ`` read shows not yet numbered, which were the windows held
-  before the scheduler's queue. Windows are now numbered when they are
-  formed, so ``SEQ`` never lags and the check cannot be met, although such
-  windows still wait in the ingest until the scheduler takes them.
-These tests are listed as known failures in ``dv/tests/top_tests.txt``. They
-run in ``make ci`` and are reported without failing it.
-- ``top_abort_numbering`` (known-fail) clears ``CFG0.enable`` of a context
-  with W = C = 1 while a 3-round experiment sent back to back is in the
-  block, the result sink always ready, at every cycle from the last
-  ``tlast`` until window 0 has been decoded. With the write 132 or 133
-  cycles after the first ``tlast`` window 0 comes back normal, window 1
-  aborted and window 2 normal. With the write 8 or 9 cycles after it window
-  0 comes back aborted and window 1 normal. In every such placement
-  ``WINDOWS`` read after the write shows that window 0's decode had not
-  ended, so windows 1 and 2 must both be aborted, and the specification
-  aborts every later window once one is aborted.
-- ``top_abort_admission`` (known-fail) holds admission by
-  ``CTRL.struct_update`` and sends a whole experiment of two or three
-  one-round windows, with ``CMD.abort`` taken 0 to 8 cycles after the last
-  ``tlast``. No window can have been offered, so every one must come back
-  aborted. With the abort 5 or 6 cycles after the ``tlast`` window 1 comes
-  back normal, and with the ``tlast`` at the edge of the write window 0 of
-  a 2-window experiment does.
-- ``top_abort_ring_full`` (known-fail, build 000) holds the results of a
-  context with W = C = 1 and streams a 200-round experiment until the ring
-  is full (132 rounds taken, ``SEQ`` at 3), writes ``CMD.abort``, makes the
-  result sink ready and offers a new 3-round experiment. Windows 0 and 1
-  come back normal and window 2 aborted, and then no further result leaves.
-  ``IDLE_CARRY`` grows without end and ``s_axis_syn_tready`` stays low on
-  the new experiment's first beat, so the test ends after 20,000 cycles.
-  The specification asks for one result for each of the 132 windows and
-  the context open for the next experiment.
-=======
->>>>>>> h/theld
+No test of ``make ci`` fails. A test that fails would carry the
+``known-fail`` prefix in the test list, so that ``make top`` runs and reports
+it without failing.
 
 Missed targets
 --------------
@@ -205,8 +138,7 @@ Weaknesses
   no parity fault may be stored, or the model reports a violation.
   ``top_swap_formed`` instead takes 3,000 cycles after the last ``tlast`` of
   an experiment as the bound, with results held, and then holds every window
-  of that experiment to the old bank exactly. It fails on the block as it
-  stands (see Failing tests).
+  of that experiment to the old bank exactly.
 - The ``row_shapes`` case never converges, in the fixed-point model and in
   double-precision BP alike, because most of its columns have degree one, so
   its checks of convergence are weak.
@@ -363,10 +295,9 @@ Weaknesses
   exactly only while admission is held, when nothing is freed. The ports do
   not show when a free happens, so a free meeting round commits in one cycle
   rests on the volume of ``top_ring_mix``. The three run in build 111 only.
-  After an abort of a context with a full ring while admission is held
-  the stream stays held until admission resumes, and the test only logs
-  that wait. With admission free the same abort holds the stream for good
-  (``top_abort_ring_full``, see Failing tests).
+  After an abort of a context with a full ring while admission is held,
+  the test only logs how long the stream stays held, which the
+  specification does not bound.
 - ``PWL_SHIFT`` is sampled at the start of a window's prior generation, which
   the ports do not show, while the model takes it when the window is formed.
   The top-level tests therefore change it only with no window in flight
