@@ -1010,3 +1010,104 @@ ports, which Measurement rounds now does.
        architecture note gives the block's rule: a window flagged aborted at
        the take counts from the take.
      - ``tb_ingest`` (every deadline checked by that rule, across aborts)
+
+Restart forward, result queue, numbering at formation and check-state slots
+----------------------------------------------------------------------------
+
+One reviewer who had no part in the design read the README, the
+specification, the architecture note and this review, but no RTL, and worked
+cases through four changes: the restart sweep's forward to the next leg's
+first read, the commit unit's queue of two result beats, windows numbered
+and banked at formation with the abort reaching every window from the
+closing write, and the check-state slot rule with the syndrome bit taken from
+the record.
+
+We found no fault in the restart timing. We worked the leg timing table for
+windows of 1, 2, 3, 16, 18, 128 and 160 words. From 3 words up the hold ends
+at or after the leg start and the first read meets at worst the write of the
+last word one cycle ahead (the VNU forward) or in its own cycle (the bank
+forward). Below 3 words the hold has ended before the leg start, and the
+fetch of the next leg alone keeps the first read past every write. A first
+group of two records, a next leg with an iteration limit of 0, and the
+memory values, which a leg reads only from its second iteration, showed no
+fault either, and the bound of ``LatPipe`` + max(words, 18) holds where the
+fetch sets the gap.
+
+The leg gap fits the utilization target. At the full-size record density
+(1,024 records and 127,000 edges an iteration, 1,016 cycles on
+``full_size``) a restarted leg that converges in its first iteration keeps
+85.3% of the edge slots over the leg and its 147-cycle gap at 128 words. At
+160 words, with the iteration grown in proportion to the words, it keeps
+85.6% over a 179-cycle gap. A leg of two iterations keeps 91.1%. A window of
+five iterations in leg 0 followed by four one-iteration legs comes to about
+88% with its sweeps, against 90.3% on ``full_size`` without the relay, so
+only windows whose every leg runs a single iteration approach the target.
+
+In the abort and numbering change we worked the pulse at the pick, at the
+builder's take, during an offer without its handshake and at the handshake.
+We also worked a swap and an abort of the same context in one cycle (the
+window formed in that cycle keeps the old bank, and windows that the pass
+forms later take the new one, as Table banks asks), an enable clear followed
+at once by enable set, and the carry's reach for W of 1 and 2 and for C of 1
+and 2. A carry reaches only rounds 0 to 2 of the next window, because
+``delta`` is at most 3 and j at most C - 1. We also checked the distance of
+a queue head from the window that the ingest reports, which stays within one
+before and two after. None of these showed a fault beyond rows I1 and I2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - V1
+     - Release notes say that the commits after the sign-off commit 73dbc61
+       leave its RTL, constraints and layout settings as they are. Seven
+       later commits change the block's own units (the ingest's window unit,
+       parser, ring and job builder, the scheduler, the commit unit, the
+       check-node processor, the graph store, the VNU and its sweep and the
+       engine control), and four change ``syn/lbv.sdc``. The synthesis, layout, equivalence and
+       gate-level figures, and the CI run and coverage figures of
+       Measured results, therefore do not describe the block as it stands.
+     - medium
+     - Not fixed. The README must either name the commit that the figures
+       hold for and list the changes made since, or the sign-off runs must
+       be repeated on the release's sources.
+     - none
+   * - V2
+     - The architecture note does not describe the commit unit's queue of
+       two result beats. ``lbv_commit`` still says that every output leaves
+       a register and that ``cmt_sch_done`` follows the last result beat,
+       without saying whether that is the beat written into the queue or
+       the beat taken at the port. With ``m_axis_res_tready`` low and a
+       window's last two beats in the queue, the bank release (Table banks:
+       held until the last beat is sent), ``RESULTS`` (packets sent) and the
+       structural grant each depend on that choice. A result of two beats
+       (``CTRL.corr_out`` clear, or an aborted window) fits in the queue
+       whole, so the note must also say whether the unit may take the next
+       window and send its carry while the port holds that packet. Carries
+       says that a held ``m_axis_res`` holds the carries of later windows.
+     - low
+     - Not fixed. The note needs the queue, the side that the done and the
+       next start key on, and the queue bounds that the checker asserts.
+     - ``top_bank_release``, which we ran on these sources and which
+       passes, so the bank release keys on the beat taken at the port for a
+       packet with correction beats. No test that we read holds a packet of
+       two beats and checks the carry behind it
+   * - V3
+     - A row of 17 to 32 edges on processor 0 whose first record names
+       detector 3 and whose second names detector 7, with D[3] = 1 and
+       D[7] = 0. Each record carries its own detector index, and the
+       processor now takes the syndrome bit from the record in every
+       iteration. Row update says only that the bit comes from the
+       detector vector, and Graph errors lists two records that name
+       different check-state words as undefined but not two records that
+       name different detectors. The text gives this row no defined result.
+     - low
+     - Not fixed. Graph errors should add differing detector indices to the
+       compiler rules without a defined result, or Row update should name
+       the record whose index counts.
+     - none
