@@ -189,20 +189,20 @@ Such a window skips prior generation and decode, so its deadline only orders
 it against the windows of other contexts, whose results are not ordered
 between contexts.
 
-Deadline a is earlier than b when ``(a - b) mod 2^32`` is at least 2^31, so
-two deadlines are ordered correctly only while they differ by less than 2^31
-cycles (about 4.7 s). A window still waiting that long after its last
-``tlast``, less the difference of the budgets, is taken as due later than the
-other contexts' fresh windows. The next window to enter prior generation is
-the earliest-deadline window among the contexts' oldest waiting windows, ties
-going to the lower context. When the deadlines of those windows do not all
-lie within 2^31 cycles of each other, no earliest deadline exists, and the
-pick among them is free. A context's windows enter in their own order, so each context's
-results keep their order. A window whose carry has not yet been applied goes
-after every other context's oldest waiting window, and only the reading of
-the detectors of its first three rounds waits for the carry. The order of results between contexts
-follows from this rule but is timing-dependent, so the reference model does
-not predict it.
+Deadline a is earlier than b when ``(a - b) mod 2^32`` is at least 2^31, so two
+deadlines are ordered correctly only while they differ by less than 2^31 cycles
+(about 4.7 s). A window still waiting that long after its last ``tlast``, less
+the difference of the budgets, is taken as due later than the other contexts'
+fresh windows. The next window to enter prior generation is the
+earliest-deadline window among the contexts' oldest waiting windows, ties going
+to the lower context. When the deadlines of those windows do not all lie within
+2^31 cycles of each other, no earliest deadline exists, and the pick among them
+is free. A context's windows enter in their own order, so each context's results
+keep their order. A window whose carry has not yet been applied goes after every
+other context's oldest waiting window, and only the reading of the detectors of
+its first three rounds waits for the carry. The order of results between
+contexts follows from this rule but is timing-dependent, so the reference model
+does not predict it.
 
 Result packets
 --------------
@@ -300,11 +300,11 @@ is 128 column slots, one per bank), its rows as cycle records, the check-state
 words it uses per processor, and its column entries. The window places block j
 at base word ``base[j] = words(t[0]) + ... + words(t[j-1])``, so column slot
 ``(base[j] + w) * 128 + b`` is word w, bank b of block j. The check-state base
-of round j, ``cs_base[j]``, is the sum of ``cs_words`` over the earlier rounds in
-the same way.
+of round j, ``cs_base[j]``, is the sum of ``cs_words`` over the earlier rounds
+in the same way.
 
-A record entry for bank b holds a valid bit, a round back-offset o (0 to 3)
-and a word w. In a record of round j it names slot ``(base[j-o] + w) * 128 + b``.
+A record entry for bank b holds a valid bit, a round back-offset o (0 to 3) and
+a word w. In a record of round j it names slot ``(base[j-o] + w) * 128 + b``.
 
 Issue order
 ~~~~~~~~~~~
@@ -332,22 +332,22 @@ group issues when a group:
 
 When the blocks of all rounds need more words than the build holds, the
 check-state words of all rounds (the sum of their templates' ``cs_words``)
-exceed a processor's capacity, a template's records lie beyond the record
-pool, or the window needs more than 64 detector beats, the window is flagged
-``graph_error`` before decode and not decoded. A processor holds 512
-check-state words and the record pool 768 records at full size. Test builds
-scale both (``CsWords`` and ``NumRecords``), never the lane structure. With
-the sum within the capacity, round j uses only the words ``cs_base[j]`` to
+exceed a processor's capacity, a template's records lie beyond the record pool,
+or the window needs more than 64 detector beats, the window is flagged
+``graph_error`` before decode and not decoded. A processor holds 512 check-state
+words and the record pool 768 records at full size. Test builds scale both
+(``CsWords`` and ``NumRecords``), never the lane structure. With the sum within
+the capacity, round j uses only the words ``cs_base[j]`` to
 ``cs_base[j] + cs_words(t[j]) - 1``, so no two rounds share a check-state word.
 Because ``cs_words`` is a 9-bit field, one round uses at most 511 words per
-processor, and only a window of two or more rounds can use all 512. A stopped
-or undecoded window still yields its result, with ``converged`` clear and the hard decisions as they
-stand (all zero for an undecoded one, which also reports zero iterations and
-legs). A graph that breaks a compiler rule other than these (a row half whose
-``first`` and ``last`` do not pair up, a check-state word named by two rows of
-a processor in one template other than the two rows of a pair, a row whose two
-records name different words, a valid bank entry on a lane no row covers, a
-detector index at or above M) has no defined decoding result, but
+processor, and only a window of two or more rounds can use all 512. A stopped or
+undecoded window still yields its result, with ``converged`` clear and the hard
+decisions as they stand (all zero for an undecoded one, which also reports zero
+iterations and legs). A graph that breaks a compiler rule other than these (a
+row half whose ``first`` and ``last`` do not pair up, a check-state word named
+by two rows of a processor in one template other than the two rows of a pair, a
+row whose two records name different words, a valid bank entry on a lane no row
+covers, a detector index at or above M) has no defined decoding result, but
 still yields exactly one result packet.
 
 ``IRQ_STATUS.graph_error`` is set when a window is flagged ``graph_error``,
@@ -437,24 +437,24 @@ leg with the context's iteration limit (and, with the relay built, gamma from
 leg table entry 0). Its hard decisions are committed
 whether or not it converged, and ``converged`` reports which.
 
-When the relay controller is built in and enabled, legs 1 to ``RELAY.legs``
-run in turn after leg 0, with their own gamma and iteration limits from the
-leg table, each restarting from the previous leg's posteriors, until
+When the relay controller is built in and enabled, legs 1 to ``RELAY.legs`` run
+in turn after leg 0, with their own gamma and iteration limits from the leg
+table, each restarting from the previous leg's posteriors, until
 ``RELAY.solutions`` converged legs have been found (leg 0 counts) or the legs
-run out. ``RELAY.legs`` above 4 is taken as 4 and ``RELAY.solutions`` of 0 as 1. The weight of a converged
-leg's solution is the sum of the priors of the slots whose decision is 1 (a
-signed sum, held in 24 bits, which the sizes keep from overflowing). The
-lightest converged solution is committed, the earliest on a tie. Decoding stops once ``RELAY.solutions`` converged legs have been found or
-the legs run out. If no leg converged, the last leg's decisions are committed
-and ``converged`` is clear. A leg with an iteration limit of 0 runs no
-iteration but counts in ``legs``. A graph error in any leg ends the window
-there: no later leg runs, and the stopped leg's decisions are committed with
-``converged`` clear, even when an earlier leg converged. The ``iterations``
-field holds the count over all legs modulo 256.
+run out. ``RELAY.legs`` above 4 is taken as 4 and ``RELAY.solutions`` of 0 as 1.
+The weight of a converged leg's solution is the sum of the priors of the slots
+whose decision is 1 (a signed sum, held in 24 bits, which the sizes keep from
+overflowing). The lightest converged solution is committed, the earliest on a
+tie. If no leg converged, the last leg's decisions are committed and
+``converged`` is clear. A leg with an iteration limit of 0 runs no iteration but
+counts in ``legs``. A graph error in any leg ends the window there: no later leg
+runs, and the stopped leg's decisions are committed with ``converged`` clear,
+even when an earlier leg converged. The ``iterations`` field holds the count
+over all legs modulo 256.
 
 With the relay controller built in, every leg reads all 32 gamma words of its
-leg table entry, and legs 1 and above also read word 32. A bad word flags the window with
-``parity_error`` and the decode goes on.
+leg table entry, and legs 1 and above also read word 32. A bad word flags the
+window with ``parity_error`` and the decode goes on.
 
 Post-processor
 ~~~~~~~~~~~~~~
@@ -541,11 +541,12 @@ idle while the post-processor runs.
 a pass flags the window with ``parity_error``, and the post-processor goes on
 with the record as read. A record that, as read, breaks a rule of Graph errors
 stops the pass there: the post-processor ends with ``osd_failed``, the window
-is flagged ``graph_error`` and is committed with the last leg's decisions. A host abort does not stop it: the window was offered
-to the engine before, so it yields its normal result (see Host abort). A
-structural update request waits for the window, as for any started window.
-Reset ends it with everything else. A row of no edges whose syndrome bit is 1
-breaks a compiler rule and has no defined post-processor result.
+is flagged ``graph_error`` and is committed with the last leg's decisions. A
+host abort does not stop it: the window was offered to the engine before, so it
+yields its normal result (see Host abort). A structural update request waits
+for the window, as for any started window. Reset ends it with everything else.
+A row of no edges whose syndrome bit is 1 breaks a compiler rule and has no
+defined post-processor result.
 
 *Limits.* 128 indexed columns and 256 system rows per window, over both
 generations.
@@ -601,11 +602,11 @@ every entry (delta, det) of the slot's boundary list with ``j + delta >= c``
 toggles detector det of round ``s + j + delta``. The toggles are applied to
 those rounds' detector vectors before any window that contains them is decoded,
 whether the round arrives before or after the carry. Carries of a window are
-tagged with its experiment and applied only to that experiment's rounds. A
-carry that arrives after its experiment was aborted, or after a newer
-experiment started, is discarded unless a window of its own experiment still
-waits for it. Toggles aimed at rounds that no window will hold are discarded. A truncated last window receives the carry of the window
-before it like any other window.
+tagged with its experiment and applied only to that experiment's rounds. A carry
+that arrives after its experiment was aborted, or after a newer experiment
+started, is discarded unless a window of its own experiment still waits for it.
+Toggles aimed at rounds that no window will hold are discarded. A truncated last
+window receives the carry of the window before it like any other window.
 
 Windows are committed one at a time, each carry before its result packet, so a
 held ``m_axis_res`` also holds the carries of later windows. The column walk of
@@ -650,15 +651,16 @@ correction beats.
 Tables
 ------
 
-Tables are written one 32-bit word at a time through the indirect window, and
-up to four words in a cycle (one ``m_axi`` beat) by the DMA. Every table entry is a fixed number of words, written in order from
-word 0; the entry is stored when its last word arrives, and a write to word 0
-restarts the entry. A write with an unknown table id or a word index beyond
-the entry is ignored, and ``TBL_WORD`` and ``TBL_ENTRY`` do not move. Each
-stored word keeps an even-parity bit made on the write. The template directory
-is held in flops and never raises a parity error. A read that finds bad parity
-reports the table and entry in ``TBL_ERR``, sets ``IRQ_STATUS.parity_error``
-and flags the window that used the word with ``parity_error``.
+Tables are written one 32-bit word at a time through the indirect window, and up
+to four words in a cycle (one ``m_axi`` beat) by the DMA. Every table entry is a
+fixed number of words, written in order from word 0; the entry is stored when
+its last word arrives, and a write to word 0 restarts the entry. A write with an
+unknown table id or a word index beyond the entry is ignored, and ``TBL_WORD``
+and ``TBL_ENTRY`` do not move. Each stored word keeps an even-parity bit made on
+the write. The template directory is held in flops and never raises a parity
+error. A read that finds bad parity reports the table and entry in ``TBL_ERR``,
+sets ``IRQ_STATUS.parity_error`` and flags the window that used the word with
+``parity_error``.
 
 A unit reads only the table words that its result depends on under this
 specification, so a bad word elsewhere never raises an error, with one
@@ -688,14 +690,14 @@ the commit read none of the words of a window flagged before decode.
 A window that is aborted before its prior generation reads no table word, and
 one aborted after it but before its decode reads none of the engine's and the
 commit's tables. An abort never cuts a prior generation short, so a window
-aborted during it makes all of the reads above. A graph error stops the reads
-of the engine before the offending group, and a build without the heating term never reads the heating table. The count in ``TBL_ERR`` grows by one for
+aborted during it makes all of the reads above. A graph error stops the reads of
+the engine before the offending group. The count in ``TBL_ERR`` grows by one for
 each window, table and reading unit in which the window reads at least one bad
-word, however many reads that takes. When several such first errors meet in
-one cycle, every one of them counts, and ``TBL_ERR`` keeps the first in the
-order engine, commit, prior generator, and within the prior generator in the
-order mechanism list, schedule directory, schedule table, PWL table, heating
-table, and within commit in table order.
+word, however many reads that takes. When several such first errors meet in one
+cycle, every one of them counts, and ``TBL_ERR`` keeps the first in the order
+engine, commit, prior generator, and within the prior generator in the order
+mechanism list, schedule directory, schedule table, PWL table, heating table,
+and within commit in table order.
 
 .. list-table::
    :header-rows: 1
@@ -861,13 +863,12 @@ Schedule tables (tables 7 to 10)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A schedule table entry holds idle ticks (15:0) and transport count (23:16) of
-one ion slot. Directory entry s holds the schedule's first entry (15:0) and
-its number of ion slots (24:16); ion slot i of schedule s is entry
-``first + i``, taken modulo the table size, and a slot at or beyond the count
-reads as zero ticks and zero transports. A schedule ID is taken modulo the
-directory size. A PWL entry holds ``llr`` (7:0) and ``slope`` (15:8), both signed, and
-``slope`` is used as stored, -128 included.
-A heating entry holds its LLR in bits 7:0.
+one ion slot. Directory entry s holds the schedule's first entry (15:0) and its
+number of ion slots (24:16); ion slot i of schedule s is entry ``first + i``,
+taken modulo the table size, and a slot at or beyond the count reads as zero
+ticks and zero transports. A schedule ID is taken modulo the directory size. A
+PWL entry holds ``llr`` (7:0) and ``slope`` (15:8), both signed, and ``slope``
+is used as stored, -128 included. A heating entry holds its LLR in bits 7:0.
 
 Table banks
 ~~~~~~~~~~~
@@ -1257,17 +1258,17 @@ the oldest completion and removes it, and reads 0 when there is none. A
 descriptor does not start while the completion queue is full, so no completion
 is lost.
 
-A load reads ``entries x words per entry`` 32-bit words from the source
-address upward and writes them as table entries ``first`` onward, in order,
-word 0 of each entry first. It is refused before any word is written when the
-kind or table id is unknown, the entry count is zero, the address is not a
-multiple of 16, ``first + entries`` passes the table's size in the build, the
-table is banked and its bank is in use, or the table is structural and the
-structural update is not granted. A refused load sets
-``IRQ_STATUS.table_refused``. A read error ends the load with status error
-and ``IRQ_STATUS.dma_error``. The words of the beats before the error stay
-written (see DMA), so a banked table's bank is then marked failed (see Table banks), and a
-structural table must be loaded again.
+A load reads ``entries x words per entry`` 32-bit words from the source address
+upward and writes them as table entries ``first`` onward, in order, word 0 of
+each entry first. It is refused before any word is written when the kind or
+table id is unknown, the entry count is zero, the address is not a multiple of
+16, ``first + entries`` passes the table's size in the build, the table is
+banked and its bank is in use, or the table is structural and the structural
+update is not granted. A refused load sets ``IRQ_STATUS.table_refused``. A read
+error ends the load with status error and ``IRQ_STATUS.dma_error``. The words of
+the beats before the error stay written (see DMA), so a banked table's bank is
+then marked failed (see Table banks), and a structural table must be loaded
+again.
 
 A swap completes with status done, or refused as Table banks says. Contexts
 of the set that the build does not have are ignored. A refused swap and a
@@ -1279,13 +1280,13 @@ DMA
 
 The DMA reads with INCR bursts of 16-byte beats (``arsize`` 4) of up to 256
 beats that never cross a 4 KB boundary, with at most two bursts outstanding.
-``rready`` is high whenever a burst is outstanding, because every table takes
-a beat's four words in one cycle and the DMA owns the table bus for the whole
-load. A load therefore runs at the rate the subordinate returns beats, one
-beat per cycle at most, and its descriptor completes within 8 cycles of the
-load's last beat. Word k of a beat (bits 32k to 32k+31) is the word after
-word k-1 in the load. Source addresses are taken modulo 2^32. The last beat of a load may be partly used, and its
-unused words are read and dropped.
+``rready`` is high whenever a burst is outstanding, because every table takes a
+beat's four words in one cycle and the DMA owns the table bus for the whole
+load. A load therefore runs at the rate the subordinate returns beats, one beat
+per cycle at most, and its descriptor completes within 8 cycles of the load's
+last beat. Word k of a beat (bits 32k to 32k+31) is the word after word k-1 in
+the load. Source addresses are taken modulo 2^32. The last beat of a load may be
+partly used, and its unused words are read and dropped.
 
 On an error response (SLVERR or DECERR) on a beat, every word of the load's
 earlier beats is written and no word of that beat or of a later one. The DMA
