@@ -1241,6 +1241,15 @@ module tb_engine;
 
   job_t jobs[$];
 
+  task automatic run_window(input int n);
+    detector_load(jobs[n], n % 2, n);
+    offer_start(jobs[n], n);
+    while (done_count <= n) begin
+      @(posedge clk);
+    end
+    #1;
+  endtask
+
   // RELAY CASES
   // Windows of the given layout, run with the relay on. Each leg's limit is
   // the context's. A window that leg 0 leaves unconverged runs every leg. With
@@ -1277,12 +1286,7 @@ module tb_engine;
           end
         end
       end
-      detector_load(jobs[n], n % 2, n);
-      offer_start(jobs[n], n);
-      while (done_count <= n) begin
-        @(posedge clk);
-      end
-      #1;
+      run_window(n);
     end
     $display("relay: %0d of %0d windows of %0d words ran %0d legs", restarted, count,
              block_base(rounds), RelayLegs + 1);
@@ -1482,12 +1486,7 @@ module tb_engine;
       windows[n].parity_error = 1'b1;
     end
     for (int n = jobs.size() - 2; n < jobs.size(); n++) begin
-      detector_load(jobs[n], n % 2, n);
-      offer_start(jobs[n], n);
-      while (done_count <= n) begin
-        @(posedge clk);
-      end
-      #1;
+      run_window(n);
     end
     repeat (5) @(posedge clk);
     $display("parity: %0d reads of the bad record, %0d graph and %0d leg reports", graph_reads_bad,
@@ -1514,12 +1513,7 @@ module tb_engine;
       windows[n].parity_error = (i == 0);
       if (i == 0) write_leg(LegWords - 2);
       else write_leg(LegWords - 1);
-      detector_load(jobs[n], n % 2, n);
-      offer_start(jobs[n], n);
-      while (done_count <= n) begin
-        @(posedge clk);
-      end
-      #1;
+      run_window(n);
       if (graph_reports != 0 || leg_reports != 1) begin
         errors++;
         $error("leg parity: %0d graph and %0d leg reports after window %0d, expected 0 and 1",

@@ -847,22 +847,6 @@ module tb_ingest;
     end
   endfunction
 
-  task automatic do_abort(int c);
-    pause_stim = 1'b1;
-    wait_stream();
-    wait_cycles(3);
-    @(negedge clk);
-    regs_ing_abort_next = 1'b1;
-    @(negedge clk);
-    regs_ing_abort_next = 1'b0;
-    regs_ing_abort[c]   = 1'b1;
-    @(posedge clk);
-    model.abort(c);
-    @(negedge clk);
-    regs_ing_abort[c] = 1'b0;
-    pause_stim = 1'b0;
-  endtask
-
   // Writes CMD.abort of a context whatever the stream does.
   task automatic abort_now(int c);
     @(negedge clk);
@@ -874,6 +858,14 @@ module tb_ingest;
     model.abort(c);
     @(negedge clk);
     regs_ing_abort[c] = 1'b0;
+  endtask
+
+  task automatic do_abort(int c);
+    pause_stim = 1'b1;
+    wait_stream();
+    wait_cycles(3);
+    abort_now(c);
+    pause_stim = 1'b0;
   endtask
 
   // Raises the abort pulse of a context in the cycle of an internal event:
