@@ -361,6 +361,14 @@ module tb_engine;
     rec_count_of[t] = record_count - rec_base_of[t];
   endtask
 
+  function automatic void set_directory(input int t);
+    tmpl_dir[t].rec_base = RecW'(rec_base_of[t]);
+    tmpl_dir[t].rec_count = RecW'(rec_count_of[t]);
+    tmpl_dir[t].words = WordW'(words_of[t]);
+    tmpl_dir[t].rows = RowW'(rows_of[t].size());
+    tmpl_dir[t].cs_words = CsSlotW'(cs_words_of[t]);
+  endfunction
+
   // TABLE BUS
   // The words of a table go four to a write, back to back, as a DMA load writes them.
   int pend_lanes = 0;
@@ -1364,11 +1372,7 @@ module tb_engine;
     end
     tmpl_dir = '0;
     for (int t = 0; t < 2; t++) begin
-      tmpl_dir[t].rec_base = RecW'(rec_base_of[t]);
-      tmpl_dir[t].rec_count = RecW'(rec_count_of[t]);
-      tmpl_dir[t].words = WordW'(words_of[t]);
-      tmpl_dir[t].rows = RowW'(rows_of[t].size());
-      tmpl_dir[t].cs_words = CsSlotW'(cs_words_of[t]);
+      set_directory(t);
     end
 
     repeat (3) @(posedge clk);
@@ -1644,11 +1648,7 @@ module tb_engine;
       build_template(4, 0, 1'b0);
       for (int t = 2; t < Templates; t++) begin
         build_records(t);
-        tmpl_dir[t].rec_base = RecW'(rec_base_of[t]);
-        tmpl_dir[t].rec_count = RecW'(rec_count_of[t]);
-        tmpl_dir[t].words = WordW'(words_of[t]);
-        tmpl_dir[t].rows = RowW'(rows_of[t].size());
-        tmpl_dir[t].cs_words = CsSlotW'(cs_words_of[t]);
+        set_directory(t);
       end
       for (int i = rec_base_of[2]; i < record_count; i++) write_record(i, -1);
       table_flush();

@@ -847,17 +847,21 @@ module tb_ingest;
     end
   endfunction
 
+  task automatic abort_pulse(int c);
+    regs_ing_abort[c] = 1'b1;
+    @(posedge clk);
+    model.abort(c);
+    @(negedge clk);
+    regs_ing_abort[c] = 1'b0;
+  endtask
+
   // Writes CMD.abort of a context whatever the stream does.
   task automatic abort_now(int c);
     @(negedge clk);
     regs_ing_abort_next = 1'b1;
     @(negedge clk);
     regs_ing_abort_next = 1'b0;
-    regs_ing_abort[c]   = 1'b1;
-    @(posedge clk);
-    model.abort(c);
-    @(negedge clk);
-    regs_ing_abort[c] = 1'b0;
+    abort_pulse(c);
   endtask
 
   task automatic do_abort(int c);
@@ -882,11 +886,7 @@ module tb_ingest;
           int'(dut.u_ring.carry_q.ctx) == c)
         break;
     end
-    regs_ing_abort[c] = 1'b1;
-    @(posedge clk);
-    model.abort(c);
-    @(negedge clk);
-    regs_ing_abort[c] = 1'b0;
+    abort_pulse(c);
   endtask
 
   task automatic wait_stalled(int cycles);
