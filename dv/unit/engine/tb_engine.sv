@@ -361,6 +361,14 @@ module tb_engine;
     rec_count_of[t] = record_count - rec_base_of[t];
   endtask
 
+  function automatic void set_directory(input int t);
+    tmpl_dir[t].rec_base = RecW'(rec_base_of[t]);
+    tmpl_dir[t].rec_count = RecW'(rec_count_of[t]);
+    tmpl_dir[t].words = WordW'(words_of[t]);
+    tmpl_dir[t].rows = RowW'(rows_of[t].size());
+    tmpl_dir[t].cs_words = CsSlotW'(cs_words_of[t]);
+  endfunction
+
   // TABLE BUS
   // The words of a table go four to a write, back to back, as a DMA load writes them.
   int pend_lanes = 0;
@@ -1241,6 +1249,15 @@ module tb_engine;
 
   job_t jobs[$];
 
+  task automatic run_window(input int n);
+    detector_load(jobs[n], n % 2, n);
+    offer_start(jobs[n], n);
+    while (done_count <= n) begin
+      @(posedge clk);
+    end
+    #1;
+  endtask
+
   // RELAY CASES
   // Windows of the given layout, run with the relay on. Each leg's limit is
   // the context's. A window that leg 0 leaves unconverged runs every leg. With
@@ -1277,12 +1294,7 @@ module tb_engine;
           end
         end
       end
-      detector_load(jobs[n], n % 2, n);
-      offer_start(jobs[n], n);
-      while (done_count <= n) begin
-        @(posedge clk);
-      end
-      #1;
+      run_window(n);
     end
     $display("relay: %0d of %0d windows of %0d words ran %0d legs", restarted, count,
              block_base(rounds), RelayLegs + 1);
@@ -1360,11 +1372,7 @@ module tb_engine;
     end
     tmpl_dir = '0;
     for (int t = 0; t < 2; t++) begin
-      tmpl_dir[t].rec_base = RecW'(rec_base_of[t]);
-      tmpl_dir[t].rec_count = RecW'(rec_count_of[t]);
-      tmpl_dir[t].words = WordW'(words_of[t]);
-      tmpl_dir[t].rows = RowW'(rows_of[t].size());
-      tmpl_dir[t].cs_words = CsSlotW'(cs_words_of[t]);
+      set_directory(t);
     end
 
     repeat (3) @(posedge clk);
@@ -1482,12 +1490,7 @@ module tb_engine;
       windows[n].parity_error = 1'b1;
     end
     for (int n = jobs.size() - 2; n < jobs.size(); n++) begin
-      detector_load(jobs[n], n % 2, n);
-      offer_start(jobs[n], n);
-      while (done_count <= n) begin
-        @(posedge clk);
-      end
-      #1;
+      run_window(n);
     end
     repeat (5) @(posedge clk);
     $display("parity: %0d reads of the bad record, %0d graph and %0d leg reports", graph_reads_bad,
@@ -1514,12 +1517,7 @@ module tb_engine;
       windows[n].parity_error = (i == 0);
       if (i == 0) write_leg(LegWords - 2);
       else write_leg(LegWords - 1);
-      detector_load(jobs[n], n % 2, n);
-      offer_start(jobs[n], n);
-      while (done_count <= n) begin
-        @(posedge clk);
-      end
-      #1;
+      run_window(n);
       if (graph_reports != 0 || leg_reports != 1) begin
         errors++;
         $error("leg parity: %0d graph and %0d leg reports after window %0d, expected 0 and 1",
@@ -1650,11 +1648,7 @@ module tb_engine;
       build_template(4, 0, 1'b0);
       for (int t = 2; t < Templates; t++) begin
         build_records(t);
-        tmpl_dir[t].rec_base = RecW'(rec_base_of[t]);
-        tmpl_dir[t].rec_count = RecW'(rec_count_of[t]);
-        tmpl_dir[t].words = WordW'(words_of[t]);
-        tmpl_dir[t].rows = RowW'(rows_of[t].size());
-        tmpl_dir[t].cs_words = CsSlotW'(cs_words_of[t]);
+        set_directory(t);
       end
       for (int i = rec_base_of[2]; i < record_count; i++) write_record(i, -1);
       table_flush();

@@ -847,20 +847,12 @@ module tb_ingest;
     end
   endfunction
 
-  task automatic do_abort(int c);
-    pause_stim = 1'b1;
-    wait_stream();
-    wait_cycles(3);
-    @(negedge clk);
-    regs_ing_abort_next = 1'b1;
-    @(negedge clk);
-    regs_ing_abort_next = 1'b0;
-    regs_ing_abort[c]   = 1'b1;
+  task automatic abort_pulse(int c);
+    regs_ing_abort[c] = 1'b1;
     @(posedge clk);
     model.abort(c);
     @(negedge clk);
     regs_ing_abort[c] = 1'b0;
-    pause_stim = 1'b0;
   endtask
 
   // Writes CMD.abort of a context whatever the stream does.
@@ -869,11 +861,15 @@ module tb_ingest;
     regs_ing_abort_next = 1'b1;
     @(negedge clk);
     regs_ing_abort_next = 1'b0;
-    regs_ing_abort[c]   = 1'b1;
-    @(posedge clk);
-    model.abort(c);
-    @(negedge clk);
-    regs_ing_abort[c] = 1'b0;
+    abort_pulse(c);
+  endtask
+
+  task automatic do_abort(int c);
+    pause_stim = 1'b1;
+    wait_stream();
+    wait_cycles(3);
+    abort_now(c);
+    pause_stim = 1'b0;
   endtask
 
   // Raises the abort pulse of a context in the cycle of an internal event:
@@ -890,11 +886,7 @@ module tb_ingest;
           int'(dut.u_ring.carry_q.ctx) == c)
         break;
     end
-    regs_ing_abort[c] = 1'b1;
-    @(posedge clk);
-    model.abort(c);
-    @(negedge clk);
-    regs_ing_abort[c] = 1'b0;
+    abort_pulse(c);
   endtask
 
   task automatic wait_stalled(int cycles);
