@@ -1091,8 +1091,9 @@ before and two after. None of these showed a fault beyond rows I1 and I2.
        window and send its carry while the port holds that packet. Carries
        says that a held ``m_axis_res`` holds the carries of later windows.
      - low
-     - Not fixed. The note needs the queue, the side that the done and the
-       next start key on, and the queue bounds that the checker asserts.
+     - The note now gives the queue and says that ``cmt_sch_done``, and so
+       the next window's walk and its carry, wait for the last beat taken at
+       the port. The queue bounds are the checker's.
      - ``top_bank_release``, which we ran on these sources and which
        passes, so the bank release keys on the beat taken at the port for a
        packet with correction beats. No test that we read holds a packet of
@@ -1107,7 +1108,6 @@ before and two after. None of these showed a fault beyond rows I1 and I2.
        different check-state words as undefined but not two records that
        name different detectors. The text gives this row no defined result.
      - low
-     - Not fixed. Graph errors should add differing detector indices to the
-       compiler rules without a defined result, or Row update should name
-       the record whose index counts.
+     - Graph errors lists two records of a row that name different detectors
+       among the compiler rules without a defined result.
      - none

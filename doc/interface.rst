@@ -346,9 +346,9 @@ decisions as they stand (all zero for an undecoded one, which also reports zero
 iterations and legs). A graph that breaks a compiler rule other than these (a
 row half whose ``first`` and ``last`` do not pair up, a check-state word named
 by two rows of a processor in one template other than the two rows of a pair, a
-row whose two records name different words, a valid bank entry on a lane no row
-covers, a detector index at or above M) has no defined decoding result, but
-still yields exactly one result packet.
+row whose two records name different words or different detectors, a valid
+bank entry on a lane no row covers, a detector index at or above M) has no
+defined decoding result, but still yields exactly one result packet.
 
 ``IRQ_STATUS.graph_error`` is set when a window is flagged ``graph_error``,
 whether before decode or when the engine stops it. It stays set when a host
