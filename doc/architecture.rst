@@ -1664,11 +1664,12 @@ phases and one record per iteration the sequencer gives one record every four
 cycles, so the first issue can come 17 cycles after the leg start, a gap of
 ``LatPipe`` + 18. The engine's checker asserts a gap of at most ``LatPipe`` +
 max(``words``, 18) on every restart. The engine's unit test measures 35
-cycles over 16 words, 35 over 2 words (one record per iteration in round 0,
-limit 3) and 37 over 4 words (the record in round 2 after two empty rounds,
-limit 4). Of the top-level relay tests, ``top_relay_cols2048`` prints 35
-cycles over 16 words (128 restarts), ``top_relay_bb144`` 29 over 8 words and
-``dir_relay_equal_weight`` 31 over 1 word.
+cycles over 16 words, and at most 37 over its windows of 2 words (one record
+per iteration in round 0, limit 3) and 4 words (the record in round 2 after
+two empty rounds, limit 4). Of the top-level relay tests,
+``top_relay_cols2048`` prints 35 cycles over 16 words (128 restarts),
+``top_relay_bb144`` 29 over 8 words, ``dir_relay_equal_weight`` 31 over 1
+word and ``top_spec_relay_small_windows`` 35 over 2 words (160 restarts).
 
 A leg that ends while the sweep before it still runs, or before that sweep's
 weight is out, waits for both, so the relay always takes the weight of the
