@@ -17,14 +17,6 @@ Failing tests
 The tests below carry the ``known-fail`` prefix in the test list, so ``make
 top`` runs and reports them without failing.
 
-- ``top_spec_relay_restart``: every leg has gamma 0 and must commit leg 0's
-  decisions, but the second window of the relay half (result 6) differs
-  from the model in its last correction beat, which holds the window's last
-  word.
-- ``top_spec_relay_small_windows``: the engine's checker stops the run on a
-  relay leg gap of 35 cycles for a 2-word window, against its limit of 31
-  cycles. The block keeps a longer gap between the legs of small windows
-  than the checker and the README allow.
 - ``top_swap_formed`` and ``top_swap_formed_000``: with W = C = 1 and the
   result sink held, an experiment of 6 rounds and later one of 11 are
   streamed whole on context 0, and ``SEQ`` is read 3,000 cycles after the
