@@ -295,6 +295,11 @@ Weaknesses
   exactly only while admission is held, when nothing is freed. The ports do
   not show when a free happens, so a free meeting round commits in one cycle
   rests on the volume of ``top_ring_mix``. The three run in build 111 only.
+  ``top_ring_mix`` asks for at least one cycle in which a round is held
+  back while the counts show room in every ring, and only there does its
+  400-cycle check of the round port apply. Its listed seed gives 1 to 3 such
+  cycles, and seeds 1001 to 1003 give none, so the test stops on that guard
+  with no mismatch. The stimulus reaches its target only barely.
   After an abort of a context with a full ring while admission is held,
   the test only logs how long the stream stays held, which the
   specification does not bound.
