@@ -1185,38 +1185,43 @@ def write_synthetic_case(root, name, about, bench, writes, stream):
 RESTART_SEED = 3101
 RESTART_WORDS = 24
 RESTART_WINDOWS = 4
+RESTART_SMALL = {"seed": 3111, "words": 4, "windows": 8, "limit": 3}
 
 
-def relay_restart(root):
-    rng = np.random.default_rng(RESTART_SEED)
+def relay_restart(root, name="relay_restart", seed=RESTART_SEED, words=RESTART_WORDS, windows=RESTART_WINDOWS,
+                  limit=2):
+    rng = np.random.default_rng(seed)
     checks = 32
     rows, slots = [], []
     while True:
-        rows, slots = spread_rows(rng, RESTART_WORDS, [6, 6, 6, 6, 4, 4], (5, 20))
+        rows, slots = spread_rows(rng, words, [6, 6, 6, 6, 4, 4], (5, 20))
         if max(len(r) for r in rows) > compiler.CNP_LANES:
             break
     template = synthetic_template(rng, rows, slots)
-    bench = SyntheticBench(RESTART_SEED, [(template, compiler.Placement(slots))], {p: 0 for p in range(POSITIONS)},
-                           2)
+    bench = SyntheticBench(seed, [(template, compiler.Placement(slots))], {p: 0 for p in range(POSITIONS)}, 2)
     if set(bench.compiled[0].group_sizes) != {1, 2}:
-        raise RuntimeError("relay_restart: groups of one and of two records wanted")
-    bench.legs([np.zeros(compiler.NUM_BANKS, dtype=int)] * NUM_LEGS, [2] * NUM_LEGS)
-    writes = synthetic_config(bench, [(0, 1, 1, 2)], checks, 0, True)
-    packets = random_packets(rng, 0, RESTART_WINDOWS, checks, 0.2)
+        raise RuntimeError(f"{name}: groups of one and of two records wanted")
+    bench.legs([np.zeros(compiler.NUM_BANKS, dtype=int)] * NUM_LEGS, [limit] * NUM_LEGS)
+    writes = synthetic_config(bench, [(0, 1, 1, limit)], checks, 0, True)
+    packets = random_packets(rng, 0, windows, checks, 0.2)
     stream = [line for packet in packets for line in packet] + ["Q"]
     stream += [f"X {REG_RELAY:03x} {relay_word(4, 5, 1):08x}"]
     stream += [line for packet in packets for line in packet] + ["Q"]
-    about = [f"A relay restart on a window of {RESTART_WORDS} words. One context with W = C = 1 and "
+    about = [f"A relay restart on a window of {words} words. One context with W = C = 1 and "
              "M = 32 runs one template whose rows each have an edge in the block's last word, so every group "
-             "reads it. Every leg table entry has gamma 0 on every bank and an iteration limit of 2, as has "
-             "the context.",
+             "reads it. Every leg table entry has gamma 0 on every bank and an iteration limit of "
+             f"{limit}, as has the context.",
              "",
-             f"An experiment of {RESTART_WINDOWS} rounds with random detectors (20 percent) is sent with RELAY "
+             f"An experiment of {windows} rounds with random detectors (20 percent) is sent with RELAY "
              "clear, and after its results the same experiment with RELAY legs 4, solutions 5, enable. A restart "
              "with gamma 0 loads the prior and a zero memory term, and the first iteration of a leg reads no "
              "check message, so every leg decodes as leg 0 and the second experiment must commit exactly the "
              "decisions of the first."]
-    write_synthetic_case(root, "relay_restart", about, bench, writes, stream)
+    write_synthetic_case(root, name, about, bench, writes, stream)
+
+
+def relay_restart_small(root):
+    relay_restart(root, "relay_restart_small", **RESTART_SMALL)
 
 
 SMALL_SEED = 3201
@@ -1305,7 +1310,7 @@ CASES = [graph_error, graph_error_tail, memory_sign, last_row_flip, one_round_wi
          abort_unit_windows,
          relay_all_fail, sched_change, relay_late_leg, relay_register, relay_long_legs, long_leg0,
          relay_two_solutions, relay_lighter, relay_equal_weight, prior_slot_spread, relay_restart,
-         relay_small_windows, cs_slot_shared, swap_formed]
+         relay_restart_small, relay_small_windows, cs_slot_shared, swap_formed]
 
 
 # ROW WITHOUT EDGES
