@@ -1186,10 +1186,11 @@ RESTART_SEED = 3101
 RESTART_WORDS = 24
 RESTART_WINDOWS = 4
 RESTART_SMALL = {"seed": 3111, "words": 4, "windows": 8, "limit": 3}
+RESTART_SPARSE = {"seed": 4524, "words": 24, "windows": 8, "limit": 4, "density": 0.03}
 
 
 def relay_restart(root, name="relay_restart", seed=RESTART_SEED, words=RESTART_WORDS, windows=RESTART_WINDOWS,
-                  limit=2):
+                  limit=2, density=0.2):
     rng = np.random.default_rng(seed)
     checks = 32
     rows, slots = [], []
@@ -1203,7 +1204,7 @@ def relay_restart(root, name="relay_restart", seed=RESTART_SEED, words=RESTART_W
         raise RuntimeError(f"{name}: groups of one and of two records wanted")
     bench.legs([np.zeros(compiler.NUM_BANKS, dtype=int)] * NUM_LEGS, [limit] * NUM_LEGS)
     writes = synthetic_config(bench, [(0, 1, 1, limit)], checks, 0, True)
-    packets = random_packets(rng, 0, windows, checks, 0.2)
+    packets = random_packets(rng, 0, windows, checks, density)
     stream = [line for packet in packets for line in packet] + ["Q"]
     stream += [f"X {REG_RELAY:03x} {relay_word(4, 5, 1):08x}"]
     stream += [line for packet in packets for line in packet] + ["Q"]
@@ -1212,7 +1213,7 @@ def relay_restart(root, name="relay_restart", seed=RESTART_SEED, words=RESTART_W
              "reads it. Every leg table entry has gamma 0 on every bank and an iteration limit of "
              f"{limit}, as has the context.",
              "",
-             f"An experiment of {windows} rounds with random detectors (20 percent) is sent with RELAY "
+             f"An experiment of {windows} rounds with random detectors ({round(100 * density)} percent) is sent with RELAY "
              "clear, and after its results the same experiment with RELAY legs 4, solutions 5, enable. A restart "
              "with gamma 0 loads the prior and a zero memory term, and the first iteration of a leg reads no "
              "check message, so every leg decodes as leg 0 and the second experiment must commit exactly the "
@@ -1222,6 +1223,10 @@ def relay_restart(root, name="relay_restart", seed=RESTART_SEED, words=RESTART_W
 
 def relay_restart_small(root):
     relay_restart(root, "relay_restart_small", **RESTART_SMALL)
+
+
+def relay_restart_sparse(root):
+    relay_restart(root, "relay_restart_sparse", **RESTART_SPARSE)
 
 
 SMALL_SEED = 3201
@@ -1310,7 +1315,7 @@ CASES = [graph_error, graph_error_tail, memory_sign, last_row_flip, one_round_wi
          abort_unit_windows,
          relay_all_fail, sched_change, relay_late_leg, relay_register, relay_long_legs, long_leg0,
          relay_two_solutions, relay_lighter, relay_equal_weight, prior_slot_spread, relay_restart,
-         relay_restart_small, relay_small_windows, cs_slot_shared, swap_formed]
+         relay_restart_small, relay_restart_sparse, relay_small_windows, cs_slot_shared, swap_formed]
 
 
 # ROW WITHOUT EDGES
