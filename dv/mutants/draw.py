@@ -450,6 +450,25 @@ def drop(args):
     print(f"dropped {args.drop} ({verdict})")
 
 
+def move(args):
+    """Point a row at the line that holds its text, where edits left it between two."""
+    row_id, line = args.move
+    table_path = os.path.join(args.root, args.table)
+    rows = read_rows(table_path)
+    row = next((r for r in rows if r["id"] == row_id), None)
+    if row is None:
+        sys.exit(f"{row_id} is not in {args.table}")
+    with open(os.path.join(args.root, row["file"])) as handle:
+        lines = handle.read().split("\n")
+    number = int(line)
+    if not 1 <= number <= len(lines) or row["old"] not in lines[number - 1]:
+        sys.exit(f"{row['file']}:{line} does not hold the text of {row_id}")
+    print(f"{row_id}\t{row['file']}\t{row['line']} -> {number}")
+    row["line"] = number
+    if not args.dry_run:
+        write_rows(table_path, rows, COLUMNS, append=False)
+
+
 def main():
     parser = argparse.ArgumentParser(
         description="Append one-line RTL mutants to the mutant table, or drop a row that does not "
@@ -466,9 +485,13 @@ def main():
     parser.add_argument("--drop", metavar="ID", help="move a NOBUILD or GONE row to the dropped list")
     parser.add_argument("--retarget", action="store_true",
                         help="move rows from the top-level test to a unit test that now covers their file")
+    parser.add_argument("--move", nargs=2, metavar=("ID", "LINE"),
+                        help="point a row at another line that holds its text")
     args = parser.parse_args()
     if args.drop:
         drop(args)
+    elif args.move:
+        move(args)
     elif args.retarget:
         retarget(args)
     else:
