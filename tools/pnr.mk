@@ -18,7 +18,7 @@ PNR_PARAMS_post_mem := SlotWords=24
 PNR_PARAMS_vnu := SlotWords=8
 PNR_PARAMS_graph_store_pool := NumRecords=128
 PNR_PARAMS_graph_store_load := NumCtx=4 SlotWords=24 CsWords=64 NumRecords=128
-PNR_PARAMS_graph_store_issue := SlotWords=24 CsWords=64
+PNR_PARAMS_graph_store_issue := SlotWords=24
 PNR_PARAMS_prior_gen_sched := SchedEntries=8192 NumSchedules=32
 
 # Unit netlist with the stages that guide the equivalence check.
