@@ -127,6 +127,28 @@ module lbv_prior_gen_sched
   // A write holds up to four consecutive one-word entries. The directory, PWL and heating tables
   // take them through four ports picked by the low entry bits, and the schedule table through its
   // 32 banks, so the lanes of one write never meet at a port.
+  // TABLE BUS INPUT
+  // The bus is registered on entry, because it crosses the block from the register block and
+  // fans out here to every schedule RAM. Writes land one cycle later than in the other readers,
+  // and the fill's wait on a schedule write takes the registered write, so it still reads the
+  // words written.
+  logic    tbl_valid_q;
+  tbl_wr_t tbl_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tbl_valid_q <= 1'b0;
+    end else begin
+      tbl_valid_q <= regs_all_tbl_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (regs_all_tbl_valid) begin
+      tbl_q <= regs_all_tbl;
+    end
+  end
+
   localparam int unsigned TblPorts = TblLanes;
   localparam int unsigned TblPortW = $clog2(TblPorts);
 
@@ -138,8 +160,8 @@ module lbv_prior_gen_sched
 
   always_comb begin
     for (int j = 0; j < TblLanes; j++) begin
-      tbl_single[j] = regs_all_tbl_valid && regs_all_tbl.valid[j] && regs_all_tbl.lane[j].last &&
-          (regs_all_tbl.lane[j].word == 7'd0);
+      tbl_single[j] = tbl_valid_q && tbl_q.valid[j] && tbl_q.lane[j].last &&
+          (tbl_q.lane[j].word == 7'd0);
     end
   end
 
@@ -148,16 +170,16 @@ module lbv_prior_gen_sched
       port_valid[p] = 1'b0;
       port_lane[p]  = '0;
       for (int j = 0; j < TblLanes; j++) begin
-        if (tbl_single[j] && (regs_all_tbl.lane[j].entry[TblPortW-1:0] == TblPortW'(p))) begin
+        if (tbl_single[j] && (tbl_q.lane[j].entry[TblPortW-1:0] == TblPortW'(p))) begin
           port_valid[p] = 1'b1;
-          port_lane[p]  = regs_all_tbl.lane[j];
+          port_lane[p]  = tbl_q.lane[j];
         end
       end
     end
 
-    assign dir_store[p] = port_valid[p] && (regs_all_tbl.table_id == TblSchedDir) &&
+    assign dir_store[p] = port_valid[p] && (tbl_q.table_id == TblSchedDir) &&
         (32'(port_lane[p].entry) < NumSchedules);
-    assign pwl_store[p] = port_valid[p] && (regs_all_tbl.table_id == TblPwl) &&
+    assign pwl_store[p] = port_valid[p] && (tbl_q.table_id == TblPwl) &&
         (32'(port_lane[p].entry) < PwlEntries);
   end : g_port
 
@@ -190,7 +212,7 @@ module lbv_prior_gen_sched
     ) u_dir_ram (
         .clk    (clk),
         .wr_en  (dir_store[p]),
-        .wr_addr({regs_all_tbl.bank, DirRowW'(port_lane[p].entry >> TblPortW)}),
+        .wr_addr({tbl_q.bank, DirRowW'(port_lane[p].entry >> TblPortW)}),
         .wr_data(dir_wr[p]),
         .rd_en  (dir_rd_en && (dir_rd_sched[TblPortW-1:0] == TblPortW'(p))),
         .rd_addr({bank_q, dir_rd_sched[SchedIdW-1:TblPortW]}),
@@ -218,7 +240,7 @@ module lbv_prior_gen_sched
       localparam int unsigned Port = e % TblPorts;
 
       always_ff @(posedge clk) begin
-        if (pwl_store[Port] && (regs_all_tbl.bank == 1'(k)) &&
+        if (pwl_store[Port] && (tbl_q.bank == 1'(k)) &&
             (port_lane[Port].entry[PwlIdxW-1:0] == PwlIdxW'(e))) begin
           pwl_q[k][e] <= '{
               parity: fold_parity(port_lane[Port].data, port_lane[Port].parity, 2 * LlrW),
@@ -242,7 +264,7 @@ module lbv_prior_gen_sched
     heat_word_t [HeatEntries-1:0] heat_high_q;  // bank 1
 
     for (genvar p = 0; p < TblPorts; p++) begin : g_port
-      assign heat_store[p] = port_valid[p] && (regs_all_tbl.table_id == TblHeat) &&
+      assign heat_store[p] = port_valid[p] && (tbl_q.table_id == TblHeat) &&
           (32'(port_lane[p].entry) < HeatEntries);
       assign heat_wr[p] = '{
               parity: fold_parity(port_lane[p].data, port_lane[p].parity, LlrW),
@@ -257,13 +279,13 @@ module lbv_prior_gen_sched
       assign store = heat_store[Port] && (port_lane[Port].entry[TransW-1:0] == TransW'(e));
 
       always_ff @(posedge clk) begin
-        if (store && !regs_all_tbl.bank) begin
+        if (store && !tbl_q.bank) begin
           heat_low_q[e] <= heat_wr[Port];
         end
       end
 
       always_ff @(posedge clk) begin
-        if (store && regs_all_tbl.bank) begin
+        if (store && tbl_q.bank) begin
           heat_high_q[e] <= heat_wr[Port];
         end
       end
@@ -291,8 +313,8 @@ module lbv_prior_gen_sched
   // The table banks sit in single-port RAMs. A load into a bank in use is refused, but a context
   // enabled during a load makes the bank in use mid-load, so the fill waits out any cycle in
   // which the table bus writes the bank it reads.
-  assign sched_wr_meet = regs_all_tbl_valid && (regs_all_tbl.table_id == TblSched) &&
-      (regs_all_tbl.bank == bank_q);
+  assign sched_wr_meet = tbl_valid_q && (tbl_q.table_id == TblSched) &&
+      (tbl_q.bank == bank_q);
   assign sched_read = active_q && !sched_wr_meet;
 
   assign dir_bad = fill_start && ((^{dir_rd.count, dir_rd.first}) != dir_rd.parity);
@@ -372,11 +394,11 @@ module lbv_prior_gen_sched
       sched_bank_store = 1'b0;
       sched_lane = '0;
       for (int j = 0; j < TblLanes; j++) begin
-        if (tbl_single[j] && (regs_all_tbl.table_id == TblSched) &&
-            (32'(regs_all_tbl.lane[j].entry) < SchedEntries) &&
-            (regs_all_tbl.lane[j].entry[FillLaneW-1:0] == FillLaneW'(b))) begin
+        if (tbl_single[j] && (tbl_q.table_id == TblSched) &&
+            (32'(tbl_q.lane[j].entry) < SchedEntries) &&
+            (tbl_q.lane[j].entry[FillLaneW-1:0] == FillLaneW'(b))) begin
           sched_bank_store = 1'b1;
-          sched_lane = regs_all_tbl.lane[j];
+          sched_lane = tbl_q.lane[j];
         end
       end
     end
@@ -395,7 +417,7 @@ module lbv_prior_gen_sched
           .Width($bits(sched_word_t))
       ) u_sched_ram (
           .clk    (clk),
-          .wr_en  (sched_bank_store && (regs_all_tbl.bank == 1'(k))),
+          .wr_en  (sched_bank_store && (tbl_q.bank == 1'(k))),
           .wr_addr(SchedRowW'(sched_lane.entry >> FillLaneW)),
           .wr_data(sched_wr),
           .rd_en  (sched_read && (sched_bank_q == 1'(k))),
