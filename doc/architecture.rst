@@ -926,7 +926,10 @@ holds only their instances and the wiring between them:
   decode (stages 0 to 4). It also gathers the parity reports and raises the
   done.
 - ``lbv_prior_gen_sched``, the schedule path, holds the schedule tables, the
-  directory, the PWL and heating tables and the slot scratch.
+  directory, the PWL and heating tables and the slot scratch. It registers
+  the table bus on entry, so its tables take a write one cycle after the
+  other readers, and the fill's wait on a schedule write takes the
+  registered write.
 - ``lbv_prior_gen_lane`` merges the mechanisms of one lane (stages 5 to 8),
   and is instantiated 16 times.
 - ``lbv_prior_gen_buffer`` holds the two halves, the flops that stage groups

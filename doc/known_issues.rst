@@ -51,10 +51,10 @@ Weaknesses
   6 ps on other paths, so a change elsewhere may move them past the clock.
   The unit layouts that hold those paths meet with more. The drivers of
   port pairs meet WC setup in layout by little at the outputs that drive the
-  pairs' loads: the post-processor's row former by +14.6 ps, the register
-  block by +17.6 ps and the engine control by +31.7 ps (``make
-  pnr-osd_rows``, ``make pnr-regs`` and ``make pnr-bp_engine_ctl``, commit
-  6489fc1).
+  pairs' loads: the engine control by +31.7 ps, the post-processor's row
+  former by +34.5 ps and the register block by +57.1 ps (``make
+  pnr-bp_engine_ctl``, ``make pnr-osd_rows`` and ``make pnr-regs``, commit
+  b524292).
 - ``make synth-<unit>``, ``make eqcheck-synth-<unit>`` and ``make
   gatesim-units`` were not run on the sources of this release, and the
   post-processor's solver and row former have never had their synthesized
@@ -74,15 +74,12 @@ Weaknesses
   nothing for the skew between the two trees.
 - The block's own inputs take their minimum on the clock edge in a unit
   layout, so the hold repair must delay each of them by about the unit's
-  insertion delay, some 330 ps at WC in ``lbv_commit``. The repair pads far
-  past that need and unevenly from run to run. In the layout of
-  ``lbv_commit`` (``make pnr-commit``, commit 6489fc1) the paths from ``m_axis_res_tready`` keep
-  +105.4 ps of WC setup and +178.4 ps of BC hold. At commit a5c809a, whose
-  constraints differed only in the pairs' shares, the repair placed some
-  950 ps of buffers in series on the path to ``corr_next_q``, which missed
-  WC setup by 51.1 ps. A register or less logic after ``m_axis_res_tready``
-  would end that risk. The block's clock distribution above the units is
-  not laid out, and it would add to the hold that these inputs need.
+  insertion delay, some 330 ps at WC in ``lbv_commit``, and it pads unevenly
+  from run to run. ``m_axis_res_tready`` drives only the read side of
+  the commit unit's result queue, and the unit keeps +190.5 ps of WC setup
+  and +13.1 ps of BC hold (``make pnr-commit``, commit b524292). The block's
+  clock distribution above the units is not laid out, and it would add to
+  the hold that these inputs need.
 - An abort that meets a job offered to the scheduler and not yet taken flags
   the job aborted before the take, as the microarchitecture note asks, and
   the ingest checker requires exactly that (``a_job_aborted_by_abort``).

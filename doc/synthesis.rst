@@ -384,47 +384,47 @@ Synthesis
    :header-rows: 1
 
    Target, Commit, Cells, Registers, Macros, Area, Macro area, Netlist slack, Layout estimate, Failing endpoints, Peak memory
-   ``make synth``, 73dbc61, "3,128,335", "702,349", 271, "997,069", "544,018", +118.3, +8, 0, 9.1 GB
-   ``make synth-test``, 73dbc61, "1,824,565", "373,768", 120, "582,343", "317,638", +152.1, +3, 0, 5.5 GB
+   ``make synth``, b524292, "3,158,068", "707,660", 271, "1,001,143", "544,018", +8.2, +6, 0, 9.7 GB
+   ``make synth-test``, b524292, "1,843,172", "376,617", 120, "584,931", "317,638", +106.3, +16, 0, 6.1 GB
 
 Both builds meet the clock in the netlist timing and in the layout estimate,
-alone on the machine, in 4 minutes 30 seconds and 2 minutes 47 seconds with
-four threads. Their latest paths:
+alone on the machine, in 5 minutes 7 seconds and 3 minutes 5 seconds with
+eight threads. Their latest paths:
 
 - ``make synth``: in the netlist, the schedule path's stage 2 base
-  (``stage2_base_q``) into its parity entry register (+118.3 ps, depth 32).
+  (``stage2_base_q``) into its parity entry register (+8.2 ps, depth 31).
   In the layout estimate, the engine control's issue hold into the
-  scoreboard's ``ahead_blocked_q`` (+8 ps).
-- ``make synth-test``: in the netlist, the same schedule path (+152.1 ps,
-  depth 33). In the layout estimate, the schedule bank register into a
-  heating word check of stage 3 (+3 ps).
+  scoreboard's ``ahead_blocked_q`` (+6 ps).
+- ``make synth-test``: in the netlist, the post-processor's column bits
+  into its pivot register (+106.3 ps, depth 37). In the layout estimate, the
+  issue's record copy into the scoreboard's ``ahead_blocked_q`` (+16 ps).
 
-Commit 73dbc61 changed only the register block, and the latest paths of the
-estimate moved by several picoseconds elsewhere: at 0ebd921 the two builds
-met it by 14 ps and 6 ps, on other paths. The margins are thin, and Known
-issues lists them. The
-layouts of the units that hold these paths meet with more (see Layout).
+The schedule path's netlist slack in ``make synth`` fell from +118.3 ps at
+commit 73dbc61 to +8.2 ps with no change to the schedule path, and the
+estimates move by several picoseconds from run to run. These margins are
+thin, and Known issues lists them. The layouts of the units that hold these
+paths meet with more (see Layout).
 
 Every path that missed the clock in an earlier run of the whole block is
-timed by name in both runs (``syn/watched_paths.txt``, commit 73dbc61).
+timed by name in both runs (``syn/watched_paths.txt``, commit b524292).
 Each keeps more than the 100 ps asked:
 
 .. csv-table::
    :header-rows: 1
 
    Path, ``make synth``, ``make synth-test``
-   "ingest issue's pick (``rr_q``) onward", +323.4, "+1,282.0"
-   "taken window into the sequence numbers (``seq_q``)", "+1,444.1", "+1,476.1"
-   "experiment cursor (``cur_idx_q``) onward", "+1,193.4", +953.0
-   "into the experiments (``exp_q``)", +494.2, +410.2
-   "into the carry lookup register (``qry_*``)", +377.0, +386.7
-   "ring's used count (``used_q``) onward", +703.6, +878.3
-   "into the ring's room bits (``room_q``)", +190.1, +686.4
-   "sequencer's round registers onward", +665.0, +506.3
-   "into the sequencer's current record", +620.8, +520.7
-   "schedule bank register (``bank_q``) onward", +618.3, +680.0
-   "into the schedule path's stage 2 and 3 checks", +379.7, +320.1
-   "into the register block's read data (``r_data_q``)", +428.2, +522.8
+   "ingest issue's pick (``rr_q``) onward", +217.2, "+1,311.9"
+   "taken window into the sequence numbers (``seq_q``)", +284.3, +538.9
+   "experiment cursor (``cur_idx_q``) onward", +907.5, +877.8
+   "into the experiments (``exp_q``)", +505.7, +427.1
+   "into the carry lookup register (``qry_*``)", +438.0, +416.9
+   "ring's used count (``used_q``) onward", +763.2, +842.8
+   "into the ring's room bits (``room_q``)", +166.5, +727.8
+   "sequencer's round registers onward", +511.9, +400.5
+   "into the sequencer's current record", +384.2, +596.4
+   "schedule bank register (``bank_q``) onward", +564.7, +723.2
+   "into the schedule path's stage 2 and 3 checks", +304.6, +503.4
+   "into the register block's read data (``r_data_q``)", +441.3, +486.8
 
 The units alone, at their default sizes, were not synthesized again on the
 sources of this release. Their last runs are below. Area counts the macros,
@@ -472,32 +472,32 @@ included.
    :header-rows: 1
 
    Target, Commit, Cells, Area, Util., WC setup, WC hold, BC setup, BC hold, DRC, Run time, Peak memory
-   ``make pnr-reset_sync``, 0ebd921, 5, 8, 1%, "+1,296.2", +23.5, "+1,369.0", +11.5, 0, 25, 0.4 GB
-   ``make pnr-regs``, 73dbc61, "22,793", "4,008", 52%, +29.1, +29.6, +112.3, +19.0, 0, 42, 0.6 GB
-   ``make pnr-dma``, 0ebd921, "2,625", 443, 54%, +606.9, +21.5, +603.4, +17.1, 0, 32, 0.4 GB
-   ``make pnr-ingest``, 0ebd921, "42,855", "12,269", 32%, +200.6, +27.0, +335.5, +13.0, 0, 77, 1.2 GB
-   ``make pnr-sched``, 0ebd921, "15,599", "3,374", 51%, +319.6, +15.4, +430.8, +12.8, 0, 46, 0.5 GB
-   ``make pnr-prior_gen_mech``, 0ebd921, "15,005", "113,636", 31%, +74.9, +52.2, +249.9, +12.5, 0, 108, 2.1 GB
+   ``make pnr-reset_sync``, b524292, 5, 8, 1%, "+1,296.3", +26.3, "+1,369.1", +11.4, 0, 25, 0.4 GB
+   ``make pnr-regs``, b524292, "22,944", "4,084", 53%, +57.1, +27.6, +162.5, +15.0, 0, 40, 0.6 GB
+   ``make pnr-dma``, b524292, "2,624", 458, 56%, +591.2, +18.0, +603.7, +12.8, 0, 27, 0.4 GB
+   ``make pnr-ingest``, b524292, "62,270", "15,525", 32%, +133.9, +28.0, +328.3, +12.5, 0, 107, 1.6 GB
+   ``make pnr-sched``, b524292, "15,792", "3,419", 51%, +335.2, +14.4, +434.3, +10.3, 0, 54, 0.5 GB
+   ``make pnr-prior_gen_mech``, b524292, "15,254", "113,710", 31%, +129.5, +41.0, +189.4, +12.6, 0, 130, 2.1 GB
    ``make pnr-prior_gen_sched``, 0ebd921, "340,700", "243,266", 49%, +220.7, +53.5, +473.6, +28.8, 0, 809, 9.8 GB
    ``make pnr-prior_gen_lane``, 0ebd921, 491, 70, 51%, +154.4, +14.4, +775.7, +20.8, 0, 30, 0.4 GB
    ``make pnr-prior_gen_buffer``, 0ebd921, "9,949", "24,562", 31%, +820.2, +22.9, +978.4, +12.1, 0, 57, 0.9 GB
-   ``make pnr-graph_store_pool``, 0ebd921, "27,338", "36,130", 47%, +58.4, +35.9, +235.7, +12.4, 0, 76, 1.3 GB
-   ``make pnr-graph_store_load``, 0ebd921, "36,537", "6,681", 37%, +469.8, +24.1, +499.3, +20.7, 0, 77, 1.0 GB
+   ``make pnr-graph_store_pool``, b524292, "27,347", "36,154", 47%, +50.2, +46.6, +220.5, +10.6, 0, 74, 1.3 GB
+   ``make pnr-graph_store_load``, b524292, "38,264", "7,068", 37%, +228.1, +31.0, +497.5, +21.3, 0, 60, 1.0 GB
    ``make pnr-graph_store_issue``, 0ebd921, "193,423", "30,232", 52%, +318.1, +25.4, +385.1, +12.9, 0, 228, 3.9 GB
    ``make pnr-hazard_sb``, 0ebd921, "124,411", "21,937", 53%, +303.9, +19.4, +468.4, +19.7, 0, 140, 2.4 GB
    ``make pnr-post_mem``, 0ebd921, "146,166", "26,042", 56%, +732.7, +10.4, +933.5, +21.4, 0, 127, 2.4 GB
    ``make pnr-benes``, 0ebd921, "32,047", "5,072", 51%, +971.4, +19.7, "+1,107.1", +16.3, 0, 61, 0.8 GB
-   ``make pnr-cnp``, 0ebd921, "11,630", "4,157", 32%, +523.1, +49.2, +911.2, +12.3, 0, 41, 0.5 GB
-   ``make pnr-vnu``, 0ebd921, "166,334", "27,644", 54%, +95.5, +15.9, +245.5, +10.4, 0, 141, 2.9 GB
+   ``make pnr-cnp``, b524292, "11,632", "4,176", 32%, +419.3, +48.5, +851.4, +12.6, 0, 40, 0.5 GB
+   ``make pnr-vnu``, b524292, "168,972", "28,135", 54%, +107.5, +27.7, +242.0, +11.8, 0, 170, 3.0 GB
    ``make pnr-conv``, 0ebd921, 377, 64, 63%, +124.8, +26.4, +631.5, +25.0, 0, 33, 0.4 GB
    ``make pnr-relay``, 0ebd921, 196, 40, 60%, +274.5, +28.2, +481.2, +17.0, 0, 30, 0.4 GB
-   ``make pnr-bp_engine_ctl``, 0ebd921, "3,298", 705, 32%, +46.9, +19.9, +124.5, +19.4, 0, 32, 0.4 GB
+   ``make pnr-bp_engine_ctl``, b524292, "3,303", 736, 33%, +31.7, +26.8, +131.6, +18.5, 0, 42, 0.4 GB
    ``make pnr-bp_engine_pipe``, 0ebd921, "110,460", "19,035", 52%, +402.6, +25.8, +440.8, +13.2, 0, 88, 1.8 GB
    ``make pnr-bp_engine_report``, 0ebd921, 184, 47, 66%, "+1,153.2", +11.7, "+1,258.0", +24.6, 0, 26, 0.4 GB
-   ``make pnr-commit``, 0ebd921, "14,925", "85,040", 31%, +209.4, +49.7, +324.8, +14.2, 0, 77, 1.6 GB
+   ``make pnr-commit``, b524292, "15,342", "85,230", 31%, +190.5, +20.1, +314.6, +13.1, 0, 89, 1.6 GB
    ``make pnr-sol_store``, 0ebd921, "2,409", "6,410", 19%, +811.0, +28.6, "+1,028.3", +23.1, 0, 45, 0.6 GB
-   ``make pnr-osd``, 0ebd921, "216,610", "36,060", 50%, +493.2, +30.0, +921.4, +13.8, 0, 299, 4.3 GB
-   ``make pnr-osd_rows``, 0ebd921, "30,112", "4,538", 50%, +31.9, +50.7, +115.1, +12.1, 0, 56, 0.7 GB
+   ``make pnr-osd``, b524292, "216,659", "36,193", 50%, +316.9, +31.2, +830.5, +13.7, 0, 280, 4.3 GB
+   ``make pnr-osd_rows``, b524292, "30,107", "4,642", 50%, +34.5, +53.2, +157.2, +16.4, 0, 66, 0.7 GB
 
 Every unit passes, with every net routed and no router fault. The delay line
 (``bp_engine_pipe``) keeps its Benes control and bank addresses in flip-flop
@@ -529,32 +529,32 @@ Equivalence
    :header-rows: 1
 
    Target, Commit, Netlist, Proof time, Result
-   ``make eqcheck-pnr-reset_sync``, 0ebd921, routed, 1, proved
-   ``make eqcheck-pnr-regs``, 73dbc61, routed, 5, "proved, unknowns free"
-   ``make eqcheck-pnr-dma``, 0ebd921, routed, 1, proved
-   ``make eqcheck-pnr-ingest``, 0ebd921, routed, 11, "proved, unknowns free"
-   ``make eqcheck-pnr-sched``, 0ebd921, routed, 6, "proved, unknowns free"
-   ``make eqcheck-pnr-prior_gen_mech``, 0ebd921, routed, 4, "proved, unknowns free"
+   ``make eqcheck-pnr-reset_sync``, b524292, routed, 0, proved
+   ``make eqcheck-pnr-regs``, b524292, routed, 7, "proved, unknowns free"
+   ``make eqcheck-pnr-dma``, b524292, routed, 2, proved
+   ``make eqcheck-pnr-ingest``, b524292, routed, 27, "proved, unknowns free"
+   ``make eqcheck-pnr-sched``, b524292, routed, 8, "proved, unknowns free"
+   ``make eqcheck-pnr-prior_gen_mech``, b524292, routed, 4, "proved, unknowns free"
    ``make eqcheck-pnr-prior_gen_sched``, 0ebd921, routed, 163, proved
    ``make eqcheck-pnr-prior_gen_lane``, 0ebd921, routed, 1, proved
    ``make eqcheck-pnr-prior_gen_buffer``, 0ebd921, routed, 2, proved
-   ``make eqcheck-pnr-graph_store_pool``, 0ebd921, routed, 6, proved
-   ``make eqcheck-pnr-graph_store_load``, 0ebd921, routed, 7, "proved, unknowns free"
+   ``make eqcheck-pnr-graph_store_pool``, b524292, routed, 5, proved
+   ``make eqcheck-pnr-graph_store_load``, b524292, routed, 8, "proved, unknowns free"
    ``make eqcheck-pnr-graph_store_issue``, 0ebd921, routed, 110, "proved, unknowns free"
    ``make eqcheck-pnr-hazard_sb``, 0ebd921, routed, 50, "proved, unknowns free"
    ``make eqcheck-pnr-post_mem``, 0ebd921, routed, 18, "proved, unknowns free"
    ``make eqcheck-pnr-benes``, 0ebd921, routed, 5, proved
-   ``make eqcheck-pnr-cnp``, 0ebd921, routed, 3, proved
-   ``make eqcheck-pnr-vnu``, 0ebd921, routed, 38, proved
+   ``make eqcheck-pnr-cnp``, b524292, routed, 3, proved
+   ``make eqcheck-pnr-vnu``, b524292, routed, 75, proved
    ``make eqcheck-pnr-conv``, 0ebd921, routed, 1, proved
    ``make eqcheck-pnr-relay``, 0ebd921, routed, 0, proved
-   ``make eqcheck-pnr-bp_engine_ctl``, 0ebd921, routed, 2, "proved, unknowns free"
+   ``make eqcheck-pnr-bp_engine_ctl``, b524292, routed, 2, "proved, unknowns free"
    ``make eqcheck-pnr-bp_engine_pipe``, 0ebd921, routed, 11, proved
    ``make eqcheck-pnr-bp_engine_report``, 0ebd921, routed, 0, "proved, unknowns free"
-   ``make eqcheck-pnr-commit``, 0ebd921, routed, 5, "proved, unknowns free"
+   ``make eqcheck-pnr-commit``, b524292, routed, 9, "proved, unknowns free"
    ``make eqcheck-pnr-sol_store``, 0ebd921, routed, 1, proved
-   ``make eqcheck-pnr-osd``, 0ebd921, routed, 46, "proved, unknowns free"
-   ``make eqcheck-pnr-osd_rows``, 0ebd921, routed, 5, proved
+   ``make eqcheck-pnr-osd``, b524292, routed, 92, "proved, unknowns free"
+   ``make eqcheck-pnr-osd_rows``, b524292, routed, 7, proved
 
 Every routed netlist of the layout table is proved equal to its RTL at the
 commit of its layout, with eight threads. A unit's synthesis
