@@ -1111,3 +1111,39 @@ before and two after. None of these showed a fault beyond rows I1 and I2.
      - Graph errors lists two records of a row that name different detectors
        among the compiler rules without a defined result.
      - none
+
+Schedule path's registered table bus
+------------------------------------
+
+The schedule path registers the table bus on entry, so the schedule tables,
+the schedule directory and the PWL and heating tables of both banks take each
+write one cycle after the mechanism path, the record pool, the commit unit and
+the VNU, and the fill's wait on a schedule write keys on the registered write
+(see the microarchitecture note, ``lbv_prior_gen``). One reviewer who had no
+part in the change read the interface specification, the microarchitecture
+note and this review, but no RTL, and ran nothing. We found no fault. We
+worked a context enabled while a load runs into its selected bank, with the
+fill reading the entry that the load writes in the cycle before its bus write,
+in the same cycle and in the cycle after. The first two read the old word,
+because the schedule RAM has not yet taken the new one, and the third waits
+in the cycle in which the RAM takes it and then reads the word written, as
+Table banks asks. The specification ties none of these cycles to a port. We
+also worked a window whose prior generation starts in the cycle after the
+load's last bus write (its first schedule read comes later, and a read in the
+landing cycle waits), directory, PWL and heating writes into that bank, which
+have no wait and are read whole with their parity from flops, a swap pushed
+right behind a load (the last write lands no later than the cycle in which
+the completion enters its queue, and the swap changes the selections at least
+two cycles after that), a load that ends in error and the bank marked failed
+(the mark follows the DMA's done as before), a bad word written and read at
+once (the register takes the flipped parity at the same edge as the other
+units), a structural update grant (no table behind the register is
+structural), a reset in the cycle after a write (table contents are undefined
+after reset and nothing reads them before a reload), and two writes to one
+entry in consecutive cycles (the register keeps their order). A load writes
+one table, and the mechanism lists, graph records and commit tables are
+written only under the structural grant, when no window is in flight, so no
+window meets one load in two units. Two loads into the leg table and a
+schedule table of one bank are separated by the first one's completion and
+the second one's start, far more than the cycle by which the schedule path
+trails, and window writes never reach a bank in use.
