@@ -2138,8 +2138,8 @@ How each single-port table keeps its read off its write:
   to its last result beat, so a fill never reads a bank that a load is
   writing. One host sequence is outside that rule: a context enabled while a
   load into its selected bank runs makes the bank in use mid-load. The fill
-  therefore waits out every cycle in which the table bus writes the schedule
-  table in the bank it reads. A DMA load writes on every beat, so the fill
+  therefore waits out every cycle in which the schedule path's registered
+  table bus writes the schedule table in the bank it reads. A DMA load writes on every beat, so the fill
   waits until the load ends, and prior generation for every context waits
   with it. The fill then reads the words the load wrote. This is the same in
   the builds with and without the macros, because both use the same wrapper.
@@ -2158,6 +2158,7 @@ under the write mask would let a read of one entry meet the write of the other
 in the same word (a record of the other slot issued ten cycles after the last
 record of a row), and the platform does not state what such a read returns.
 
-A reset stops every write port at once, because the table bus valid, the fill
-and the prior generator stages are reset, and table contents are undefined
+A reset stops every write port at once, because the table bus valid (the
+schedule path's registered copy included), the fill and the prior generator
+stages are reset, and table contents are undefined
 after a reset.
