@@ -459,10 +459,16 @@ its resolve register. The ingest's worst path alone is the input
 Layout
 ~~~~~~
 
-Every unit was laid out from the sources of commit 0ebd921, which changed
-only the schedule path's layout settings, and the mechanism path at its
-parent 7b770d2, whose files are the same for it. The register block was laid
-out again at commit 73dbc61, which changed only its own RTL.
+The units whose RTL or port constraints changed in this release were laid
+out from the sources of commit b524292, and the schedule path and the graph
+store's issue from those of commit aa23613, which registers the schedule
+path's table bus. The other ten units (``benes``, ``hazard_sb``,
+``post_mem``, ``conv``, ``relay``, ``bp_engine_pipe``,
+``bp_engine_report``, ``sol_store``, ``prior_gen_lane`` and
+``prior_gen_buffer``) keep their layouts of commit 0ebd921. Their RTL has
+not changed since, and none of them has a port of the block or of a port
+pair, the only ports whose constraints changed, so we did not lay them out
+again.
 Cells are those of the unit's netlist before layout. Util. is the
 utilization that the run reported. Run times are the flow's on eight cores,
 and peak memory is that of the whole make call, the unit's synthesis
@@ -478,12 +484,12 @@ included.
    ``make pnr-ingest``, b524292, "62,270", "15,525", 32%, +133.9, +28.0, +328.3, +12.5, 0, 107, 1.6 GB
    ``make pnr-sched``, b524292, "15,792", "3,419", 51%, +335.2, +14.4, +434.3, +10.3, 0, 54, 0.5 GB
    ``make pnr-prior_gen_mech``, b524292, "15,254", "113,710", 31%, +129.5, +41.0, +189.4, +12.6, 0, 130, 2.1 GB
-   ``make pnr-prior_gen_sched``, 0ebd921, "340,700", "243,266", 49%, +220.7, +53.5, +473.6, +28.8, 0, 809, 9.8 GB
+   ``make pnr-prior_gen_sched``, aa23613, "338,524", "240,673", 48%, +46.8, +22.7, +125.9, +34.7, 0, 559, 9.3 GB
    ``make pnr-prior_gen_lane``, 0ebd921, 491, 70, 51%, +154.4, +14.4, +775.7, +20.8, 0, 30, 0.4 GB
    ``make pnr-prior_gen_buffer``, 0ebd921, "9,949", "24,562", 31%, +820.2, +22.9, +978.4, +12.1, 0, 57, 0.9 GB
    ``make pnr-graph_store_pool``, b524292, "27,347", "36,154", 47%, +50.2, +46.6, +220.5, +10.6, 0, 74, 1.3 GB
    ``make pnr-graph_store_load``, b524292, "38,264", "7,068", 37%, +228.1, +31.0, +497.5, +21.3, 0, 60, 1.0 GB
-   ``make pnr-graph_store_issue``, 0ebd921, "193,423", "30,232", 52%, +318.1, +25.4, +385.1, +12.9, 0, 228, 3.9 GB
+   ``make pnr-graph_store_issue``, aa23613, "193,641", "31,359", 54%, +248.5, +38.5, +286.4, +13.0, 0, 182, 3.9 GB
    ``make pnr-hazard_sb``, 0ebd921, "124,411", "21,937", 53%, +303.9, +19.4, +468.4, +19.7, 0, 140, 2.4 GB
    ``make pnr-post_mem``, 0ebd921, "146,166", "26,042", 56%, +732.7, +10.4, +933.5, +21.4, 0, 127, 2.4 GB
    ``make pnr-benes``, 0ebd921, "32,047", "5,072", 51%, +971.4, +19.7, "+1,107.1", +16.3, 0, 61, 0.8 GB
@@ -502,16 +508,23 @@ included.
 Every unit passes, with every net routed and no router fault. The delay line
 (``bp_engine_pipe``) keeps its Benes control and bank addresses in flip-flop
 stages and meets hold at both corners. The thinnest setup margins at WC are
-those of the register block (+29.1 ps), the post-processor's row former
-(+31.9 ps), the engine control (+46.9 ps) and the record pool (+58.4 ps).
+those of the engine control (+31.7 ps), the post-processor's row former
+(+34.5 ps), the schedule path (+46.8 ps), the record pool (+50.2 ps) and the
+register block (+57.1 ps).
+
+The schedule path registers the table bus on entry. Without that register
+the bus's pair share left 1.2 ns from the port to the write ports of its 64
+RAM macros, placement pulled the unit toward its ports, and the slot select
+from ``read_slot_q`` missed WC setup by -153.1 ps (``make
+pnr-prior_gen_sched``, commit b524292).
 
 The schedule path missed hold at WC by -12.2 ps in two runs with the hold
 repair aimed at 10 ps (commits d780c65 and 7b770d2, the same result), at the
 write data of a schedule RAM macro driven from the table bus input
 ``regs_all_tbl``. The repair after global routing had left that path at
 +13.4 ps, and detailed routing took some 25 ps from it. Its repair now aims
-at 40 ps (``syn/pnr/config.mk``), and the unit meets hold by +53.5 ps at WC
-and +28.8 ps at BC.
+at 40 ps (``syn/pnr/config.mk``), and the unit meets hold by +22.7 ps at WC
+and +34.7 ps at BC.
 
 The router warns in every unit that the outputs' minimum delays, which count
 from the clock edge, and their maximums, which count from a register's clock
@@ -535,12 +548,12 @@ Equivalence
    ``make eqcheck-pnr-ingest``, b524292, routed, 27, "proved, unknowns free"
    ``make eqcheck-pnr-sched``, b524292, routed, 8, "proved, unknowns free"
    ``make eqcheck-pnr-prior_gen_mech``, b524292, routed, 4, "proved, unknowns free"
-   ``make eqcheck-pnr-prior_gen_sched``, 0ebd921, routed, 163, proved
+   ``make eqcheck-pnr-prior_gen_sched``, aa23613, routed, 241, proved
    ``make eqcheck-pnr-prior_gen_lane``, 0ebd921, routed, 1, proved
    ``make eqcheck-pnr-prior_gen_buffer``, 0ebd921, routed, 2, proved
    ``make eqcheck-pnr-graph_store_pool``, b524292, routed, 5, proved
    ``make eqcheck-pnr-graph_store_load``, b524292, routed, 8, "proved, unknowns free"
-   ``make eqcheck-pnr-graph_store_issue``, 0ebd921, routed, 110, "proved, unknowns free"
+   ``make eqcheck-pnr-graph_store_issue``, aa23613, routed, 95, "proved, unknowns free"
    ``make eqcheck-pnr-hazard_sb``, 0ebd921, routed, 50, "proved, unknowns free"
    ``make eqcheck-pnr-post_mem``, 0ebd921, routed, 18, "proved, unknowns free"
    ``make eqcheck-pnr-benes``, 0ebd921, routed, 5, proved
