@@ -538,10 +538,21 @@ module lbv_prior_gen_sched
   llr_t [FillLanes-1:0]              stage3_heat_q;
   logic [FillLanes-1:0]              stage3_idle_bad_q;
   logic [FillLanes-1:0]              stage3_heat_bad_q;
+  logic [FillLanes-1:0]              stage3_sched_bad_q;  // for a schedule parity report
+  logic [TicksW-1:0]                 stage3_base_q;
   logic [FillLanes-1:0]              stage3_pwl_word_bad_q;  // for a PWL parity report
   logic [FillLanes-1:0]              stage3_heat_word_bad_q;  // for a heating parity report
   logic [FillLanes-1:0][PwlIdxW-1:0] stage3_pwl_index_q;
   logic [FillLanes-1:0][ TransW-1:0] stage3_transports_q;
+
+  // The schedule report is taken from stage 3 with the PWL and heating reports, so that the
+  // bad-word select and the entry's add start at flops.
+  always_ff @(posedge clk) begin
+    if (stage_valid_q[2]) begin
+      stage3_sched_bad_q <= stage2_sched_bad;
+      stage3_base_q      <= stage2_base_q;
+    end
+  end
 
   for (genvar i = 0; i < FillLanes; i++) begin : g_lookup
     pwl_word_t  pwl;
@@ -780,7 +791,7 @@ module lbv_prior_gen_sched
     pwl_bad_lane   = '0;
     heat_bad_lane  = '0;
     for (int i = FillLanes - 1; i >= 0; i--) begin
-      if (stage2_sched_bad[i]) begin
+      if (stage3_sched_bad_q[i]) begin
         sched_bad_lane = FillLaneW'(i);
       end
       if (stage3_pwl_word_bad_q[i]) begin
@@ -798,7 +809,7 @@ module lbv_prior_gen_sched
   logic       dir_report;
 
   assign dir_report   = dir_bad && !reported_q[0];
-  assign sched_report = stage_valid_q[2] && (stage2_sched_bad != '0) && !reported_q[1];
+  assign sched_report = stage_valid_q[3] && (stage3_sched_bad_q != '0) && !reported_q[1];
   assign pwl_report   = stage_valid_q[3] && (stage3_pwl_word_bad_q != '0) && !reported_q[2];
   assign heat_report  = stage_valid_q[3] && (stage3_heat_word_bad_q != '0) && !reported_q[3];
   assign report_count = 2'(dir_report) + 2'(sched_report) + 2'(pwl_report) + 2'(heat_report);
@@ -820,7 +831,7 @@ module lbv_prior_gen_sched
       report_table = TblSchedDir;
     end else if (sched_report) begin
       report_table = TblSched;
-      report_entry = 16'(SchedAddrW'(stage2_base_q + 16'(sched_bad_lane)));
+      report_entry = 16'(SchedAddrW'(stage3_base_q + 16'(sched_bad_lane)));
     end else if (pwl_report) begin
       report_table = TblPwl;
       report_entry = 16'(stage3_pwl_index_q[pwl_bad_lane]);
