@@ -36,6 +36,17 @@ Missed targets
   perf-full``, commit 10c45f7, before the carry lookup was registered),
   ``IDLE_PRIOR`` and ``IDLE_INGEST`` were 0 and ``IDLE_CARRY`` 1,772 over 10
   windows.
+- Netlist timing of the test build, after two attempts: ``make
+  synth-test`` at commit 573202f misses the clock by -4.7 ps in its netlist
+  timing, from the graph store issue's ``phases_q`` into the sequencer's
+  ``ahead_q``, and the watched path into the sequencer's current record
+  keeps 91.0 ps of the 100 ps asked. Its layout estimate meets by 3 ps. The
+  run before, at commit aa23613, missed by -112.1 ps on the schedule path's
+  parity report, which now comes from stage 3. Neither path's logic changed
+  between the runs, and at commit b524292 the same build met its netlist
+  timing by +106.3 ps. The graph store's issue laid out alone meets WC setup
+  by +248.5 ps (``make pnr-graph_store_issue``, commit aa23613). The release
+  is not signed off while this run misses.
 - Post-processor cycles per window at full size: the targets of about 3,000
   cycles without growth and 6,000 with it cannot be measured there, because
   every full-size window with a row left unsatisfied passes the column limit

@@ -385,7 +385,7 @@ Synthesis
 
    Target, Commit, Cells, Registers, Macros, Area, Macro area, Netlist slack, Layout estimate, Failing endpoints, Peak memory
    ``make synth``, b524292, "3,158,068", "707,660", 271, "1,001,143", "544,018", +8.2, +6, 0, 9.7 GB
-   ``make synth-test``, b524292, "1,843,172", "376,617", 120, "584,931", "317,638", +106.3, +16, 0, 6.1 GB
+   ``make synth-test``, 573202f, "1,846,087", "376,875", 120, "585,013", "317,638", -4.7, +3, 2, 6.3 GB
 
 Both builds meet the clock in the netlist timing and in the layout estimate,
 alone on the machine, in 5 minutes 7 seconds and 3 minutes 5 seconds with
@@ -611,10 +611,10 @@ Gate-level simulation
    :header-rows: 1
 
    Target, Commit, Test, Netlist, Run time, Result
-   ``make gatesim``, 73dbc61, ``top_registers``, "whole netlist of ``make synth-test``, 1,824,565 cells", 103 with its build, pass
-   ``make gatesim``, 73dbc61, ``top_smoke``, "whole netlist of ``make synth-test``, 1,824,565 cells", 20 with its build, pass
-   ``make gatesim``, 73dbc61, ``dir_relay_all_fail``, "whole netlist of ``make synth-test``, 1,824,565 cells", 76 with its build, pass
-   ``make gatesim``, 73dbc61, ``top_osd_directed``, "whole netlist of ``make synth-test``, 1,824,565 cells", 84 with its build, pass
+   ``make gatesim``, 573202f, ``top_registers``, "whole netlist of ``make synth-test``, 1,846,087 cells", 102 with its build, pass
+   ``make gatesim``, 573202f, ``top_smoke``, "whole netlist of ``make synth-test``, 1,846,087 cells", 50 with its build, pass
+   ``make gatesim``, 573202f, ``dir_relay_all_fail``, "whole netlist of ``make synth-test``, 1,846,087 cells", 127 with its build, pass
+   ``make gatesim``, 573202f, ``top_osd_directed``, "whole netlist of ``make synth-test``, 1,846,087 cells", 146 with its build, pass
    ``make gatesim-units GATE_TEST=top_smoke``, not recorded, ``top_smoke``, "eight unit netlists in the RTL test build", 179, pass
    ``make gatesim-units GATE_TEST=top_reset``, not recorded, ``top_reset``, "eight unit netlists in the RTL test build", 469, pass
 
@@ -627,9 +627,10 @@ windows, 10 of which run the post-processor with growth (4 solved, 4 past a
 limit and 2 failed, in 6,238 post-processor cycles). Every result matched the
 reference model, the control outputs read ``1011010000`` (from
 ``s_axis_syn_tready`` to ``irq``) in the first cycle out of reset, and no
-assertion of ``tb_xcheck`` failed. The four runs ran one at a time, alone on
-the machine, and each peaked at 3.8 GB or less. Their netlist meets its netlist
-timing (see Synthesis), which a run without delays does not check.
+assertion of ``tb_xcheck`` failed. The four runs ran one at a time, beside
+a run of ``.ci/run``. Their netlist is that of the four-thread run of ``make
+synth-test`` at the same commit, which missed its netlist timing (see
+Synthesis), and a run without delays does not check timing.
 
 ``make gatesim-units`` was not run on the sources of this release. In its
 last runs, both tests found every handshake output and ``irq`` known from the
