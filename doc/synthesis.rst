@@ -460,9 +460,10 @@ Layout
 ~~~~~~
 
 The units whose RTL or port constraints changed in this release were laid
-out from the sources of commit b524292, and the schedule path and the graph
-store's issue from those of commit aa23613, which registers the schedule
-path's table bus. The other ten units (``benes``, ``hazard_sb``,
+out from the sources of commit b524292, the graph store's issue from those
+of commit aa23613, and the schedule path, which now registers its table bus
+and takes its schedule parity report from stage 3, from those of commit
+573202f. The other ten units (``benes``, ``hazard_sb``,
 ``post_mem``, ``conv``, ``relay``, ``bp_engine_pipe``,
 ``bp_engine_report``, ``sol_store``, ``prior_gen_lane`` and
 ``prior_gen_buffer``) keep their layouts of commit 0ebd921. Their RTL has
@@ -484,7 +485,7 @@ included.
    ``make pnr-ingest``, b524292, "62,270", "15,525", 32%, +133.9, +28.0, +328.3, +12.5, 0, 107, 1.6 GB
    ``make pnr-sched``, b524292, "15,792", "3,419", 51%, +335.2, +14.4, +434.3, +10.3, 0, 54, 0.5 GB
    ``make pnr-prior_gen_mech``, b524292, "15,254", "113,710", 31%, +129.5, +41.0, +189.4, +12.6, 0, 130, 2.1 GB
-   ``make pnr-prior_gen_sched``, aa23613, "338,524", "240,673", 48%, +46.8, +22.7, +125.9, +34.7, 0, 559, 9.3 GB
+   ``make pnr-prior_gen_sched``, 573202f, "339,827", "242,527", 48%, +40.1, +15.7, +178.7, +35.4, 0, 769, 17.9 GB
    ``make pnr-prior_gen_lane``, 0ebd921, 491, 70, 51%, +154.4, +14.4, +775.7, +20.8, 0, 30, 0.4 GB
    ``make pnr-prior_gen_buffer``, 0ebd921, "9,949", "24,562", 31%, +820.2, +22.9, +978.4, +12.1, 0, 57, 0.9 GB
    ``make pnr-graph_store_pool``, b524292, "27,347", "36,154", 47%, +50.2, +46.6, +220.5, +10.6, 0, 74, 1.3 GB
@@ -509,7 +510,7 @@ Every unit passes, with every net routed and no router fault. The delay line
 (``bp_engine_pipe``) keeps its Benes control and bank addresses in flip-flop
 stages and meets hold at both corners. The thinnest setup margins at WC are
 those of the engine control (+31.7 ps), the post-processor's row former
-(+34.5 ps), the schedule path (+46.8 ps), the record pool (+50.2 ps) and the
+(+34.5 ps), the schedule path (+40.1 ps), the record pool (+50.2 ps) and the
 register block (+57.1 ps).
 
 The schedule path registers the table bus on entry. Without that register
@@ -523,8 +524,8 @@ repair aimed at 10 ps (commits d780c65 and 7b770d2, the same result), at the
 write data of a schedule RAM macro driven from the table bus input
 ``regs_all_tbl``. The repair after global routing had left that path at
 +13.4 ps, and detailed routing took some 25 ps from it. Its repair now aims
-at 40 ps (``syn/pnr/config.mk``), and the unit meets hold by +22.7 ps at WC
-and +34.7 ps at BC.
+at 40 ps (``syn/pnr/config.mk``), and the unit meets hold by +15.7 ps at WC
+and +35.4 ps at BC.
 
 The router warns in every unit that the outputs' minimum delays, which count
 from the clock edge, and their maximums, which count from a register's clock
@@ -548,7 +549,7 @@ Equivalence
    ``make eqcheck-pnr-ingest``, b524292, routed, 27, "proved, unknowns free"
    ``make eqcheck-pnr-sched``, b524292, routed, 8, "proved, unknowns free"
    ``make eqcheck-pnr-prior_gen_mech``, b524292, routed, 4, "proved, unknowns free"
-   ``make eqcheck-pnr-prior_gen_sched``, aa23613, routed, 241, proved
+   ``make eqcheck-pnr-prior_gen_sched``, 573202f, routed, 255, proved
    ``make eqcheck-pnr-prior_gen_lane``, 0ebd921, routed, 1, proved
    ``make eqcheck-pnr-prior_gen_buffer``, 0ebd921, routed, 2, proved
    ``make eqcheck-pnr-graph_store_pool``, b524292, routed, 5, proved
