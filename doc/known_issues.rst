@@ -56,10 +56,11 @@ Weaknesses
 ----------
 
 - The layout estimates of ``make synth`` and ``make synth-test`` meet the
-  clock by 8 ps and 3 ps (commit 73dbc61), on the engine control's issue
-  hold into the scoreboard and on the schedule bank register into a stage 3
-  check. A change of the register block alone moved them from 14 ps and
-  6 ps on other paths, so a change elsewhere may move them past the clock.
+  clock by 0 ps and 3 ps (commit 573202f), on the engine control's issue
+  hold into the scoreboard and on the register block's bus valid into a
+  boundary RAM of the commit walk. They move by several picoseconds from run
+  to run with no change to these paths, so a change elsewhere may move them
+  past the clock.
   The unit layouts that hold those paths meet with more. The drivers of
   port pairs meet WC setup in layout by little at the outputs that drive the
   pairs' loads: the engine control by +31.7 ps, the post-processor's row

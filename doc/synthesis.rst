@@ -384,47 +384,51 @@ Synthesis
    :header-rows: 1
 
    Target, Commit, Cells, Registers, Macros, Area, Macro area, Netlist slack, Layout estimate, Failing endpoints, Peak memory
-   ``make synth``, b524292, "3,158,068", "707,660", 271, "1,001,143", "544,018", +8.2, +6, 0, 9.7 GB
+   ``make synth``, 573202f, "3,154,847", "707,920", 271, "1,000,882", "544,018", +46.7, +0, 0, 9.7 GB
    ``make synth-test``, 573202f, "1,846,087", "376,875", 120, "585,013", "317,638", -4.7, +3, 2, 6.3 GB
 
-Both builds meet the clock in the netlist timing and in the layout estimate,
-alone on the machine, in 5 minutes 7 seconds and 3 minutes 5 seconds with
-eight threads. Their latest paths:
+``make synth`` meets the clock in the netlist timing, and its layout
+estimate meets it with 0 ps to spare, alone on the machine in 4 minutes 24
+seconds with eight threads. ``make synth-test`` misses it in the netlist
+timing by -4.7 ps at two endpoints, and its estimate meets by 3 ps. Their
+latest paths:
 
-- ``make synth``: in the netlist, the schedule path's stage 2 base
-  (``stage2_base_q``) into its parity entry register (+8.2 ps, depth 31).
-  In the layout estimate, the engine control's issue hold into the
-  scoreboard's ``ahead_blocked_q`` (+6 ps).
-- ``make synth-test``: in the netlist, the post-processor's column bits
-  into its pivot register (+106.3 ps, depth 37). In the layout estimate, the
-  issue's record copy into the scoreboard's ``ahead_blocked_q`` (+16 ps).
+- ``make synth``: in the netlist, the DMA's load register into its entry
+  count (+46.7 ps, depth 38). In the layout estimate, the engine control's
+  issue hold into the scoreboard's ``ahead_blocked_q``.
+- ``make synth-test``: in the netlist, the graph store issue's ``phases_q``
+  into the sequencer's ``ahead_q`` (-4.7 ps, depth 22). In the layout
+  estimate, the register block's bus valid into a boundary RAM's read data
+  in the commit walk.
 
-The schedule path's netlist slack in ``make synth`` fell from +118.3 ps at
-commit 73dbc61 to +8.2 ps with no change to the schedule path, and the
-estimates move by several picoseconds from run to run. These margins are
-thin, and Known issues lists them. The layouts of the units that hold these
-paths meet with more (see Layout).
+The latest paths move by over 100 ps between runs with no change to their
+logic. At commit b524292 the schedule path's netlist slack in ``make synth``
+was +8.2 ps and ``make synth-test`` met by +106.3 ps. The test build's miss
+is listed in Known issues, and the release is not signed off while it
+stands. The layouts of the units that hold these paths meet with more (see
+Layout).
 
 Every path that missed the clock in an earlier run of the whole block is
-timed by name in both runs (``syn/watched_paths.txt``, commit b524292).
-Each keeps more than the 100 ps asked:
+timed by name in both runs (``syn/watched_paths.txt``, commit 573202f).
+Each keeps more than the 100 ps asked but the sequencer's current record in
+``make synth-test``, which keeps 91.0 ps:
 
 .. csv-table::
    :header-rows: 1
 
    Path, ``make synth``, ``make synth-test``
-   "ingest issue's pick (``rr_q``) onward", +217.2, "+1,311.9"
-   "taken window into the sequence numbers (``seq_q``)", +284.3, +538.9
-   "experiment cursor (``cur_idx_q``) onward", +907.5, +877.8
-   "into the experiments (``exp_q``)", +505.7, +427.1
-   "into the carry lookup register (``qry_*``)", +438.0, +416.9
-   "ring's used count (``used_q``) onward", +763.2, +842.8
-   "into the ring's room bits (``room_q``)", +166.5, +727.8
-   "sequencer's round registers onward", +511.9, +400.5
-   "into the sequencer's current record", +384.2, +596.4
-   "schedule bank register (``bank_q``) onward", +564.7, +723.2
-   "into the schedule path's stage 2 and 3 checks", +304.6, +503.4
-   "into the register block's read data (``r_data_q``)", +441.3, +486.8
+   "ingest issue's pick (``rr_q``) onward", +186.2, "+1,305.5"
+   "taken window into the sequence numbers (``seq_q``)", +670.6, +497.8
+   "experiment cursor (``cur_idx_q``) onward", +903.8, +869.1
+   "into the experiments (``exp_q``)", +506.9, +445.8
+   "into the carry lookup register (``qry_*``)", +498.2, +427.4
+   "ring's used count (``used_q``) onward", +883.8, +845.8
+   "into the ring's room bits (``room_q``)", +288.9, +670.6
+   "sequencer's round registers onward", +307.7, +446.3
+   "into the sequencer's current record", +501.2, +91.0
+   "schedule bank register (``bank_q``) onward", +634.3, +671.5
+   "into the schedule path's stage 2 and 3 checks", +308.3, +385.2
+   "into the register block's read data (``r_data_q``)", +487.6, +512.2
 
 The units alone, at their default sizes, were not synthesized again on the
 sources of this release. Their last runs are below. Area counts the macros,
