@@ -42,9 +42,9 @@ Missed targets
   ``ahead_q``, and the watched path into the sequencer's current record
   keeps 91.0 ps of the 100 ps asked. Its layout estimate meets by 3 ps. The
   run before, at commit aa23613, missed by -112.1 ps on the schedule path's
-  parity report, which now comes from stage 3. Neither path's logic changed
-  between the runs, and at commit b524292 the same build met its netlist
-  timing by +106.3 ps. The graph store's issue laid out alone meets WC setup
+  parity report, which now comes from stage 3. The logic of the failing
+  paths did not change between the runs that met and missed, and at commit
+  b524292 the same build met its netlist timing by +106.3 ps. The graph store's issue laid out alone meets WC setup
   by +248.5 ps (``make pnr-graph_store_issue``, commit aa23613). The release
   is not signed off while this run misses.
 - Post-processor cycles per window at full size: the targets of about 3,000
