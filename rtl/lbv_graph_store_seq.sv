@@ -27,9 +27,11 @@ module lbv_graph_store_seq
     input  logic                           pool_seq_gl
 );
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     SeqIdle,
-    SeqPhase,
+    SeqLoad,
+    SeqMask,
+    SeqStart,
     SeqRun,
     SeqDone
   } seq_state_e;
@@ -48,33 +50,6 @@ module lbv_graph_store_seq
 
   // P of 0 or 1 runs every round in one phase
   assign phases = (leg_phases == 2'd0) ? 2'd1 : leg_phases;
-
-  // ROUNDS OF A PHASE
-  // Round j belongs to phase j mod P. The residues are constants per round, so no divider.
-  logic [MaxRounds-1:0] round_used;
-  logic [MaxRounds-1:0] phase_rounds;
-  logic [2:0][MaxRounds-1:0] rounds_of_phase;
-  logic [1:0] phase_next;
-  logic last_phase;
-
-  assign last_phase = ({1'b0, phase_q} + 3'd1 >= {1'b0, phases});
-  assign phase_next = last_phase ? 2'd0 : phase_q + 1'b1;
-
-  always_comb begin
-    for (int j = 0; j < MaxRounds; j++) begin
-      logic [1:0] residue;
-      case (phases)
-        2'd2: residue = 2'(j % 2);
-        2'd3: residue = 2'(j % 3);
-        default: residue = 2'd0;
-      endcase
-      round_used[j] = (j < int'(leg_rounds)) && (leg_rec_end[j] != leg_rec_base[j]);
-      for (int p = 0; p < 3; p++) begin
-        rounds_of_phase[p][j] = round_used[j] && (residue == 2'(p));
-      end
-      phase_rounds[j] = round_used[j] && (residue == phase_q);
-    end
-  end
 
   // The bits below each bit are ORed in log steps, so that synthesis keeps a tree and does
   // not share the terms into a chain.
@@ -96,31 +71,116 @@ module lbv_graph_store_seq
     return index;
   endfunction
 
+  // LEG SETUP
+  // A leg passes SeqLoad, SeqMask and SeqStart before its first fetch. The phase count fans
+  // out to the residue of every round, so the masks are built over three registers and the
+  // round pick, the cursor select and the state never start at the phase count.
+  // Round j belongs to phase j mod P. The residues are constants per round, so no divider.
+  logic [MaxRounds-1:0] round_used;
+  logic [2:0][MaxRounds-1:0] round_phase;
+  logic [MaxRounds-1:0] used_q;  // rounds with records
+  logic [2:0][MaxRounds-1:0] phase_of_q;  // rounds of each residue
+
+  always_comb begin
+    for (int j = 0; j < MaxRounds; j++) begin
+      logic [1:0] residue;
+      case (phases)
+        2'd2: residue = 2'(j % 2);
+        2'd3: residue = 2'(j % 3);
+        default: residue = 2'd0;
+      endcase
+      round_used[j] = (j < int'(leg_rounds)) && (leg_rec_end[j] != leg_rec_base[j]);
+      for (int p = 0; p < 3; p++) begin
+        round_phase[p][j] = (residue == 2'(p));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == SeqLoad) begin
+      used_q     <= round_used;
+      phase_of_q <= round_phase;
+    end
+  end
+
   // PHASE MASKS
-  // The rounds of every phase and the first of them are registered while the sequencer passes
-  // SeqPhase, which it does at least once before it runs. The leg's layout holds still for the
-  // whole leg, so the next phase's rounds come from flops at a phase end.
   logic [2:0][MaxRounds-1:0] phase_mask_q;
   logic [2:0][MaxRounds-1:0] phase_first_q;
   logic [2:0] phase_any_q;
 
   always_ff @(posedge clk) begin
-    if (state_q == SeqPhase) begin
+    if (state_q == SeqMask) begin
       for (int p = 0; p < 3; p++) begin
-        phase_mask_q[p]  <= rounds_of_phase[p];
-        phase_first_q[p] <= first_set(rounds_of_phase[p]);
-        phase_any_q[p]   <= |rounds_of_phase[p];
+        phase_mask_q[p]  <= used_q & phase_of_q[p];
+        phase_first_q[p] <= first_set(used_q & phase_of_q[p]);
+        phase_any_q[p]   <= |(used_q & phase_of_q[p]);
       end
     end
   end
 
+  // FIRST PHASE
+  logic [1:0] start_phase;
+  logic [MaxRounds-1:0] start_rounds;
+  logic [MaxRounds-1:0] start_first;
+
+  always_comb begin
+    if (phase_any_q[0]) start_phase = 2'd0;
+    else if (phase_any_q[1]) start_phase = 2'd1;
+    else start_phase = 2'd2;
+  end
+
+  assign start_rounds = phase_mask_q[start_phase];
+  assign start_first  = phase_first_q[start_phase];
+
+  // FOLLOWING PHASES
+  // Each phase is followed by the next one with rounds, or by itself when no other has any.
+  // A step past the last phase wraps into the next iteration. Registered in SeqStart, so a
+  // phase end selects the following phase with phase_q alone and empty phases cost no cycle.
+  logic [2:0][1:0] follow;
+  logic [2:0] follow_wraps;
+  logic [2:0][1:0] follow_q;
+  logic [2:0] follow_wraps_q;
+  logic [2:0][MaxRounds-1:0] follow_mask_q;
+  logic [2:0][MaxRounds-1:0] follow_first_q;
+
+  always_comb begin
+    for (int c = 0; c < 3; c++) begin
+      follow[c]       = 2'(c);
+      follow_wraps[c] = 1'b1;
+      for (int step = 2; step >= 1; step--) begin
+        logic [2:0] candidate;
+        logic       wraps;
+        candidate = 3'(c + step);
+        wraps     = (candidate >= {1'b0, phases});
+        if (wraps) candidate = candidate - {1'b0, phases};
+        if ((2'(step) < phases) && phase_any_q[candidate[1:0]]) begin
+          follow[c]       = candidate[1:0];
+          follow_wraps[c] = wraps;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == SeqStart) begin
+      for (int c = 0; c < 3; c++) begin
+        follow_q[c]       <= follow[c];
+        follow_wraps_q[c] <= follow_wraps[c];
+        follow_mask_q[c]  <= phase_mask_q[follow[c]];
+        follow_first_q[c] <= phase_first_q[follow[c]];
+      end
+    end
+  end
+
+  logic [1:0] phase_next;
+  logic next_wraps;
   logic [MaxRounds-1:0] next_rounds;  // rounds of the phase after this one
   logic [MaxRounds-1:0] next_first;
-  logic next_any;
 
-  assign next_rounds = phase_mask_q[phase_next];
-  assign next_first = phase_first_q[phase_next];
-  assign next_any = phase_any_q[phase_next];
+  assign phase_next  = follow_q[phase_q];
+  assign next_wraps  = follow_wraps_q[phase_q];
+  assign next_rounds = follow_mask_q[phase_q];
+  assign next_first  = follow_first_q[phase_q];
 
   // CURRENT RECORD
   // The current round's cursor and end flag are copied into registers of their own, so the
@@ -177,15 +237,13 @@ module lbv_graph_store_seq
   end
 
   // STATE
-  // The next phase starts in the cycle after the last group of this one, so a phase change
-  // costs no fetch cycle. An empty phase is skipped through SeqPhase.
+  // The following phase starts in the cycle after the last group of this one, so a phase
+  // change costs no fetch cycle.
   logic phase_ends;
   logic limit_next;
-  logic [MaxRounds-1:0] start_first;
 
-  assign phase_ends  = emit && group_end && !(|active_left);
-  assign limit_next  = last_phase && (iter_q + 1'b1 == leg_max_iter);
-  assign start_first = first_set(phase_rounds);
+  assign phase_ends = emit && group_end && !(|active_left);
+  assign limit_next = next_wraps && (iter_q + 1'b1 == leg_max_iter);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -198,7 +256,7 @@ module lbv_graph_store_seq
       active_q       <= '0;
       ahead_q        <= '0;
     end else if (leg_start) begin
-      state_q        <= SeqPhase;
+      state_q        <= SeqLoad;
       phase_q        <= '0;
       iter_q         <= '0;
       round_q        <= '0;
@@ -210,21 +268,18 @@ module lbv_graph_store_seq
       state_q <= SeqIdle;
     end else begin
       case (state_q)
-        SeqPhase: begin
-          second_q <= 1'b0;
-          if ((iter_q == leg_max_iter) || !(|round_used)) begin
+        SeqLoad: state_q <= SeqMask;
+        SeqMask: state_q <= SeqStart;
+        SeqStart: begin
+          if ((iter_q == leg_max_iter) || !(|phase_any_q)) begin
             state_q <= SeqDone;
-          end else if (|phase_rounds) begin
+          end else begin
             state_q        <= SeqRun;
-            active_q       <= phase_rounds;
+            phase_q        <= start_phase;
+            active_q       <= start_rounds;
             round_q        <= index_of(start_first);
             round_onehot_q <= start_first;
-            ahead_q        <= phase_rounds & ~start_first;
-          end else if (last_phase) begin
-            phase_q <= '0;
-            iter_q  <= iter_q + 1'b1;
-          end else begin
-            phase_q <= phase_q + 1'b1;
+            ahead_q        <= start_rounds & ~start_first;
           end
         end
         SeqRun: begin
@@ -239,16 +294,14 @@ module lbv_graph_store_seq
               ahead_q        <= ahead_after;
               if (phase_ends) begin
                 phase_q <= phase_next;
-                if (last_phase) iter_q <= iter_q + 1'b1;
+                if (next_wraps) iter_q <= iter_q + 1'b1;
                 if (limit_next) begin
                   state_q <= SeqDone;
-                end else if (next_any) begin
+                end else begin
                   active_q       <= next_rounds;
                   round_q        <= index_of(next_first);
                   round_onehot_q <= next_first;
                   ahead_q        <= next_rounds & ~next_first;
-                end else begin
-                  state_q <= SeqPhase;
                 end
               end
             end
@@ -284,7 +337,7 @@ module lbv_graph_store_seq
 
   always_ff @(posedge clk) begin
     for (int j = 0; j < MaxRounds; j++) begin
-      if (state_q == SeqPhase) begin
+      if (state_q == SeqStart) begin
         cursor_q[j] <= leg_rec_base[j];
         last_q[j]   <= single[j];
       end else if (emit && round_onehot_q[j]) begin
@@ -356,11 +409,11 @@ module lbv_graph_store_seq
     end
   end
 
-  assign record_load = (state_q == SeqPhase) || emit;
+  assign record_load = (state_q == SeqStart) || emit;
 
   always_ff @(posedge clk) begin
     if (record_load) begin
-      if (state_q == SeqPhase) begin
+      if (state_q == SeqStart) begin
         record_q     <= start_record;
         round_ends_q <= start_ends;
       end else if (group_end) begin
