@@ -142,6 +142,11 @@ module lbv_graph_store_seq
   logic [2:0] follow_wraps_q;
   logic [2:0][MaxRounds-1:0] follow_mask_q;
   logic [2:0][MaxRounds-1:0] follow_first_q;
+  logic [2:0][RecW-1:0] follow_record_q;  // first record of the following phase
+  logic [2:0] follow_ends_q;  // and whether it is its round's last
+  logic [2:0][RecW-1:0] follow_record;
+  logic [2:0] follow_ends;
+  logic [MaxRounds-1:0] single;  // the round has one record
 
   always_comb begin
     for (int c = 0; c < 3; c++) begin
@@ -161,13 +166,29 @@ module lbv_graph_store_seq
     end
   end
 
+  // Every round of the following phase is at its first record when the phase ends, the
+  // current round included when it follows itself, so its record comes from the layout.
+  always_comb begin
+    for (int c = 0; c < 3; c++) begin
+      follow_record[c] = '0;
+      follow_ends[c]   = 1'b0;
+      for (int j = 0; j < MaxRounds; j++) begin
+        follow_record[c] = follow_record[c] |
+            ({RecW{phase_first_q[follow[c]][j]}} & leg_rec_base[j]);
+        follow_ends[c] = follow_ends[c] | (phase_first_q[follow[c]][j] & single[j]);
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (state_q == SeqStart) begin
       for (int c = 0; c < 3; c++) begin
-        follow_q[c]       <= follow[c];
-        follow_wraps_q[c] <= follow_wraps[c];
-        follow_mask_q[c]  <= phase_mask_q[follow[c]];
-        follow_first_q[c] <= phase_first_q[follow[c]];
+        follow_q[c]        <= follow[c];
+        follow_wraps_q[c]  <= follow_wraps[c];
+        follow_mask_q[c]   <= phase_mask_q[follow[c]];
+        follow_first_q[c]  <= phase_first_q[follow[c]];
+        follow_record_q[c] <= follow_record[c];
+        follow_ends_q[c]   <= follow_ends[c];
       end
     end
   end
@@ -318,7 +339,6 @@ module lbv_graph_store_seq
   // record, to keep the end compare off the path from round_q.
   logic [MaxRounds-1:0][RecW-1:0] cursor_emit;  // cursors after a fetch
   logic [MaxRounds-1:0] last_emit;
-  logic [MaxRounds-1:0] single;  // the round has one record
 
   always_comb begin
     for (int j = 0; j < MaxRounds; j++) begin
@@ -356,11 +376,9 @@ module lbv_graph_store_seq
   logic [RecW-1:0] record_ahead;
   logic [RecW-1:0] record_wrap;
   logic [RecW-1:0] record_stay;
-  logic [RecW-1:0] record_next;
   logic ends_ahead;
   logic ends_wrap;
   logic ends_stay;
-  logic ends_next;
   logic [RecW-1:0] record_target;
   logic ends_target;
   logic [RecW-1:0] round_end;
@@ -372,11 +390,9 @@ module lbv_graph_store_seq
     record_ahead = '0;
     record_wrap  = '0;
     record_stay  = '0;
-    record_next  = '0;
     ends_ahead   = 1'b0;
     ends_wrap    = 1'b0;
     ends_stay    = 1'b0;
-    ends_next    = 1'b0;
     round_end    = '0;
     start_record = '0;
     start_ends   = 1'b0;
@@ -384,19 +400,17 @@ module lbv_graph_store_seq
       record_ahead = record_ahead | ({RecW{ahead_first[j]}} & cursor_q[j]);
       record_wrap  = record_wrap | ({RecW{others_first[j]}} & cursor_q[j]);
       record_stay  = record_stay | ({RecW{round_onehot_q[j]}} & cursor_emit[j]);
-      record_next  = record_next | ({RecW{next_first[j]}} & cursor_emit[j]);
       ends_ahead   = ends_ahead | (ahead_first[j] & last_q[j]);
       ends_wrap    = ends_wrap | (others_first[j] & last_q[j]);
       ends_stay    = ends_stay | (round_onehot_q[j] & last_emit[j]);
-      ends_next    = ends_next | (next_first[j] & last_emit[j]);
       round_end    = round_end | ({RecW{round_onehot_q[j]}} & leg_rec_end[j]);
       start_record = start_record | ({RecW{start_first[j]}} & leg_rec_base[j]);
       start_ends   = start_ends | (start_first[j] & single[j]);
     end
 
     if (!(|active_left)) begin
-      record_target = record_next;
-      ends_target   = ends_next;
+      record_target = follow_record_q[phase_q];
+      ends_target   = follow_ends_q[phase_q];
     end else if (|ahead_q) begin
       record_target = record_ahead;
       ends_target   = ends_ahead;
