@@ -307,11 +307,20 @@ module lbv_dma
   logic      [  TblLanes-1:0]                 ends;
   lane_pos_t [    TblLanes:0]                 lane_pos;
 
+  lane_pos_t [           3:0][    TblLanes:0] short_pos_q;  // by the word of lane 0
+
+  // The short table is registered per load, because its compare and subtract steps in front
+  // of the entry adders were too deep for one cycle.
   always_ff @(posedge clk) begin
     if (start_q) begin
       short_q <= (load_q.last_word < EntryWordW'(TblLanes - 1));
       for (int k = 0; k < TblLanes; k++) begin
         lane_end_q[k] <= load_q.last_word - EntryWordW'(k);
+      end
+      for (int w = 0; w < 4; w++) begin
+        for (int k = 0; k <= TblLanes; k++) begin
+          short_pos_q[w][k] <= short_lane(load_q.last_word[1:0], 2'(w), k);
+        end
       end
     end
   end
@@ -338,7 +347,7 @@ module lbv_dma
 
     always_comb begin
       if (short_q) begin
-        lane_pos[k] = short_lane(load_q.last_word[1:0], word_q[1:0], k);
+        lane_pos[k] = short_pos_q[word_q[1:0]][k];
       end else begin
         lane_pos[k].word  = wrapped ? wrap_word : word_q + EntryWordW'(k);
         lane_pos[k].wraps = WrapW'(wrapped);
