@@ -70,7 +70,8 @@ syn_summary = { cat $(1)/results.rpt && grep -h "FLOW-040" $(1)/synth.log && \
       $(1)/path_reg2reg.rpt $(1)/path_in2reg.rpt $(1)/path_reg2out.rpt $(1)/path_in2out.rpt && \
   echo "failing endpoints $$(grep -c '^Endpoint' $(1)/failing.rpt)"; }
 
-# Watched paths of the whole block, one report each. A path fails the run
+# Watched paths of the whole block, one report each, and the full path beside it
+# (watch_NAME_path.rpt). A path fails the run
 # when it keeps less than SYN_WATCH_SLACK (ps), when its report gives no
 # slack, or when a pattern names no register of the netlist.
 # $(1): run folder
@@ -81,7 +82,9 @@ syn_watch_script = awk -v dir=$(abspath $(1)) '!/^\#/ && NF == 3 { \
 	  gsub(",", " ", from); gsub(",", " ", to); \
 	  printf "set missing {}\nforeach pattern {%s %s} { if {[llength [get_cells $$pattern]] == 0} { lappend missing $$pattern } }\n", from, to; \
 	  printf "if {[llength $$missing]} { set file [open %s/watch_%s.rpt w]; puts $$file \"nothing named $$missing\"; close $$file } else {\n", dir, $$1; \
-	  printf "  report_checks -path_delay max%s%s -format end > %s/watch_%s.rpt\n}\n", \
+	  printf "  report_checks -path_delay max%s%s -format end > %s/watch_%s.rpt\n", \
+	    (from == "") ? "" : " -from [get_cells {" from "}]", (to == "") ? "" : " -to [get_cells {" to "}]", dir, $$1; \
+	  printf "  report_checks -path_delay max%s%s -format full > %s/watch_%s_path.rpt\n}\n", \
 	    (from == "") ? "" : " -from [get_cells {" from "}]", (to == "") ? "" : " -to [get_cells {" to "}]", dir, $$1 }' \
 	  $(SYN_WATCH) > $(1)/watch.tcl
 syn_watch_summary = names=$$(awk '!/^\#/ && NF == 3 { print $$1 }' $(SYN_WATCH)); \
