@@ -59,11 +59,8 @@ module lbv_bp_engine_chk
   // Leg gap, from the last issue of a leg to the first issue of the leg that
   // its restart sweep starts. A leg without issue (an iteration limit of 0)
   // leaves the gap after it unmeasured. Below GapMinWords the next leg's own
-  // record fetch can set the gap instead of the sweep. Its first check waits
-  // for three records or the end of fetch, and with three phases and one
-  // record per iteration the sequencer yields a record every four cycles, so
-  // the first issue can come 17 cycles after the leg start, LatPipe + 18
-  // cycles after the last issue of the leg before.
+  // record fetch, whose first check waits for three records or the end of
+  // fetch, can set the gap instead of the sweep.
   localparam int unsigned GapW = 16;
   localparam int unsigned GapMinWords = 18;
 
