@@ -1149,13 +1149,23 @@ round register:
   ``ahead_q`` holds the active rounds above it. The next round is the lowest
   of ``ahead_q``, or on a wrap the lowest other active round, and both picks
   are priority trees on flops.
-- Each candidate (the lowest round ahead, the lowest on a wrap, the current
-  round and the next phase's first round) meets the cursors in an AND-OR of
-  its own, and the pick then selects one of the four records.
-- The rounds of each phase, the first of them and whether there is any are
-  registered in ``SeqPhase``, which every leg passes before it runs. The
-  window layout holds still for the leg, so a phase end takes the next phase's
-  rounds from flops.
+- Each candidate (the lowest round ahead, the lowest on a wrap and the
+  current round) meets the cursors in an AND-OR of its own, and the pick then
+  selects one of the records.
+- A leg passes three setup states before its first fetch, because the phase
+  count fans out to the residue of every round. ``SeqLoad`` registers which
+  rounds hold records and which rounds belong to each phase (j mod P).
+  ``SeqMask`` registers each phase's rounds, the first of them and whether
+  there is any. ``SeqStart`` picks the first phase with rounds, loads the
+  current round, record and cursors, and registers for each phase the phase
+  that follows it, with that phase's rounds, first round and first record.
+- The following phase is the next one with rounds, or the phase itself when
+  no other has any. A step past the last phase wraps into the next iteration
+  and ends the leg at its limit. A phase end therefore takes the following
+  phase from flops selected by ``phase_q`` alone, and empty phases cost no
+  cycle. Every round of the following phase stands at its first record at a
+  phase end, so that record comes from the window layout and not from the
+  cursors.
 - ``round_q`` is encoded from the one-hot pick and only addresses the window
   layout in the fetch stage.
 
@@ -1662,12 +1672,12 @@ The gap from a leg's last issue to the next leg's first issue is therefore
 ``words`` + ``LatPipe`` cycles, 179 cycles for a full-size window of 160
 words. In a window of fewer than 18 words the next leg's own record fetch can
 take longer than the sweep and set the gap. The leg's first check waits for
-three records in the record FIFO or for the end of fetch, and with three
-phases and one record per iteration the sequencer gives one record every four
-cycles, so the first issue can come 17 cycles after the leg start, a gap of
-``LatPipe`` + 18. The engine's checker asserts a gap of at most ``LatPipe`` +
-max(``words``, 18) on every restart. The engine's unit test measures 35
-cycles over 16 words, and at most 37 over its windows of 2 words (one record
+three records in the record FIFO or for the end of fetch. The sequencer
+fetches its first record four cycles after the leg start and one record in
+every cycle after that, also across empty phases, so the three records are
+fetched by the sixth cycle. The engine's checker asserts a gap of at most
+``LatPipe`` + max(``words``, 18) on every restart. The engine's unit test measures 35
+cycles over 16 words, and at most 30 over its windows of 2 words (one record
 per iteration in round 0, limit 3) and 4 words (the record in round 2 after
 two empty rounds, limit 4). Of the top-level relay tests,
 ``top_relay_cols2048`` prints 35 cycles over 16 words (128 restarts),

@@ -1147,3 +1147,54 @@ window meets one load in two units. Two loads into the leg table and a
 schedule table of one bank are separated by the first one's completion and
 the second one's start, far more than the cycle by which the schedule path
 trails, and window writes never reach a bank in use.
+
+Issue sequencer's leg setup
+---------------------------
+
+The sequencer builds its round masks over three registered setup cycles at
+every leg start, and a phase end takes the following phase with rounds from
+flops (see the microarchitecture note, Issue sequencer). One reviewer who had
+no part in the change read the requirements, the proposed change, the
+microarchitecture note and the interface specification, but no RTL, and ran
+nothing. We worked empty phases in every position for P of 0 to 3, a leg with
+one used round and with none, iteration limits of 0, 1 and 255 with the limit
+reached on a wrap, the record FIFO full at a phase end, a two-record group at
+a phase end, a leg start in each setup state, and relay legs of 1, 2, 4, 16,
+17 and 18 words against the first-issue bound. The reviewer also asked
+whether a leg with no records reports its limit as the iterations run. It
+does not, and did not before the change, because such a leg ends in its
+first setup pass.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L1
+     - A one-round window with P = 2, limit 2 and one two-record group (A
+       with ``group_last`` clear, then A+1). Phase 0 follows itself, because
+       phase 1 is empty. The proposal took the following phase's first record
+       from the cursors, and in the cycle that fetches A+1 the round's cursor
+       still names A+1. The next fetch would be A+1 as a group start, and A in
+       iteration 1 would never be fetched, with no error flagged. Two
+       one-record groups in one round fail the same way.
+     - critical
+     - At a phase end every round of the following phase stands at its first
+       record, the current round included. The following phase's first
+       record and its end flag are registered per phase in ``SeqStart`` from
+       the window layout, and a phase end loads them from there.
+     - ``tb_graph_store``, and the top-level tests of single-round windows
+       listed in Test plan
+   * - L2
+     - The proposal counted two added cycles only for a window's single
+       leg. Every leg start pays them, each post-processor pass included, and
+       a relay leg whose gap the record fetch sets at full rate (11 words or
+       fewer) gets a gap two cycles longer than before.
+     - low
+     - The microarchitecture note gives the cost per leg start and the gaps
+       as measured. They stay within ``LatPipe`` + max(``words``, 18).
+     - ``make perf-relay``, ``make build/unit/pass.engine``
