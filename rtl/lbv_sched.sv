@@ -161,21 +161,39 @@ module lbv_sched
     // compare starts from flops. While that entry is the one a push would write, they take the
     // offered job whether or not it is pushed, to keep the push off their enable. Without the
     // push the queue is empty and the copy is not read.
-    logic [PtrW-1:0] head_next_ptr;
-    logic            head_next_is_tail;
-    logic            head_load;
-    assign head_next_ptr = rd_ptr_q[c][PtrW-1:0] + PtrW'(pop_here);
-    assign head_next_is_tail = (wr_ptr_q[c] == rd_ptr_q[c] + (PtrW + 1)'(pop_here));
-    assign head_load = pop_here || head_next_is_tail;
+    // The entries at the read pointer and after it are both selected ahead of the pop, which
+    // then only picks between them, because the pop reaches the heads of every context late.
+    logic [     PtrW-1:0] next_ptr;
+    logic                 stay_is_tail;  // the entry at the read pointer is the tail
+    logic                 next_is_tail;  // the entry after it is
+    logic                 head_load;
+    logic [DeadlineW-1:0] stay_deadline;
+    logic [DeadlineW-1:0] next_deadline;
+    logic [     TagW-1:0] stay_tag;
+    logic [     TagW-1:0] next_tag;
+    logic                 stay_first;
+    logic                 next_first;
+
+    assign next_ptr = rd_ptr_q[c][PtrW-1:0] + 1'b1;
+    assign stay_is_tail = (wr_ptr_q[c] == rd_ptr_q[c]);
+    assign next_is_tail = (wr_ptr_q[c] == rd_ptr_q[c] + 1'b1);
+    assign head_load = pop_here || stay_is_tail;
+
+    assign stay_deadline = stay_is_tail ? ing_sch_job.deadline :
+        entry_deadline_q[c][rd_ptr_q[c][PtrW-1:0]];
+    assign next_deadline = next_is_tail ? ing_sch_job.deadline : entry_deadline_q[c][next_ptr];
+    assign stay_tag = stay_is_tail ? ing_sch_job.win_seq[TagW-1:0] :
+        entry_tag_q[c][rd_ptr_q[c][PtrW-1:0]];
+    assign next_tag = next_is_tail ? ing_sch_job.win_seq[TagW-1:0] : entry_tag_q[c][next_ptr];
+    assign stay_first = stay_is_tail ? ing_sch_job.flags.exp_first :
+        entry_first_q[c][rd_ptr_q[c][PtrW-1:0]];
+    assign next_first = next_is_tail ? ing_sch_job.flags.exp_first : entry_first_q[c][next_ptr];
 
     always_ff @(posedge clk) begin
       if (head_load) begin
-        head_deadline_q[c] <= head_next_is_tail ? ing_sch_job.deadline :
-            entry_deadline_q[c][head_next_ptr];
-        head_tag_q[c] <= head_next_is_tail ? ing_sch_job.win_seq[TagW-1:0] :
-            entry_tag_q[c][head_next_ptr];
-        head_first_q[c] <= head_next_is_tail ? ing_sch_job.flags.exp_first :
-            entry_first_q[c][head_next_ptr];
+        head_deadline_q[c] <= pop_here ? next_deadline : stay_deadline;
+        head_tag_q[c]      <= pop_here ? next_tag : stay_tag;
+        head_first_q[c]    <= pop_here ? next_first : stay_first;
       end
     end
 
