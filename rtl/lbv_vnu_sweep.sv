@@ -53,6 +53,8 @@ module lbv_vnu_sweep
   localparam int unsigned Groups = NumBanks / GroupLanes;  // 16
   localparam int unsigned GroupSumW = LlrW + $clog2(GroupLanes);  // 11
   localparam int unsigned WordSumW = GroupSumW + $clog2(Groups);  // 15
+  localparam int unsigned ScanGroups = 8;  // index walk
+  localparam int unsigned GroupBanks = NumBanks / ScanGroups;
 
   // SEQUENCER
   // One word per cycle over the longer of the two ranges. A sweep with nothing
@@ -426,6 +428,7 @@ module lbv_vnu_sweep
   logic                data_take;
   logic                data_drop;
   logic [NumBanks-1:0] hold_mask;
+  logic [ScanGroups-1:0] hold_groups;  // groups of hold_mask with a bank set
   logic                hold_empty;
   logic                walk_end;
 
@@ -439,7 +442,7 @@ module lbv_vnu_sweep
   end
 
   assign data_any   = |data_match;
-  assign hold_empty = hold_mask == '0;
+  assign hold_empty = !(|hold_groups);
   assign data_take  = data_valid && data_any && hold_empty && !walk_stop;
   assign data_drop  = data_valid && data_any && !hold_empty && !walk_stop;
 
@@ -467,7 +470,13 @@ module lbv_vnu_sweep
   // INDEX WALK, SCAN
   // One matching slot a cycle, lowest bank first. The index goes into the slot
   // in the next cycle, and the column leaves the cycle after.
-  logic [NumBanks-1:0]             hold_below;  // a lower bank still matches
+  // The lowest bank is found in two levels, the lowest group from a register of
+  // the groups that hold a bank and the lowest bank within each group, because
+  // synthesis built one priority over all 128 banks as a chain.
+  logic [ScanGroups-1:0][GroupBanks-1:0] hold_local;  // lowest bank of each group
+  logic [ScanGroups-1:0]           hold_many;  // the group holds two banks or more
+  logic [ScanGroups-1:0]           group_first;
+  logic [ScanGroups-1:0]           match_groups;
   logic [NumBanks-1:0]             hold_first;
   logic [WordW-1:0]                hold_word;
   osd_word_t [NumBanks-1:0]        hold_data;
@@ -479,12 +488,23 @@ module lbv_vnu_sweep
   logic [WordW-1:0]                index_word;
   logic [OsdColW-1:0]              index_value;
 
-  always_comb begin
-    hold_below = hold_mask << 1;
-    for (int unsigned step = 1; step < NumBanks; step = step * 2) begin
-      hold_below = hold_below | (hold_below << step);
+  function automatic logic [GroupBanks-1:0] lowest_bank(input logic [GroupBanks-1:0] banks);
+    logic [GroupBanks-1:0] below;
+    below = banks << 1;
+    for (int unsigned step = 1; step < GroupBanks; step = step * 2) begin
+      below = below | (below << step);
     end
-    hold_first = hold_mask & ~hold_below;
+    return banks & ~below;
+  endfunction
+
+  always_comb begin
+    group_first = hold_groups & ~(hold_groups - 1'b1);
+    for (int unsigned g = 0; g < ScanGroups; g++) begin
+      hold_local[g]   = lowest_bank(hold_mask[g*GroupBanks+:GroupBanks]);
+      hold_many[g]    = |(hold_mask[g*GroupBanks+:GroupBanks] & ~hold_local[g]);
+      match_groups[g] = |data_match[g*GroupBanks+:GroupBanks];
+      hold_first[g*GroupBanks+:GroupBanks] = group_first[g] ? hold_local[g] : '0;
+    end
   end
 
   assign scan_valid    = walk_active && !walk_stop && !hold_empty && (walk_count < (OsdColW + 1)'(OsdCols));
@@ -493,21 +513,26 @@ module lbv_vnu_sweep
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hold_mask   <= '0;
+      hold_groups <= '0;
       walk_count  <= '0;
       walk_stop   <= 1'b0;
       index_valid <= 1'b0;
     end else begin
       if (eng_vnu_osd.walk_start) begin
-        hold_mask  <= '0;
-        walk_count <= osd_vnu_col_count;
-        walk_stop  <= 1'b0;
+        hold_mask   <= '0;
+        hold_groups <= '0;
+        walk_count  <= osd_vnu_col_count;
+        walk_stop   <= 1'b0;
       end else begin
         if (data_take) begin
-          hold_mask <= data_match;
+          hold_mask   <= data_match;
+          hold_groups <= match_groups;
         end else if (scan_valid) begin
-          hold_mask <= hold_mask & hold_below;
+          hold_mask   <= hold_mask & ~hold_first;
+          hold_groups <= (hold_groups & ~group_first) | (group_first & hold_many);
         end else if (walk_stop || walk_end) begin
-          hold_mask <= '0;
+          hold_mask   <= '0;
+          hold_groups <= '0;
         end
         if (scan_valid) walk_count <= walk_count + 1'b1;
         if (scan_overflow) walk_stop <= 1'b1;
