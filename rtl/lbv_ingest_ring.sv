@@ -103,6 +103,8 @@ module lbv_ingest_ring
   logic [NumCtx-1:0] ctx_room;
   logic evt_room;
   logic [BprW-1:0] beat_q;  // next beat of the round being committed
+  logic busy_q;  // beat_q is not zero
+  logic last_q;  // beat_q is the round's last beat
   logic commit_busy;
   logic sel_commit;
   logic sel_carry;
@@ -129,7 +131,7 @@ module lbv_ingest_ring
   // bookkeeping without a write, because its window, if it forms one, is
   // aborted. This keeps the abort event behind it from waiting for room.
   assign evt_pass = |(parse_ring_abort_live & parse_ring_evt.ctx_hot[NumCtx-1:0]);
-  assign commit_busy = (beat_q != '0);
+  assign commit_busy = busy_q;
 
   // The loader owns the ring read port, so a carry waits while it reads. A
   // carry also waits while the window is a cycle behind the ring, because its
@@ -180,16 +182,21 @@ module lbv_ingest_ring
   end
 
   // A commit starts at beat 0, where the first beat is also the last only for a
-  // one-beat round. This keeps the beat compare off the select.
-  assign commit_last = sel_commit && (commit_busy ? (beat_q == parse_ring_evt.beat_last) :
-                                                    parse_ring_evt.one_beat);
+  // one-beat round. This keeps the beat compare off the select. The head event
+  // stays until its last beat, so whether the next beat is the last is compared
+  // a cycle ahead and registered, to keep the compare off the used counts.
+  assign commit_last = sel_commit && (commit_busy ? last_q : parse_ring_evt.one_beat);
   assign ring_parse_evt_pop = commit_last || sel_trunc || sel_abort || sel_pass;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       beat_q <= '0;
+      busy_q <= 1'b0;
+      last_q <= 1'b0;
     end else if (sel_commit) begin
       beat_q <= commit_last ? '0 : beat_q + 1'b1;
+      busy_q <= !commit_last;
+      last_q <= (beat_q + 1'b1 == parse_ring_evt.beat_last);
     end
   end
 
