@@ -77,6 +77,9 @@ syn_summary = { cat $(1)/results.rpt && grep -h "FLOW-040" $(1)/synth.log && \
 # $(1): run folder
 SYN_WATCH := syn/watched_paths.txt
 SYN_WATCH_SLACK ?= 100
+# Every endpoint with less than this (ps) is listed in near.rpt, to find the
+# paths that a later run may push past the clock
+SYN_NEAR_SLACK ?= 250
 syn_watch_script = awk -v dir=$(abspath $(1)) '!/^\#/ && NF == 3 { \
 	  from = ($$2 == "-") ? "" : $$2; to = ($$3 == "-") ? "" : $$3; \
 	  gsub(",", " ", from); gsub(",", " ", to); \
@@ -129,6 +132,7 @@ define SYN_RUN
 	  "report_checks -path_delay max -group_count 5 -format full > $(4)/setup.rpt" \
 	  "report_checks -path_delay min -format full > $(4)/hold.rpt" \
 	  "report_checks -path_delay max -group_count 100000 -slack_max 0 -format end > $(4)/failing.rpt" \
+	  "report_checks -path_delay max -group_count 100000 -slack_max $(SYN_NEAR_SLACK) -format end > $(4)/near.rpt" \
 	  $(call syn_group,[all_registers],[all_registers],reg2reg,$(4)) \
 	  $(call syn_group,[all_inputs -no_clocks],[all_registers],in2reg,$(4)) \
 	  $(call syn_group,[all_registers],[all_outputs],reg2out,$(4)) \
