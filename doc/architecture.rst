@@ -495,7 +495,10 @@ select has no time to decode them from the head. Beside each context's used
 count the ring writer keeps a room bit for every round length from 1 to 8
 beats, updated from the same sums as the count. The head's length and context
 then pick one register bit, and no compare of the count lies ahead of the
-commit select.
+commit select. The head event stays until its last beat is written, so the
+ring writer also registers, a cycle ahead, whether a commit is under way and
+whether its next beat is the last, and the beat count does not reach the
+select either.
 
 A waiting carry holds back new rounds, truncations and aborts. The loader's
 read valid arrives late, so we keep it off the commit select and the used
@@ -1938,7 +1941,8 @@ The lane step works from the word of lane 0 of the beat. An entry of four
 words or more ends at most once in a beat, at the lane whose distance to the
 entry's last word matches, so the lanes are computed in parallel, with the
 distances registered per load. Entries of one to three words end up to four
-times in a beat, and their lanes come from a small table. The entry of each
+times in a beat, and their lanes come from a small table, registered per
+load for every word of lane 0 beside the distances. The entry of each
 lane is the current entry plus the entries ended in the lanes before it.
 
 ``lbv_regs_tables`` takes a DMA write in every cycle of a load
