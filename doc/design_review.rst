@@ -1073,10 +1073,13 @@ before and two after. None of these showed a fault beyond rows I1 and I2.
        gate-level figures, and the CI run and coverage figures of
        Measured results, therefore do not describe the block as it stands.
      - medium
-     - Not fixed. The README must either name the commit that the figures
-       hold for and list the changes made since, or the sign-off runs must
-       be repeated on the release's sources.
-     - none
+     - The sign-off runs were repeated on the release's sources, and each
+       row of Measured results names the commit of its latest run. A unit
+       layout of an earlier commit stands only where the unit's RTL and port
+       constraints have not changed since.
+     - ``make synth``, ``make synth-test``, ``make pnr-<unit>``, ``make
+       eqcheck-pnr-<unit>`` and ``make gatesim``, at the commits that the
+       synthesis note gives
    * - V2
      - The architecture note does not describe the commit unit's queue of
        two result beats. ``lbv_commit`` still says that every output leaves
@@ -1187,8 +1190,11 @@ first setup pass.
        record, the current round included. The following phase's first
        record and its end flag are registered per phase in ``SeqStart`` from
        the window layout, and a phase end loads them from there.
-     - ``tb_graph_store``, and the top-level tests of single-round windows
-       listed in Test plan
+     - ``top_issue_single_round`` (one-round windows with P of 2 and 3, one
+       record, two one-record groups, a two-record group and both mixes,
+       limits up to 255, relay legs), ``top_issue_single_round_000`` and
+       ``top_issue_single_round_leg0``, and ``top_issue_phases`` (one phase
+       of two rounds with two groups and one)
    * - L2
      - The proposal counted two added cycles only for a window's single
        leg. Every leg start pays them, each post-processor pass included, and

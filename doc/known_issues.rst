@@ -36,17 +36,6 @@ Missed targets
   perf-full``, commit 10c45f7, before the carry lookup was registered),
   ``IDLE_PRIOR`` and ``IDLE_INGEST`` were 0 and ``IDLE_CARRY`` 1,772 over 10
   windows.
-- Netlist timing of the test build, after two attempts: ``make
-  synth-test`` at commit 573202f misses the clock by -4.7 ps in its netlist
-  timing, from the graph store issue's ``phases_q`` into the sequencer's
-  ``ahead_q``, and the watched path into the sequencer's current record
-  keeps 91.0 ps of the 100 ps asked. Its layout estimate meets by 3 ps. The
-  run before, at commit aa23613, missed by -112.1 ps on the schedule path's
-  parity report, which now comes from stage 3. The logic of the failing
-  paths did not change between the runs that met and missed, and at commit
-  b524292 the same build met its netlist timing by +106.3 ps. The graph store's issue laid out alone meets WC setup
-  by +248.5 ps (``make pnr-graph_store_issue``, commit aa23613). The release
-  is not signed off while this run misses.
 - Post-processor cycles per window at full size: the targets of about 3,000
   cycles without growth and 6,000 with it cannot be measured there, because
   every full-size window with a row left unsatisfied passes the column limit
@@ -56,13 +45,19 @@ Weaknesses
 ----------
 
 - The layout estimates of ``make synth`` and ``make synth-test`` meet the
-  clock by 0 ps and 3 ps (commit 573202f), on the engine control's issue
-  hold into the scoreboard and on the register block's bus valid into a
-  boundary RAM of the commit walk. They move by several picoseconds from run
-  to run with no change to these paths, so a change elsewhere may move them
-  past the clock.
-  The unit layouts that hold those paths meet with more. The drivers of
-  port pairs meet WC setup in layout by little at the outputs that drive the
+  clock by 4 ps and 8 ps (commit 86a130c), on the VNU index walk's bank
+  register into its column output and on the schedule path's bank register
+  into its stage 3 checks. They move by several picoseconds from run to run
+  with no change to these paths, so a change elsewhere may move them past
+  the clock. The unit layouts that hold those paths meet with more.
+- Netlist slack moves by 100 ps and more between synthesis runs whose
+  changes lie elsewhere. Every watched path keeps 100 ps in the release's
+  runs, the ingest ring's room bits the least (+109.5 ps at full size, from
+  the parser's head event through the commit select and the used-count
+  sums), and ``near.rpt`` lists 517 endpoints of the test build within
+  250 ps of the clock (synthesis note, Results). A later run can therefore
+  push one of these past the clock or below the watched margin.
+- The drivers of port pairs meet WC setup in layout by little at the outputs that drive the
   pairs' loads: the engine control by +31.7 ps, the post-processor's row
   former by +34.5 ps and the register block by +57.1 ps (``make
   pnr-bp_engine_ctl``, ``make pnr-osd_rows`` and ``make pnr-regs``, commit

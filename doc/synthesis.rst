@@ -34,7 +34,8 @@ Flow
 Registers keep the polarity of their RTL signals in every netlist, so that the
 equivalence proof can match them register by register.
 
-Every path that missed the clock in an earlier run of the whole block is
+Every path that missed the clock, or met it by a few picoseconds, in an
+earlier run of the whole block is
 listed in ``syn/watched_paths.txt``. ``make synth`` and ``make synth-test``
 time each of them by name and print its slack. Each must keep at least
 100 ps, because runs move paths by tens to hundreds of picoseconds without a
@@ -384,51 +385,57 @@ Synthesis
    :header-rows: 1
 
    Target, Commit, Cells, Registers, Macros, Area, Macro area, Netlist slack, Layout estimate, Failing endpoints, Peak memory
-   ``make synth``, 573202f, "3,154,847", "707,920", 271, "1,000,882", "544,018", +46.7, +0, 0, 9.7 GB
-   ``make synth-test``, 573202f, "1,846,087", "376,875", 120, "585,013", "317,638", -4.7, +3, 2, 6.3 GB
+   ``make synth``, 86a130c, "3,160,689", "708,221", 271, "1,001,326", "544,018", +87.2, +4, 0, 9.7 GB
+   ``make synth-test``, 86a130c, "1,847,926", "377,176", 120, "585,319", "317,638", +81.3, +8, 0, 5.9 GB
 
-``make synth`` meets the clock in the netlist timing, and its layout
-estimate meets it with 0 ps to spare, alone on the machine in 4 minutes 24
-seconds with eight threads. ``make synth-test`` misses it in the netlist
-timing by -4.7 ps at two endpoints, and its estimate meets by 3 ps. Their
-latest paths:
+Both runs meet the clock in the netlist timing and in the layout estimate.
+They ran alone on the machine with eight threads, ``make synth`` in 8 minutes
+45 seconds and ``make synth-test`` in 4 minutes 49 seconds. Their latest
+paths:
 
-- ``make synth``: in the netlist, the DMA's load register into its entry
-  count (+46.7 ps, depth 38). In the layout estimate, the engine control's
-  issue hold into the scoreboard's ``ahead_blocked_q``.
-- ``make synth-test``: in the netlist, the graph store issue's ``phases_q``
-  into the sequencer's ``ahead_q`` (-4.7 ps, depth 22). In the layout
-  estimate, the register block's bus valid into a boundary RAM's read data
-  in the commit walk.
+- ``make synth``: in the netlist, the ingest issue's taken context
+  (``take_ctx_q``) into the read register of the window's bank RAM (+87.2 ps,
+  depth 24). In the layout estimate, the VNU index walk's bank register into
+  its column output.
+- ``make synth-test``: in the netlist, the engine control's state into a
+  posterior bank's forward register (+81.3 ps, depth 15). In the layout
+  estimate, the schedule path's bank register into its stage 3 checks.
 
-The latest paths move by over 100 ps between runs with no change to their
-logic. At commit b524292 the schedule path's netlist slack in ``make synth``
-was +8.2 ps and ``make synth-test`` met by +106.3 ps. The test build's miss
-is listed in Known issues, and the release is not signed off while it
-stands. The layouts of the units that hold these paths meet with more (see
-Layout).
+Netlist slack moves by 100 ps and more between runs whose changes lie
+elsewhere, so a path that meets by little in one run can miss in the next.
+Each run lists every endpoint within 250 ps of the clock (``near.rpt``). In
+the test build these are 517 endpoints in seven registers: the posterior
+banks' forward registers (from +81.3 ps), the sequencer's active rounds from
+the record pool's commit (+122.3 ps), the post-processor's row and slot
+writes (from +148.1 ps), the VNU index walk's column output (+173.0 ps) and
+the parser's packet mask from ``s_axis_syn_tdata`` (+179.2 ps).
 
-Every path that missed the clock in an earlier run of the whole block is
-timed by name in both runs (``syn/watched_paths.txt``, commit 573202f).
-Each keeps more than the 100 ps asked but the sequencer's current record in
-``make synth-test``, which keeps 91.0 ps:
+Every path that missed the clock, or met it by a few picoseconds, in an
+earlier run of the whole block is
+timed by name in both runs (``syn/watched_paths.txt``), and each keeps more
+than the 100 ps asked:
 
 .. csv-table::
    :header-rows: 1
 
    Path, ``make synth``, ``make synth-test``
-   "ingest issue's pick (``rr_q``) onward", +186.2, "+1,305.5"
-   "taken window into the sequence numbers (``seq_q``)", +670.6, +497.8
-   "experiment cursor (``cur_idx_q``) onward", +903.8, +869.1
-   "into the experiments (``exp_q``)", +506.9, +445.8
-   "into the carry lookup register (``qry_*``)", +498.2, +427.4
-   "ring's used count (``used_q``) onward", +883.8, +845.8
-   "into the ring's room bits (``room_q``)", +288.9, +670.6
-   "sequencer's round registers onward", +307.7, +446.3
-   "into the sequencer's current record", +501.2, +91.0
-   "schedule bank register (``bank_q``) onward", +634.3, +671.5
-   "into the schedule path's stage 2 and 3 checks", +308.3, +385.2
-   "into the register block's read data (``r_data_q``)", +487.6, +512.2
+   "ingest issue's pick (``rr_q``) onward", +241.2, "+1,554.3"
+   "taken window into the sequence numbers (``seq_q``)", +383.9, +385.9
+   "experiment cursor (``cur_idx_q``) onward", +922.8, +876.6
+   "into the experiments (``exp_q``)", +542.6, +429.6
+   "into the carry lookup register (``qry_*``)", +443.8, +432.8
+   "ring's used count (``used_q``) onward", +768.5, +933.5
+   "into the ring's room bits (``room_q``)", +109.5, +752.0
+   "sequencer's round registers onward", +579.4, +617.6
+   "into the sequencer's current record", +618.4, +577.9
+   "schedule bank register (``bank_q``) onward", +706.3, +597.3
+   "into the schedule path's stage 2 and 3 checks", +426.6, +446.2
+   "into the register block's read data (``r_data_q``)", +403.5, +428.4
+   "into the scheduler's head registers", +925.2, +767.2
+   "into the DMA's table write register (``tbl_q``)", +374.4, +293.0
+
+The ring's room bits keep the least, 109.5 ps at full size, on the path from
+the parser's head event through the commit select and the used-count sums.
 
 The units alone, at their default sizes, were not synthesized again on the
 sources of this release. Their last runs are below. Area counts the macros,
