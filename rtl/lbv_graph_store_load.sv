@@ -251,11 +251,20 @@ module lbv_graph_store_load
   logic [RecW-1:0] tmpl_rec_base;
   logic [RecW:0] tmpl_rec_end;
 
-  assign tmpl_words = regs_gs_tmpl[tmpl_index_q].words;
-  assign tmpl_cs_words = regs_gs_tmpl[tmpl_index_q].cs_words;
-  assign tmpl_rows = regs_gs_tmpl[tmpl_index_q].rows;
-  assign tmpl_rec_base = regs_gs_tmpl[tmpl_index_q].rec_base;
-  assign tmpl_rec_end = {1'b0, tmpl_rec_base} + {1'b0, regs_gs_tmpl[tmpl_index_q].rec_count};
+  // The directory is registered on entry, because its port pair leaves the reader too little
+  // of the cycle for the 16-way select and the sums. It is written only under the structural
+  // grant, many cycles before any window's walk reads it.
+  tmpl_dir_t [MaxTemplates-1:0] tmpl_dir_q;
+
+  always_ff @(posedge clk) begin
+    tmpl_dir_q <= regs_gs_tmpl;
+  end
+
+  assign tmpl_words = tmpl_dir_q[tmpl_index_q].words;
+  assign tmpl_cs_words = tmpl_dir_q[tmpl_index_q].cs_words;
+  assign tmpl_rows = tmpl_dir_q[tmpl_index_q].rows;
+  assign tmpl_rec_base = tmpl_dir_q[tmpl_index_q].rec_base;
+  assign tmpl_rec_end = {1'b0, tmpl_rec_base} + {1'b0, tmpl_dir_q[tmpl_index_q].rec_count};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
