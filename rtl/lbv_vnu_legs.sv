@@ -58,6 +58,27 @@ module lbv_vnu_legs
     return packed_word;
   endfunction
 
+  // TABLE BUS INPUT
+  // The bus is registered on entry, because the decode of its lanes did not fit the reader's
+  // share of the port pair at full size. Leg table writes land one cycle later than in the
+  // record pool and the commit unit, as in the schedule path.
+  logic    tbl_valid_q;
+  tbl_wr_t tbl_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tbl_valid_q <= 1'b0;
+    end else begin
+      tbl_valid_q <= regs_all_tbl_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (regs_all_tbl_valid) begin
+      tbl_q <= regs_all_tbl;
+    end
+  end
+
   // STAGING
   // An entry is stored only when its last word arrives in order, so a partly written entry never
   // replaces the stored one. Lane 0 is checked against the staged position. A later lane holds the
@@ -82,34 +103,34 @@ module lbv_vnu_legs
   /* verilator lint_on UNUSEDSIGNAL */
   logic                         final_in_order;
 
-  assign leg_write = regs_all_tbl_valid && (regs_all_tbl.table_id == TblLeg);
+  assign leg_write = tbl_valid_q && (tbl_q.table_id == TblLeg);
 
-  assign lane_in_order[0] = stage_ok && (regs_all_tbl.lane[0].entry == stage_entry) &&
-      (regs_all_tbl.bank == stage_bank) && (regs_all_tbl.lane[0].word == 7'(stage_next));
+  assign lane_in_order[0] = stage_ok && (tbl_q.lane[0].entry == stage_entry) &&
+      (tbl_q.bank == stage_bank) && (tbl_q.lane[0].word == 7'(stage_next));
 
   for (genvar j = 1; j < TblLanes; j++) begin : g_in_order
-    assign lane_in_order[j] = (lane_in_order[j-1] || (regs_all_tbl.lane[j-1].word == '0)) &&
-        !regs_all_tbl.lane[j-1].last;
+    assign lane_in_order[j] = (lane_in_order[j-1] || (tbl_q.lane[j-1].word == '0)) &&
+        !tbl_q.lane[j-1].last;
   end : g_in_order
 
   always_comb begin
     stage_commit = 1'b0;
     commit_lane = '0;
-    final_lane = regs_all_tbl.lane[0];
+    final_lane = tbl_q.lane[0];
     final_in_order = 1'b0;
     for (int j = 0; j < TblLanes; j++) begin
-      lane_write[j] = leg_write && regs_all_tbl.valid[j];
-      lane_stage[j] = lane_write[j] && (regs_all_tbl.lane[j].word < 7'(GammaWords)) &&
-          ((regs_all_tbl.lane[j].word == '0) || lane_in_order[j]);
-      lane_commit[j] = lane_write[j] && regs_all_tbl.lane[j].last &&
-          (regs_all_tbl.lane[j].word == 7'(GammaWords)) && lane_in_order[j] &&
-          (regs_all_tbl.lane[j].entry < 16'(Entries));
+      lane_write[j] = leg_write && tbl_q.valid[j];
+      lane_stage[j] = lane_write[j] && (tbl_q.lane[j].word < 7'(GammaWords)) &&
+          ((tbl_q.lane[j].word == '0) || lane_in_order[j]);
+      lane_commit[j] = lane_write[j] && tbl_q.lane[j].last &&
+          (tbl_q.lane[j].word == 7'(GammaWords)) && lane_in_order[j] &&
+          (tbl_q.lane[j].entry < 16'(Entries));
       if (lane_commit[j]) begin
         stage_commit = 1'b1;
-        commit_lane  = regs_all_tbl.lane[j];
+        commit_lane  = tbl_q.lane[j];
       end
       if (lane_write[j]) begin
-        final_lane = regs_all_tbl.lane[j];
+        final_lane = tbl_q.lane[j];
         final_in_order = lane_in_order[j];
       end
     end
@@ -129,12 +150,12 @@ module lbv_vnu_legs
         stage_ok    <= 1'b1;
         stage_next  <= WordIdxW'(1);
         stage_entry <= final_lane.entry;
-        stage_bank  <= regs_all_tbl.bank;
+        stage_bank  <= tbl_q.bank;
       end else if (final_in_order && !final_lane.last) begin
         stage_ok    <= 1'b1;
         stage_next  <= WordIdxW'(final_lane.word) + 1'b1;
         stage_entry <= final_lane.entry;
-        stage_bank  <= regs_all_tbl.bank;
+        stage_bank  <= tbl_q.bank;
       end else begin
         stage_ok <= 1'b0;
       end
@@ -144,8 +165,8 @@ module lbv_vnu_legs
   always_ff @(posedge clk) begin
     for (int k = 0; k < GammaWords; k++) begin
       for (int j = 0; j < TblLanes; j++) begin
-        if (lane_stage[j] && (regs_all_tbl.lane[j].word == 7'(k))) begin
-          stage_words[k] <= pack_word(regs_all_tbl.lane[j].data, regs_all_tbl.lane[j].parity);
+        if (lane_stage[j] && (tbl_q.lane[j].word == 7'(k))) begin
+          stage_words[k] <= pack_word(tbl_q.lane[j].data, tbl_q.lane[j].parity);
         end
       end
     end
@@ -159,9 +180,9 @@ module lbv_vnu_legs
     commit_entry.gammas = stage_words;
     for (int k = 0; k < GammaWords; k++) begin
       for (int j = 0; j < TblLanes; j++) begin
-        if (lane_ending[j] && (regs_all_tbl.lane[j].word == 7'(k))) begin
+        if (lane_ending[j] && (tbl_q.lane[j].word == 7'(k))) begin
           commit_entry.gammas[k] =
-              pack_word(regs_all_tbl.lane[j].data, regs_all_tbl.lane[j].parity);
+              pack_word(tbl_q.lane[j].data, tbl_q.lane[j].parity);
         end
       end
     end
@@ -174,7 +195,7 @@ module lbv_vnu_legs
   for (genvar k = 0; k < TableBanks; k++) begin : g_bank
     for (genvar e = 0; e < Entries; e++) begin : g_entry
       always_ff @(posedge clk) begin
-        if (stage_commit && (regs_all_tbl.bank == 1'(k)) &&
+        if (stage_commit && (tbl_q.bank == 1'(k)) &&
             (commit_lane.entry[EntryIdxW-1:0] == EntryIdxW'(e))) begin
           table_words[k][e] <= commit_entry;
         end
