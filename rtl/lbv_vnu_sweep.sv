@@ -568,13 +568,13 @@ module lbv_vnu_sweep
       osd_col_t column;
       column = '0;
       column.word = index_word;
+      // index_bank is one-hot, so the fields are ORed rather than picked in bank order, which
+      // synthesis built as a chain through all 128 banks
       for (int unsigned b = 0; b < NumBanks; b++) begin
-        if (index_bank[b]) begin
-          column.bank = BankW'(b);
-          column.sign = hold_data[b].sign;
-          column.gen  = hold_data[b].gen;
-          column.rel  = hold_data[b].rel_idx;
-        end
+        column.bank = column.bank | (BankW'(b) & {BankW{index_bank[b]}});
+        column.sign = column.sign | (hold_data[b].sign & index_bank[b]);
+        column.gen  = column.gen | (hold_data[b].gen & index_bank[b]);
+        column.rel  = column.rel | (hold_data[b].rel_idx & {$bits(column.rel){index_bank[b]}});
       end
       vnu_osd_col <= column;
     end
