@@ -344,10 +344,14 @@ How a table takes the lanes depends on its entry size:
 - Wide entries (graph records of 81 words, leg entries of 33 words) are staged
   word by word and stored whole with their last word. An entry is longer than
   a write, so at most one lane ends an entry. The stored entry takes the words
-  of the lanes up to the ending one straight from the bus, while the lanes
+  of the lanes up to the ending one straight from the bus (in the leg table,
+  from its registered copy of the bus), while the lanes
   after it already stage the next entry. The leg table checks only lane 0
   against the staged position and takes a later lane as in order when the lane
-  before it was in order or started the entry.
+  before it was in order or started the entry. It registers the table bus on
+  entry, because that decode did not fit the reader's share of the bus's port
+  pair at full size, so its writes land one cycle after those of the record
+  pool and the commit unit.
 
 Pipeline timing
 ---------------
@@ -930,9 +934,9 @@ holds only their instances and the wiring between them:
   done.
 - ``lbv_prior_gen_sched``, the schedule path, holds the schedule tables, the
   directory, the PWL and heating tables and the slot scratch. It registers
-  the table bus on entry, so its tables take a write one cycle after the
-  other readers, and the fill's wait on a schedule write takes the
-  registered write.
+  the table bus on entry, as the VNU's leg table does, so its tables take a
+  write one cycle after the record pool and the commit unit, and the fill's
+  wait on a schedule write takes the registered write.
 - ``lbv_prior_gen_lane`` merges the mechanisms of one lane (stages 5 to 8),
   and is instantiated 16 times.
 - ``lbv_prior_gen_buffer`` holds the two halves, the flops that stage groups
@@ -1085,6 +1089,11 @@ Inside the engine:
   only, and a row that reads a word still being written by another row would
   get stale state. The compare runs beside the add of ``cs_base`` and is no
   deeper than it.
+- The loader registers the template directory on entry, because the reader's
+  share of the ``regs_gs_tmpl`` pair left too little of the cycle for the
+  16-way select and the sums at full size. It sees each directory write one
+  cycle after the other units. The directory is written only under the
+  structural grant, and no window's walk starts within a cycle of a write.
 - ``lbv_hazard_sb`` holds a pending bit per slot. The issue register
   (``gs_sb_issue_*``) sets bits and the write stage (``eng_sb_wr_*``) clears
   them. The group checked in cycle c is looked up in c-1, so that the slot
@@ -2161,7 +2170,7 @@ How each single-port table keeps its read off its write:
   They are written only under the structural grant, which rises once no
   window is in prior generation, decode or commit, and admission resumes only
   after the grant ends, once the last write of a structural load has left the
-  table bus. The graph record pool already shares its port between the store
+  table bus and the directory copy of the graph store's loader. The graph record pool already shares its port between the store
   of a record and issue.
 - Prior halves. The scheduler alternates the half with every decode start, so
   a prior generation writes the half of the job two starts back, whose decode
@@ -2173,6 +2182,6 @@ in the same word (a record of the other slot issued ten cycles after the last
 record of a row), and the platform does not state what such a read returns.
 
 A reset stops every write port at once, because the table bus valid (the
-schedule path's registered copy included), the fill and the prior generator
+registered copies of the schedule path and the VNU's leg table included), the fill and the prior generator
 stages are reset, and table contents are undefined
 after a reset.

@@ -1204,3 +1204,47 @@ first setup pass.
      - The microarchitecture note gives the cost per leg start and the gaps
        as measured. They stay within ``LatPipe`` + max(``words``, 18).
      - ``make perf-relay``, ``make build/unit/pass.engine``
+
+Loader's registered template directory
+--------------------------------------
+
+The graph store's loader registers the template directory on entry, so it
+sees every directory write one cycle after the other units (see the
+microarchitecture note, ``lbv_graph_store``). One reviewer who had no part in
+the change read the requirements, the interface specification and the
+microarchitecture note, but no RTL, and ran nothing. We found no fault. The
+directory is structural, so it is written only while the structural update
+is granted, and the grant waits until the loader holds no job, so no walk
+runs during a write. We worked a ``TBL_DATA`` write of an entry's last word
+followed at once by the write that clears ``CTRL.struct_update`` (the copy
+holds the entry at least one cycle before the earliest walk), a DMA load
+whose last beat writes the entry while the request was cleared during the
+load (at least two cycles to spare), a structural load that starts after the
+clear (refused), writes refused outside the grant, two entries ending in one
+beat, a load ending in error, a reset in the cycle after a write, and the
+other readers of the directory, which see no write during a window's life and
+so agree with the loader for every window.
+
+VNU leg table's registered table bus
+------------------------------------
+
+The VNU's leg table registers the table bus on entry, as the schedule path
+does, so its writes land one cycle after those of the record pool and the
+commit unit. One reviewer who had no part in the change read the interface
+specification, the microarchitecture note and the review of the schedule
+path's registered table bus, but no RTL, and ran nothing. We found no fault
+in behaviour. We worked a load into a bank followed as closely as allowed by
+a swap to that bank and the first leg of a window that reads the entry (the
+entry is stored in the cycle in which the swap is checked, and the leg reads
+it only after the window's prior generation and decode start), a
+``TBL_DATA`` write of an entry's last word and its earliest use, a bad word
+written and read at once (possible only for a context enabled during a load
+into its selected bank, where the leg can read the old or the new entry, as
+before the change, and the specification ties no cycle there), a reset in
+the cycle after a write, two writes to one entry in consecutive cycles, a
+load ending in error and a write into a bank in use, which the register
+block refuses before the bus. The reviewer found three statements of the
+microarchitecture note that the change made untrue (the wide entries taken
+straight from the bus, the schedule path as the only reader one cycle
+behind, and the reset of the registered copies). They were corrected with
+the change.
