@@ -1165,7 +1165,7 @@ def synthetic_config(bench, contexts, checks, relay, corr):
     return writes
 
 
-def write_synthetic_case(root, name, about, bench, writes, stream):
+def write_synthetic_case(root, name, about, bench, writes, stream, notes=()):
     images = bench.images
     if len(images.entries[tables.GRAPH]) > cases.TEST_BUILD["records"]:
         raise RuntimeError(f"{name}: more records than the test build holds")
@@ -1179,7 +1179,7 @@ def write_synthetic_case(root, name, about, bench, writes, stream):
                                                        for table, entries in images.entries.items()
                                                        for entry, words in enumerate(entries)
                                                        for word, data in enumerate(words)])
-    cases.write_plain(folder / "case.txt", [MARK, ""] + paragraphs(about) + [""] + bench.summary())
+    cases.write_plain(folder / "case.txt", [MARK, ""] + paragraphs(about) + [""] + list(notes) + bench.summary())
 
 
 RESTART_SEED = 3101
@@ -1431,6 +1431,379 @@ def row_no_edges(root):
 
 CASES.append(row_no_edges)
 
+
+# ISSUE ORDER
+# Templates built group by group, so that a window's rounds hold exactly the
+# groups wanted, and position maps that leave whole phases without groups.
+
+ISSUE_CHECKS = 24
+ISSUE_DENSITY = 0.2
+
+# Position-map index of each kind of round, odd interior rounds 9 above the even ones
+ROLE_INDEX = {
+    "start": dem.position(dem.START_EXP, dem.END_NOT_LAST),
+    "start_end": dem.position(dem.START_EXP, dem.END_WINDOW),
+    "start_only": dem.position(dem.START_EXP, dem.END_EXP),
+    "window": dem.position(dem.START_WINDOW, dem.END_NOT_LAST),
+    "window_end": dem.position(dem.START_WINDOW, dem.END_WINDOW),
+    "window_only": dem.position(dem.START_WINDOW, dem.END_EXP),
+    "even": dem.position(dem.START_INTERIOR, dem.END_NOT_LAST),
+    "even_end": dem.position(dem.START_INTERIOR, dem.END_WINDOW),
+    "even_last": dem.position(dem.START_INTERIOR, dem.END_EXP),
+    "odd": dem.position(dem.START_INTERIOR, dem.END_NOT_LAST) + dem.NUM_POSITIONS,
+    "odd_end": dem.position(dem.START_INTERIOR, dem.END_WINDOW) + dem.NUM_POSITIONS,
+    "odd_last": dem.position(dem.START_INTERIOR, dem.END_EXP) + dem.NUM_POSITIONS,
+}
+
+
+def group_rows(rng, size, words, max_offset, twin=None):
+    """Rows of one group on distinct banks: a two-record group holds one row of 17 to 28 edges."""
+    banks = [int(b) for b in rng.permutation(compiler.NUM_BANKS)]
+    rows = []
+    if twin is not None:
+        for _, column in twin:
+            banks.remove(column % compiler.NUM_BANKS)
+        rows.append(list(twin))
+    degrees = [int(rng.integers(17, 29))] if size == 2 else []
+    degrees += [int(rng.integers(3, 13)) for _ in range(int(rng.integers(3, 7)))]
+    for degree in degrees:
+        row = []
+        for _ in range(degree):
+            bank = banks.pop()
+            offset = int(rng.integers(1, max_offset + 1)) if max_offset and rng.random() < 0.4 else 0
+            word = int(rng.integers(0, words)) if offset == 0 else 0
+            row.append((offset, word * compiler.NUM_BANKS + bank))
+        rows.append(row)
+    return rows
+
+
+def grouped_template(rng, groups, words, max_offset, twin):
+    """A template of the given group sizes. With twin, the second group repeats a row of the first."""
+    slots = list(range(words * compiler.NUM_BANKS))
+    rows, members = [], []
+    for g, size in enumerate(groups):
+        copy = None
+        if twin and g == 1:
+            copy = min((r for r in rows if len(r) <= compiler.CNP_LANES), key=len)
+        made = group_rows(rng, size, words, max_offset, copy)
+        members.append(list(range(len(rows), len(rows) + len(made))))
+        rows += made
+    template = synthetic_template(rng, rows, slots)
+    placement = compiler.Placement(slots)
+    compiled = compiler.compile_groups(template, placement, placement, members)
+    if compiled.group_sizes != list(groups):
+        raise RuntimeError(f"groups {compiled.group_sizes} made for {list(groups)}")
+    return compiled
+
+
+class IssueBench(SyntheticBench):
+    """Templates given as group sizes, words and the furthest round back-offset."""
+
+    def __init__(self, seed, library):
+        rng = np.random.default_rng(seed)
+        self.names = list(library)
+        self.compiled = [grouped_template(rng, *library[name]) for name in self.names]
+        self.tset = compiler.TemplateSet(self.compiled, {p: 0 for p in range(POSITIONS)}, True)
+        self.images = tables.template_images(self.tset, tables.Images())
+        idle, transport = noise.synthetic_schedules(cases.NUM_SCHEDULES, seed + 1, 8)
+        tables.schedule_images(idle, transport, 8, self.images)
+        tables.pwl_images(*noise.pwl_table(), self.images)
+        tables.heat_images(noise.heat_table(), self.images)
+
+    def position_map(self, roles):
+        empty = self.names.index("empty")
+        posmap = [empty] * POSITIONS
+        for role, name in roles.items():
+            posmap[ROLE_INDEX[role]] = self.names.index(name)
+        return posmap
+
+
+def template_shapes(images):
+    """Group sizes and words of every template, read back from the images."""
+    shapes = []
+    for words in images.entries[tables.TMPL_DIR]:
+        value = tables.from_words(words)
+        base, count = tables.get_field(value, 0, 10), tables.get_field(value, 10, 10)
+        records = [tables.from_words(images.entries[tables.GRAPH][base + i]) for i in range(count)]
+        sizes, open_size = [], 0
+        for record in records:
+            open_size += 1
+            if group_last(record):
+                sizes.append(open_size)
+                open_size = 0
+        if open_size:
+            raise RuntimeError("a template ends inside a group")
+        shapes.append({"groups": sizes, "words": tables.get_field(value, 20, 8)})
+    return shapes
+
+
+def window_shapes(images, contexts):
+    """Every window of the stream, from the images and the spec's window rule, with its phase pattern."""
+    shapes = template_shapes(images)
+    found = []
+    for context in contexts:
+        for part in context["parts"]:
+            phases, posmap = part["phases"], part["posmap"]
+            for length in part["experiments"]:
+                for start, rounds, _, last in cases.windows_of(length, context["width"], context["commit"]):
+                    positions = dem.window_positions(rounds, start == 0, last)
+                    tables.window_graph(images, posmap, positions)
+                    groups = [shapes[posmap[pos + dem.NUM_POSITIONS * (j % 2)]]["groups"]
+                              for j, pos in enumerate(positions)]
+                    used = tuple(sorted({j % phases for j in range(rounds) if groups[j]}))
+                    if not used:
+                        raise RuntimeError(f"context {context['ctx']}: a window of {rounds} rounds without groups")
+                    found.append({"ctx": context["ctx"], "P": phases, "limit": part["limit"], "rounds": rounds,
+                                  "groups": groups, "phases": used,
+                                  "words": sum(shapes[posmap[pos + dem.NUM_POSITIONS * (j % 2)]]["words"]
+                                               for j, pos in enumerate(positions))})
+    return found
+
+
+def shape_lines(found):
+    counts = {}
+    for shape in found:
+        groups = " ".join("-" if not g else "+".join(map(str, g)) for g in shape["groups"])
+        key = (shape["ctx"], shape["P"], shape["limit"], shape["words"], groups,
+               ",".join(map(str, shape["phases"])))
+        counts[key] = counts.get(key, 0) + 1
+    lines = ["Windows formed, read back from the tables (groups per round as record counts, - for a round",
+             "without records):"]
+    for (ctx, phases, limit, words, groups, used), count in sorted(counts.items()):
+        size = f"{words} word" + ("s" if words > 1 else "")
+        lines.append(f"  context {ctx}, P = {phases}, limit {limit}: {count} x [{groups}], {size}, "
+                     f"phases with groups {used}")
+    return lines
+
+
+def issue_config(contexts, relay):
+    writes = [(REG_CTRL, 1),
+              (REG_ALPHA_BETA, cases.ALPHA | (cases.BETA << 8)),
+              (REG_RELAY, relay),
+              (REG_PWL_SHIFT, noise.PWL_SHIFT)]
+    for context in contexts:
+        writes += context_writes(context, context["parts"][0])
+    writes += [(CTX_BASE + CTX_STRIDE * c["ctx"], cfg0_of(c, c["parts"][0]) | 1) for c in contexts]
+    return writes
+
+
+def cfg0_of(context, part):
+    return (context["width"] << 8) | (context["commit"] << 16) | (part["phases"] << 24)
+
+
+def context_writes(context, part):
+    base = CTX_BASE + CTX_STRIDE * context["ctx"]
+    posmap = part["posmap"]
+    return [(base + CTX_CFG0, cfg0_of(context, part)),
+            (base + CTX_CFG1, ISSUE_CHECKS | (part["limit"] << 16)),
+            (base + CTX_BUDGET, cases.BUDGET),
+            (base + CTX_POSMAP, sum(posmap[i] << (4 * i) for i in range(8))),
+            (base + CTX_POSMAP + 4, sum(posmap[8 + i] << (4 * i) for i in range(8))),
+            (base + CTX_POSMAP + 8, sum(posmap[16 + i] << (4 * i) for i in range(2)))]
+
+
+def issue_stream(rng, contexts, part_index):
+    queues = []
+    for context in contexts:
+        if part_index < len(context["parts"]):
+            queues.append([packet for length in context["parts"][part_index]["experiments"]
+                           for packet in random_packets(rng, context["ctx"], length, ISSUE_CHECKS, ISSUE_DENSITY)])
+    return interleave(*queues) + ["Q"]
+
+
+def write_issue_case(root, name, about, bench, contexts, relay, seed, reconfigure=()):
+    """Config, tables and stream of a case whose later parts rewrite contexts between drained streams."""
+    rng = np.random.default_rng(seed)
+    stream = issue_stream(rng, contexts, 0)
+    for part_index in range(1, max(len(c["parts"]) for c in contexts)):
+        for context in contexts:
+            if part_index < len(context["parts"]):
+                part = context["parts"][part_index]
+                base = CTX_BASE + CTX_STRIDE * context["ctx"]
+                stream.append(f"X {base + CTX_CFG0:03x} {cfg0_of(context, part):08x}")
+                for address, data in list(reconfigure) + context_writes(context, part)[1:]:
+                    stream.append(f"X {address:03x} {data:08x}")
+                stream.append(f"X {base + CTX_CFG0:03x} {cfg0_of(context, part) | 1:08x}")
+        stream += issue_stream(rng, contexts, part_index)
+
+    images = bench.images
+    used = {"templates": (len(images.entries[tables.TMPL_DIR]), cases.TEST_BUILD["templates"]),
+            "mechanism entries": (len(images.entries[tables.MECH]), cases.TEST_BUILD["mech_entries"])}
+    for what, (value, limit) in used.items():
+        if value > limit:
+            raise RuntimeError(f"{name}: {value} {what} exceed the test build's {limit}")
+    found = window_shapes(images, contexts)
+    for shape in found:
+        if shape["words"] > cases.TEST_BUILD["slot_words"]:
+            raise RuntimeError(f"{name}: a window of {shape['words']} words")
+    write_synthetic_case(root, name, about, bench, issue_config(contexts, relay), stream, shape_lines(found) + [""])
+    return found
+
+
+def require_shapes(name, found, wanted):
+    for what, test in wanted.items():
+        if not any(test(shape) for shape in found):
+            raise RuntimeError(f"{name}: no window {what}")
+
+
+# Group sizes, words, furthest back-offset and a repeated row in the second group
+PHASE_LIBRARY = {
+    "empty": ((), 1, 0, False),
+    "one": ((1,), 1, 0, False),
+    "two_ones": ((1, 1), 1, 0, True),
+    "pair": ((2,), 1, 0, False),
+    "one_pair": ((1, 2), 1, 0, False),
+    "pair_one": ((2, 1), 1, 0, True),
+    "two_ones_back": ((1, 1), 1, 1, False),
+    "pair_one_back": ((2, 1), 1, 1, False),
+    "one_back": ((1,), 1, 1, False),
+    "one_pair_back2": ((1, 2), 1, 2, True),
+    "pair_back2": ((2,), 1, 2, False),
+    "three_back3": ((1, 1, 1), 1, 3, False),
+}
+PHASE_SEED = 3401
+PHASE_LEG_LIMITS = [0, 0, 2, 1, 3]  # leg 0 runs to the context's limit
+PHASE_EXPERIMENTS = [1, 2, 3, 4, 5, 6, 7, 8]
+PHASE_CONTEXTS = [
+    (0, 4, 3, 3, {"start": "two_ones", "window": "pair_one", "odd_end": "three_back3",
+                  "even_last": "pair_back2", "start_only": "one_pair", "window_only": "pair"}),
+    (1, 3, 3, 2, {"start": "one", "odd": "two_ones_back", "even": "one_pair_back2",
+                  "odd_last": "pair_one_back", "start_only": "pair"}),
+    (2, 3, 3, 255, {"even": "pair_back2", "odd_last": "one_back", "even_last": "one_pair_back2",
+                    "start_only": "pair_one"}),
+    (3, 3, 2, 1, {"start": "pair_one", "even": "one_back", "odd_last": "two_ones_back",
+                  "even_last": "pair_one_back", "start_only": "two_ones"}),
+]  # ctx, C, P, iteration limit, templates by round
+PHASE_REFUSED = (1, 0)  # phase counts that the enable must refuse
+PHASE_LATER = {"phases": 3, "limit": 255, "experiments": [8, 5, 2, 6]}  # context 3 after the refused enables
+
+PHASE_ABOUT = [
+    "Issue order with whole phases left empty. Every context runs W = 4 and M = 24 with one-word",
+    "templates of one record, two one-record groups, one two-record group or a mix, and a template",
+    "without records for the rounds that must stay empty. Rows of rounds 1 to 3 reach up to three",
+    "blocks back, so groups of different rounds share columns and the order between rounds shows in",
+    "the decisions. The second group of some templates repeats a row of the first, so a window whose",
+    "two detectors differ never converges and runs to its limit.",
+    "",
+    "The position maps give, with P = 3, windows whose groups lie only in phase 0 (rounds 0 and 3),",
+    "only in phase 1 or only in phase 2, and in phases 1 and 2, 0 and 2, or 0 and 1. With P = 2,",
+    "context 3 has only phase 0 (round 0 of two groups and round 2 of one) or only phase 1. Experiments",
+    f"of {', '.join(map(str, PHASE_EXPERIMENTS))} rounds on every context give last windows of one to "
+    "four rounds, so the positions and the empty rounds move. The iteration limits are 3, 2, 255 and 1,",
+    "and the leg table holds limits " + ", ".join(map(str, PHASE_LEG_LIMITS[1:])) + " and random memory weights for",
+    "legs 1 to 4, for runs that turn the relay on. The relay is off in the configuration.",
+    "",
+    "After the first stream has drained, context 3 is closed and its enable is written with P = "
+    f"{PHASE_REFUSED[0]} and then P = {PHASE_REFUSED[1]}, both refused. It is then enabled with P = "
+    f"{PHASE_LATER['phases']} and a limit of {PHASE_LATER['limit']} on the same position map, and runs "
+    f"experiments of {', '.join(map(str, PHASE_LATER['experiments']))} rounds.",
+]
+
+
+def issue_legs(bench, seed, limits):
+    rng = np.random.default_rng(seed)
+    gammas = [np.zeros(compiler.NUM_BANKS, dtype=int)]
+    gammas += [rng.integers(cases.GAMMA_RANGE[0], cases.GAMMA_RANGE[1] + 1, size=compiler.NUM_BANKS)
+               for _ in range(NUM_LEGS - 1)]
+    bench.legs(gammas, limits)
+
+
+def issue_phases(root):
+    bench = IssueBench(PHASE_SEED, PHASE_LIBRARY)
+    issue_legs(bench, PHASE_SEED + 2, PHASE_LEG_LIMITS)
+    contexts = []
+    for ctx, commit, phases, limit, roles in PHASE_CONTEXTS:
+        part = {"phases": phases, "limit": limit, "posmap": bench.position_map(roles),
+                "experiments": PHASE_EXPERIMENTS}
+        contexts.append({"ctx": ctx, "width": 4, "commit": commit, "parts": [part]})
+    last = contexts[-1]
+    address = CTX_BASE + CTX_STRIDE * last["ctx"] + CTX_CFG0
+    refused = [(address, cfg0_of(last, {"phases": phases}) | 1) for phases in PHASE_REFUSED]
+    last["parts"].append(dict(last["parts"][0], **PHASE_LATER))
+    found = write_issue_case(root, "issue_phases", PHASE_ABOUT, bench, contexts, relay_word(4, 1, 0), PHASE_SEED,
+                             reconfigure=refused)
+    require_shapes("issue_phases", found, {
+        "in phase 0 only with P = 3": lambda s: s["P"] == 3 and s["phases"] == (0,) and s["rounds"] == 4,
+        "in phase 1 only with P = 3": lambda s: s["P"] == 3 and s["phases"] == (1,),
+        "in phase 2 only with P = 3": lambda s: s["P"] == 3 and s["phases"] == (2,),
+        "without phase 0": lambda s: s["P"] == 3 and s["phases"] == (1, 2),
+        "without phase 1": lambda s: s["P"] == 3 and s["phases"] == (0, 2),
+        "without phase 2": lambda s: s["P"] == 3 and s["phases"] == (0, 1),
+        "in phase 0 only with P = 2": lambda s: s["P"] == 2 and s["phases"] == (0,)
+        and s["groups"][0] == [2, 1] and s["groups"][2] == [1],
+        "in phase 1 only with P = 2": lambda s: s["P"] == 2 and s["phases"] == (1,),
+        "of one used round": lambda s: s["rounds"] > 1 and sum(bool(g) for g in s["groups"]) == 1,
+    })
+
+
+SINGLE_LIBRARY = {
+    "empty": ((), 1, 0, False),
+    "one": ((1,), 1, 0, False),
+    "two_ones": ((1, 1), 1, 0, False),
+    "pair": ((2,), 1, 0, False),
+    "pair_one": ((2, 1), 1, 0, False),
+    "one_pair_back": ((1, 2), 1, 1, False),
+    "two_ones_back": ((1, 1), 1, 1, False),
+    "one_2": ((1,), 2, 0, False),
+    "two_ones_2": ((1, 1), 2, 0, False),
+    "pair_2": ((2,), 2, 0, False),
+    "one_pair_2": ((1, 2), 2, 0, False),
+    "one_4": ((1,), 4, 0, False),
+    "two_ones_4": ((1, 1), 4, 0, False),
+    "pair_4": ((2,), 4, 0, False),
+    "pair_one_4": ((2, 1), 4, 0, False),
+}
+SINGLE_SEED = 3501
+SINGLE_LEG_LIMITS = [0, 2, 0, 1, 3]
+SINGLE_EXPERIMENTS = [1, 4, 2, 6, 1, 3, 5]
+SINGLE_CONTEXTS = [
+    (0, 1, 1, 2, 1, {"start_only": "one", "start_end": "two_ones", "window_end": "pair", "window_only": "pair_one"}),
+    (1, 1, 1, 3, 2, {"start_only": "pair_2", "start_end": "one_pair_2", "window_end": "one_2",
+                     "window_only": "two_ones_2"}),
+    (2, 1, 1, 3, 3, {"start_only": "two_ones_4", "start_end": "one_4", "window_end": "pair_one_4",
+                     "window_only": "pair_4"}),
+    (3, 2, 2, 2, 255, {"odd_end": "one_pair_back", "odd_last": "two_ones_back", "start_only": "one",
+                       "window_only": "pair"}),
+]  # ctx, W, C, P, iteration limit, templates by round
+
+SINGLE_ABOUT = [
+    "Issue order of windows with one round holding records, so that every phase but one is empty",
+    "and the phase is followed by itself, starting again on the round it has just fetched. Contexts 0",
+    "to 2 run W = C = 1 with templates of 1, 2 and 4 words, and P = 2, 3 and 3. Each maps its four",
+    "one-round positions to a template of one record, two one-record groups, one two-record group",
+    "or a mix. Context 3 runs W = C = 2 and P = 2 with one-word blocks: round 0 has no records and",
+    "round 1 two groups whose rows reach back into round 0, so only phase 1 has groups. Its",
+    "one-round last windows hold one record or one two-record group.",
+    "",
+    f"Every context sends experiments of {', '.join(map(str, SINGLE_EXPERIMENTS))} rounds with random",
+    f"detectors ({round(100 * ISSUE_DENSITY)} percent) and M = {ISSUE_CHECKS}. The iteration limits are "
+    "1, 2, 3 and 255. RELAY asks for legs 4 and solutions 5, so with the relay built every window runs",
+    "five legs, with limits " + ", ".join(map(str, SINGLE_LEG_LIMITS[1:])) + " and random memory weights for legs 1",
+    "to 4, and the record fetch of a window this small sets the gap between legs.",
+]
+
+
+def issue_single_round(root):
+    bench = IssueBench(SINGLE_SEED, SINGLE_LIBRARY)
+    issue_legs(bench, SINGLE_SEED + 2, SINGLE_LEG_LIMITS)
+    contexts = []
+    for ctx, width, commit, phases, limit, roles in SINGLE_CONTEXTS:
+        part = {"phases": phases, "limit": limit, "posmap": bench.position_map(roles),
+                "experiments": SINGLE_EXPERIMENTS}
+        contexts.append({"ctx": ctx, "width": width, "commit": commit, "parts": [part]})
+    found = write_issue_case(root, "issue_single_round", SINGLE_ABOUT, bench, contexts, relay_word(4, 5, 1),
+                             SINGLE_SEED)
+    require_shapes("issue_single_round", found, {
+        f"of {groups} with P = {phases}": (lambda g, p: lambda s: s["P"] == p and g in s["groups"])(groups, phases)
+        for groups in ([1], [1, 1], [2], [1, 2], [2, 1]) for phases in (2, 3)
+    } | {
+        "of one used round among two": lambda s: s["rounds"] == 2 and s["groups"][0] == [] and s["phases"] == (1,),
+        "of 1 word": lambda s: s["words"] == 1, "of 2 words": lambda s: s["words"] == 2,
+        "of 4 words": lambda s: s["words"] == 4,
+    })
+
+
+CASES += [issue_phases, issue_single_round]
 
 def generate(root, only=None):
     import osd_cases
