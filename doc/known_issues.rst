@@ -45,25 +45,27 @@ Weaknesses
 ----------
 
 - The layout estimates of ``make synth`` and ``make synth-test`` meet the
-  clock by 4 ps and 8 ps (commit 86a130c), on the VNU index walk's bank
-  register into its column output and on the schedule path's bank register
-  into its stage 3 checks. They move by several picoseconds from run to run
-  with no change to these paths, so a change elsewhere may move them past
-  the clock. The unit layouts that hold those paths meet with more.
+  clock by 21 ps and 8 ps (commit f548f6d), on the sequencer's state into the
+  scoreboard and on the schedule path's bank register into its stage 3
+  checks. They move by several picoseconds from run to run with no change to
+  these paths, so a change elsewhere may move them past the clock. The unit
+  layouts that hold those paths meet with more.
 - Netlist slack moves by 100 ps and more between synthesis runs whose
-  changes lie elsewhere. Every watched path keeps 100 ps in the release's
-  runs, the ingest ring's room bits the least (+109.5 ps at full size, from
-  the parser's head event through the commit select and the used-count
-  sums), and ``near.rpt`` lists 517 endpoints of the test build within
-  250 ps of the clock (synthesis note, Results). A later run can therefore
-  push one of these past the clock or below the watched margin.
+  changes lie elsewhere. In the test build the parser's packet mask from
+  ``s_axis_syn_tdata`` keeps +12.3 ps and the post-processor's row write
+  +24.8 ps (commit f548f6d), where the same logic kept +179.2 ps and
+  +148.1 ps at commit 86a130c, and ``near.rpt`` lists 521 endpoints of the
+  test build within 250 ps of the clock (synthesis note, Results). A later
+  run can push one of these past the clock. Every watched path keeps more
+  than 230 ps.
 - The drivers of port pairs meet WC setup in layout by little at the outputs that drive the
   pairs' loads: the engine control by +31.7 ps, the post-processor's row
   former by +34.5 ps and the register block by +57.1 ps (``make
   pnr-bp_engine_ctl``, ``make pnr-osd_rows`` and ``make pnr-regs``, commit
   b524292).
-- ``make synth-<unit>``, ``make eqcheck-synth-<unit>`` and ``make
-  gatesim-units`` were not run on the sources of this release, and the
+- ``make synth-<unit>`` and ``make eqcheck-synth-<unit>`` were run on the
+  sources of this release for the DMA, the scheduler, the ingest, the VNU and
+  the graph store only, ``make gatesim-units`` was not run on them, and the
   post-processor's solver and row former have never had their synthesized
   netlists proved. Every routed unit netlist is proved at the commit of its
   layout, and every gate of the block is in one of them.

@@ -385,60 +385,61 @@ Synthesis
    :header-rows: 1
 
    Target, Commit, Cells, Registers, Macros, Area, Macro area, Netlist slack, Layout estimate, Failing endpoints, Peak memory
-   ``make synth``, 86a130c, "3,160,689", "708,221", 271, "1,001,326", "544,018", +87.2, +4, 0, 9.7 GB
-   ``make synth-test``, 86a130c, "1,847,926", "377,176", 120, "585,319", "317,638", +81.3, +8, 0, 5.9 GB
+   ``make synth``, f548f6d, "3,154,183", "709,102", 271, "1,001,358", "544,018", +118.7, +21, 0, 9.7 GB
+   ``make synth-test``, f548f6d, "1,844,067", "378,057", 120, "585,682", "317,638", +12.3, +8, 0, 6.2 GB
 
 Both runs meet the clock in the netlist timing and in the layout estimate.
-They ran alone on the machine with eight threads, ``make synth`` in 8 minutes
-45 seconds and ``make synth-test`` in 4 minutes 49 seconds. Their latest
-paths:
+They ran alone on the machine with eight threads, ``make synth`` in 6
+minutes 30 seconds and ``make synth-test`` in 3 minutes 49 seconds. Their
+latest paths:
 
-- ``make synth``: in the netlist, the ingest issue's taken context
-  (``take_ctx_q``) into the read register of the window's bank RAM (+87.2 ps,
-  depth 24). In the layout estimate, the VNU index walk's bank register into
-  its column output.
-- ``make synth-test``: in the netlist, the engine control's state into a
-  posterior bank's forward register (+81.3 ps, depth 15). In the layout
-  estimate, the schedule path's bank register into its stage 3 checks.
+- ``make synth``: in the netlist, the sequencer's rounds ahead into its
+  round register (+118.7 ps, depth 20). In the layout estimate, the
+  sequencer's state into the scoreboard's ``ahead_blocked_q``.
+- ``make synth-test``: in the netlist, the input ``s_axis_syn_tdata`` into
+  the parser's packet mask (+12.3 ps, depth 18), and between registers the
+  row former's valid into the post-processor's row write (+24.8 ps, depth
+  19). In the layout estimate, the schedule path's bank register into its
+  stage 3 checks.
 
 Netlist slack moves by 100 ps and more between runs whose changes lie
 elsewhere, so a path that meets by little in one run can miss in the next.
-Each run lists every endpoint within 250 ps of the clock (``near.rpt``). In
-the test build these are 517 endpoints in seven registers: the posterior
-banks' forward registers (from +81.3 ps), the sequencer's active rounds from
-the record pool's commit (+122.3 ps), the post-processor's row and slot
-writes (from +148.1 ps), the VNU index walk's column output (+173.0 ps) and
-the parser's packet mask from ``s_axis_syn_tdata`` (+179.2 ps).
+The parser's packet mask kept +179.2 ps and the row write +148.1 ps in the
+test build at commit 86a130c, with the same logic. Each run lists every
+endpoint within 250 ps of the clock (``near.rpt``): 35 endpoints at full
+size and 521 in the test build, where they lie in the packet mask (from
++12.3 ps), the post-processor's row and slot writes (from +24.8 ps), the
+leg table's staged words (+147.1 ps), a schedule RAM's address
+(+184.6 ps) and a boundary RAM's read in the commit walk (+195.8 ps).
 
 Every path that missed the clock, or met it by a few picoseconds, in an
-earlier run of the whole block is
-timed by name in both runs (``syn/watched_paths.txt``), and each keeps more
-than the 100 ps asked:
+earlier run of the whole block is timed by name in both runs
+(``syn/watched_paths.txt``), and each keeps more than the 100 ps asked:
 
 .. csv-table::
    :header-rows: 1
 
    Path, ``make synth``, ``make synth-test``
-   "ingest issue's pick (``rr_q``) onward", +241.2, "+1,554.3"
-   "taken window into the sequence numbers (``seq_q``)", +383.9, +385.9
-   "experiment cursor (``cur_idx_q``) onward", +922.8, +876.6
-   "into the experiments (``exp_q``)", +542.6, +429.6
-   "into the carry lookup register (``qry_*``)", +443.8, +432.8
-   "ring's used count (``used_q``) onward", +768.5, +933.5
-   "into the ring's room bits (``room_q``)", +109.5, +752.0
-   "sequencer's round registers onward", +579.4, +617.6
-   "into the sequencer's current record", +618.4, +577.9
-   "schedule bank register (``bank_q``) onward", +706.3, +597.3
-   "into the schedule path's stage 2 and 3 checks", +426.6, +446.2
-   "into the register block's read data (``r_data_q``)", +403.5, +428.4
-   "into the scheduler's head registers", +925.2, +767.2
-   "into the DMA's table write register (``tbl_q``)", +374.4, +293.0
+   "ingest issue's pick (``rr_q``) onward", +286.6, "+1,274.6"
+   "taken window into the sequence numbers (``seq_q``)", +491.1, +411.5
+   "experiment cursor (``cur_idx_q``) onward", +850.5, +873.6
+   "into the experiments (``exp_q``)", +519.2, +495.3
+   "into the carry lookup register (``qry_*``)", +417.1, +480.2
+   "ring's used count (``used_q``) onward", +703.3, +836.2
+   "into the ring's room bits (``room_q``)", +319.8, +730.5
+   "sequencer's round registers onward", +381.3, +231.0
+   "into the sequencer's current record", +529.7, +573.2
+   "schedule bank register (``bank_q``) onward", +649.6, +598.3
+   "into the schedule path's stage 2 and 3 checks", +367.7, +286.8
+   "into the register block's read data (``r_data_q``)", +418.5, +310.6
+   "into the scheduler's head registers", +841.6, +814.1
+   "into the DMA's table write register (``tbl_q``)", +348.6, +245.2
 
-The ring's room bits keep the least, 109.5 ps at full size, on the path from
-the parser's head event through the commit select and the used-count sums.
-
-The units alone, at their default sizes, were not synthesized again on the
-sources of this release. Their last runs are below. Area counts the macros,
+The DMA, the scheduler, the ingest, the VNU and the graph store, whose RTL
+changed last, were synthesized alone again at their default sizes on the
+release's sources. The other units keep their last runs below, and some of
+them have changed since, so those rows are no figure of this release. Area
+counts the macros,
 which only the check-node processor (its check state) and the graph store
 (its record pool) hold when synthesized alone.
 
@@ -450,37 +451,40 @@ which only the check-node processor (its check state) and the graph store
    ``make synth-benes``, 10c45f7, "32,431", "5,378", "4,489", +627.8, +307, 0, 0.2 GB
    ``make synth-hazard_sb``, 10c45f7, "124,605", "20,482", "18,602", +257.9, +262, 0, 0.8 GB
    ``make synth-post_mem``, ae2b7ff, "850,082", "229,504", "123,724", +310.3, +594, 0, not recorded
-   ``make synth-vnu``, c68f9f5, "920,326", not recorded, not recorded, +117.6, +21, 0, 2.8 GB
-   ``make synth-graph_store``, d980959, "347,175", "62,063", "141,111", +98.0, +4, 0, 2.5 GB
-   ``make synth-dma``, 10c45f7, "2,633", 614, 372, +562.2, +619, 0, 0.1 GB
-   ``make synth-sched``, 0e477c0, "15,517", not recorded, not recorded, +150.9, +154, 0, 0.1 GB
-   ``make synth-ingest``, 7d9490c, "42,586", not recorded, "11,344", +252.5, +37, 0, 0.3 GB
+   ``make synth-vnu``, 164ae61, "936,653", "231,210", "133,588", +136.1, +10, 0, 5.7 GB
+   ``make synth-graph_store``, f548f6d, "350,458", "63,703", "141,773", +69.2, +8, 0, 2.7 GB
+   ``make synth-dma``, b19f2d0, "2,626", 631, 376, +576.0, +567, 0, 0.1 GB
+   ``make synth-sched``, b19f2d0, "15,796", "3,622", "2,880", +151.3, +100, 0, 0.2 GB
+   ``make synth-ingest``, b19f2d0, "62,409", "14,239", "14,267", +263.3, +5, 0, 0.7 GB
    ``make synth-osd``, 31745c1, "216,774", "41,418", "32,525", +284.5, +129, 0, 1.5 GB
    ``make synth-osd_rows``, c10f8d4, "31,060", "5,209", "4,136", +731.0, +207, 0, 0.3 GB
 
-The graph store's worst paths alone are an input (``conv_gs_stop``, +98.0 ps,
-at a third of the cycle) and the scoreboard's ``ahead_blocked_q`` (+100.0 ps),
-and its layout estimate meets by 4 ps on the same scoreboard path. The
-pool's table bus now decodes at the input and registers the commit, and the
-issue splits the record parity, the bank range check and the edge count at
-its resolve register. The ingest's worst path alone is the input
-``regs_ing_abort`` (+252.5 ps), and its layout estimate meets by 37 ps from
-``eng_ing_rd_valid``, which a unit alone takes at a third of the cycle.
+At commit b19f2d0 the graph store and the VNU alone missed at inputs of
+port pairs, by -25.3 ps from ``regs_gs_tmpl`` into the loader's check-state
+sum and by -34.7 ps from ``regs_all_tbl`` into the leg table's staging, and
+the VNU's layout estimate missed by 0 ps on its index walk's column output.
+The loader now registers the template directory and the leg table the table
+bus on entry, and the column output ORs the one-hot bank's fields. The graph
+store's worst path alone is now the input ``conv_gs_stop`` into the
+sequencer's active rounds (+69.2 ps), and its layout estimate
+meets by 8 ps from ``eng_gs_issue_hold`` into the scoreboard's
+``ahead_blocked_q``, an input that a unit alone takes at a third of the
+cycle.
 
 Layout
 ~~~~~~
 
-The units whose RTL or port constraints changed in this release were laid
-out from the sources of commit b524292, the graph store's issue from those
-of commit aa23613, and the schedule path, which now registers its table bus
-and takes its schedule parity report from stage 3, from those of commit
-573202f. The other ten units (``benes``, ``hazard_sb``,
-``post_mem``, ``conv``, ``relay``, ``bp_engine_pipe``,
-``bp_engine_report``, ``sol_store``, ``prior_gen_lane`` and
-``prior_gen_buffer``) keep their layouts of commit 0ebd921. Their RTL has
+Every unit was laid out from sources whose RTL and port constraints are
+those of the release. The graph store's issue and record pool were laid out
+from commit f548f6d, the loader and the VNU from commit 164ae61, and the
+DMA, the ingest and the scheduler from commit b19f2d0. The schedule path was
+laid out from commit 573202f, and the other units whose RTL or port
+constraints changed in this release from commit b524292. The ten units
+``benes``, ``hazard_sb``, ``post_mem``, ``conv``, ``relay``,
+``bp_engine_pipe``, ``bp_engine_report``, ``sol_store``, ``prior_gen_lane``
+and ``prior_gen_buffer`` keep their layouts of commit 0ebd921. Their RTL has
 not changed since, and none of them has a port of the block or of a port
-pair, the only ports whose constraints changed, so we did not lay them out
-again.
+pair, the only ports whose constraints changed.
 Cells are those of the unit's netlist before layout. Util. is the
 utilization that the run reported. Run times are the flow's on eight cores,
 and peak memory is that of the whole make call, the unit's synthesis
@@ -492,21 +496,21 @@ included.
    Target, Commit, Cells, Area, Util., WC setup, WC hold, BC setup, BC hold, DRC, Run time, Peak memory
    ``make pnr-reset_sync``, b524292, 5, 8, 1%, "+1,296.3", +26.3, "+1,369.1", +11.4, 0, 25, 0.4 GB
    ``make pnr-regs``, b524292, "22,944", "4,084", 53%, +57.1, +27.6, +162.5, +15.0, 0, 40, 0.6 GB
-   ``make pnr-dma``, b524292, "2,624", 458, 56%, +591.2, +18.0, +603.7, +12.8, 0, 27, 0.4 GB
-   ``make pnr-ingest``, b524292, "62,270", "15,525", 32%, +133.9, +28.0, +328.3, +12.5, 0, 107, 1.6 GB
-   ``make pnr-sched``, b524292, "15,792", "3,419", 51%, +335.2, +14.4, +434.3, +10.3, 0, 54, 0.5 GB
+   ``make pnr-dma``, b19f2d0, "2,626", 462, 56%, +591.5, +18.0, +602.3, +14.6, 0, 38, 0.4 GB
+   ``make pnr-ingest``, b19f2d0, "62,409", "15,500", 32%, +103.9, +34.0, +309.1, +8.0, 0, 79, 1.7 GB
+   ``make pnr-sched``, b19f2d0, "15,796", "3,442", 51%, +332.7, +20.7, +431.8, +14.8, 0, 42, 0.5 GB
    ``make pnr-prior_gen_mech``, b524292, "15,254", "113,710", 31%, +129.5, +41.0, +189.4, +12.6, 0, 130, 2.1 GB
    ``make pnr-prior_gen_sched``, 573202f, "339,827", "242,527", 48%, +40.1, +15.7, +178.7, +35.4, 0, 769, 17.9 GB
    ``make pnr-prior_gen_lane``, 0ebd921, 491, 70, 51%, +154.4, +14.4, +775.7, +20.8, 0, 30, 0.4 GB
    ``make pnr-prior_gen_buffer``, 0ebd921, "9,949", "24,562", 31%, +820.2, +22.9, +978.4, +12.1, 0, 57, 0.9 GB
-   ``make pnr-graph_store_pool``, b524292, "27,347", "36,154", 47%, +50.2, +46.6, +220.5, +10.6, 0, 74, 1.3 GB
-   ``make pnr-graph_store_load``, b524292, "38,264", "7,068", 37%, +228.1, +31.0, +497.5, +21.3, 0, 60, 1.0 GB
-   ``make pnr-graph_store_issue``, aa23613, "193,641", "31,359", 54%, +248.5, +38.5, +286.4, +13.0, 0, 182, 3.9 GB
+   ``make pnr-graph_store_pool``, f548f6d, "27,347", "36,083", 47%, +111.5, +32.4, +268.0, +8.9, 0, 67, 1.3 GB
+   ``make pnr-graph_store_load``, 164ae61, "39,071", "7,529", 38%, +450.9, +17.8, +485.2, +20.9, 0, 84, 1.1 GB
+   ``make pnr-graph_store_issue``, f548f6d, "195,601", "30,426", 52%, +195.0, +27.4, +335.6, +12.8, 0, 205, 4.0 GB
    ``make pnr-hazard_sb``, 0ebd921, "124,411", "21,937", 53%, +303.9, +19.4, +468.4, +19.7, 0, 140, 2.4 GB
    ``make pnr-post_mem``, 0ebd921, "146,166", "26,042", 56%, +732.7, +10.4, +933.5, +21.4, 0, 127, 2.4 GB
    ``make pnr-benes``, 0ebd921, "32,047", "5,072", 51%, +971.4, +19.7, "+1,107.1", +16.3, 0, 61, 0.8 GB
    ``make pnr-cnp``, b524292, "11,632", "4,176", 32%, +419.3, +48.5, +851.4, +12.6, 0, 40, 0.5 GB
-   ``make pnr-vnu``, b524292, "168,972", "28,135", 54%, +107.5, +27.7, +242.0, +11.8, 0, 170, 3.0 GB
+   ``make pnr-vnu``, 164ae61, "168,710", "28,022", 54%, +87.6, +26.1, +246.2, +11.0, 0, 174, 3.1 GB
    ``make pnr-conv``, 0ebd921, 377, 64, 63%, +124.8, +26.4, +631.5, +25.0, 0, 33, 0.4 GB
    ``make pnr-relay``, 0ebd921, 196, 40, 60%, +274.5, +28.2, +481.2, +17.0, 0, 30, 0.4 GB
    ``make pnr-bp_engine_ctl``, b524292, "3,303", 736, 33%, +31.7, +26.8, +131.6, +18.5, 0, 42, 0.4 GB
@@ -522,7 +526,8 @@ Every unit passes, with every net routed and no router fault. The delay line
 stages and meets hold at both corners. The thinnest setup margins at WC are
 those of the engine control (+31.7 ps), the post-processor's row former
 (+34.5 ps), the schedule path (+40.1 ps), the record pool (+50.2 ps) and the
-register block (+57.1 ps).
+register block (+57.1 ps), and the thinnest hold margin is the ingest's at
+BC (+8.0 ps).
 
 The schedule path registers the table bus on entry. Without that register
 the bus's pair share left 1.2 ns from the port to the write ports of its 64
@@ -556,21 +561,21 @@ Equivalence
    Target, Commit, Netlist, Proof time, Result
    ``make eqcheck-pnr-reset_sync``, b524292, routed, 0, proved
    ``make eqcheck-pnr-regs``, b524292, routed, 7, "proved, unknowns free"
-   ``make eqcheck-pnr-dma``, b524292, routed, 2, proved
-   ``make eqcheck-pnr-ingest``, b524292, routed, 27, "proved, unknowns free"
-   ``make eqcheck-pnr-sched``, b524292, routed, 8, "proved, unknowns free"
+   ``make eqcheck-pnr-dma``, b19f2d0, routed, 1, proved
+   ``make eqcheck-pnr-ingest``, b19f2d0, routed, 15, "proved, unknowns free"
+   ``make eqcheck-pnr-sched``, b19f2d0, routed, 6, "proved, unknowns free"
    ``make eqcheck-pnr-prior_gen_mech``, b524292, routed, 4, "proved, unknowns free"
    ``make eqcheck-pnr-prior_gen_sched``, 573202f, routed, 255, proved
    ``make eqcheck-pnr-prior_gen_lane``, 0ebd921, routed, 1, proved
    ``make eqcheck-pnr-prior_gen_buffer``, 0ebd921, routed, 2, proved
-   ``make eqcheck-pnr-graph_store_pool``, b524292, routed, 5, proved
-   ``make eqcheck-pnr-graph_store_load``, b524292, routed, 8, "proved, unknowns free"
-   ``make eqcheck-pnr-graph_store_issue``, aa23613, routed, 95, "proved, unknowns free"
+   ``make eqcheck-pnr-graph_store_pool``, f548f6d, routed, 5, proved
+   ``make eqcheck-pnr-graph_store_load``, 164ae61, routed, 6, "proved, unknowns free"
+   ``make eqcheck-pnr-graph_store_issue``, f548f6d, routed, 72, "proved, unknowns free"
    ``make eqcheck-pnr-hazard_sb``, 0ebd921, routed, 50, "proved, unknowns free"
    ``make eqcheck-pnr-post_mem``, 0ebd921, routed, 18, "proved, unknowns free"
    ``make eqcheck-pnr-benes``, 0ebd921, routed, 5, proved
    ``make eqcheck-pnr-cnp``, b524292, routed, 3, proved
-   ``make eqcheck-pnr-vnu``, b524292, routed, 75, proved
+   ``make eqcheck-pnr-vnu``, 164ae61, routed, 50, proved
    ``make eqcheck-pnr-conv``, 0ebd921, routed, 1, proved
    ``make eqcheck-pnr-relay``, 0ebd921, routed, 0, proved
    ``make eqcheck-pnr-bp_engine_ctl``, b524292, routed, 2, "proved, unknowns free"
@@ -588,11 +593,11 @@ registers. "Unknowns free" marks a proof whose reference held unknown values
 (an index past the end of an array, for example), which the proof was free to
 choose.
 
-The proofs of the netlists of ``make synth-<unit>`` were not run on the
-sources of this release. Their last runs, at the commits below, proved each
-netlist they took, and several of those units have changed since, so they
-are no figure of this release. The post-processor's solver and row former
-have never been proved this way. Every gate of the block is in one of the
+The netlists of the five units synthesized again are proved on the
+release's sources. The other proofs of ``make synth-<unit>`` netlists are
+those of the commits below, and several of those units have changed since,
+so they are no figure of this release. The post-processor's solver and row
+former have never been proved this way. Every gate of the block is in one of the
 routed netlists above, and each of those is proved.
 
 .. csv-table::
@@ -602,12 +607,12 @@ routed netlists above, and each of those is proved.
    ``make eqcheck-synth-cnp``, 10c45f7, synthesized, 4, proved
    ``make eqcheck-synth-benes``, 10c45f7, synthesized, 6, proved
    ``make eqcheck-synth-hazard_sb``, 10c45f7, synthesized, 75, "proved, unknowns free"
-   ``make eqcheck-synth-dma``, 10c45f7, synthesized, 2, proved
+   ``make eqcheck-synth-dma``, b19f2d0, synthesized, 2, proved
    ``make eqcheck-synth-post_mem``, 2f9eb81, synthesized, 249, "proved, unknowns free"
-   ``make eqcheck-synth-vnu``, c68f9f5, synthesized, 856, proved
-   ``make eqcheck-synth-ingest``, 10c45f7, synthesized, 17, "proved, unknowns free"
-   ``make eqcheck-synth-sched``, 0e477c0, synthesized, 4, proved
-   ``make eqcheck-synth-graph_store``, 10c45f7, synthesized, 288, "proved, unknowns free"
+   ``make eqcheck-synth-vnu``, 164ae61, synthesized, 141, "proved, unknowns free"
+   ``make eqcheck-synth-ingest``, b19f2d0, synthesized, 15, "proved, unknowns free"
+   ``make eqcheck-synth-sched``, b19f2d0, synthesized, 8, "proved, unknowns free"
+   ``make eqcheck-synth-graph_store``, f548f6d, synthesized, 113, "proved, unknowns free"
    ``make eqcheck-synth-osd``, none, synthesized, not run, not run
    ``make eqcheck-synth-osd_rows``, none, synthesized, not run, not run
 
@@ -623,10 +628,10 @@ Gate-level simulation
    :header-rows: 1
 
    Target, Commit, Test, Netlist, Run time, Result
-   ``make gatesim``, 573202f, ``top_registers``, "whole netlist of ``make synth-test``, 1,846,087 cells", 102 with its build, pass
-   ``make gatesim``, 573202f, ``top_smoke``, "whole netlist of ``make synth-test``, 1,846,087 cells", 50 with its build, pass
-   ``make gatesim``, 573202f, ``dir_relay_all_fail``, "whole netlist of ``make synth-test``, 1,846,087 cells", 127 with its build, pass
-   ``make gatesim``, 573202f, ``top_osd_directed``, "whole netlist of ``make synth-test``, 1,846,087 cells", 146 with its build, pass
+   ``make gatesim``, f548f6d, ``top_registers``, "whole netlist of ``make synth-test``, 1,844,067 cells", 117 with its build, pass
+   ``make gatesim``, f548f6d, ``top_smoke``, "whole netlist of ``make synth-test``, 1,844,067 cells", 54 with its build, pass
+   ``make gatesim``, f548f6d, ``dir_relay_all_fail``, "whole netlist of ``make synth-test``, 1,844,067 cells", 75 with its build, pass
+   ``make gatesim``, f548f6d, ``top_osd_directed``, "whole netlist of ``make synth-test``, 1,844,067 cells", 122 with its build, pass
    ``make gatesim-units GATE_TEST=top_smoke``, not recorded, ``top_smoke``, "eight unit netlists in the RTL test build", 179, pass
    ``make gatesim-units GATE_TEST=top_reset``, not recorded, ``top_reset``, "eight unit netlists in the RTL test build", 469, pass
 
@@ -636,13 +641,12 @@ writes the 4,536 table words of ``hp_small`` and decodes its 8 windows.
 ``dir_relay_all_fail`` decodes 6 windows of the bivariate-bicycle code with
 every relay leg running and failing. ``top_osd_directed`` decodes 12
 windows, 10 of which run the post-processor with growth (4 solved, 4 past a
-limit and 2 failed, in 6,238 post-processor cycles). Every result matched the
+limit and 2 failed, in 6,294 post-processor cycles). Every result matched the
 reference model, the control outputs read ``1011010000`` (from
 ``s_axis_syn_tready`` to ``irq``) in the first cycle out of reset, and no
-assertion of ``tb_xcheck`` failed. The four runs ran one at a time, beside
-a run of ``.ci/run``. Their netlist is that of the four-thread run of ``make
-synth-test`` at the same commit, which missed its netlist timing (see
-Synthesis), and a run without delays does not check timing.
+assertion of ``tb_xcheck`` failed. The four runs ran one at a time, alone
+on the machine, on the netlist of the ``make synth-test`` run of the
+Synthesis table. A run without delays does not check timing.
 
 ``make gatesim-units`` was not run on the sources of this release. In its
 last runs, both tests found every handshake output and ``irq`` known from the
@@ -652,13 +656,14 @@ was high. ``top_reset`` resets the block again in the middle of its traffic.
 Open items
 ----------
 
-- The layout estimates of ``make synth`` and ``make synth-test`` meet by
-  14 ps and 6 ps. The unit layouts that hold those paths meet with more, but
-  a change elsewhere may move them past the clock.
-- ``make synth-<unit>``, the proofs of those netlists and ``make
-  gatesim-units`` were not run on the sources of this release, and the
-  post-processor's solver and row former have no proof of their synthesized
-  netlists. ``make eqcheck`` as a whole was therefore not run at one commit.
+- The layout estimates of ``make synth`` and ``make synth-test`` meet by a
+  few picoseconds (see Results). The unit layouts that hold those paths meet
+  with more, but a change elsewhere may move them past the clock.
+- ``make synth-<unit>`` and the proofs of those netlists were run on the
+  release's sources for five units only, ``make gatesim-units`` was not run
+  on them, and the post-processor's solver and row former have no proof of
+  their synthesized netlists. ``make eqcheck`` as a whole was therefore not
+  run at one commit.
 - The router's warning on the outputs' minimum and maximum delays, which
   count from different references, has not been traced.
 - A unit alone takes the default budget of a third of the cycle at ports
