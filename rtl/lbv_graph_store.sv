@@ -75,7 +75,6 @@ module lbv_graph_store
   localparam int unsigned BeatW = 6;
 
   // RECORD POOL
-  logic pool_busy;
   logic issue_pool_rd_en;
   logic [RecW-1:0] issue_pool_rd_addr;
   logic [GraphRecWords-1:0][StoredW-1:0] pool_issue_rd_word;
@@ -89,7 +88,6 @@ module lbv_graph_store
       .rst_n             (rst_n),
       .regs_all_tbl_valid(regs_all_tbl_valid),
       .regs_all_tbl      (regs_all_tbl),
-      .pool_busy         (pool_busy),
       .issue_pool_rd_en  (issue_pool_rd_en),
       .issue_pool_rd_addr(issue_pool_rd_addr),
       .pool_issue_rd_word(pool_issue_rd_word),
@@ -174,7 +172,6 @@ module lbv_graph_store
       .load_issue_det_beat(load_issue_det_beat),
       .load_issue_rec_base(load_issue_rec_base),
       .load_issue_rec_end (load_issue_rec_end),
-      .pool_busy          (pool_busy),
       .issue_pool_rd_en   (issue_pool_rd_en),
       .issue_pool_rd_addr (issue_pool_rd_addr),
       .pool_issue_rd_word (pool_issue_rd_word),

@@ -32,7 +32,6 @@ module lbv_graph_store_issue
     input  logic       [              1:0][ MaxRounds-1:0][   RecW-1:0] load_issue_rec_base,
     input  logic       [              1:0][ MaxRounds-1:0][   RecW-1:0] load_issue_rec_end,
     // record pool
-    input  logic                                                        pool_busy,
     output logic                                                        issue_pool_rd_en,
     output logic       [         RecW-1:0]                              issue_pool_rd_addr,
     input  logic       [GraphRecWords-1:0][   StoredW-1:0]              pool_issue_rd_word,
@@ -342,8 +341,11 @@ module lbv_graph_store_issue
 
   // A fetch in a leg start's cycle is dropped before the read stage and the sequencer starts
   // over, so the leg start is left out of the ready, away from the record RAM's enables.
+  // Records are written only under the structural grant, when no leg runs, so the pool's
+  // write does not gate the ready, which reaches every register of the sequencer. The
+  // checker asserts that no fetch meets a write.
   assign push = p_valid_q && !flush;
-  assign fetch_ready = running_q && !finish && !pool_busy
+  assign fetch_ready = running_q && !finish
                        && ((count_q + CountW'(r_valid_q) + CountW'(p_valid_q)) < CountW'(FifoDepth));
 
   always_ff @(posedge clk) begin

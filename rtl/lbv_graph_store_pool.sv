@@ -10,7 +10,6 @@ module lbv_graph_store_pool
     input  logic                                     regs_all_tbl_valid,
     input  tbl_wr_t                                  regs_all_tbl,
     // record read, data one cycle later
-    output logic                                     pool_busy,
     input  logic                                     issue_pool_rd_en,
     input  logic    [         RecW-1:0]              issue_pool_rd_addr,
     output logic    [GraphRecWords-1:0][StoredW-1:0] pool_issue_rd_word,
@@ -118,7 +117,6 @@ module lbv_graph_store_pool
 
   logic read_in_range;
 
-  assign pool_busy = tbl_commit_q;
   assign read_in_range = int'(issue_pool_rd_addr) < NumRecords;
   assign tile_addr = tbl_commit_q ? tbl_entry_q : PoolAddrW'(issue_pool_rd_addr);
 
