@@ -47,6 +47,7 @@ module lbv_graph_store_chk
     input logic       [                    2:0][LookupW-1:0] issue_copy,
     input logic       [                    2:0][LookupW-1:0] issue_copy_entry,
     input logic                                 seq_fetch,
+    input logic                                 pool_write,
     input logic       [               RecW-1:0] seq_record,
     input logic       [               RecW-1:0] seq_cursor,
     input logic                                 seq_round_ends,
@@ -155,6 +156,10 @@ module lbv_graph_store_chk
     else $error("graph_store: lookup copy %0d differs from its FIFO entry", k);
   end
 
+  // Records are written only while no leg runs, so a write never meets a fetch
+  assert property (@(posedge clk) disable iff (!rst_n) pool_write |-> !seq_fetch)
+  else $error("graph_store: a record write met a fetch");
+
   // SEQUENCER RECORD COPY
   assert property (@(posedge clk) disable iff (!rst_n)
       seq_fetch |-> (seq_record == seq_cursor) && (seq_round_ends == seq_cursor_last))
@@ -232,6 +237,7 @@ bind lbv_graph_store lbv_graph_store_chk #(
       u_issue.fifo_view[u_issue.rd_ptr_q].rec.bank
     }),
     .seq_fetch         (u_issue.u_seq.fetch_valid),
+    .pool_write        (u_pool.tbl_commit_q),
     .seq_record        (u_issue.u_seq.record_q),
     .seq_cursor        (u_issue.u_seq.cursor_q[u_issue.u_seq.round_q]),
     .seq_round_ends    (u_issue.u_seq.round_ends_q),
