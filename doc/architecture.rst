@@ -1186,7 +1186,9 @@ the pool, is dropped before the read stage and the sequencer restarts, so the
 engine control's state decode reaches only shallow logic in the graph store.
 The pool writes its ``group_last`` copy one cycle after the record, because
 the lane select and the entry decode did not fit before the 768 write enables.
-Records are written only while no window reads them.
+Records are written only while no window reads them, under the structural
+grant, so the fetch does not wait on the pool's writes and the graph store's
+checker asserts that no write meets a fetch.
 
 Two paths into and out of the record RAM are cut at flops:
 
