@@ -14,9 +14,17 @@ dephasing) is not.
 Failing tests
 -------------
 
-No test of ``make ci`` fails. A test that fails would carry the
-``known-fail`` prefix in the test list, so that ``make top`` runs and reports
-it without failing.
+A test that fails carries the ``known-fail`` prefix in the test list, so
+that ``make top`` runs and reports it without failing.
+
+- ``top_ring_mix`` (seed 151) stops on its stimulus guard: none of its
+  42,575 cycles with a round held back shows room in every ring, so its
+  400-cycle check of the round port never applies. No result differs from
+  the model. The guard was reached in 1 to 3 cycles before the sequencer's
+  leg setup took two cycles more per leg, which moves the decode's timing
+  against the stream, and the ring writer's change is not the cause (the
+  same counts come before and after it). Seeds 152 to 154 reach the guard in
+  one cycle each and run as ``top_ring_mix_152`` to ``top_ring_mix_154``.
 
 Missed targets
 --------------
@@ -303,9 +311,10 @@ Weaknesses
   rests on the volume of ``top_ring_mix``. The three run in build 111 only.
   ``top_ring_mix`` asks for at least one cycle in which a round is held
   back while the counts show room in every ring, and only there does its
-  400-cycle check of the round port apply. Its listed seed gives 1 to 3 such
-  cycles, and seeds 1001 to 1003 give none, so the test stops on that guard
-  with no mismatch. The stimulus reaches its target only barely.
+  400-cycle check of the round port apply. Seeds 152 to 154 give one such
+  cycle each, and seed 151 gives none, so it stops on that guard with no
+  mismatch (see Failing tests). The stimulus reaches
+  its target only barely.
   After an abort of a context with a full ring while admission is held,
   the test only logs how long the stream stays held, which the
   specification does not bound.
