@@ -1695,8 +1695,8 @@ cycles over 16 words, and at most 30 over its windows of 2 words (one record
 per iteration in round 0, limit 3) and 4 words (the record in round 2 after
 two empty rounds, limit 4). Of the top-level relay tests,
 ``top_relay_cols2048`` prints 35 cycles over 16 words (128 restarts),
-``top_relay_bb144`` 29 over 8 words, ``dir_relay_equal_weight`` 31 over 1
-word and ``top_spec_relay_small_windows`` 35 over 2 words (160 restarts).
+``top_relay_bb144`` 31 over 8 words, ``dir_relay_equal_weight`` 31 over 1
+word and ``top_spec_relay_small_windows`` 31 over 3 words (160 restarts).
 
 A leg that ends while the sweep before it still runs, or before that sweep's
 weight is out, waits for both, so the relay always takes the weight of the

@@ -66,6 +66,14 @@ Weaknesses
   test build within 250 ps of the clock (synthesis note, Results). A later
   run can push one of these past the clock. Every watched path keeps more
   than 230 ps.
+- The issue-order tests (``top_issue_phases`` and ``top_issue_single_round``
+  with their variants) compare results with the model, and layered min-sum
+  reaches nearly the same decisions in any group order. Copies of the model
+  that reversed the phase order or dropped the interleave of rounds within
+  a phase changed no result or at most 3 of them, so the order itself rests
+  on the graph store's checker and ``tb_graph_store``. A window with no
+  records in any round is not tested at the top level, and P of 0 or 1
+  cannot be set through the registers, so it is tested only in the unit.
 - The drivers of port pairs meet WC setup in layout by little at the outputs that drive the
   pairs' loads: the engine control by +31.7 ps, the post-processor's row
   former by +34.5 ps and the register block by +57.1 ps (``make
