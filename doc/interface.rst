@@ -1065,8 +1065,8 @@ registers of contexts the build does not have read as zero and ignore writes.
      - 0
      - issue cycles lost to the hazard check, and one cycle at each group
        that reaches its check without the scoreboard's lookup a cycle ahead
-       (the first group of every leg, and the first group of an iteration
-       whose records reach the issue late)
+       (the first group of every leg, and in a leg of exactly three
+       records, a group of two that follows a one-record first group)
    * - 0x058
      - ``IDLE_PRIOR``
      - RO
